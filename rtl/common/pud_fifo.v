@@ -1,0 +1,59 @@
+// Flop FIFO with first-word fall-through
+module pud_fifo #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 4,
+    parameter LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               s_valid,
+    output wire               s_ready,
+    input  wire [  WIDTH-1:0] s_data,
+    output wire               m_valid,
+    input  wire               m_ready,
+    output wire [  WIDTH-1:0] m_data,
+    output wire [LEVEL_W-1:0] level
+);
+
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam [PTR_W-1:0] PTR_LAST = DEPTH[PTR_W-1:0] - 1'b1;
+  localparam [LEVEL_W-1:0] LEVEL_FULL = DEPTH[LEVEL_W-1:0];
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [LEVEL_W-1:0] level_reg;
+
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  assign s_ready = rst_n && (level_reg != LEVEL_FULL);
+  assign m_valid = rst_n && (level_reg != 0);
+  assign m_data = mem[rd_ptr_reg];
+  assign level = level_reg;
+
+  function [PTR_W-1:0] ptr_inc;
+    input [PTR_W-1:0] ptr;
+    begin
+      ptr_inc = (ptr == PTR_LAST) ? {PTR_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (push) mem[wr_ptr_reg] <= s_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      level_reg  <= {LEVEL_W{1'b0}};
+    end else begin
+      if (push) wr_ptr_reg <= ptr_inc(wr_ptr_reg);
+      if (pop) rd_ptr_reg <= ptr_inc(rd_ptr_reg);
+      if (push && !pop) level_reg <= level_reg + 1'b1;
+      else if (pop && !push) level_reg <= level_reg - 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+// Simple dual-port RAM wrapper, one write port and one read port
+//
+// Reads return data one cycle after rd_en and hold it until the next read.
+// A read of the address written in the same cycle returns the old word.
+// Arrays over 4096 bits are tiled onto 128x64 register-file macros, smaller
+// ones are flops.
+module pud_ram_1r1w #(
+    parameter DEPTH = 64,
+    parameter WIDTH = 32,
+    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam TILE_DEPTH = 128;
+  localparam TILE_ADDR_W = 7;
+  localparam TILE_WIDTH = 64;
+  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam PAD_W = COLS * TILE_WIDTH;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  generate
+    if (!USE_MACRO) begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
+
+      always @(posedge clk) begin
+        if (wr_en) mem[wr_addr] <= wr_data;
+        if (rd_en) rd_data_reg <= mem[rd_addr];
+      end
+
+      assign rd_data = rd_data_reg;
+    end else begin : g_macro
+      wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+      wire [PAD_W-1:0] row_data[0:ROWS-1];
+      wire [ROW_W-1:0] wr_row;
+      wire [ROW_W-1:0] rd_row;
+      reg  [ROW_W-1:0] rd_row_reg;
+      wire [TILE_ADDR_W-1:0] wr_tile_addr;
+      wire [TILE_ADDR_W-1:0] rd_tile_addr;
+
+      // Tile select
+      if (ROWS > 1) begin : g_rows
+        assign wr_row = wr_addr[ADDR_W-1:TILE_ADDR_W];
+        assign rd_row = rd_addr[ADDR_W-1:TILE_ADDR_W];
+        assign wr_tile_addr = wr_addr[TILE_ADDR_W-1:0];
+        assign rd_tile_addr = rd_addr[TILE_ADDR_W-1:0];
+      end else begin : g_one_row
+        assign wr_row = {ROW_W{1'b0}};
+        assign rd_row = {ROW_W{1'b0}};
+        assign wr_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+        assign rd_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      end
+
+      always @(posedge clk) begin
+        if (rd_en) rd_row_reg <= rd_row;
+      end
+
+      genvar row;
+      genvar col;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        for (col = 0; col < COLS; col = col + 1) begin : g_col
+          fakeregfile_128x64 u_tile (
+              .rclk     (clk),
+              .wclk     (clk),
+              .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (wr_en && (wr_row == row)),
+              .ren_in   (rd_en && (rd_row == row)),
+              .raddr_in (rd_tile_addr),
+              .waddr_in (wr_tile_addr),
+              .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end
+      end
+
+      assign rd_data = row_data[rd_row_reg][WIDTH-1:0];
+    end
+  endgenerate
+
+endmodule
