@@ -1,0 +1,413 @@
+Interface specification
+=======================
+
+This chapter gives everything that can be seen at the ports and registers of
+``pud_top``. A job is described by a 512-byte descriptor in a ring in system
+memory. Software writes descriptors, advances the ring tail, and streams the
+job's soft bits on the LLR port. The block returns the UCI soft values on three
+streams, the decoded transport block on a fourth, and a completion record in
+a register FIFO.
+
+All ports are synchronous to ``clk``. ``rst_n`` is a synchronous active-low
+reset. While ``rst_n`` is low no ``valid`` or ``ready`` output is asserted and
+no transfer is accepted on any port. AXI byte order is little-endian. Soft
+values are 8-bit two's complement numbers, positive for bit 0. An input LLR of
+-128 is read as -127, so every soft value inside and out of the block lies in
+[-127, 127].
+
+Builds
+------
+
+``pud_top`` is built in two configurations from one source tree. The file
+list selects the build.
+
+==========  =====  =====  ==========================================
+parameter   large  small  meaning
+==========  =====  =====  ==========================================
+ENGINES     2      1      layered decoder engines
+LLR_LANES   16     8      LLRs per beat on ``s_axis_llr``
+Z_LANES     384    384    lanes per engine
+UCI_LANES   32     32     soft values per beat on the UCI streams
+==========  =====  =====  ==========================================
+
+Ports
+-----
+
+============================  =====  ==========================================================
+port group                    dir    protocol
+============================  =====  ==========================================================
+``clk``, ``rst_n``            in     clock, synchronous active-low reset
+``s_axil_*``                  slave  AXI4-Lite, 12-bit address, 32-bit data, registers
+``m_axi_desc_*``              mstr   AXI4 read, 40-bit address, 64-bit data, 4-bit ID
+``s_axis_llr_*``              slave  AXI4-Stream, LLR_LANES x 8 bits, tkeep, 2-bit tuser, tlast
+``m_axi_harq_*``              mstr   AXI4 read and write, 40-bit address, 256-bit data, 5-bit ID
+``m_axis_ack_*``              mstr   AXI4-Stream, 256 bits, tkeep, 18-bit tuser, tlast
+``m_axis_csi1_*``             mstr   as ``m_axis_ack_*``
+``m_axis_csi2_*``             mstr   as ``m_axis_ack_*``
+``m_axis_tb_*``               mstr   AXI4-Stream, 64 bits, tkeep, 18-bit tuser, tlast
+``irq``                       out    level, high while an enabled interrupt is pending
+============================  =====  ==========================================================
+
+The AXI masters issue INCR bursts with full-width beats only (``arsize`` and
+``awsize`` equal to the bus width). They have no lock, cache, protection,
+QoS or region signals, and the interconnect should drive its defaults for
+them. The descriptor master uses ID 0 only. The HARQ master uses IDs 0 to 31.
+
+Registers
+---------
+
+The register file is 32 bits wide. Reserved bits read as 0 and ignore writes.
+Accesses must be full-word, and ``wstrb`` is ignored. Every access gets an
+OKAY response, and addresses that hold no register read as 0.
+``include/pud_regs.h`` gives the same map to software.
+
+======  ===============  ======  ===========================================================
+offset  name             access  fields
+======  ===============  ======  ===========================================================
+0x000   ID               RO      0x50554401
+0x004   BUILD            RO      [3:0] ENGINES, [12:8] LLR_LANES, [24:16] Z_LANES
+0x008   CTRL             RW      [0] ENABLE descriptor fetch, [1] QUIESCE
+0x00C   STATUS           RO      [0] IDLE, [1] QUIESCED, [8:4] jobs in flight
+0x010   IRQ_STATUS       RW1C    [0] COMPLETION, [1] ERROR, [2] STRAY, [3] QUIESCED
+0x014   IRQ_ENABLE       RW      same bits as IRQ_STATUS
+0x018   RING_BASE_LO     RW      [31:9] ring base address bits 31 to 9
+0x01C   RING_BASE_HI     RW      [7:0] ring base address bits 39 to 32
+0x020   RING_SIZE        RW      [15:0] descriptors in the ring, 1 to 65535
+0x024   RING_TAIL        RW      [15:0] software producer index
+0x028   RING_HEAD        RO      [15:0] hardware consumer index
+0x02C   COMP_LEVEL       RO      [4:0] records in the completion FIFO
+0x030   COMP_POP         WO      write 1 to [0] to drop the head record
+0x040   COMP_DATA0       RO      head record word 0, 0 when the FIFO is empty
+0x044   COMP_DATA1       RO      head record word 1
+0x048   COMP_DATA2       RO      head record word 2
+0x04C   COMP_DATA3       RO      head record word 3
+0x05C   STAT_CLEAR       WO      write 1 to [0] to clear every statistics counter
+0x060   STAT_JOBS        RO      completion records written
+0x064   STAT_BLOCKS      RO      code blocks decoded
+0x068   STAT_CRC_FAIL    RO      transport blocks whose CRC failed
+0x06C   STAT_ITERS       RO      decoder iterations
+0x070   STAT_EARLY_STOP  RO      code blocks that stopped before the iteration limit
+0x074   STAT_FRAME_ERR   RO      jobs with a framing error, plus beats dropped between jobs
+0x078   STAT_DESC_ERR    RO      jobs rejected for a descriptor error
+0x07C   STAT_AXI_ERR     RO      AXI error responses on either master
+0x080   STAT_STRAY       RO      R and B beats that matched nothing outstanding
+======  ===============  ======  ===========================================================
+
+Statistics counters are 32 bits and saturate at their maximum.
+
+Descriptor ring
+---------------
+
+The ring holds RING_SIZE descriptors of 512 bytes, descriptor ``i`` at
+``RING_BASE + 512 i``. The base must be 512-byte aligned. Software fills
+descriptors and then writes RING_TAIL. While CTRL.ENABLE is set and
+QUIESCE is clear, the block fetches descriptor RING_HEAD whenever RING_HEAD
+differs from RING_TAIL and one of its 16 job slots is free. Each fetch is one
+64-beat burst. RING_HEAD advances, wrapping to 0 at RING_SIZE, when the fetch
+has been issued, so software may reuse a descriptor's memory once RING_HEAD
+has passed it and the last beat has been read (that is, once the job's
+completion record exists, or at any time after RING_HEAD has moved on by two).
+
+RING_BASE_LO, RING_BASE_HI and RING_SIZE can be written only while
+CTRL.ENABLE is clear and STATUS.IDLE is set. Writes at other times are
+ignored. A write to RING_SIZE also clears RING_HEAD. A RING_TAIL write of a
+value not below RING_SIZE is ignored. Software owns the ring's fullness: the
+block treats RING_HEAD equal to RING_TAIL as empty.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 128 little-endian 32-bit words. Words 16 to 85 hold 14 symbol
+records of 5 words each. Words 86 to 127 are ignored.
+
+====  ========  ============================================================================
+word  bits      field
+====  ========  ============================================================================
+0     15:0      TAG, returned with every output of the job
+0     16        PART1, part-1 pass (HARQ-ACK and CSI part 1 only)
+0     17        BYPASS, the LLRs arrive already descrambled
+0     18        COMBINE, the HARQ buffer holds earlier transmissions of this TB
+0     19        ES_SYN, stop early on a zero syndrome
+0     20        ES_CRC, stop early on a passing code-block CRC
+0     31:24     MAGIC, must be 0xA5
+1     20:0      A, transport block size in bits (0 for a UCI-only job)
+1     24        BG, 0 for base graph 1, 1 for base graph 2
+1     31:28     QM, modulation order 1, 2, 4, 6 or 8
+2     2:0       NL, layers 1 to 4
+2     5:4       RV, redundancy version
+2     11:8      NSYM, symbol records in use, 1 to 14
+2     21:16     ITER_LIMIT, 1 to 63
+2     27:24     OFFSET, min-sum offset in message units
+2     31:28     PROCESS, HARQ process 0 to 15
+3     31:9      HARQ_BASE bits 31 to 9 (UE base, 512-byte aligned)
+4     7:0       HARQ_BASE bits 39 to 32
+5     31:9      PROC_STRIDE, bytes between HARQ processes, bits 31 to 9
+6     14:0      NREF, circular-buffer limit N_ref in bits, 0 for none
+7     15:0      RNTI
+7     25:16     NID, data scrambling identity
+8     10:0      O_ACK, HARQ-ACK payload bits
+9     20:0      G_ACK, HARQ-ACK LLRs in the job
+10    10:0      O_CSI1, CSI part 1 payload bits
+11    20:0      G_CSI1, CSI part 1 LLRs in the job
+12    10:0      O_CSI2, CSI part 2 payload bits
+13    20:0      G_CSI2, CSI part 2 LLRs in the job
+14    20:0      G_ULSCH, UL-SCH LLRs in the job, punctured positions included
+====  ========  ============================================================================
+
+Symbol record ``s`` (0 to 13) occupies words ``16 + 5 s`` to ``20 + 5 s``.
+
+====  ======  ========================================================================
+word  bits    field
+====  ======  ========================================================================
++0    11:0    NRE, data REs of the symbol sent on the LLR stream
++0    12      HOP, first symbol of the second frequency hop
++0    13      DMRS, the symbol carries DMRS
++1    11:0    RSV_CNT, reserved REs (HARQ-ACK of at most 2 bits only)
++1    27:16   RSV_D, spacing of the reserved REs
++2    11:0    ACK_CNT, HARQ-ACK REs
++2    27:16   ACK_D, spacing of the HARQ-ACK REs
++3    11:0    CSI1_CNT, CSI part 1 REs
++3    27:16   CSI1_D, spacing of the CSI part 1 REs
++4    11:0    CSI2_CNT, CSI part 2 REs
++4    27:16   CSI2_D, spacing of the CSI part 2 REs
+====  ======  ========================================================================
+
+The plan is L1 software's output of the UCI multiplexing procedure of 38.212,
+6.2.7. In each symbol the data REs are numbered 0 to NRE - 1 in the order they
+arrive, and every RE carries NL x QM LLRs. The block assigns every RE to a
+class by these rules:
+
+1. The reserved REs are REs ``j RSV_D`` for ``j < RSV_CNT``.
+2. With a HARQ-ACK payload of 1 or 2 bits, the HARQ-ACK REs are elements
+   ``j ACK_D`` for ``j < ACK_CNT`` of the reserved REs, counted in order.
+   With a larger payload they are REs ``j ACK_D`` of the symbol, and
+   RSV_CNT must be 0. This follows the standard, which counts the spacing of a
+   1- or 2-bit HARQ-ACK over the reserved set.
+3. CSI part 1 takes elements ``j CSI1_D`` for ``j < CSI1_CNT`` of the REs
+   that are neither HARQ-ACK nor reserved.
+4. CSI part 2 takes elements ``j CSI2_D`` for ``j < CSI2_CNT`` of the REs that
+   are neither CSI part 1 nor HARQ-ACK of more than 2 bits. Reserved REs are
+   available to it.
+5. UL-SCH takes every other RE.
+
+A HARQ-ACK RE of a 1- or 2-bit payload also stays in the class that owns the
+reserved RE under rules 4 and 5. That class receives NL x QM zero LLRs in its
+place, and the HARQ-ACK class receives the real LLRs.
+
+For example, a symbol of 120 REs with RSV_CNT = 40, RSV_D = 3, a 1-bit
+HARQ-ACK with ACK_CNT = 20 and ACK_D = 2 puts HARQ-ACK on REs 0, 6, 12 and so
+on up to 114.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The front end rejects a descriptor whose MAGIC is wrong, whose QM, NL, NSYM,
+BG or ITER_LIMIT is out of range, whose A needs a code block size that
+38.212, 5.2.2 cannot form (K' not an integer, or Zc above 384), whose counts
+do not fit their sets in some symbol (``(CNT - 1) x D`` not below the size of
+the set that rule counts over, or D = 0 with CNT > 0), whose class LLR totals
+from the plan differ from G_ACK, G_CSI1, G_CSI2 and G_ULSCH, or whose UCI
+payload needs a rate-matched length of more than 8192 bits per polar segment.
+A rejected job produces no output on any stream and no HARQ traffic. Its
+completion record carries the DESC error flag, and the job's LLR beats are
+still drained from the LLR stream. A descriptor read with an error response is
+treated the same way with the DESC_AXI flag.
+
+Derived parameters
+~~~~~~~~~~~~~~~~~~
+
+The front end derives every code parameter from the descriptor by 38.212,
+5.2.2 (segmentation, with the TB CRC of 24 bits when A > 3824 and 16 bits
+otherwise), 5.3.2 (lifting size and K), 5.4.2.1 (N, Ncb with
+``Ncb = min(N, NREF)`` when NREF is not 0, the E of each block, and k0 by
+Table 5.4.2.1-2) and 6.3.2 for the UCI (polar code parameters and
+segmentation, small block codes for 1 to 11 bits). BG comes from the
+descriptor and is not derived. A job with COMBINE set runs every row of its
+base graph in the decoder. A job without it runs only the rows whose parity
+columns this transmission reaches, and never fewer than 4.
+
+LLR stream
+----------
+
+=======================  ======================================================
+signal                   meaning
+=======================  ======================================================
+``tdata[8 i + 7:8 i]``   LLR ``i`` of the beat
+``tkeep[i]``             LLR ``i`` is present
+``tuser[0]``             first beat of a symbol
+``tuser[1]``             first beat of a job
+``tlast``                last beat of a job
+=======================  ======================================================
+
+A job's beats carry its symbols in order. Every symbol starts on a new beat,
+and only a symbol's last beat may be partial, with tkeep set on lanes 0 up to
+the last LLR. Inside a symbol the REs come in the order of the plan, and each
+RE carries its NL x QM LLRs in codeword order. DMRS and PTRS REs are not
+sent. The job's LLRs are descrambled with the Gold sequence of 38.211, 5.2.1,
+``c_init = RNTI x 2^15 + NID``: LLR ``i`` of the job, counting every LLR of
+every symbol, is negated when ``c(i)`` is 1, unless BYPASS is set.
+
+A job opens only on a beat with ``tuser[1]`` set, and takes the next
+descriptor in ring order. The block holds ``tready`` low on a job-start beat
+until that descriptor has been fetched. Framing is checked against the plan.
+
+==================================================  =============================================================
+case                                                outcome
+==================================================  =============================================================
+beat without a job-start mark while no job is open  accepted and dropped, counted in STAT_FRAME_ERR
+``tuser[0]`` or ``tkeep`` disagrees with the plan   FRAME error, the plan's counts are used
+``tlast`` before the planned end                    rest of the job is zero LLRs (erasures), FRAME error
+planned end reached without ``tlast``               job ends, beats dropped up to the next job-start mark, FRAME error
+job-start mark inside an open job                   rest of the job is erasures, FRAME error, the beat opens the next job
+rejected job                                        its beats are dropped up to ``tlast`` or the next job-start mark
+==================================================  =============================================================
+
+Because only a marked beat opens a job, leftover beats of an aborted job, for
+example after a quiesce and reset while the stream partner kept its data, are
+dropped and never shift later jobs. During quiesce the stream is still
+accepted and dropped.
+
+UCI streams
+-----------
+
+Each of ``m_axis_ack``, ``m_axis_csi1`` and ``m_axis_csi2`` carries one packet
+per code segment of its class, in ring order of jobs, and segment 0 before
+segment 1. Value ``k`` of a packet sits in byte lane ``k mod 32`` of beat
+``k div 32``, and ``tkeep`` marks the valid lanes of the last beat.
+
+=============  =========================================================
+tuser bits     meaning
+=============  =========================================================
+15:0           TAG of the job
+16             segment index
+17             ABORT, the packet was cut short by a quiesce
+=============  =========================================================
+
+A packet holds the recovered soft values of the code word before rate
+matching: 1 value (c0) for a 1-bit payload, 3 values (c0, c1, c2) for a
+2-bit payload, 32 values for the Reed-Muller code of 3 to 11 bits, and the N
+values ``d_0`` to ``d_{N-1}`` of the polar code word for a segment of a
+polar-coded payload. Each value is the exact sum of every LLR that folds onto
+that position, saturated to [-127, 127]. Punctured polar positions are 0 and
+shortened ones are +127. A class whose payload is 0 has no packet. A part-1
+pass has no CSI part 2 packet. The HARQ-ACK class leaves within 64 cycles of
+the LLR beat that carries its last RE being accepted.
+
+Transport block stream
+----------------------
+
+``m_axis_tb`` carries one packet per job with UL-SCH (A > 0, not a part-1
+pass, not rejected). The A bits come first, packed with the first bit in the
+MSB of byte 0. Byte ``n`` of the packet sits in ``tdata[8 (n mod 8) + 7 : 8 (n
+mod 8)]`` of beat ``n div 8``, and ``tkeep`` marks valid bytes on the last
+data beat. Pad bits of a partial last byte are 0. A status beat follows with
+``tuser[16]`` and ``tlast`` set, all of ``tkeep`` set and this status word in
+``tdata``. The packet is sent whether or not the CRC passed.
+
+=======  ==================================================================
+bits     status word field
+=======  ==================================================================
+0        CRC_OK, the transport block CRC passed
+1        ABORT, the packet was cut short by a quiesce
+15:8     FAILED_CBS, code blocks whose CRC24B failed (for C = 1, 1 when the TB CRC failed)
+23:16    C, code blocks
+29:24    MAX_ITERS, most iterations any code block ran
+39:32    EARLY_STOPS, code blocks that stopped before the iteration limit
+55:40    ITER_SUM, iterations of all code blocks, saturating
+=======  ==================================================================
+
+``tuser[15:0]`` carries the TAG on every beat and ``tuser[17]`` the ABORT
+flag on the beat that closes an aborted packet.
+
+HARQ soft buffer
+----------------
+
+Each code block of a job has a region at ``HARQ_BASE + PROCESS x PROC_STRIDE
++ r x 25600`` bytes, where ``r`` is the block index. The region holds the
+``Ncb - F`` values of the circular buffer that are not filler bits, in
+circular-buffer order, 32 to a 256-bit line. Value ``32 L + i`` sits in bits
+``8 i + 7`` to ``8 i`` of line ``L``. Values past ``Ncb - F`` in the last line
+are written as 0. Software must give every UE and process its own region and
+must not change the region of a process while one of its jobs is in flight.
+
+A job without COMBINE reads nothing and writes every line of every block with
+the new values, where positions that the transmission did not reach are 0. A
+job with COMBINE reads every line, adds the new values to the old ones with
+saturation to [-127, 127], decodes the sum, and writes back the lines that the
+transmission reached. Lines it did not reach keep their contents.
+
+Reads are 16-beat bursts (the last burst of a block may be shorter), with up
+to 32 outstanding under distinct IDs, and responses may return in any order
+across IDs. Jobs that share a region behave as if each job's reads and writes
+happened in ring order: a combining job always sees the write-back of every
+earlier job on that region. An R or B beat whose ID has nothing outstanding is
+accepted, dropped and counted in STAT_STRAY. An error response on R or B marks
+the job with the HARQ_AXI flag, and a failed read is taken as zeros.
+
+Completion records
+------------------
+
+When every output of a job has left the block, a 4-word record is written to
+the completion FIFO, in ring order. The FIFO holds 16 records. While it is
+full no further job completes, and the outputs of later jobs wait, so no
+record is lost. Software reads COMP_DATA0 to COMP_DATA3 and then writes
+COMP_POP. A read of COMP_DATA while COMP_POP is written in the same cycle
+returns the record before the pop.
+
+=====  ======  =================================================================
+word   bits    field
+=====  ======  =================================================================
+0      15:0    TAG
+0      23:16   error flags: [0] DESC, [1] FRAME, [2] HARQ_AXI, [3] DESC_AXI, [4] ABORT
+0      24      TB_CRC_OK
+0      25      TB_PRESENT, a TB packet was sent
+0      26      PART1, the job was a part-1 pass
+1      7:0     C
+1      15:8    FAILED_CBS
+1      21:16   MAX_ITERS
+1      31:24   EARLY_STOPS
+2      15:0    ITER_SUM
+3      31:0    reserved, 0
+=====  ======  =================================================================
+
+Interrupts
+----------
+
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+COMPLETION is set when a record enters the FIFO, ERROR when a record with any
+error flag enters it, STRAY when a stray R or B beat is dropped, and QUIESCED
+when a quiesce completes. Software clears a bit by writing 1 to it. If an
+event and a clearing write meet in one cycle, the bit stays set.
+
+Quiesce and reset
+-----------------
+
+AXI has no abort, so software quiesces the block before a reset. Setting
+CTRL.QUIESCE stops descriptor fetches and new HARQ requests. Write bursts
+whose address was accepted finish with every strobe off. R and B responses
+are drained until nothing is outstanding. Open output packets close at once
+with ``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
+error flag. STATUS.QUIESCED is then set. Clearing CTRL.QUIESCE resumes normal
+operation, and jobs fetched afterwards run normally.
+
+A reset of the block alone is safe after a quiesce. Without one it is allowed
+only when the interconnect and the stream partners are reset together with
+the block. After reset the registers hold their reset values (CTRL = 0, the
+ring registers 0, the FIFO empty, the counters 0), the first job opens on the
+next job-start mark, and late R or B beats of requests from before the reset
+are dropped as strays.
+
+Where requests meet
+-------------------
+
+===============================================  ================================================================
+meeting                                          outcome
+===============================================  ================================================================
+RING_TAIL written while a fetch is in progress   the fetch completes; the new tail is used for the next decision
+COMP_POP with an empty FIFO                      ignored
+a record enters the FIFO while COMP_POP pops     both happen; COMP_LEVEL is unchanged
+STAT_CLEAR while a counter increments            the counter reads 0 afterwards
+CTRL.ENABLE cleared during a fetch               the fetch completes and the job runs; no further fetch
+two jobs on one HARQ region                      ring order, as stated under HARQ soft buffer
+UCI, TB and completion of one job                free order between streams; each stream is in ring order
+===============================================  ================================================================
