@@ -1,9 +1,21 @@
-# Tool commands for simulation, lint, synthesis, layout and equivalence
+# Simulator, synthesis, router and equivalence commands
 SIM := poppy sim
+SYN := gatesyn
+PNR_EXE := /usr/local/bin/laypnr
+
+MACRO_MODELS := $(wildcard dv/models/*.v)
+SYN_OURS := $(foreach m,$(MACRO_MODELS),--ours $(m))
 
 # $(1) test name, $(2) file list, $(3) top module, $(4) extra options
 define sim_test
 	@mkdir -p $(BUILD_DIR)/sim/$(1)
-	$(SIM) -f $(2) --top $(3) --seed $(SEED) $(4) +build=$(BUILD) > $(BUILD_DIR)/sim/$(1)/sim.log 2>&1; \
-	  status=$$?; tail -n 5 $(BUILD_DIR)/sim/$(1)/sim.log; exit $$status
+	cd $(BUILD_DIR)/sim/$(1) && $(SIM) -F $(CURDIR)/$(2) --top $(3) --timescale 1ns/1ps --seed $(SEED) $(4) +build=$(BUILD) > sim.log 2>&1; \
+	  status=$$?; tail -n 5 sim.log; exit $$status
+endef
+
+# Design read for unintended latches, loops and undriven or multiply driven nets
+define elab_build
+	@mkdir -p $(BUILD_DIR)/elab
+	$(SYN) lint --top pud_top --rules chip --no-latches $(SYN_OURS) -f rtl/pud_$(1).f \
+	  > $(BUILD_DIR)/elab/$(1).log 2>&1; status=$$?; tail -n 3 $(BUILD_DIR)/elab/$(1).log; exit $$status
 endef
