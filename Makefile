@@ -36,5 +36,20 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Lint both shipped builds; waivers and their reasons are in rtl/lint.vlt
+LINT_BUILDS := large small
+VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint.vlt
+
+lint:
+	@for b in $(LINT_BUILDS); do \
+	  echo "lint $$b"; \
+	  $(VERILATOR_LINT) -f rtl/pud_$$b.f $(MACRO_MODELS) --top-module pud_top || exit 1; \
+	  slang --quiet -f rtl/pud_$$b.f $(MACRO_MODELS) --top pud_top || exit 1; \
+	done
+
+elab:
+	$(call elab_build,large)
+	$(call elab_build,small)
+
 clean:
 	rm -rf $(BUILD_DIR)

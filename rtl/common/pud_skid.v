@@ -19,10 +19,11 @@ module pud_skid #(
   reg             s_ready_reg;
 
   wire push = s_valid && s_ready;
-  wire pop = main_valid_reg && m_ready;
+  wire pop = m_valid && m_ready;
 
-  assign s_ready = s_ready_reg;
-  assign m_valid = main_valid_reg;
+  // Nothing is offered or taken while in reset
+  assign s_ready = rst_n && s_ready_reg;
+  assign m_valid = rst_n && main_valid_reg;
   assign m_data = main_data_reg;
 
   // Skid entry fills only when the output stalls, and ready follows it
