@@ -11,11 +11,12 @@ PYTHON ?= python3
 TESTS :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
+MODEL_JOBS :=
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: all lint elab test ber formal model coverage mutants synth pnr clean
+.PHONY: all ci lint elab test ber formal model coverage mutants synth pnr clean
 
 all: lint elab test
 
@@ -50,6 +51,43 @@ lint:
 elab:
 	$(call elab_build,large)
 	$(call elab_build,small)
+
+# CI runs every check, counts each one, and ends with the totals of all of them
+CI_CHECKS := lint elab formal
+
+ci:
+	@mkdir -p $(BUILD_DIR)
+	@pass=0; fail=0; \
+	for c in $(CI_CHECKS); do \
+	  if $(MAKE) --no-print-directory $$c > $(BUILD_DIR)/ci-$$c.log 2>&1; then \
+	    pass=$$((pass + 1)); echo "PASS $$c"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$c"; tail -n 30 $(BUILD_DIR)/ci-$$c.log; \
+	  fi; \
+	done; \
+	$(MAKE) --no-print-directory test BUILD=$(BUILD) SEED=$(SEED) | tee $(BUILD_DIR)/ci-test.log; \
+	tp=$$(tail -n 1 $(BUILD_DIR)/ci-test.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
+	tf=$$(tail -n 1 $(BUILD_DIR)/ci-test.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
+	if [ -z "$$tp" ]; then tp=0; tf=1; fi; \
+	pass=$$((pass + tp)); fail=$$((fail + tf)); \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Each proof area adds a name to FORMAL_JOBS and a rule formal-NAME
+formal:
+	@if [ -z "$(strip $(FORMAL_JOBS))" ]; then echo "no proofs registered"; exit 1; fi
+	@fail=0; for j in $(FORMAL_JOBS); do \
+	  if $(MAKE) --no-print-directory formal-$$j; then echo "PROVED $$j"; else echo "FAILED $$j"; fail=1; fi; \
+	done; exit $$fail
+
+# Murphi models run outside CI
+model:
+	@if [ -z "$(strip $(MODEL_JOBS))" ]; then echo "no models registered"; exit 1; fi
+	@fail=0; for j in $(MODEL_JOBS); do $(MAKE) --no-print-directory model-$$j || fail=1; done; exit $$fail
+
+# Fixed-point BLER against the floating-point layered decoder
+ber:
+	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC)
 
 clean:
 	rm -rf $(BUILD_DIR)

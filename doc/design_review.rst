@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. A second reading of the plan and
+the requirements added cases S1 to S3. Each row gives the failing case, its
+severity, the fix the design carries, and the test or run that covers it. The
+verification chapter lists which of these tests run today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R1
+     - A new transmission on HARQ process 3 is followed by a combining job on
+       the same process. The second job's prefetch is issued before the first
+       job's write-back exists, so it combines with older values and then
+       overwrites them. Counting reads as outstanding until used would make
+       the first write wait for the second read, a deadlock.
+     - high
+     - Block writes enter the hazard table in job order when the block is
+       announced. A younger read waits for every older write of the block up
+       to its B response. An older write never waits for a younger read.
+     - HARQ unit test of back-to-back jobs on one process (new then combine,
+       combine then combine, C of 1 and 3); the Murphi models; the top-level
+       two-job test.
+   * - R2
+     - Layer l writes column 0 last and layer l+1 writes it first. The second
+       read-modify-write re-reads before the first write lands, and layer l's
+       update is lost.
+     - high
+     - Writes in flight are forwarded by column index into the write
+       stream's re-read. The model does the same.
+     - Engine test with same-column writes one and two cycles apart; bound
+       assertion that no re-read misses a pending write.
+   * - R3
+     - With about 10 cycles from a layer's reads to its writes, columns 0 and
+       1 are read stale tens of times per iteration and the BLER cost is
+       unmeasured against the 0.2 dB budget.
+     - high
+     - Writes are forwarded into the read stream, the loop is kept near 10
+       cycles, the schedule generator orders layers and columns against stale
+       reads, and the model's BLER with the real schedule is measured early.
+     - ``make ber`` for BG1 Zc=384 and BG2 Zc=52 with stale reads per
+       iteration.
+   * - R4
+     - Polar HARQ-ACK with K = 71, E = 1104, N = 1024. A byte-wide segment
+       buffer needs 1024 cycles to read out, and a 31-row staging flush
+       after the last RE alone exceeds 64 cycles.
+     - high
+     - Segment buffers of 32 banks written at deinterleaved addresses, and
+       double-buffered staging that flushes each row once it completes.
+     - UCI rate recovery latency test with N = 1024 and T mod 16 = 15; the
+       top-level HARQ-ACK latency test with UL-SCH and HARQ reads in flight.
+   * - R5
+     - A retransmission at BG1 Zc=384 with E = 12672 must read 792 old lines.
+       Eight-beat bursts with 32 IDs at 400 cycles deliver 0.64 lines per
+       cycle, so the ingest stalls a third of the time.
+     - high
+     - 16-beat bursts, a 512-line reorder buffer, write-back of touched lines
+       only. The HARQ rate limits the input only for E below (Ncb - F) / 2.
+     - Top-level retransmission at E = 12672 counting input stall cycles;
+       HARQ unit throughput measurement.
+   * - R6
+     - CSI part 1 reports a rank that enlarges CSI part 2 beyond the plan, so
+       CSI part 2 and UL-SCH are misrouted.
+     - high
+     - A part-1 pass returns HARQ-ACK and CSI part 1 and drops the rest. The
+       job is then submitted again with the final plan over the same LLRs.
+     - Demultiplexer test of the part-1 pass; top-level part-1 pass followed
+       by the full job.
+   * - R7
+     - BG1 Zc=384 with rv order 0, 2, 3, 1 and combining. The rv 1 job alone
+       reaches column 42, so rows 21 to 45 are skipped although the buffer
+       holds higher columns.
+     - medium
+     - A combining job runs every row of its graph.
+     - Front end test of the row count; top-level four-transmission sequence.
+   * - R8
+     - Reset while 32 HARQ reads, a descriptor read and a partial write burst
+       are outstanding and the interconnect is not reset. Old responses are
+       taken as new data and leftover W beats go to the old address.
+     - high
+     - Quiesce stops new requests, completes accepted write bursts with
+       strobes off, drains R and B, closes open packets with an abort flag
+       and reports idle. Stray responses are dropped and counted.
+     - HARQ unit test of reset with reads outstanding; top-level reset after
+       quiesce and an access in the first cycle after reset.
+   * - R9
+     - Job n lacks tlast and jobs n+1 and n+2 have equal lengths. Dropping
+       beats until tlast discards n+1 and feeds n+2 to n+1.
+     - high
+     - A job-start mark opens every job. A job ends at its planned length and
+       beats are dropped only up to the next job-start mark. Rejected jobs
+       still get an ingest record so their beats drain.
+     - Ingest test of a missing tlast followed by two equal jobs, and of a
+       rejected job followed by a good one.
+   * - R10
+     - BG1, A = 8048, F = 376. A row run crosses the filler gap and lands on
+       two lines of the same bank. The same happens at the Ncb wrap.
+     - medium
+     - Code-block buffers and the HARQ image hold only non-filler positions.
+       A run split at the wrap takes a second cycle, and back-to-back updates
+       of one line are forwarded.
+     - UL-SCH rate recovery tests of A = 8048 rv 0 QPSK, rv 3 through the
+       fillers, and BG1 Zc = 15.
+   * - R11
+     - One-beat symbols (one PRB of QPSK, or DMRS symbols with 6 data REs)
+       leave no time for a 4 to 5 cycle jump-ahead between symbols.
+     - medium
+     - The ingest computes the start state of every symbol of the queued
+       jobs while the current job streams.
+     - Ingest test of a job of one-beat symbols with no idle cycle at any
+       symbol start.
+   * - S1
+     - 100 HARQ-ACK bits (N = 1024) fill one symbol of 84 REs with 4 layers
+       and Qm = 6, 2016 LLRs in a 63-column triangle. Most rows of a
+       16-column group complete in its last column, and a flush of one row
+       per cycle leaves about 39 cycles after the last RE, about 71 cycles
+       with the output beats.
+     - high
+     - The staging buffer flushes at least two rows per cycle, with staging
+       and segment-buffer banks that sustain it. The latency for symbols
+       filled with HARQ-ACK is computed in the UCI rate recovery chapter.
+     - UCI rate recovery latency test of the dense case at full input rate.
+   * - S2
+     - After a quiesce and reset in mid-job, the stream partner still holds
+       the rest of job J. J's leftover beats open the next job, J's tlast
+       ends it early, and every later job is shifted onto its predecessor's
+       data for good.
+     - high
+     - Only a beat with the job-start mark opens a job. After reset and after
+       every job end, including an early tlast, unmarked beats are accepted
+       and dropped.
+     - Ingest tests of leftover beats after reset and after an early tlast.
+   * - S3
+     - A 1-bit HARQ-ACK in a symbol with 40 reserved REs at spacing 3 and
+       d = 2 from the standard. Counting the spacing over the whole symbol
+       puts HARQ-ACK on REs 0, 2, 4 and so on, most of which are not
+       reserved.
+     - high
+     - For payloads of at most 2 bits the spacing counts over the reserved
+       REs, as 38.212, 6.2.7 does. The descriptor definition says so.
+     - Demultiplexer test of the 120-RE case; the model's multiplexer
+       produces the plan from the standard procedure.
