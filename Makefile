@@ -12,6 +12,7 @@ TESTS :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
 MODEL_JOBS :=
+MUTANT_UNITS :=
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
@@ -79,6 +80,11 @@ formal:
 	@fail=0; for j in $(FORMAL_JOBS); do \
 	  if $(MAKE) --no-print-directory formal-$$j; then echo "PROVED $$j"; else echo "FAILED $$j"; fail=1; fi; \
 	done; exit $$fail
+
+# One-line faults of the units whose own tests pass, each on a copy of the tree
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "no mutant units registered"; exit 1; fi
+	$(PYTHON) dv/mutants/run.py --only $(MUTANT_UNITS) --jobs $(shell nproc)
 
 # Murphi models run outside CI
 model:

@@ -1,0 +1,76 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.tsv to a copy of the tree and run its test."""
+import argparse
+import concurrent.futures
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+WAIVED = Path(__file__).with_name("waived.tsv")
+COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include"]
+
+
+def run_one(row, work, timeout):
+    ident, unit, kind, name, number, old, new, test = row
+    tree = work / ident
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, tree / item)
+    target = tree / name
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    target.write_text("".join(lines))
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=tree,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out is no kill)"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", nargs="*", help="mutant ids or unit names")
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    waived = set()
+    if WAIVED.exists():
+        waived = {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:] if line}
+    if args.only:
+        rows = [row for row in rows if row[0] in args.only or row[1] in args.only]
+    if not rows:
+        print("no mutants selected")
+        print("0 passed, 1 failed")
+        return 1
+    killed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, Path(args.work), args.timeout), rows))
+    for row, outcome in zip(rows, outcomes):
+        print(f"{row[0]} {row[1]} {row[3]}:{row[4]} {outcome}")
+        if outcome == "killed" or row[0] in waived:
+            killed += 1
+        else:
+            failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
