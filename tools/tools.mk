@@ -19,3 +19,10 @@ define elab_build
 	$(SYN) lint --top pud_top --rules chip --no-latches $(SYN_OURS) -f rtl/pud_$(1).f \
 	  > $(BUILD_DIR)/elab/$(1).log 2>&1; status=$$?; tail -n 3 $(BUILD_DIR)/elab/$(1).log; exit $$status
 endef
+
+# Slow-corner synthesis of a top from a file list: $(1) top, $(2) file list, $(3) output folder
+define synth_run
+	@mkdir -p $(3)
+	$(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
+	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(3)/synth.log; cat $(3)/timing.rpt 2>/dev/null; exit $$status
+endef
