@@ -86,6 +86,13 @@ mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "no mutant units registered"; exit 1; fi
 	$(PYTHON) dv/mutants/run.py --only $(MUTANT_UNITS) --jobs $(shell nproc)
 
+# Full-size synthesis of one build, or of one unit with SYNTH_TOP and SYNTH_F
+SYNTH_TOP ?= pud_top
+SYNTH_F ?= $(RTL_F)
+
+synth:
+	$(call synth_run,$(SYNTH_TOP),$(SYNTH_F),$(BUILD_DIR)/synth/$(SYNTH_TOP)-$(BUILD))
+
 # Murphi models run outside CI
 model:
 	@if [ -z "$(strip $(MODEL_JOBS))" ]; then echo "no models registered"; exit 1; fi
