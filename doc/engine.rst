@@ -1,0 +1,274 @@
+LDPC engine and shift network
+=============================
+
+The engine (``pud_ldpc_engine``) decodes one LDPC code block at a time with
+offset min-sum in layers, one circulant per cycle. A block goes through four
+phases. Its channel values arrive over ``ld`` into the engine's own channel
+buffer, they are loaded into the APP memory at one column per cycle, the
+layers run back to back for up to ITER_LIMIT iterations, and the decoded bits
+wait in an output buffer until ``dec`` takes them. The channel buffer fills
+while the previous block decodes, and the output buffer drains while the next
+block decodes, so only the load phase sits between two decodes.
+
+Every decision of the engine is fixed by its inputs. Once a decode starts it
+never stalls, so the cycle of every read and write, and with it every stale
+read, follows from the schedule alone. This chapter gives the rules that a
+bit-exact model needs.
+
+Ports
+-----
+
+=======================  ===  ====================  ==============================================
+port                     dir  width                 meaning
+=======================  ===  ====================  ==============================================
+``clk``, ``rst_n``       in   1                     clock, synchronous active-low reset
+``s_cmd_valid/ready``    in   1                     block command handshake
+``s_cmd_data``           in   ``PUD_ECMD_W``        block command
+``s_ld_valid/ready``     in   1                     channel line handshake
+``s_ld_data``            in   256                   32 values of the non-filler circular buffer
+``s_ld_last``            in   1                     last line of the block
+``m_dec_valid/ready``    out  1                     decoded beat handshake
+``m_dec_data``           out  64                    decoded bits
+``m_dec_last``           out  1                     last beat of the block
+``m_dec_hdr``            out  ``PUD_DHDR_W``        block header, stable over the block's beats
+``quiesce``              in   1                     take no new command
+``idle``                 out  1                     no block held anywhere in the engine
+``stat_valid``           out  1                     one-cycle pulse when a block's decode ends
+``stat_iters``           out  ``PUD_ITER_W``        iterations of that block
+``stat_cycles``          out  16                    cycles from its first read slot to its decision
+=======================  ===  ====================  ==============================================
+
+The parameter ``Z_LANES`` (384) sets the lanes. A smaller value serves proofs
+and unit tests and then limits Zc to ``Z_LANES``.
+
+The command of a block must be sent before or together with the block's first
+``ld`` line. Commands queue two deep. The engine takes the lines of a block
+only while the channel buffer is free, and it holds ``s_ld_ready`` low
+otherwise. While ``quiesce`` is high, ``s_cmd_ready`` stays low. Blocks
+already accepted finish and leave on ``dec``, after which ``idle`` is
+asserted.
+
+The engine uses these command fields: BG, ILS, ZC, KP (K'), F, NF_LEN, ROWS,
+ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C. SLOT, CB, C, KP, CRC_SEL,
+A and TAG are copied into the header. ROWS must be at least 4 and
+ITER_LIMIT at least 1.
+
+Numbers and widths
+------------------
+
+=================  ======  ===============================================
+quantity           bits    range
+=================  ======  ===============================================
+channel value      8       -128 to 127, two's complement
+APP value          10      -511 to 511, saturated
+check message      8       sign and 7-bit magnitude, -127 to 127
+message difference 9       -254 to 254
+offset             4       0 to 15, in message LSBs
+=================  ======  ===============================================
+
+In this chapter ``Kb`` is 22 for BG1 and 10 for BG2 (also when the front end
+picked a smaller Kb for Zc), ``K = Kb Zc``, and ``N_col`` is 68 for BG1 and 52
+for BG2. Column ``c`` holds code bits ``c Zc`` to ``c Zc + Zc - 1``, and lane
+``l`` of it holds code bit ``c Zc + l``. A negative value means bit 1.
+
+Channel buffer and load
+-----------------------
+
+Line ``L`` of ``ld`` holds non-filler values ``32 L`` to ``32 L + 31``, value
+``32 L + i`` in bits ``8 i + 7`` to ``8 i``. A block has
+``ceil(NF_LEN / 32)`` lines and the values past NF_LEN in its last line are
+ignored. Non-filler index ``p`` is circular-buffer index ``q = p`` when
+``p < K' - 2 Zc`` and ``q = p + F`` otherwise, and ``q`` is code bit
+``n = q + 2 Zc``.
+
+When the previous decode has ended and the channel buffer holds a whole block,
+the engine loads its APP memory. Lane ``l`` of column ``c`` (``n = c Zc + l``)
+gets:
+
+#. 0 when ``l >= Zc`` or ``c < 2`` (punctured columns),
+#. +511 when ``K' <= n < K`` (filler bits, known to be 0),
+#. the channel value of ``n`` when that position is below NF_LEN,
+#. 0 otherwise (positions at or beyond Ncb).
+
+The load takes ``N_col`` cycles and every column of the graph is loaded,
+whatever ROWS is. The hard decisions of the systematic columns start from the
+same values.
+
+Decoding
+--------
+
+The check rows run in the layer order of the schedule (below), skipping every
+row at or above ROWS. A layer reads each of its columns in its read order,
+one per read slot. For edge ``k`` of the layer (its position in the read
+order) on column ``c`` with shift ``s = V mod Zc`` (V of the command's set
+index ILS), the read gives the rotated vector
+
+``P[j] = APP[c][(j + s) mod Zc]`` for ``j < Zc``,
+
+where ``APP[c]`` is the column as the read sees it (see `Timing`_). The
+layer's old message on the edge is ``R_old[j]`` (below) and the edge's
+variable-to-check value is ``Q[j] = P[j] - R_old[j]``, kept at full width. Its
+sign bit ``t_k[j]`` is 1 when ``Q[j] < 0`` and its magnitude is
+``min(|Q[j]|, 127)``.
+
+The min finder keeps, per lane, ``min1`` and ``min2`` (both start at 127) and
+``idx``. It takes the edges in read order. A magnitude below ``min1`` moves
+``min1`` to ``min2``, becomes ``min1`` and sets ``idx = k``. Otherwise a
+magnitude below ``min2`` replaces ``min2``. Ties keep the older edge. After
+the last edge the layer's new message is stored in compressed form:
+
+* ``m1 = max(min1 - OFFSET, 0)``, ``m2 = max(min2 - OFFSET, 0)``,
+* ``idx``,
+* ``sp``, the XOR of ``t_k`` over the layer's edges,
+* and the signs ``t_k`` of every edge.
+
+The message of a stored row on edge ``k`` is ``R[j] = -mag`` when
+``sp[j] XOR t_k[j]`` is 1, else ``+mag``, with ``mag = m2[j]`` when
+``idx[j] = k`` and ``m1[j]`` otherwise. ``R_old`` is this message from the
+row's previous iteration, and 0 in the first iteration. ``R_new`` is the
+message just formed.
+
+The writes of a layer go in its write order. The write of edge ``k`` forms
+``D[j] = R_new[j] - R_old[j]`` and rotates it back,
+``D_nat[(j + s) mod Zc] = D[j]``. It then reads the column again, as it is
+then (see `Timing`_), adds ``D_nat`` lane by lane, saturates to -511 to 511
+and writes the sum. Lanes at or above Zc stay 0. A write never overwrites
+another write, so no update is lost, although a read can miss a write that
+comes after it (a stale read).
+
+Example: a lane reads APP = 40 on an edge whose old message is -12, so
+``Q = 52``. If the layer's new message on this edge is +9, then
+``D = 9 - (-12) = 21``, and when the column holds 35 at the time of the write
+(another layer changed it meanwhile), it becomes 56.
+
+Schedule
+--------
+
+``model/ldpc_schedule.py`` holds both base graphs and the schedule, and it
+writes the constant table ``rtl/engine/pud_bg_rom.v``. ``schedule(bg)``
+returns the layers in order, each with its row, its read order (columns), its
+write order (columns), its idle slots (``idle_before[k]`` empty read slots
+just ahead of read ``k``) and the V values of its columns for the 8 set
+indices. An idle slot belongs to the layer of the read that follows it, so it
+is skipped with that layer's row. Each graph has at most 12 idle slots, so an
+iteration with every row active takes at most 328 read slots at BG1 and 209
+at BG2.
+
+``python3 model/ldpc_schedule.py --summary`` prints the layer order, the idle
+count and the stale reads per iteration with every row active.
+
+Timing
+------
+
+Read slots are numbered from 0, the first read slot of the decode. An
+iteration has ``L`` slots, the reads and idle slots of its active layers, and
+iteration ``i`` takes slots ``T_i = i L`` to ``T_i + L - 1``. The slots run
+back to back across layers and iterations.
+
+Let ``r_last`` be the slot of a layer's last read and ``d`` its degree. Its
+writes take ``d`` consecutive cycles from
+
+``W = max(r_last + 11, W_prev + d_prev)``,
+
+where ``W_prev`` and ``d_prev`` belong to the active layer before it (the last
+layer of the previous iteration for the first layer of an iteration, and no
+term at all for the very first layer of the decode). Write ``j`` of the layer
+happens at cycle ``W + j`` on the same count as the read slots.
+
+Visibility follows one rule for both streams:
+
+    A write at cycle ``w`` is seen by a read at slot ``r`` exactly when
+    ``w < r``, and by the column re-read of a write at cycle ``w'`` exactly
+    when ``w < w'``.
+
+A model can therefore keep one APP array and apply, cycle by cycle, first the
+read of that cycle and then the write of that cycle. The edge messages
+(``R_old`` and the signs) of a row never race, because a row comes back only
+one iteration later.
+
+In the RTL the 11 cycles are the read of the APP memory, three stages of the
+forward shift network, the subtraction, the magnitude, the min finder and the
+new row (8 cycles to the first write launch), and then the edge queue, three
+stages of the inverse shift network and the re-read. A read that comes 12
+slots or more after a layer's last read sees that layer's first write.
+
+Early stop and output
+---------------------
+
+**Syndrome.** The read of edge ``k`` also gives hard decisions
+``h_k[j] = (P[j] < 0)``. A layer's parity check passes when the XOR of
+``h_k`` over its edges is 0 in every lane below Zc. A write flips a sign when,
+in some lane, the re-read value and the written value differ in sign. The
+window of iteration ``i`` is the writes at cycles ``T_i`` to ``w_last(i)``,
+the cycle of the last write of iteration ``i``'s last layer. The syndrome of
+iteration ``i`` is clean when every active layer of iteration ``i`` passes and
+no write in its window flips a sign. The columns then hold a code word of the
+active rows, because every read of the iteration saw the same signs.
+
+**Snapshot.** The snapshot of iteration ``i`` is the hard decision of code
+bits 0 to ``K' - 1`` after every write up to ``w_last(i)``. Filler positions
+count as 0.
+
+**CRC.** During the next iteration the engine checks the CRC of snapshot
+``i``: CRC24B when C > 1, otherwise the CRC that CRC_SEL names (CRC24A or
+CRC16). It passes when the remainder of the K' bits, first bit first, is 0.
+The check takes ``Kb + 4`` cycles.
+
+**Decision.** Iteration ``i`` is decided ``Kb + 8`` cycles after
+``w_last(i)``, in this order:
+
+#. ES_SYN set and the syndrome of iteration ``i`` clean: stop with
+   ``PUD_STOP_SYNDROME``.
+#. ES_CRC set and the CRC of snapshot ``i`` passing: stop with
+   ``PUD_STOP_CRC``.
+#. ``i + 1 = ITER_LIMIT``: stop with ``PUD_STOP_LIMIT``.
+
+Otherwise the decode goes on. Reads of iteration ``ITER_LIMIT`` never start.
+At a stop, reads and writes still in flight are dropped. The block's result
+is snapshot ``i`` and its iteration count is ``i + 1``, whichever rule
+stopped it.
+
+**Output.** The result waits in the output buffer and leaves on ``dec`` in
+``ceil(K' / 64)`` beats, bit ``64 b + i`` of the block in bit ``i`` of beat
+``b``, with the bits past K' in the last beat at 0. ``m_dec_hdr`` holds SLOT,
+CB, C, KP, CRC_SEL, A and TAG of the command, ITERS (the iteration count) and
+STOP. When the output buffer is still full at a decision, the engine waits
+before it copies the result in. This is the one wait of the engine, and it
+comes after the decision, so it never changes a decode.
+
+Cycle budget
+------------
+
+With every row active an iteration takes at most ``316 + 12`` slots at BG1
+and ``197 + 12`` at BG2. A block that runs I iterations takes ``N_col + 3``
+load cycles, ``I L`` read slots, the write tail of its last iteration (at most
+40 cycles) and ``Kb + 8`` cycles to the decision. The engine testbench checks
+the slots per iteration, and the engine checker asserts that a block decides
+within ``N_col + 3 + ITER_LIMIT x L + 80`` cycles of its load start.
+
+Shift network
+-------------
+
+``pud_shift #(LANES, WIDTH)`` rotates the first Zc lanes of its input by s,
+``out[j] = in[(j + s) mod Zc]`` for ``j < Zc``, and sets the lanes at and above
+Zc to 0. It needs ``2 <= Zc <= LANES`` and ``0 <= s < Zc``. For ``j < Zc - s``
+the output lane takes the input shifted down by s lanes, and for the other
+lanes below Zc it takes the input shifted up by ``Zc - s``. Both barrel
+shifters run side by side over three pipeline stages, and the last stage
+selects per lane and masks. The output is registered, three cycles after the
+input, and Zc and s travel with the data.
+
+Each engine has two networks. The forward one rotates APP values by s and the
+inverse one rotates differences by ``(Zc - s) mod Zc``. The shift values come
+from the base-graph ROM as ``V mod Zc``. A small pipelined unit forms the
+remainder with ``Zc = a 2^j`` and an odd ``a`` of at most 15, as
+``((V >> j) mod a) 2^j + (V mod 2^j)``, where the inner remainder is nine
+conditional subtractions of ``a 2^m``.
+
+Verification
+------------
+
+``make test-engine`` runs the engine testbench on vectors from
+``dv/engine/gen_vectors.py`` (see ``dv/engine/README.rst``), ``make
+test-shift`` the exhaustive shift test at 384 lanes, and ``make
+formal-shift`` the proof at 8 and 16 lanes.

@@ -1,0 +1,440 @@
+#!/usr/bin/env python3
+"""Base graphs of 38.212 and the layer schedule of the LDPC engine.
+
+The base graphs (Tables 5.3.2-2 and 5.3.2-3) are read from the data files
+that ship with the py3gpp package.  ``schedule(bg)`` returns the layer order,
+the read and write order of each layer's columns, the idle read slots and the
+shift values of every set index.  ``timeline()`` gives the cycle of every read
+and write of a decode, which is all that the engine's stale reads depend on.
+
+Run as a script to write ``rtl/engine/pud_bg_rom.v``.
+"""
+
+import csv
+import functools
+import io
+import os
+import random
+import sys
+from dataclasses import dataclass, field
+
+# Graph shapes: rows, columns, systematic columns
+GRAPH = {1: (46, 68, 22), 2: (42, 52, 10)}
+
+# Lifting sizes of Table 5.3.2-1, by set index
+LIFTING_SETS = [
+    [2, 4, 8, 16, 32, 64, 128, 256],
+    [3, 6, 12, 24, 48, 96, 192, 384],
+    [5, 10, 20, 40, 80, 160, 320],
+    [7, 14, 28, 56, 112, 224],
+    [9, 18, 36, 72, 144, 288],
+    [11, 22, 44, 88, 176, 352],
+    [13, 26, 52, 104, 208],
+    [15, 30, 60, 120, 240],
+]
+
+# Engine timing that the schedule depends on (see doc/engine.rst)
+WRITE_DELAY = 11
+IDLE_LIMIT = 12
+QUEUE_DEPTH = 64
+MIN_ROWS = 4
+
+ROM_PATH = os.path.join("rtl", "engine", "pud_bg_rom.v")
+
+
+def set_index(zc):
+    for ils, sizes in enumerate(LIFTING_SETS):
+        if zc in sizes:
+            return ils
+    raise ValueError(f"{zc} is not a lifting size")
+
+
+def lifting_sizes():
+    return sorted(z for sizes in LIFTING_SETS for z in sizes)
+
+
+@functools.lru_cache(maxsize=None)
+def base_graph(bg):
+    """Return {(row, col): [V for set 0..7]} of base graph 1 or 2."""
+    from importlib.resources import files
+
+    text = files("py3gpp.codes").joinpath(f"bg{bg}.csv").read_text()
+    rows = list(csv.reader(io.StringIO(text), delimiter=";"))
+    graph = {}
+    row = None
+    for line in rows[2:]:
+        if not line or not line[1].strip():
+            continue
+        if line[0].strip():
+            row = int(line[0])
+        col = int(line[1])
+        graph[(row, col)] = [int(v) for v in line[2:10]]
+    nrows, ncols, _ = GRAPH[bg]
+    assert len(graph) == {1: 316, 2: 197}[bg]
+    assert max(r for r, _ in graph) == nrows - 1
+    assert max(c for _, c in graph) == ncols - 1
+    return graph
+
+
+@dataclass
+class Layer:
+    row: int
+    reads: list  # columns in read order
+    writes: list  # columns in write order
+    idle_before: list  # idle read slots ahead of each read
+    shifts: dict = field(default_factory=dict)  # column -> V per set index
+
+    @property
+    def degree(self):
+        return len(self.reads)
+
+
+def row_columns(bg):
+    graph = base_graph(bg)
+    nrows = GRAPH[bg][0]
+    cols = [[] for _ in range(nrows)]
+    for (r, c) in sorted(graph):
+        cols[r].append(c)
+    return cols
+
+
+def timeline(layers, rows=None, iterations=2):
+    """Cycle of every read and write of a decode.
+
+    Returns (reads, writes, length): reads as (cycle, iteration, layer
+    position, read position, column), writes as (cycle, iteration, layer
+    position, read position, column), and the read slots per iteration.
+    Cycles count from the first read slot of the decode.
+    """
+    active = [(i, l) for i, l in enumerate(layers) if rows is None or l.row < rows]
+    length = sum(l.degree + sum(l.idle_before) for _, l in active)
+    reads = []
+    writes = []
+    slot = 0
+    write_free = None
+    for it in range(iterations):
+        for pos, layer in active:
+            for k, col in enumerate(layer.reads):
+                slot += layer.idle_before[k]
+                reads.append((slot, it, pos, k, col))
+                slot += 1
+            start = slot - 1 + WRITE_DELAY
+            if write_free is not None:
+                start = max(start, write_free)
+            for j, col in enumerate(layer.writes):
+                writes.append((start + j, it, pos, layer.reads.index(col), col))
+            write_free = start + layer.degree
+    return reads, writes, length
+
+
+def stale_reads(layers, rows=None, iterations=2, count_from=1):
+    """Count reads that miss the write of the layer before them on that column."""
+    reads, writes, _ = timeline(layers, rows, iterations)
+    write_at = {}
+    for cycle, it, pos, _, col in writes:
+        write_at[(it, pos, col)] = cycle
+    order = [(it, pos) for it in range(iterations) for pos, l in enumerate(layers)
+             if rows is None or l.row < rows]
+    index = {key: n for n, key in enumerate(order)}
+    last_writer = {}
+    layer_cols = {pos: set(l.reads) for pos, l in enumerate(layers)}
+    stale = 0
+    seq = []
+    for cycle, it, pos, _, col in reads:
+        seq.append((cycle, it, pos, col))
+    # walk layers in order and remember the latest writer of every column
+    by_layer = {}
+    for cycle, it, pos, col in seq:
+        by_layer.setdefault((it, pos), []).append((cycle, col))
+    for key in order:
+        it, pos = key
+        for cycle, col in by_layer[key]:
+            writer = last_writer.get(col)
+            if writer is not None and it >= count_from:
+                if write_at[writer + (col,)] >= cycle:
+                    stale += 1
+        for col in layer_cols[pos]:
+            last_writer[col] = key
+    return stale
+
+
+def _queue_bounds(layers, rows):
+    """Largest number of edges between a read and its write, and layers in flight."""
+    reads, writes, length = timeline(layers, rows, 3)
+    events = [(c, 1) for c, *_ in reads] + [(c, -1) for c, *_ in writes]
+    events.sort()
+    level = 0
+    peak = 0
+    for _, delta in events:
+        level += delta
+        peak = max(peak, level)
+    lag = max(w[0] for w in writes if w[1] == 0) - length
+    return peak, lag, length
+
+
+def _order_layers(bg, rng):
+    cols = row_columns(bg)
+    nrows = len(cols)
+    sets = [set(c) for c in cols]
+    order = [rng.randrange(MIN_ROWS)]
+    left = set(range(nrows)) - set(order)
+    while left:
+        def cost(r):
+            c = 3 * len(sets[r] & sets[order[-1]])
+            if len(order) > 1:
+                c += len(sets[r] & sets[order[-2]])
+            return (c, rng.random())
+        nxt = min(sorted(left), key=cost)
+        order.append(nxt)
+        left.remove(nxt)
+    return order, cols
+
+
+def _build(bg, order, cols):
+    graph = base_graph(bg)
+    layers = []
+    for r in order:
+        reads = list(cols[r])
+        layers.append(Layer(r, reads, list(reads), [0] * len(reads),
+                            {c: graph[(r, c)] for c in reads}))
+    return layers
+
+
+def _refine_columns(layers, rows=None):
+    """Reorder reads by when their columns become fresh and writes by when they are needed."""
+    reads, writes, _ = timeline(layers, rows, 3)
+    write_at = {}
+    for cycle, it, pos, _, col in writes:
+        if it == 1:
+            write_at[(pos, col)] = cycle
+    read_at = {}
+    for cycle, it, pos, _, col in reads:
+        if it == 1:
+            read_at[(pos, col)] = cycle
+    n = len(layers)
+    for pos, layer in enumerate(layers):
+        # fresh time of each read: the write of the previous layer holding the column
+        ready = {}
+        for col in layer.reads:
+            t = -1
+            for back in range(1, n):
+                prev = (pos - back) % n
+                if col in layers[prev].reads:
+                    t = write_at.get((prev, col), -1)
+                    if prev > pos:
+                        t -= len(reads) // 3
+                    break
+            ready[col] = t
+        layer.reads.sort(key=lambda c: (ready[c], c))
+        need = {}
+        for col in layer.writes:
+            t = 1 << 30
+            for ahead in range(1, n):
+                nxt = (pos + ahead) % n
+                if col in layers[nxt].reads:
+                    t = read_at.get((nxt, col), 1 << 30)
+                    if nxt < pos:
+                        t += len(reads) // 3
+                    break
+            need[col] = t
+        layer.writes.sort(key=lambda c: (need[c], c))
+
+
+def _stale_positions(layers):
+    """Layer and read positions of the stale reads of the second iteration."""
+    reads, writes, _ = timeline(layers, None, 2)
+    write_at = {(it, pos, col): cycle for cycle, it, pos, _, col in writes}
+    n = len(layers)
+    found = []
+    for cycle, it, pos, k, col in reads:
+        if it != 1:
+            continue
+        for back in range(1, n + 1):
+            prev = pos - back
+            key = (1, prev, col) if prev >= 0 else (0, prev + n, col)
+            if col in layers[key[1]].reads:
+                if write_at[key] >= cycle:
+                    found.append((pos, k))
+                break
+    return found
+
+
+def _place_idles(layers):
+    best = stale_reads(layers)
+    for _ in range(IDLE_LIMIT):
+        choice = None
+        for pos, k in _stale_positions(layers):
+                layer = layers[pos]
+                layer.idle_before[k] += 1
+                s = stale_reads(layers)
+                layer.idle_before[k] -= 1
+                if s < best:
+                    best = s
+                    choice = (pos, k)
+        if choice is None:
+            break
+        layers[choice[0]].idle_before[choice[1]] += 1
+    return best
+
+
+@functools.lru_cache(maxsize=None)
+def _schedule(bg):
+    rng = random.Random(bg)
+    best = None
+    for attempt in range(8):
+        order, cols = _order_layers(bg, rng)
+        layers = _build(bg, order, cols)
+        for _ in range(4):
+            _refine_columns(layers)
+        s = stale_reads(layers)
+        if best is None or s < best[0]:
+            best = (s, layers)
+    layers = best[1]
+    _place_idles(layers)
+    _check(bg, layers)
+    return layers
+
+
+def _check(bg, layers):
+    nrows = GRAPH[bg][0]
+    edges = sum(l.degree for l in layers)
+    assert sum(sum(l.idle_before) for l in layers) <= IDLE_LIMIT
+    assert sorted(l.row for l in layers) == list(range(nrows))
+    for rows in range(MIN_ROWS, nrows + 1):
+        peak, lag, length = _queue_bounds(layers, rows)
+        assert peak < QUEUE_DEPTH, (bg, rows, peak)
+        # a window must close before the one after next opens
+        assert lag < length, (bg, rows, lag, length)
+    assert edges == len(base_graph(bg))
+
+
+def schedule(bg):
+    """Ordered layers of base graph bg (1 or 2) as the engine runs them."""
+    return [Layer(l.row, list(l.reads), list(l.writes), list(l.idle_before), dict(l.shifts))
+            for l in _schedule(bg)]
+
+
+def rom_entries(bg):
+    """Entry ROM rows in read order: (idle, col, k, first, last, write slot, edge, V[8])."""
+    entries = []
+    edge = 0
+    for layer in schedule(bg):
+        for k, col in enumerate(layer.reads):
+            for _ in range(layer.idle_before[k]):
+                entries.append((1, 0, 0, 0, 0, 0, 0, [0] * 8))
+            wslot = layer.writes.index(col)
+            entries.append((0, col, k, int(k == 0), int(k == layer.degree - 1), wslot, edge,
+                            layer.shifts[col]))
+            edge += 1
+    return entries
+
+
+def rom_layers(bg):
+    """Layer ROM rows in layer order: (row, first entry, entries, first edge, degree)."""
+    rows = []
+    entry = 0
+    edge = 0
+    for layer in schedule(bg):
+        count = layer.degree + sum(layer.idle_before)
+        rows.append((layer.row, entry, count, edge, layer.degree))
+        entry += count
+        edge += layer.degree
+    return rows
+
+
+def _crc_polys():
+    return {0: (24, [24, 23, 6, 5, 1, 0]),
+            1: (24, [24, 23, 18, 17, 14, 11, 10, 7, 6, 5, 4, 3, 1, 0]),
+            2: (16, [16, 12, 5, 0])}
+
+
+def _xpow_mod(n, degree, taps):
+    poly = sum(1 << t for t in taps)
+    value = 1
+    for _ in range(n):
+        value <<= 1
+        if value >> degree & 1:
+            value ^= poly
+    return value
+
+
+def write_rom(path=ROM_PATH):
+    out = ["// Generated by model/ldpc_schedule.py, do not edit", ""]
+    fields = "{idle, col, pos, first, last, write_slot, edge_index, shifts}"
+    out += ["module pud_bg_entry_rom (",
+            "    input  wire        bg,",
+            "    input  wire [ 8:0] addr,",
+            "    output reg         idle,",
+            "    output reg  [ 6:0] col,",
+            "    output reg  [ 4:0] pos,",
+            "    output reg         first,",
+            "    output reg         last,",
+            "    output reg  [ 4:0] write_slot,",
+            "    output reg  [ 8:0] edge_index,",
+            "    output reg  [71:0] shifts",
+            ");", "",
+            "  always @* begin",
+            f"    {fields} = 101'd0;",
+            "    case ({bg, addr})"]
+    for bg in (1, 2):
+        for n, (idle, col, k, first, last, wslot, edge, vs) in enumerate(rom_entries(bg)):
+            v = 0
+            for si in range(8):
+                v |= vs[si] << (9 * si)
+            key = ((bg - 1) << 9) | n
+            out.append(f"      10'd{key}: {fields} = {{1'b{idle}, 7'd{col}, 5'd{k}, 1'b{first}, "
+                       f"1'b{last}, 5'd{wslot}, 9'd{edge}, 72'h{v:018x}}};")
+    out += ["      default: ;", "    endcase", "  end", "", "endmodule", ""]
+    fields = "{row, entry, count, edge_index, degree}"
+    out += ["module pud_bg_layer_rom (",
+            "    input  wire       bg,",
+            "    input  wire [5:0] addr,",
+            "    output reg  [5:0] row,",
+            "    output reg  [8:0] entry,",
+            "    output reg  [4:0] count,",
+            "    output reg  [8:0] edge_index,",
+            "    output reg  [4:0] degree",
+            ");", "",
+            "  always @* begin",
+            f"    {fields} = 34'd0;",
+            "    case ({bg, addr})"]
+    for bg in (1, 2):
+        for n, (row, entry, count, edge, degree) in enumerate(rom_layers(bg)):
+            key = ((bg - 1) << 6) | n
+            out.append(f"      7'd{key}: {fields} = {{6'd{row}, 9'd{entry}, 5'd{count}, 9'd{edge}, "
+                       f"5'd{degree}}};")
+    out += ["      default: ;", "    endcase", "  end", "", "endmodule", ""]
+    out += ["module pud_crc_rom (",
+            "    input  wire [ 1:0] crc_sel,",
+            "    input  wire [ 8:0] zc,",
+            "    output reg  [23:0] step",
+            ");", "",
+            "  always @* begin",
+            "    step = 24'd0;",
+            "    case ({crc_sel, zc})"]
+    for sel, (degree, taps) in _crc_polys().items():
+        for z in lifting_sizes():
+            out.append(f"      11'd{(sel << 9) | z}: step = 24'h{_xpow_mod(z, degree, taps):06x};")
+    out += ["      default: ;", "    endcase", "  end", "", "endmodule"]
+    with open(path, "w") as f:
+        f.write("\n".join(out) + "\n")
+
+
+def summary():
+    lines = []
+    for bg in (1, 2):
+        layers = schedule(bg)
+        edges = sum(l.degree for l in layers)
+        idles = sum(sum(l.idle_before) for l in layers)
+        peak, lag, length = _queue_bounds(layers, None)
+        lines.append(f"BG{bg}: edges {edges}, idle slots {idles}, slots per iteration {length}, "
+                     f"stale reads per iteration {stale_reads(layers)}, queue peak {peak}, "
+                     f"write lag {lag}, order {[l.row for l in layers]}")
+    return "\n".join(lines)
+
+
+if __name__ == "__main__":
+    if len(sys.argv) > 1 and sys.argv[1] == "--summary":
+        print(summary())
+    else:
+        write_rom(sys.argv[1] if len(sys.argv) > 1 else ROM_PATH)

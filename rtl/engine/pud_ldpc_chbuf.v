@@ -1,0 +1,188 @@
+// Channel buffer of one code block and its writer
+//
+// Lines of the non-filler circular buffer are placed into Zc-lane columns in
+// code-bit order, starting at column 2. At the filler gap the writer skips F
+// lanes and leaves them 0, and the tail past NF_LEN stays 0 as well. A column
+// is written when it is complete, and the last one when the block ends.
+module pud_ldpc_chbuf #(
+    parameter Z_LANES = 384,
+    parameter ZC_W = 9
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+
+    // Block parameters, valid with start
+    input  wire                 start,
+    input  wire [     ZC_W-1:0] zc,
+    input  wire [         13:0] kp,
+    input  wire [         13:0] f,
+    input  wire [         14:0] nf_len,
+    output wire                 busy,
+    output wire                 done,
+
+    // Lines
+    input  wire                 s_ld_valid,
+    output wire                 s_ld_ready,
+    input  wire [        255:0] s_ld_data,
+    input  wire                 s_ld_last,
+
+    // Filled buffer
+    output wire                 full,
+    output wire [          6:0] columns,
+    input  wire                 release_buffer,
+    input  wire                 rd_en,
+    input  wire [          6:0] rd_addr,
+    output wire [Z_LANES*8-1:0] rd_data
+);
+
+  localparam VEC_W = Z_LANES * 8;
+  localparam S_IDLE = 2'd0;
+  localparam S_FILL = 2'd1;
+  localparam S_FULL = 2'd2;
+
+  reg [1:0] state_reg;
+  reg [6:0] col_reg;
+  reg [ZC_W-1:0] lane_reg;
+  reg [14:0] pos_reg;
+  reg [13:0] gap_left_reg;
+  reg [14:0] gap_pos_reg;
+  reg [ZC_W-1:0] zc_reg;
+  reg [14:0] nf_len_reg;
+  reg [255:0] line_reg;
+  reg line_valid_reg;
+  reg line_last_reg;
+  reg [5:0] index_reg;
+  reg [VEC_W-1:0] acc_reg;
+  reg [6:0] columns_reg;
+
+  // Step of this cycle
+  wire at_end = (pos_reg >= nf_len_reg);
+  wire at_gap = (gap_left_reg != 0) && (pos_reg == gap_pos_reg);
+  wire [ZC_W-1:0] room = zc_reg - lane_reg;
+  wire [5:0] line_left = 6'd32 - index_reg;
+  wire [14:0] to_end = nf_len_reg - pos_reg;
+  wire [14:0] to_gap = gap_pos_reg - pos_reg;
+
+  reg [14:0] take;
+  reg [13:0] skip;
+  always @* begin
+    take = {9'd0, line_left};
+    if (room < take) take = room;
+    if (to_end < take) take = to_end;
+    if (gap_left_reg != 0 && to_gap < take) take = to_gap;
+    skip = (gap_left_reg < room) ? gap_left_reg : room;
+  end
+
+  wire work = (state_reg == S_FILL) && line_valid_reg;
+  wire do_skip = work && !at_end && at_gap;
+  wire do_take = work && !at_end && !at_gap;
+  wire [ZC_W-1:0] step = do_skip ? skip[ZC_W-1:0] : (do_take ? take[ZC_W-1:0] : {ZC_W{1'b0}});
+  wire [ZC_W:0] lane_next = lane_reg + step;
+  wire col_full = (lane_next == zc_reg);
+  wire line_used = work && (at_end || (do_take && ((index_reg + take[5:0] == 6'd32) ||
+                                                  (take == to_end))));
+  wire block_end = line_used && line_last_reg;
+
+  // Placement of the taken values
+  wire [VEC_W-1:0] line_wide = {{(VEC_W - 256) {1'b0}}, line_reg >> {index_reg, 3'b000}};
+  wire [VEC_W-1:0] placed = line_wide << {lane_reg, 3'b000};
+  wire [VEC_W-1:0] take_mask = ((({{(VEC_W - 1) {1'b0}}, 1'b1} << {take[8:0], 3'b000}) - 1'b1)
+                                << {lane_reg, 3'b000});
+  wire [VEC_W-1:0] acc_placed = do_take ? ((acc_reg & ~take_mask) | (placed & take_mask)) : acc_reg;
+
+  // Buffer writes
+  wire flush = block_end && !col_full && (lane_next != 0);
+  wire wr_en = (work && col_full) || flush;
+
+  pud_ram_1r1w #(
+      .DEPTH(68),
+      .WIDTH(VEC_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(col_reg),
+      .wr_data(acc_placed),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  assign s_ld_ready = (state_reg == S_FILL) && (!line_valid_reg || (line_used && !line_last_reg));
+  assign busy = (state_reg != S_IDLE);
+  assign done = block_end;
+  assign full = (state_reg == S_FULL);
+  assign columns = columns_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= S_IDLE;
+      line_valid_reg <= 1'b0;
+      line_last_reg  <= 1'b0;
+      columns_reg    <= 7'd0;
+      col_reg        <= 7'd0;
+      lane_reg       <= {ZC_W{1'b0}};
+      pos_reg        <= 15'd0;
+      gap_left_reg   <= 14'd0;
+      index_reg      <= 6'd0;
+    end else begin
+      case (state_reg)
+        S_IDLE: begin
+          if (start) begin
+            state_reg    <= S_FILL;
+            col_reg      <= 7'd2;
+            lane_reg     <= {ZC_W{1'b0}};
+            pos_reg      <= 15'd0;
+            gap_left_reg <= f;
+            gap_pos_reg  <= {1'b0, kp} - {5'd0, zc, 1'b0};
+            zc_reg       <= zc;
+            nf_len_reg   <= nf_len;
+            index_reg    <= 6'd0;
+          end
+        end
+        S_FILL: begin
+          if (do_skip) gap_left_reg <= gap_left_reg - skip;
+          if (do_take) begin
+            pos_reg   <= pos_reg + take;
+            index_reg <= index_reg + take[5:0];
+          end
+          if (col_full) begin
+            lane_reg <= {ZC_W{1'b0}};
+            col_reg  <= col_reg + 7'd1;
+          end else begin
+            lane_reg <= lane_next[ZC_W-1:0];
+          end
+          if (s_ld_valid && s_ld_ready) begin
+            line_valid_reg <= 1'b1;
+            line_last_reg  <= s_ld_last;
+            index_reg      <= 6'd0;
+          end else if (line_used) begin
+            line_valid_reg <= 1'b0;
+          end
+          if (block_end) begin
+            state_reg   <= S_FULL;
+            columns_reg <= col_reg + ((col_full || flush) ? 7'd1 : 7'd0);
+          end
+        end
+        S_FULL: begin
+          if (release_buffer) state_reg <= S_IDLE;
+        end
+        default: state_reg <= S_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg <= {VEC_W{1'b0}};
+    end else if (wr_en) begin
+      acc_reg <= {VEC_W{1'b0}};
+    end else begin
+      acc_reg <= acc_placed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_ld_valid && s_ld_ready) line_reg <= s_ld_data;
+  end
+
+endmodule
