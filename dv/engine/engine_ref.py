@@ -66,7 +66,7 @@ def _message(row, k, signs):
     return np.where(neg == 1, -mag, mag)
 
 
-def decode(cmd, values, trace=None):
+def decode(cmd, values, trace=None, variant=None):
     """Decode one block. cmd is a dict of the ECMD fields, values the NF_LEN channel values.
 
     Returns (bits, iterations, stop) with bits the K' decoded bits.
@@ -79,7 +79,7 @@ def decode(cmd, values, trace=None):
     rows = cmd["rows"]
     crc_sel = 0 if cmd["c"] > 1 else cmd["crc_sel"]
     app = load_app(bg, zc, kp, f, cmd["nf_len"], values)
-    layers = ldpc_schedule.schedule(bg)
+    layers = ldpc_schedule.schedule(bg, variant)
     reads, writes, length = ldpc_schedule.timeline(layers, rows, limit)
 
     last_write = {}

@@ -40,7 +40,7 @@ def encode_block(bg, zc, ils, bits):
     return word
 
 
-def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag):
+def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, variant=None):
     nrows, ncol, kb = ldpc_schedule.GRAPH[bg]
     ils = ldpc_schedule.set_index(zc)
     k = kb * zc
@@ -85,7 +85,7 @@ def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag):
            "tag": tag}
     ref_cmd = dict(cmd)
     ref_cmd["bg"] = bg
-    out, iters, stop = engine_ref.decode(ref_cmd, values)
+    out, iters, stop = engine_ref.decode(ref_cmd, values, variant=variant)
     hdr = {"slot": cmd["slot"], "cb": cmd["cb"], "c": c, "kp": kp, "crc_sel": crc_sel,
            "a": cmd["a"], "tag": tag, "iters": iters, "stop": stop}
     errors = int((out != np.asarray(msg)).sum())
@@ -127,6 +127,11 @@ SUITES = {
         (1, 208, 5.0, 4, 1, 0, 2, True),
         (2, 384, 5.0, 3, 1, 1, 2, True),
     ],
+    "r2": [
+        (1, 15, 2.0, 3, 0, 0, 2, True),
+        (2, 20, 2.0, 3, 0, 0, 2, True),
+        (1, 4, 6.0, 4, 1, 0, 2, True),
+    ],
     "large": [
         (1, 384, 5.0, 3, 1, 0, 2, True),
         (2, 256, 2.0, 3, 0, 1, 1, True),
@@ -139,12 +144,13 @@ def main():
     parser.add_argument("--suite", default="engine", choices=sorted(SUITES))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--schedule", default=None, help="test schedule variant, as r2")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     with open(args.out, "w") as fh:
         for tag, (bg, zc, snr, limit, es_syn, es_crc, c, full) in enumerate(SUITES[args.suite]):
             cmd, values, out, hdr, errors = make_block(rng, bg, zc, snr, limit, es_syn, es_crc, c,
-                                                       full, tag)
+                                                       full, tag, args.schedule)
             if snr >= 5.0:
                 assert errors == 0, f"block {tag} did not decode at {snr} dB"
             print(f"block {tag}: BG{bg} Zc {zc} K' {cmd['kp']} rows {cmd['rows']} "

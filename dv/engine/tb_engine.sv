@@ -227,6 +227,14 @@ module tb_engine;
       errors++;
     end
     $display("slots per iteration with all rows: BG1 %0d, BG2 %0d", max_slots[0], max_slots[1]);
+    // the r2 schedule writes one column one and two cycles apart
+    $display("re-reads forwarded from the write one cycle ahead: %0d, two cycles ahead: %0d",
+             dut.u_engine_chk.near_hits, dut.u_engine_chk.far_hits);
+    if ($test$plusargs("expect_r2") &&
+        (dut.u_engine_chk.near_hits == 0 || dut.u_engine_chk.far_hits == 0)) begin
+      $error("no same-column writes one and two cycles apart");
+      errors++;
+    end
     if (errors == 0) $display("engine test passed: %0d blocks", blocks.size());
     else $error("engine test failed: %0d errors", errors);
     $finish;

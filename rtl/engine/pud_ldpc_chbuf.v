@@ -107,7 +107,7 @@ module pud_ldpc_chbuf #(
       .rd_data(rd_data)
   );
 
-  assign s_ld_ready = (state_reg == S_FILL) && (!line_valid_reg || (line_used && !line_last_reg));
+  assign s_ld_ready = rst_n && (state_reg == S_FILL) && (!line_valid_reg || (line_used && !line_last_reg));
   assign busy = (state_reg != S_IDLE);
   assign done = block_end;
   assign full = (state_reg == S_FULL);

@@ -81,7 +81,7 @@ module pud_ldpc_out #(
   end
 
   assign busy = busy_reg;
-  assign m_dec_valid = beat_valid;
+  assign m_dec_valid = rst_n && beat_valid;
   assign m_dec_data = queue_reg[63:0];
   assign m_dec_last = beat_last;
   assign m_dec_hdr = hdr_reg;

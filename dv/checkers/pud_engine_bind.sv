@@ -1,0 +1,47 @@
+// Checkers on the engine and its shift networks
+bind pud_ldpc_engine pud_engine_chk #(
+    .Z_LANES(Z_LANES)
+) u_engine_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_cmd_valid (s_cmd_valid),
+    .s_cmd_ready (s_cmd_ready),
+    .s_cmd_data  (s_cmd_data),
+    .s_ld_valid  (s_ld_valid),
+    .s_ld_ready  (s_ld_ready),
+    .s_ld_data   (s_ld_data),
+    .s_ld_last   (s_ld_last),
+    .m_dec_valid (m_dec_valid),
+    .m_dec_ready (m_dec_ready),
+    .m_dec_data  (m_dec_data),
+    .m_dec_last  (m_dec_last),
+    .m_dec_hdr   (m_dec_hdr),
+    .stat_valid  (stat_valid),
+    .state       (state_reg),
+    .app_wr_en   (app_wr_en),
+    .app_wr_addr (app_wr_addr),
+    .app_wr_data (app_wr_data),
+    .reread_valid(s1_valid),
+    .reread_col  (s1_col),
+    .reread_value(s1_base),
+    .reread_sum  (s1_sum),
+    .read_valid  (ctl_reg[1][0]),
+    .read_col    (r1_col),
+    .read_value  (r1_app),
+    .fwd_near    (s2_valid_reg && s2_col_reg == s1_col),
+    .fwd_far     (s3_valid_reg && s3_col_reg == s1_col),
+    .flush       (flush),
+    .cmd         (cmd_reg)
+);
+
+bind pud_shift pud_shift_chk #(
+    .LANES (LANES),
+    .WIDTH (WIDTH),
+    .CTRL_W(CTRL_W)
+) u_shift_chk (
+    .clk     (clk),
+    .zc      (zc),
+    .s       (s),
+    .in_data (in_data),
+    .out_data(out_data)
+);

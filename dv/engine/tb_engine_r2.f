@@ -1,0 +1,18 @@
++incdir+../../rtl/include
+../../rtl/common/pud_ram_1r1w.v
+../../rtl/common/pud_ram_1rw.v
+../../rtl/common/pud_fifo.v
+../../rtl/common/pud_skid.v
+../../build/engine/r2/pud_bg_rom.v
+../../rtl/engine/pud_shift.v
+../../rtl/engine/pud_ldpc_rem.v
+../../rtl/engine/pud_ldpc_chbuf.v
+../../rtl/engine/pud_ldpc_crc.v
+../../rtl/engine/pud_ldpc_out.v
+../../rtl/engine/pud_ldpc_engine.v
+../models/fakeregfile_128x64.v
+../checkers/pud_stream_chk.sv
+../checkers/pud_shift_chk.sv
+../checkers/pud_engine_chk.sv
+../checkers/pud_engine_bind.sv
+tb_engine.sv

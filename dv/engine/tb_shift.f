@@ -1,0 +1,3 @@
+../../rtl/engine/pud_shift.v
+../checkers/pud_shift_chk.sv
+tb_shift.sv

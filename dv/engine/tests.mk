@@ -1,0 +1,39 @@
+# LDPC engine and shift network
+ENGINE_BUILD := $(BUILD_DIR)/engine
+
+TESTS += engine engine_large engine_r2 shift
+
+test-engine:
+	@mkdir -p $(ENGINE_BUILD)
+	$(PYTHON) dv/engine/gen_vectors.py --suite engine --seed $(SEED) --out $(ENGINE_BUILD)/engine.vec
+	$(call sim_test,engine,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/engine.vec))
+
+test-engine_large:
+	@mkdir -p $(ENGINE_BUILD)
+	$(PYTHON) dv/engine/gen_vectors.py --suite large --seed $(SEED) --out $(ENGINE_BUILD)/large.vec
+	$(call sim_test,engine_large,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/large.vec) +stall=50)
+
+# Test schedule with same-column writes one and two cycles apart
+test-engine_r2:
+	@mkdir -p $(ENGINE_BUILD)/r2
+	$(PYTHON) model/ldpc_schedule.py --variant r2 $(ENGINE_BUILD)/r2/pud_bg_rom.v
+	$(PYTHON) dv/engine/gen_vectors.py --suite r2 --schedule r2 --seed $(SEED) --out $(ENGINE_BUILD)/r2/r2.vec
+	$(call sim_test,engine_r2,dv/engine/tb_engine_r2.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/r2/r2.vec) +expect_r2)
+
+test-shift:
+	$(call sim_test,shift,dv/engine/tb_shift.f,tb_shift,)
+
+# The schedule ROM must match its generator
+.PHONY: check-engine-rom
+check-engine-rom:
+	@mkdir -p $(ENGINE_BUILD)
+	$(PYTHON) model/ldpc_schedule.py $(ENGINE_BUILD)/pud_bg_rom.v
+	cmp $(ENGINE_BUILD)/pud_bg_rom.v rtl/engine/pud_bg_rom.v
+
+# Shift network equals rotation modulo Zc at 8 and 16 lanes
+FORMAL_JOBS += shift
+formal-shift:
+	@mkdir -p $(ENGINE_BUILD)/formal
+	sby -f --prefix $(ENGINE_BUILD)/formal/shift formal/shift/shift.sby > $(ENGINE_BUILD)/formal/sby.log 2>&1; \
+	  status=$$?; grep "DONE" $(ENGINE_BUILD)/formal/sby.log; \
+	  [ $$status -eq 0 ] && [ $$(grep -c "DONE (PASS" $(ENGINE_BUILD)/formal/sby.log) -eq 2 ]
