@@ -35,7 +35,7 @@ port                     dir  width                 meaning
 ``idle``                 out  1                     no block held anywhere in the engine
 ``stat_valid``           out  1                     one-cycle pulse when a block's decode ends
 ``stat_iters``           out  ``PUD_ITER_W``        iterations of that block
-``stat_cycles``          out  16                    cycles from its first read slot to its decision
+``stat_cycles``          out  16                    cycles from the end of its load to its decision
 =======================  ===  ====================  ==============================================
 
 The parameter ``Z_LANES`` (384) sets the lanes. A smaller value serves proofs
@@ -90,9 +90,10 @@ gets:
 #. the channel value of ``n`` when that position is below NF_LEN,
 #. 0 otherwise (positions at or beyond Ncb).
 
-The load takes ``N_col`` cycles and every column of the graph is loaded,
-whatever ROWS is. The hard decisions of the systematic columns start from the
-same values.
+The load writes one column per cycle and every column of the graph is
+loaded, whatever ROWS is. The first read slot comes ``N_col + 7`` cycles after
+the load starts. The hard decisions of the systematic columns start from the
+loaded values.
 
 Decoding
 --------
@@ -240,11 +241,17 @@ Cycle budget
 ------------
 
 With every row active an iteration takes at most ``316 + 12`` slots at BG1
-and ``197 + 12`` at BG2. A block that runs I iterations takes ``N_col + 3``
-load cycles, ``I L`` read slots, the write tail of its last iteration (at most
-40 cycles) and ``Kb + 8`` cycles to the decision. The engine testbench checks
-the slots per iteration, and the engine checker asserts that a block decides
-within ``N_col + 3 + ITER_LIMIT x L + 80`` cycles of its load start.
+and ``197 + 12`` at BG2. A block that runs I iterations takes ``N_col + 7``
+cycles to its first read slot, ``I L`` read slots, the write tail of its last
+iteration (at most 40 cycles) and ``Kb + 8`` cycles to the decision. The
+engine testbench checks the slots per iteration, and the engine checker
+asserts that a block decides within ``N_col + 8 + ITER_LIMIT x (E + 12) + 80``
+cycles of its load start, with E the graph's 316 or 197 edges.
+
+The schedule generator checks that the edge queue (64 entries) never
+overflows for any row count from 4 up, and that an iteration's write tail
+ends before the iteration after next starts. The old and new rows of at most
+16 layers wait for their writes.
 
 Shift network
 -------------
@@ -268,7 +275,8 @@ conditional subtractions of ``a 2^m``.
 Verification
 ------------
 
-``make test-engine`` runs the engine testbench on vectors from
-``dv/engine/gen_vectors.py`` (see ``dv/engine/README.rst``), ``make
-test-shift`` the exhaustive shift test at 384 lanes, and ``make
-formal-shift`` the proof at 8 and 16 lanes.
+``dv/engine/README.rst`` lists the engine tests and the vector format. The
+schedule variant ``r2`` of ``schedule(bg, "r2")`` moves one shared column to
+the end of one layer's write order and the start of the next, once with the
+two writes a cycle apart and once two cycles apart, so that the forwarding
+into the re-read is exercised.
