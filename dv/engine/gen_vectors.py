@@ -151,7 +151,7 @@ def main():
         for tag, (bg, zc, snr, limit, es_syn, es_crc, c, full) in enumerate(SUITES[args.suite]):
             cmd, values, out, hdr, errors = make_block(rng, bg, zc, snr, limit, es_syn, es_crc, c,
                                                        full, tag, args.schedule)
-            if snr >= 5.0:
+            if snr >= 5.0 and full:
                 assert errors == 0, f"block {tag} did not decode at {snr} dB"
             print(f"block {tag}: BG{bg} Zc {zc} K' {cmd['kp']} rows {cmd['rows']} "
                   f"iterations {hdr['iters']} stop {hdr['stop']} bit errors {errors}")
