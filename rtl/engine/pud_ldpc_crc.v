@@ -59,16 +59,23 @@ module pud_ldpc_crc #(
     end
   end
 
-  // Column fold
-  reg [23:0] fold;
+  // Column fold, one XOR network per polynomial
+  reg [23:0] fold_24b;
+  reg [23:0] fold_24a;
+  reg [23:0] fold_16;
   integer lane;
   always @* begin
-    fold = 24'd0;
+    fold_24b = 24'd0;
+    fold_24a = 24'd0;
+    fold_16  = 24'd0;
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      fold = times_x(fold, sel_reg);
-      fold[0] = fold[0] ^ col_data[lane];
+      fold_24b = times_x(fold_24b, 2'd0) ^ {23'd0, col_data[lane]};
+      fold_24a = times_x(fold_24a, 2'd1) ^ {23'd0, col_data[lane]};
+      fold_16  = times_x(fold_16, 2'd2) ^ {23'd0, col_data[lane]};
     end
   end
+
+  wire [23:0] fold = (sel_reg == 2'd2) ? fold_16 : ((sel_reg == 2'd1) ? fold_24a : fold_24b);
 
   reg [23:0] fold_reg;
   reg fold_valid_reg;
