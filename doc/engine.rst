@@ -56,15 +56,15 @@ ITER_LIMIT at least 1.
 Numbers and widths
 ------------------
 
-=================  ======  ===============================================
-quantity           bits    range
-=================  ======  ===============================================
-channel value      8       -128 to 127, two's complement
-APP value          10      -511 to 511, saturated
-check message      8       sign and 7-bit magnitude, -127 to 127
-message difference 9       -254 to 254
-offset             4       0 to 15, in message LSBs
-=================  ======  ===============================================
+==================  ======  ===============================================
+quantity            bits    range
+==================  ======  ===============================================
+channel value       8       -128 to 127, two's complement
+APP value           10      -511 to 511, saturated
+check message       8       sign and 7-bit magnitude, -127 to 127
+message difference  9       -254 to 254
+offset              4       0 to 15, in message LSBs
+==================  ======  ===============================================
 
 In this chapter ``Kb`` is 22 for BG1 and 10 for BG2 (also when the front end
 picked a smaller Kb for Zc), ``K = Kb Zc``, and ``N_col`` is 68 for BG1 and 52
@@ -155,8 +155,14 @@ is skipped with that layer's row. Each graph has at most 12 idle slots, so an
 iteration with every row active takes at most 328 read slots at BG1 and 209
 at BG2.
 
-``python3 model/ldpc_schedule.py --summary`` prints the layer order, the idle
-count and the stale reads per iteration with every row active.
+The layer order comes from a search that anneals it against the stale reads
+of an iteration with every row active (``--search BG STEPS``), and the result
+is kept in ``LAYER_ORDER``. Within each layer the reads go in the order in
+which their columns become fresh, and the writes in the order in which later
+layers read their columns. The idle slots are then placed one at a time where
+each removes the most stale reads. ``python3 model/ldpc_schedule.py
+--summary`` prints the layer order, the idle count and the stale reads per
+iteration with every row active.
 
 Timing
 ------

@@ -13,6 +13,7 @@ Run as a script to write ``rtl/engine/pud_bg_rom.v``.
 import csv
 import functools
 import io
+import math
 import os
 import random
 import sys
@@ -40,6 +41,18 @@ QUEUE_DEPTH = 64
 MIN_ROWS = 4
 
 ROM_PATH = os.path.join("rtl", "engine", "pud_bg_rom.v")
+
+# Layer orders found by search_order() (run this file with --search BG STEPS)
+LAYER_ORDER = {
+    1: [
+        18, 19, 24, 22, 45, 30, 36, 33, 39, 11, 2, 12, 5, 34, 44, 26, 3, 32, 38, 0, 31, 42, 40,
+        28, 6, 13, 16, 41, 10, 35, 15, 4, 1, 25, 29, 9, 8, 37, 7, 27, 23, 43, 21, 20, 17, 14,
+    ],
+    2: [
+        27, 15, 34, 29, 30, 28, 9, 26, 18, 11, 7, 19, 31, 13, 1, 33, 36, 37, 16, 38, 12, 4, 40,
+        39, 3, 41, 35, 17, 0, 20, 14, 5, 8, 24, 2, 25, 10, 6, 21, 32, 23, 22,
+    ],
+}
 
 
 def set_index(zc):
@@ -277,19 +290,44 @@ def _place_idles(layers):
     return best
 
 
+def _ordered(bg, order):
+    layers = _build(bg, order, row_columns(bg))
+    for _ in range(3):
+        _refine_columns(layers)
+    return layers
+
+
+def search_order(bg, steps, seed=5):
+    """Anneal the layer order against the stale reads of one iteration."""
+    rng = random.Random(seed)
+    start = None
+    for _ in range(8):
+        order, _ = _order_layers(bg, rng)
+        cost = stale_reads(_ordered(bg, order))
+        if start is None or cost < start[0]:
+            start = (cost, order)
+    cost, order = start
+    best = (cost, order)
+    temperature = 4.0
+    for _ in range(steps):
+        trial = list(order)
+        i, j = sorted(rng.sample(range(len(trial)), 2))
+        if rng.random() < 0.5:
+            trial[i], trial[j] = trial[j], trial[i]
+        else:
+            trial[i:j + 1] = reversed(trial[i:j + 1])
+        trial_cost = stale_reads(_ordered(bg, trial))
+        if trial_cost <= cost or rng.random() < math.exp((cost - trial_cost) / temperature):
+            order, cost = trial, trial_cost
+            if cost < best[0]:
+                best = (cost, order)
+        temperature = max(0.2, temperature * 0.997)
+    return best[1]
+
+
 @functools.lru_cache(maxsize=None)
 def _schedule(bg):
-    rng = random.Random(bg)
-    best = None
-    for attempt in range(8):
-        order, cols = _order_layers(bg, rng)
-        layers = _build(bg, order, cols)
-        for _ in range(4):
-            _refine_columns(layers)
-        s = stale_reads(layers)
-        if best is None or s < best[0]:
-            best = (s, layers)
-    layers = best[1]
+    layers = _ordered(bg, LAYER_ORDER[bg])
     _place_idles(layers)
     _check(bg, layers)
     return layers
@@ -317,6 +355,9 @@ def schedule(bg, variant=None):
     layers = [Layer(l.row, list(l.reads), list(l.writes), list(l.idle_before), dict(l.shifts))
               for l in _schedule(bg)]
     if variant == "r2":
+        # idle slots at an iteration start and inside a layer
+        layers[0].idle_before[0] += 1
+        layers[5].idle_before[min(2, layers[5].degree - 1)] += 2
         # a column written last (or second last) by one layer and first by the next
         start = 0
         for tail in (1, 2):
@@ -464,6 +505,8 @@ if __name__ == "__main__":
     args = sys.argv[1:]
     if args and args[0] == "--summary":
         print(summary())
+    elif args and args[0] == "--search":
+        print(search_order(int(args[1]), int(args[2])))
     else:
         variant = None
         if args and args[0] == "--variant":
