@@ -256,8 +256,8 @@ cycles of its load start, with E the graph's 316 or 197 edges.
 
 The schedule generator checks that the edge queue (64 entries) never
 overflows for any row count from 4 up, and that an iteration's write tail
-ends before the iteration after next starts. The old and new rows of at most
-16 layers wait for their writes.
+ends before the iteration after next starts, and that at most 8 layers hold
+old and new rows while they wait for their writes.
 
 Shift network
 -------------

@@ -38,6 +38,7 @@ LIFTING_SETS = [
 WRITE_DELAY = 11
 IDLE_LIMIT = 12
 QUEUE_DEPTH = 64
+ROW_QUEUE_DEPTH = 8
 MIN_ROWS = 4
 
 ROM_PATH = os.path.join("rtl", "engine", "pud_bg_rom.v")
@@ -172,7 +173,7 @@ def stale_reads(layers, rows=None, iterations=2, count_from=1):
 
 
 def _queue_bounds(layers, rows):
-    """Largest number of edges between a read and its write, and layers in flight."""
+    """Edges between a read and its write, layers waiting for writes, and the write tail."""
     reads, writes, length = timeline(layers, rows, 3)
     events = [(c, 1) for c, *_ in reads] + [(c, -1) for c, *_ in writes]
     events.sort()
@@ -181,8 +182,16 @@ def _queue_bounds(layers, rows):
     for _, delta in events:
         level += delta
         peak = max(peak, level)
+    # a layer holds a row entry from its last read + 3 to its first write - 3
+    held = {}
+    for c, it, pos, _, _ in reads:
+        held.setdefault((it, pos), [c, None])[0] = c + 3
+    for c, it, pos, _, _ in writes:
+        if held[(it, pos)][1] is None:
+            held[(it, pos)][1] = c - 3
+    rows_peak = max(sum(1 for a, b in held.values() if a <= t <= b) for t, _ in events)
     lag = max(w[0] for w in writes if w[1] == 0) - length
-    return peak, lag, length
+    return peak, rows_peak, lag, length
 
 
 def _order_layers(bg, rng):
@@ -339,8 +348,9 @@ def _check(bg, layers):
     assert sum(sum(l.idle_before) for l in layers) <= IDLE_LIMIT
     assert sorted(l.row for l in layers) == list(range(nrows))
     for rows in range(MIN_ROWS, nrows + 1):
-        peak, lag, length = _queue_bounds(layers, rows)
+        peak, rows_peak, lag, length = _queue_bounds(layers, rows)
         assert peak < QUEUE_DEPTH, (bg, rows, peak)
+        assert rows_peak <= ROW_QUEUE_DEPTH, (bg, rows, rows_peak)
         # a window must close before the one after next opens
         assert lag < length, (bg, rows, lag, length)
     assert edges == len(base_graph(bg))
@@ -494,9 +504,10 @@ def summary():
         layers = schedule(bg)
         edges = sum(l.degree for l in layers)
         idles = sum(sum(l.idle_before) for l in layers)
-        peak, lag, length = _queue_bounds(layers, None)
+        peak, rows_peak, lag, length = _queue_bounds(layers, None)
         lines.append(f"BG{bg}: edges {edges}, idle slots {idles}, slots per iteration {length}, "
                      f"stale reads per iteration {stale_reads(layers)}, queue peak {peak}, "
+                     f"rows waiting {rows_peak}, "
                      f"write lag {lag}, order {[l.row for l in layers]}")
     return "\n".join(lines)
 

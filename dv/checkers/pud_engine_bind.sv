@@ -31,6 +31,7 @@ bind pud_ldpc_engine pud_engine_chk #(
     .fwd_near    (s2_valid_reg && s2_col_reg == s1_col),
     .fwd_far     (s3_valid_reg && s3_col_reg == s1_col),
     .flush       (flush),
+    .row_level   (newq_level_reg),
     .cmd         (cmd_reg)
 );
 

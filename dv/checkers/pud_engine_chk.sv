@@ -34,6 +34,7 @@ module pud_engine_chk #(
     input wire                      fwd_near,
     input wire                      fwd_far,
     input wire                      flush,
+    input wire [               4:0] row_level,
     input wire [   `PUD_ECMD_W-1:0] cmd
 );
 
@@ -88,6 +89,11 @@ module pud_engine_chk #(
 
   c_write_one_apart : cover property (@(posedge clk) reread_valid && fwd_near);
   c_write_two_apart : cover property (@(posedge clk) reread_valid && fwd_far);
+
+  // Rows waiting for their writes fit the row queues
+  a_row_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) row_level <= 5'd8)
+  else $error("engine: row queue overflow");
 
   // A block decides within its iteration limit times its iteration length plus a fixed tail
   int load_cycles = -1;

@@ -86,9 +86,16 @@ module pud_ldpc_chbuf #(
   // Placement of the taken values
   wire [VEC_W-1:0] line_wide = {{(VEC_W - 256) {1'b0}}, line_reg >> {index_reg, 3'b000}};
   wire [VEC_W-1:0] placed = line_wide << {lane_reg, 3'b000};
-  wire [VEC_W-1:0] take_mask = ((({{(VEC_W - 1) {1'b0}}, 1'b1} << {take[8:0], 3'b000}) - 1'b1)
-                                << {lane_reg, 3'b000});
-  wire [VEC_W-1:0] acc_placed = do_take ? ((acc_reg & ~take_mask) | (placed & take_mask)) : acc_reg;
+  wire [ZC_W:0] take_end = lane_reg + take[ZC_W-1:0];
+  reg [VEC_W-1:0] acc_placed;
+  integer lane;
+
+  always @* begin
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      if (do_take && lane >= lane_reg && lane < take_end) acc_placed[lane*8+:8] = placed[lane*8+:8];
+      else acc_placed[lane*8+:8] = acc_reg[lane*8+:8];
+    end
+  end
 
   // Buffer writes
   wire flush = block_end && !col_full && (lane_next != 0);

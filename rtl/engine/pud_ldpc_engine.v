@@ -544,10 +544,10 @@ module pud_ldpc_engine #(
   end
 
   // Old rows in layer order, pushed at a layer's last read + 3
-  localparam ROWQ_DEPTH = 16;
-  reg [3:0] oldq_wr_ptr_reg;
-  reg [3:0] newq_wr_ptr_reg;
-  reg [3:0] rowq_rd_ptr_reg;
+  localparam ROWQ_DEPTH = 8;
+  reg [2:0] oldq_wr_ptr_reg;
+  reg [2:0] newq_wr_ptr_reg;
+  reg [2:0] rowq_rd_ptr_reg;
   reg [4:0] newq_level_reg;
   wire rowq_rd_en;
   wire [ROW_VEC-1:0] oldq_rd_data;
@@ -721,14 +721,14 @@ module pud_ldpc_engine #(
       wv_j_reg        <= 5'd0;
       wv_iter_reg     <= 6'd0;
       wq_base_reg     <= 6'd0;
-      oldq_wr_ptr_reg <= 4'd0;
-      newq_wr_ptr_reg <= 4'd0;
-      rowq_rd_ptr_reg <= 4'd0;
+      oldq_wr_ptr_reg <= 3'd0;
+      newq_wr_ptr_reg <= 3'd0;
+      rowq_rd_ptr_reg <= 3'd0;
       newq_level_reg  <= 5'd0;
     end else begin
-      if (oldq_push) oldq_wr_ptr_reg <= oldq_wr_ptr_reg + 4'd1;
-      if (r7_final) newq_wr_ptr_reg <= newq_wr_ptr_reg + 4'd1;
-      if (rowq_rd_en) rowq_rd_ptr_reg <= rowq_rd_ptr_reg + 4'd1;
+      if (oldq_push) oldq_wr_ptr_reg <= oldq_wr_ptr_reg + 3'd1;
+      if (r7_final) newq_wr_ptr_reg <= newq_wr_ptr_reg + 3'd1;
+      if (rowq_rd_en) rowq_rd_ptr_reg <= rowq_rd_ptr_reg + 3'd1;
       newq_level_reg <= newq_level_reg + (r7_final ? 5'd1 : 5'd0) - (rowq_rd_en ? 5'd1 : 5'd0);
       if (wv_go) begin
         if (wv_layer_end) begin
