@@ -17,6 +17,7 @@ bind pud_ldpc_engine pud_engine_chk #(
     .m_dec_last  (m_dec_last),
     .m_dec_hdr   (m_dec_hdr),
     .stat_valid  (stat_valid),
+    .quiesce     (quiesce),
     .state       (state_reg),
     .app_wr_en   (app_wr_en),
     .app_wr_addr (app_wr_addr),

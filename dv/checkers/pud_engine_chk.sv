@@ -19,6 +19,7 @@ module pud_engine_chk #(
     input wire                      m_dec_last,
     input wire [   `PUD_DHDR_W-1:0] m_dec_hdr,
     input wire                      stat_valid,
+    input wire                      quiesce,
     // APP write and read points
     input wire [               1:0] state,
     input wire                      app_wr_en,
@@ -51,6 +52,10 @@ module pud_engine_chk #(
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_cmd_ready && !s_ld_ready)
   else $error("engine: ready asserted during reset");
+
+  a_quiesce_holds_commands :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce |-> !s_cmd_ready)
+  else $error("engine: command taken while quiesced");
 
   // Header stable over a block
   logic in_block;

@@ -11,6 +11,7 @@ module tb_engine;
   int seed;
   int stall_pct;
 
+  reg quiesce = 1'b0;
   reg s_cmd_valid = 1'b0;
   wire s_cmd_ready;
   reg [`PUD_ECMD_W-1:0] s_cmd_data = '0;
@@ -43,7 +44,7 @@ module tb_engine;
       .m_dec_data (m_dec_data),
       .m_dec_last (m_dec_last),
       .m_dec_hdr  (m_dec_hdr),
-      .quiesce    (1'b0),
+      .quiesce    (quiesce),
       .idle       (idle),
       .stat_valid (stat_valid),
       .stat_iters (stat_iters),
@@ -128,6 +129,11 @@ module tb_engine;
   endtask
 
   always @(posedge clk) m_dec_ready <= ($urandom_range(99) >= stall_pct);
+
+  // Quiesce in bursts when asked for
+  always @(posedge clk) begin
+    if ($test$plusargs("quiesce") && $urandom_range(63) == 0) quiesce <= !quiesce;
+  end
 
   // Monitor
   int done_blocks = 0;

@@ -1,7 +1,7 @@
 # LDPC engine and shift network
 ENGINE_BUILD := $(BUILD_DIR)/engine
 
-TESTS += engine engine_large engine_r2 shift
+TESTS += engine engine_large engine_r2 engine_rom shift
 
 test-engine:
 	@mkdir -p $(ENGINE_BUILD)
@@ -11,7 +11,7 @@ test-engine:
 test-engine_large:
 	@mkdir -p $(ENGINE_BUILD)
 	$(PYTHON) dv/engine/gen_vectors.py --suite large --seed $(SEED) --out $(ENGINE_BUILD)/large.vec
-	$(call sim_test,engine_large,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/large.vec) +stall=50)
+	$(call sim_test,engine_large,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/large.vec) +stall=50 +quiesce)
 
 # Test schedule with same-column writes one and two cycles apart
 test-engine_r2:
@@ -24,8 +24,7 @@ test-shift:
 	$(call sim_test,shift,dv/engine/tb_shift.f,tb_shift,)
 
 # The schedule ROM must match its generator
-.PHONY: check-engine-rom
-check-engine-rom:
+test-engine_rom:
 	@mkdir -p $(ENGINE_BUILD)
 	$(PYTHON) model/ldpc_schedule.py $(ENGINE_BUILD)/pud_bg_rom.v
 	cmp $(ENGINE_BUILD)/pud_bg_rom.v rtl/engine/pud_bg_rom.v

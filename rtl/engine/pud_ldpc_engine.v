@@ -943,7 +943,7 @@ module pud_ldpc_engine #(
       hard_reg[app_wr_addr*Z_LANES+:Z_LANES] <= (state_reg == S_LOAD ? load_hard : s2_hard) &
                                                 lane_mask(hd_limit_reg[app_wr_addr]);
     end
-    if (state_reg == S_LOAD && load_count_reg == 7'd0) hard_reg <= {(22 * Z_LANES) {1'b0}};
+    if (state_reg == S_LOAD && load_count_reg == 7'd0) hard_reg <= 0;
   end
 
   always @(posedge clk) begin
