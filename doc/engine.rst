@@ -22,12 +22,12 @@ Ports
 port                     dir  width                 meaning
 =======================  ===  ====================  ==============================================
 ``clk``, ``rst_n``       in   1                     clock, synchronous active-low reset
-``s_cmd_valid/ready``    in   1                     block command handshake
+``s_cmd_valid/ready``    i/o  1                     block command handshake
 ``s_cmd_data``           in   ``PUD_ECMD_W``        block command
-``s_ld_valid/ready``     in   1                     channel line handshake
+``s_ld_valid/ready``     i/o  1                     channel line handshake
 ``s_ld_data``            in   256                   32 values of the non-filler circular buffer
 ``s_ld_last``            in   1                     last line of the block
-``m_dec_valid/ready``    out  1                     decoded beat handshake
+``m_dec_valid/ready``    o/i  1                     decoded beat handshake
 ``m_dec_data``           out  64                    decoded bits
 ``m_dec_last``           out  1                     last beat of the block
 ``m_dec_hdr``            out  ``PUD_DHDR_W``        block header, stable over the block's beats
@@ -87,7 +87,7 @@ gets:
 
 #. 0 when ``l >= Zc`` or ``c < 2`` (punctured columns),
 #. +511 when ``K' <= n < K`` (filler bits, known to be 0),
-#. the channel value of ``n`` when that position is below NF_LEN,
+#. the channel value of ``n`` when its non-filler index is below NF_LEN,
 #. 0 otherwise (positions at or beyond Ncb).
 
 The load writes one column per cycle and every column of the graph is
@@ -113,7 +113,7 @@ sign bit ``t_k[j]`` is 1 when ``Q[j] < 0`` and its magnitude is
 ``min(|Q[j]|, 127)``.
 
 The min finder keeps, per lane, ``min1`` and ``min2`` (both start at 127) and
-``idx``. It takes the edges in read order. A magnitude below ``min1`` moves
+``idx`` (starts at 0). It takes the edges in read order. A magnitude below ``min1`` moves
 ``min1`` to ``min2``, becomes ``min1`` and sets ``idx = k``. Otherwise a
 magnitude below ``min2`` replaces ``min2``. Ties keep the older edge. After
 the last edge the layer's new message is stored in compressed form:
