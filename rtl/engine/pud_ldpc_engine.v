@@ -213,11 +213,15 @@ module pud_ldpc_engine #(
   assign chbuf_rd_en = (state_reg == S_LOAD) && (load_count_reg < ncols);
   assign chbuf_rd_addr = load_count_reg;
 
+  // Filler lanes of this column lie in [filler_low, filler_high)
+  wire [ZC_W-1:0] filler_low = hd_limit(load_base_d_reg, kp, zc);
+  wire [ZC_W-1:0] filler_high = hd_limit(load_base_d_reg, k_full[13:0], zc);
+
   always @* begin
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
       if (lane >= zc || load_col_reg < 7'd2) begin
         load_value[lane*APP_W+:APP_W] = {APP_W{1'b0}};
-      end else if ((load_base_d_reg + lane >= {1'b0, kp}) && (load_base_d_reg + lane < k_full)) begin
+      end else if (lane >= filler_low && lane < filler_high) begin
         load_value[lane*APP_W+:APP_W] = APP_MAX;
       end else if (load_col_reg >= columns_reg) begin
         load_value[lane*APP_W+:APP_W] = {APP_W{1'b0}};
