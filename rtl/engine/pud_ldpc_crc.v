@@ -59,21 +59,36 @@ module pud_ldpc_crc #(
     end
   end
 
-  // Column fold, one XOR network per polynomial
-  reg [23:0] fold_24b;
-  reg [23:0] fold_24a;
-  reg [23:0] fold_16;
-  integer lane;
-  always @* begin
-    fold_24b = 24'd0;
-    fold_24a = 24'd0;
-    fold_16  = 24'd0;
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      fold_24b = times_x(fold_24b, 2'd0) ^ {23'd0, col_data[lane]};
-      fold_24a = times_x(fold_24a, 2'd1) ^ {23'd0, col_data[lane]};
-      fold_16  = times_x(fold_16, 2'd2) ^ {23'd0, col_data[lane]};
+  // Column fold, one parity tree per polynomial and remainder bit
+  function [Z_LANES-1:0] fold_mask;
+    input [1:0] sel;
+    input integer bit_index;
+    reg [23:0] power;
+    integer l;
+    begin
+      power = 24'd1;
+      for (l = Z_LANES - 1; l >= 0; l = l - 1) begin
+        fold_mask[l] = power[bit_index];
+        power = times_x(power, sel);
+      end
     end
-  end
+  endfunction
+
+  wire [23:0] fold_24b;
+  wire [23:0] fold_24a;
+  wire [23:0] fold_16;
+
+  genvar g;
+  generate
+    for (g = 0; g < 24; g = g + 1) begin : g_fold
+      localparam [Z_LANES-1:0] MASK_24B = fold_mask(2'd0, g);
+      localparam [Z_LANES-1:0] MASK_24A = fold_mask(2'd1, g);
+      localparam [Z_LANES-1:0] MASK_16 = fold_mask(2'd2, g);
+      assign fold_24b[g] = ^(col_data & MASK_24B);
+      assign fold_24a[g] = ^(col_data & MASK_24A);
+      assign fold_16[g]  = (g < 16) ? ^(col_data & MASK_16) : 1'b0;
+    end
+  endgenerate
 
   wire [23:0] fold = (sel_reg == 2'd2) ? fold_16 : ((sel_reg == 2'd1) ? fold_24a : fold_24b);
 
