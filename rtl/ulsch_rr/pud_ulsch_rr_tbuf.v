@@ -1,0 +1,283 @@
+// UL-SCH intake and ping-pong transposition buffer
+//
+// Input groups are cut at block boundaries and written, rotated into place,
+// into a half that holds one group of 16 modulation symbols in stream order.
+// A half closes when it is full or its block ends, and the drain then reads
+// it back one row at a time with a stride of Qm.
+`include "pud_defs.vh"
+
+module pud_ulsch_rr_tbuf #(
+    parameter LLR_LANES = 16,
+    parameter CNT_W = $clog2(LLR_LANES + 1),
+    parameter JOB_W = 12 + 2 * `PUD_C_W + 2 * `PUD_E_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Job parameters
+    input  wire             job_valid,
+    output wire             job_ready,
+    input  wire [JOB_W-1:0] job_data,
+
+    // LLR groups
+    input  wire                            s_llr_valid,
+    output wire                            s_llr_ready,
+    input  wire [LLR_LANES*`PUD_LLR_W-1:0] s_llr_data,
+    input  wire [               CNT_W-1:0] s_llr_cnt,
+
+    // Half status and metadata
+    output wire [    1:0] half_full,
+    output wire [2*5-1:0] half_nsym,
+    output wire [    1:0] half_block_first,
+    output wire [    1:0] half_block_last,
+    output wire [    1:0] half_esel,
+    output wire [    1:0] half_job_first,
+
+    // Row read and release
+    input  wire                     rd_half,
+    input  wire [              4:0] rd_mode,
+    input  wire [              2:0] rd_row,
+    output wire [16*`PUD_LLR_W-1:0] rd_values,
+    input  wire                     release_valid,
+    input  wire                     release_half,
+
+    output wire busy
+);
+
+  localparam LANES = 16;
+  localparam SLOTS = 256;
+  localparam HALF_SLOTS = 128;
+
+  // Job fields
+  wire [3:0] job_qm = job_data[3:0];
+  wire [`PUD_C_W-1:0] job_c = job_data[4+:`PUD_C_W];
+  wire [`PUD_E_W-1:0] job_e0 = job_data[4+`PUD_C_W+:`PUD_E_W];
+  wire [`PUD_E_W-1:0] job_e1 = job_data[4+`PUD_C_W+`PUD_E_W+:`PUD_E_W];
+  wire [`PUD_C_W-1:0] job_ce0 = job_data[4+`PUD_C_W+2*`PUD_E_W+:`PUD_C_W];
+  wire [3:0] job_erow0_low = job_data[4+2*`PUD_C_W+2*`PUD_E_W+:4];
+  wire [3:0] job_erow1_low = job_data[8+2*`PUD_C_W+2*`PUD_E_W+:4];
+
+  reg job_active_reg;
+  reg [3:0] qm_reg;
+  reg [`PUD_C_W-1:0] c_reg;
+  reg [`PUD_E_W-1:0] e0_reg;
+  reg [`PUD_E_W-1:0] e1_reg;
+  reg [`PUD_C_W-1:0] ce0_reg;
+  reg [4:0] nlast0_reg;
+  reg [4:0] nlast1_reg;
+  reg [`PUD_C_W-1:0] block_reg;
+  reg [`PUD_E_W-1:0] rem_reg;
+  reg esel_reg;
+  reg first_half_reg;
+  reg job_first_reg;
+  reg cur_half_reg;
+  reg [7:0] offset_reg;
+  reg [CNT_W-1:0] lane_offset_reg;
+
+  reg [1:0] full_reg;
+  reg [4:0] nsym_reg[0:1];
+  reg [1:0] block_first_reg;
+  reg [1:0] block_last_reg;
+  reg [1:0] meta_esel_reg;
+  reg [1:0] job_first_meta_reg;
+
+  reg [`PUD_LLR_W-1:0] store_reg[0:SLOTS-1];
+
+  // Piece of the current group
+  wire [7:0] available = {{(8 - CNT_W) {1'b0}}, s_llr_cnt} - {{(8 - CNT_W) {1'b0}}, lane_offset_reg};
+  wire take_all = (rem_reg[`PUD_E_W-1:5] != 0) || (available[5:0] <= {1'b0, rem_reg[4:0]});
+  wire [7:0] take = take_all ? available : rem_reg[7:0];
+  wire [7:0] half_size = {qm_reg, 4'd0};
+  wire [7:0] offset_sum = offset_reg + take;
+  wire straddle = offset_sum > half_size;
+  wire exact = offset_sum == half_size;
+  wire other_half = ~cur_half_reg;
+  wire end_block = !take_all || ({{(`PUD_E_W - 8) {1'b0}}, available} == rem_reg);
+  wire last_block = block_reg == c_reg - 1'b1;
+  wire [4:0] nsym_last = esel_reg ? nlast1_reg : nlast0_reg;
+
+  // Ready depends on registers and the group count only. Near the end of a
+  // half we ask for the other half as well, whether or not this piece spills.
+  wire near_end = (offset_reg + 8'd16) > half_size;
+  wire fire = job_active_reg && s_llr_valid && !full_reg[cur_half_reg] &&
+      (!near_end || !full_reg[other_half]);
+  wire load = !job_active_reg && job_valid;
+
+  // Offsets after this cycle, so the rotation amount can be registered
+  wire [7:0] offset_next = !fire ? offset_reg : (straddle && !end_block) ?
+      offset_sum - half_size : (straddle || exact || end_block) ? 8'd0 : offset_sum;
+  wire [CNT_W-1:0] lane_offset_next = !fire ? lane_offset_reg : take_all ?
+      {CNT_W{1'b0}} : lane_offset_reg + take[CNT_W-1:0];
+
+  assign job_ready = rst_n && !job_active_reg;
+  assign s_llr_ready = rst_n && fire && take_all;
+  assign busy = job_active_reg || (|full_reg);
+
+  assign half_full = full_reg;
+  assign half_nsym = {nsym_reg[1], nsym_reg[0]};
+  assign half_block_first = block_first_reg;
+  assign half_block_last = block_last_reg;
+  assign half_esel = meta_esel_reg;
+  assign half_job_first = job_first_meta_reg;
+
+  // Rotate the group so lane k lands on slot lane (offset + k) mod 16
+  wire [LANES*`PUD_LLR_W-1:0] in_wide = {{((LANES - LLR_LANES) * `PUD_LLR_W) {1'b0}}, s_llr_data};
+  reg [3:0] rotate_reg;
+  wire [LANES*`PUD_LLR_W-1:0] rotated;
+  wire [LANES-1:0] lane_active;
+
+  // Chunk targets of the two parts of the piece
+  wire [2:0] chunk_low = offset_reg[6:4];
+  wire wrap_chunk = ({1'b0, chunk_low} + 4'd1) == qm_reg;
+  wire [2:0] chunk_high = wrap_chunk ? 3'd0 : chunk_low + 3'd1;
+  wire half_high = wrap_chunk ? other_half : cur_half_reg;
+  wire [SLOTS-1:0] slot_write;
+  wire [LANES-1:0] low_part = {LANES{1'b1}} << offset_reg[3:0];
+
+  genvar lane;
+  genvar slot;
+  genvar column;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam [3:0] LANE = lane;
+      wire [3:0] source = LANE - rotate_reg;
+      wire [3:0] relative = LANE - offset_reg[3:0];
+      assign rotated[lane*`PUD_LLR_W+:`PUD_LLR_W] = in_wide[source*`PUD_LLR_W+:`PUD_LLR_W];
+      assign lane_active[lane] = {4'd0, relative} < take;
+    end
+
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      localparam HALF = slot / HALF_SLOTS;
+      localparam CHUNK = (slot / LANES) % 8;
+      assign slot_write[slot] = fire && lane_active[slot%LANES] && (low_part[slot%LANES] ?
+          ((cur_half_reg == HALF[0]) && (chunk_low == CHUNK[2:0])) :
+          ((half_high == HALF[0]) && (chunk_high == CHUNK[2:0])));
+    end
+
+    // Row read with a stride of Qm, one small mux per order and half
+    for (column = 0; column < LANES; column = column + 1) begin : g_column
+      wire [`PUD_LLR_W-1:0] half_value[0:1];
+      genvar half;
+      for (half = 0; half < 2; half = half + 1) begin : g_half
+        localparam [7:0] START_1 = half * HALF_SLOTS + column;
+        localparam [7:0] START_2 = half * HALF_SLOTS + 2 * column;
+        localparam [7:0] START_4 = half * HALF_SLOTS + 4 * column;
+        localparam [7:0] START_6 = half * HALF_SLOTS + 6 * column;
+        localparam [7:0] START_8 = half * HALF_SLOTS + 8 * column;
+        wire [`PUD_LLR_W-1:0] value_1 = store_reg[START_1];
+        wire [`PUD_LLR_W-1:0] value_2 = store_reg[START_2+{7'd0, rd_row[0]}];
+        wire [`PUD_LLR_W-1:0] value_4 = store_reg[START_4+{6'd0, rd_row[1:0]}];
+        wire [`PUD_LLR_W-1:0] value_6 = store_reg[START_6+{5'd0, rd_row}];
+        wire [`PUD_LLR_W-1:0] value_8 = store_reg[START_8+{5'd0, rd_row}];
+        assign half_value[half] = ({`PUD_LLR_W{rd_mode[0]}} & value_1) |
+            ({`PUD_LLR_W{rd_mode[1]}} & value_2) | ({`PUD_LLR_W{rd_mode[2]}} & value_4) |
+            ({`PUD_LLR_W{rd_mode[3]}} & value_6) | ({`PUD_LLR_W{rd_mode[4]}} & value_8);
+      end
+      assign rd_values[column*`PUD_LLR_W+:`PUD_LLR_W] = half_value[rd_half];
+    end
+  endgenerate
+
+  integer entry;
+  always @(posedge clk) begin
+    for (entry = 0; entry < SLOTS; entry = entry + 1) begin
+      if (slot_write[entry]) store_reg[entry] <= rotated[(entry%LANES)*`PUD_LLR_W+:`PUD_LLR_W];
+    end
+  end
+
+  // Intake state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_active_reg <= 1'b0;
+      qm_reg <= 4'd0;
+      c_reg <= {`PUD_C_W{1'b0}};
+      e0_reg <= {`PUD_E_W{1'b0}};
+      e1_reg <= {`PUD_E_W{1'b0}};
+      ce0_reg <= {`PUD_C_W{1'b0}};
+      nlast0_reg <= 5'd0;
+      nlast1_reg <= 5'd0;
+      block_reg <= {`PUD_C_W{1'b0}};
+      rem_reg <= {`PUD_E_W{1'b0}};
+      esel_reg <= 1'b0;
+      first_half_reg <= 1'b0;
+      job_first_reg <= 1'b0;
+      cur_half_reg <= 1'b0;
+      offset_reg <= 8'd0;
+      lane_offset_reg <= {CNT_W{1'b0}};
+      rotate_reg <= 4'd0;
+      full_reg <= 2'b00;
+      nsym_reg[0] <= 5'd0;
+      nsym_reg[1] <= 5'd0;
+      block_first_reg <= 2'b00;
+      block_last_reg <= 2'b00;
+      meta_esel_reg <= 2'b00;
+      job_first_meta_reg <= 2'b00;
+    end else begin
+      if (release_valid) full_reg[release_half] <= 1'b0;
+      rotate_reg <= offset_next[3:0] - lane_offset_next[3:0];
+      offset_reg <= offset_next;
+      lane_offset_reg <= lane_offset_next;
+
+      if (load) begin
+        job_active_reg <= 1'b1;
+        qm_reg <= job_qm;
+        c_reg <= job_c;
+        e0_reg <= job_e0;
+        e1_reg <= job_e1;
+        ce0_reg <= job_ce0;
+        nlast0_reg <= {1'b0, job_erow0_low - 4'd1} + 5'd1;
+        nlast1_reg <= {1'b0, job_erow1_low - 4'd1} + 5'd1;
+        block_reg <= {`PUD_C_W{1'b0}};
+        esel_reg <= job_ce0 == {`PUD_C_W{1'b0}};
+        rem_reg <= (job_ce0 == {`PUD_C_W{1'b0}}) ? job_e1 : job_e0;
+        first_half_reg <= 1'b1;
+        job_first_reg <= 1'b1;
+      end
+
+      if (fire) begin
+        rem_reg <= rem_reg - {{(`PUD_E_W - 8) {1'b0}}, take};
+
+        // Block end
+        if (end_block) begin
+          block_reg <= block_reg + 1'b1;
+          esel_reg  <= (block_reg + 1'b1) >= ce0_reg;
+          rem_reg   <= ((block_reg + 1'b1) >= ce0_reg) ? e1_reg : e0_reg;
+          if (last_block) job_active_reg <= 1'b0;
+        end
+
+        // Half close
+        if (straddle) begin
+          full_reg[cur_half_reg] <= 1'b1;
+          nsym_reg[cur_half_reg] <= 5'd16;
+          block_first_reg[cur_half_reg] <= first_half_reg;
+          block_last_reg[cur_half_reg] <= 1'b0;
+          meta_esel_reg[cur_half_reg] <= esel_reg;
+          job_first_meta_reg[cur_half_reg] <= job_first_reg;
+          job_first_reg <= 1'b0;
+          if (end_block) begin
+            full_reg[other_half] <= 1'b1;
+            nsym_reg[other_half] <= nsym_last;
+            block_first_reg[other_half] <= 1'b0;
+            block_last_reg[other_half] <= 1'b1;
+            meta_esel_reg[other_half] <= esel_reg;
+            job_first_meta_reg[other_half] <= 1'b0;
+            first_half_reg <= 1'b1;
+          end else begin
+            cur_half_reg   <= other_half;
+            first_half_reg <= 1'b0;
+          end
+        end else if (exact || end_block) begin
+          full_reg[cur_half_reg] <= 1'b1;
+          nsym_reg[cur_half_reg] <= exact ? 5'd16 : nsym_last;
+          block_first_reg[cur_half_reg] <= first_half_reg;
+          block_last_reg[cur_half_reg] <= end_block;
+          meta_esel_reg[cur_half_reg] <= esel_reg;
+          job_first_meta_reg[cur_half_reg] <= job_first_reg;
+          job_first_reg <= 1'b0;
+          cur_half_reg <= other_half;
+          first_half_reg <= end_block;
+        end
+      end
+    end
+  end
+
+endmodule
