@@ -1,0 +1,187 @@
+CRC and desegmentation
+======================
+
+``pud_crc_deseg`` takes the decoded code blocks of each job in retirement
+order, checks the code-block CRCs, joins the blocks back into the transport
+block, checks the transport-block CRC and sends the TB packet with its status
+beat. It takes one 64-bit beat per cycle.
+
+Ports
+-----
+
+======================  =====  ======================  =================================================
+signal                  dir    width                   meaning
+======================  =====  ======================  =================================================
+``clk``                 in     1                       clock
+``rst_n``               in     1                       synchronous active-low reset
+``s_dec_valid``         in     1                       decoded beat offered
+``s_dec_ready``         out    1                       decoded beat taken
+``s_dec_data``          in     64                      decoded bits, bit ``64b + i`` of the block in bit ``i`` of beat ``b``
+``s_dec_last``          in     1                       last beat of the code block
+``s_dec_hdr``           in     ``PUD_DHDR_W``          block header, fields ``PUD_DHDR_*``, stable over the block
+``m_axis_tb_tvalid``    out    1                       TB stream
+``m_axis_tb_tready``    in     1
+``m_axis_tb_tdata``     out    64
+``m_axis_tb_tkeep``     out    8
+``m_axis_tb_tuser``     out    ``PUD_TB_USER_W``       ``{ABORT, STATUS, TAG}``
+``m_axis_tb_tlast``     out    1
+``tb_done_valid``       out    1                       one-cycle event when a status beat is taken
+``tb_done_slot``        out    ``PUD_SLOT_W``          job slot of that packet
+``tb_done_status``      out    ``PUD_TBST_W``          status word of that packet
+``quiesce``             in     1                       quiesce request
+``idle``                out    1                       no packet open and nothing held
+======================  =====  ======================  =================================================
+
+Input blocks
+------------
+
+A code block arrives as ``ceil(K' / 64)`` beats with ``s_dec_last`` on the
+final one, where K' comes from the header. The bits past K' in the last beat
+are ignored. Blocks arrive in order ``CB = 0`` to ``C - 1`` for each job, and
+jobs arrive in ring order. The header fields used are SLOT, CB, C, KP (K'),
+CRC_SEL, A, TAG, ITERS and STOP. CRC_SEL names the transport-block CRC
+(``PUD_CRC_24A`` or ``PUD_CRC_16``). It is CRC24A when A > 3824 and CRC16
+otherwise (38.212, 7.2.1), and the unit takes it from the header as given.
+
+CRCs
+----
+
+All CRCs follow 38.212, 5.1. The first bit of a sequence is the coefficient of
+the highest power, the parity bits follow the data with ``p_0`` first, and
+there is no initial value or final inversion. A sequence with its parity
+passes when the division of the whole sequence by the generator leaves no
+remainder. The unit computes that remainder with a shift register cleared to
+zero, 64 bits per cycle, and a last partial word is padded with zeros at its
+end. Padding at the end multiplies the remainder by a power of D, which
+never makes a nonzero remainder zero, so the check is exact.
+
+=========  ==========================================================================================
+CRC        generator
+=========  ==========================================================================================
+CRC24A     D^24 + D^23 + D^18 + D^17 + D^14 + D^11 + D^10 + D^7 + D^6 + D^5 + D^4 + D^3 + D + 1
+CRC24B     D^24 + D^23 + D^6 + D^5 + D + 1
+CRC16      D^16 + D^12 + D^5 + 1
+=========  ==========================================================================================
+
+Desegmentation
+--------------
+
+When C > 1, every block is K' - 24 data bits followed by its CRC24B. The unit
+checks the CRC24B over all K' bits of the block and drops its 24 parity bits.
+The data bits of blocks 0 to C - 1, joined in order, form the sequence b of
+38.212, 5.2.2, that is the A TB bits followed by the L bits of the TB CRC, and
+``C (K' - 24) = A + L``. When C = 1 the block itself is that sequence, with
+``K' = A + L``. The TB CRC is checked over all ``A + L`` bits.
+
+TB packet
+---------
+
+Every job that reaches the unit gets exactly one packet. The data beats carry
+the A TB bits, packed with TB bit ``8n + q`` in bit ``7 - q`` of byte ``n``,
+and byte ``n`` in ``tdata[8 (n mod 8) + 7 : 8 (n mod 8)]`` of beat ``n div 8``.
+So the first TB bit is the MSB of byte 0. There are ``ceil(A / 64)`` data
+beats. ``tkeep`` is all ones except on the last data beat, where it marks the
+``ceil(A / 8) - 8 (ceil(A / 64) - 1)`` valid bytes from byte lane 0. Every bit
+past A in the last data beat is 0, including the lanes that ``tkeep`` clears.
+The TB CRC bits are never sent.
+
+A status beat follows the data beats. It has ``tuser`` STATUS set, ``tlast``
+set, ``tkeep`` all ones and the status word in ``tdata``. Every beat of the
+packet carries the job TAG in ``tuser``. ABORT in ``tuser`` is set only on the
+status beat of an aborted packet. The packet is sent whether or not the
+CRCs passed.
+
+=====  ================  ======================================================================
+bits   field             value
+=====  ================  ======================================================================
+0      ``CRC_OK``        1 when the TB CRC passed
+1      ``ABORT``         1 when the packet was closed by quiesce
+15:8   ``FAILED_CBS``    C > 1: blocks whose CRC24B failed. C = 1: 1 when the TB CRC failed
+23:16  ``C``             C from the header
+29:24  ``MAX_ITERS``     largest ITERS of the job's blocks
+39:32  ``EARLY_STOPS``   blocks whose STOP is not ``PUD_STOP_LIMIT``, saturating at 255
+55:40  ``ITER_SUM``      sum of ITERS over the blocks, saturating at 65535
+=====  ================  ======================================================================
+
+The other bits are 0. When the status beat is taken, ``tb_done_valid`` pulses
+for one cycle with the job's SLOT and the same status word.
+
+For example, A = 100 with CRC16 gives C = 1 and K' = 116. The block is two
+beats, and the packet has two data beats (13 bytes, ``tkeep`` 0x1F on the
+second) and the status beat.
+
+Quiesce
+-------
+
+While ``quiesce`` is high, a packet that is open (its job has started and its
+last beat has not yet been packed) is closed at once. The 64-bit words
+already formed are still sent, and the bits left in the packing accumulator
+are dropped. Then comes a status beat with ABORT set in ``tuser`` and in the
+status word and ``CRC_OK`` 0. In that word, MAX_ITERS, EARLY_STOPS and
+ITER_SUM count every block of which a beat was packed, FAILED_CBS counts the
+CRC24B failures of the blocks packed whole (0 when C = 1), and C comes from
+the header. A job whose first beat reaches the pack stage (one cycle after it
+is taken) while ``quiesce`` is high gets a packet that is only such a status
+beat, with all counts 0. The remaining beats of an aborted job are taken and
+dropped up to the last beat of its block ``C - 1``, even if ``quiesce`` falls
+before then. A packet whose job has already delivered all of its blocks
+finishes normally.
+
+``idle`` is high when no packet is open, no beat or word is held in the
+pipeline and the output queue is empty. Dropping the tail of an aborted job
+does not hold ``idle`` low, because nothing of it is kept.
+
+While ``rst_n`` is low, ``s_dec_ready``, ``m_axis_tb_tvalid`` and
+``tb_done_valid`` are 0. Reset closes nothing. A packet that was open is
+lost, and the first beat after reset must be the first beat of a job
+(``CB = 0``).
+
+Structure
+---------
+
+A beat goes through three stages.
+
+=============  ================================================================================
+stage          work
+=============  ================================================================================
+input          counts the beat's position in its block, clears the bits past K' and notes how
+               many of its bits belong to the TB sequence (the first K' - 24 when C > 1)
+pack           runs the CRC24B over the beat and shifts its TB bits into a 128-bit accumulator
+               at the current fill level, giving a 64-bit TB word whenever 64 bits are collected
+word           runs the TB CRC over each word, masks and bit-reverses the words that hold A
+               bits and writes them into a four-entry output queue
+=============  ================================================================================
+
+After a job's last beat, the pack stage spends one cycle on the partial last
+word, and the word stage writes the status beat one cycle after that word,
+so a job costs about two cycles beyond its beats. Each stage holds only when
+the stage after it is full, so a stall on ``m_axis_tb_tready`` reaches
+``s_dec_ready`` through the queue. Each CRC advances 64 bits in one cycle
+through an XOR tree per state bit, whose taps are formed at elaboration.
+
+Verification
+------------
+
+The testbench (``dv/crc_deseg``) drives vectors from a Python reference
+written from this chapter, whose CRCs are checked against py3gpp's
+``nrCRCEncode``. The vectors hold 54 jobs: sizes at the CRC16 and CRC24A
+boundary (A = 3824 and 3825), single and multiple blocks in both graphs up
+to C = 12, and random sizes, with bit errors in data or parity bits of some
+blocks and junk past K' in every last beat. Each run goes through four
+phases: random gaps and backpressure, a reset in mid-packet followed by
+traffic in the first cycle after it, quiesce windows that abort packets
+(checked as a prefix of the expected packet and an abort status beat), and
+full rate.
+
+=====================================  ====================================  ===========================
+test or run                            command                               result
+=====================================  ====================================  ===========================
+all phases, seed 7                     ``make test-crc_deseg``               pass
+seeds 1, 2, 3, 11, 29                  ``make test-crc_deseg SEED=n``        pass
+full rate                              (last phase)                          12565 beats in 12679 cycles
+unit synthesis, slow corner, 2.5 ns    ``make synth`` with ``SYNTH_TOP``     met, 664 ps worst slack
+=====================================  ====================================  ===========================
+
+A run from a random register state (seed 7) passed when started by hand,
+but it has no make target yet. Line and branch coverage and a routed layout
+have not been run for this unit.

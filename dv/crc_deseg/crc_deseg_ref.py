@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""CRC and desegmentation reference and vector generator."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+LIFTING_SIZES = sorted(
+    a * (1 << j)
+    for a, jmax in ((2, 7), (3, 7), (5, 6), (7, 5), (9, 5), (11, 5), (13, 4), (15, 4))
+    for j in range(jmax + 1)
+)
+
+GENERATORS = {
+    "24A": (24, (24, 23, 18, 17, 14, 11, 10, 7, 6, 5, 4, 3, 1, 0)),
+    "24B": (24, (24, 23, 6, 5, 1, 0)),
+    "16": (16, (16, 12, 5, 0)),
+}
+CRC_SEL = {"24A": 1, "16": 2}
+STOP_LIMIT = 0
+
+# Decoded block header fields
+DHDR_FIELDS = (
+    ("slot", 0, 4), ("cb", 4, 8), ("c", 12, 8), ("kp", 20, 14), ("crc_sel", 34, 2),
+    ("a", 36, 21), ("tag", 57, 16), ("iters", 73, 6), ("stop", 79, 2),
+)
+
+
+def crc_bits(bits, name):
+    """Parity bits p_0 .. p_(L-1) of 38.212, 5.1, for a bit sequence."""
+    length, powers = GENERATORS[name]
+    poly = sum(1 << p for p in powers if p < length)
+    state = 0
+    for bit in bits:
+        feedback = ((state >> (length - 1)) & 1) ^ int(bit)
+        state = ((state << 1) & ((1 << length) - 1)) ^ (poly if feedback else 0)
+    return [(state >> (length - 1 - i)) & 1 for i in range(length)]
+
+
+def segment(a_bits, bg):
+    crc_name = "24A" if a_bits > 3824 else "16"
+    b = a_bits + GENERATORS[crc_name][0]
+    kcb = 8448 if bg == 1 else 3840
+    c = 1 if b <= kcb else -(-b // (kcb - 24))
+    b_prime = b if c == 1 else b + 24 * c
+    return crc_name, c, b_prime // c
+
+
+def valid_size(a_bits, bg):
+    """Next size at or above a_bits whose blocks split evenly, as the TBS tables give."""
+    while True:
+        crc_name, c, _ = segment(a_bits, bg)
+        b = a_bits + GENERATORS[crc_name][0]
+        if c == 1 or (b + 24 * c) % c == 0:
+            return a_bits
+        a_bits += 1
+
+
+def pack_header(fields):
+    word = 0
+    for name, low, width in DHDR_FIELDS:
+        assert 0 <= fields[name] < (1 << width), name
+        word |= fields[name] << low
+    return word
+
+
+def make_job(rng, a_bits, bg, tag, slot, error):
+    crc_name, c, kp = segment(a_bits, bg)
+    assert c == 1 or (a_bits + 24 + 24 * c) == c * kp
+    tb = rng.integers(0, 2, a_bits).tolist()
+    b = tb + crc_bits(tb, crc_name)
+    blocks = []
+    if c == 1:
+        assert len(b) == kp
+        blocks.append(list(b))
+    else:
+        data_len = kp - 24
+        assert data_len * c == len(b)
+        for r in range(c):
+            part = b[r * data_len : (r + 1) * data_len]
+            blocks.append(part + crc_bits(part, "24B"))
+
+    # Bit errors after encoding
+    if error == "data":
+        r = int(rng.integers(0, c))
+        blocks[r][int(rng.integers(0, kp))] ^= 1
+    elif error == "parity" and c > 1:
+        r = int(rng.integers(0, c))
+        blocks[r][kp - 1 - int(rng.integers(0, 24))] ^= 1
+    elif error == "many":
+        for r in range(c):
+            if rng.random() < 0.6:
+                blocks[r][int(rng.integers(0, kp))] ^= 1
+
+    headers = []
+    iters = []
+    stops = []
+    for r in range(c):
+        iters.append(int(rng.integers(1, 64)))
+        stops.append(int(rng.integers(0, 3)))
+        headers.append(pack_header({
+            "slot": slot, "cb": r, "c": c, "kp": kp, "crc_sel": CRC_SEL[crc_name],
+            "a": a_bits, "tag": tag, "iters": iters[-1], "stop": stops[-1],
+        }))
+
+    # Expected status from the standard's checks on the received blocks
+    if c == 1:
+        received = blocks[0]
+        failed_blocks = 0
+    else:
+        received = []
+        failed_blocks = 0
+        for block in blocks:
+            if crc_bits(block[: kp - 24], "24B") != block[kp - 24 :]:
+                failed_blocks += 1
+            received += block[: kp - 24]
+    length = GENERATORS[crc_name][0]
+    crc_ok = crc_bits(received[:a_bits], crc_name) == received[a_bits : a_bits + length]
+    if c == 1:
+        failed_blocks = 0 if crc_ok else 1
+    status = (
+        int(crc_ok)
+        | min(failed_blocks, 255) << 8
+        | c << 16
+        | max(iters) << 24
+        | min(sum(s != STOP_LIMIT for s in stops), 255) << 32
+        | min(sum(iters), 65535) << 40
+    )
+
+    # TB packet: bytes MSB first, eight to a beat
+    payload = received[:a_bits]
+    nbytes = -(-a_bits // 8)
+    data = bytearray(nbytes)
+    for index, bit in enumerate(payload):
+        data[index // 8] |= bit << (7 - index % 8)
+    packet = []
+    for beat in range(-(-nbytes // 8)):
+        chunk = data[8 * beat : 8 * beat + 8]
+        keep = (1 << len(chunk)) - 1
+        packet.append((0, tag, keep, int.from_bytes(bytes(chunk), "little")))
+    packet.append((1, (1 << 16) | tag, 0xFF, status))
+
+    # Decoded beats with junk past K'
+    beats = []
+    for r in range(c):
+        nbeats = -(-kp // 64)
+        for beat in range(nbeats):
+            word = int(rng.integers(0, 1 << 62)) << 2
+            for i in range(64):
+                k = 64 * beat + i
+                if k < kp:
+                    word = (word & ~(1 << i)) | (blocks[r][k] << i)
+            beats.append((int(beat == nbeats - 1), word))
+    return headers, beats, packet, status
+
+
+def cross_check(rng):
+    """Our CRCs against py3gpp on random sequences."""
+    from py3gpp.nrCRCEncode import nrCRCEncode
+
+    for name in ("24A", "24B", "16"):
+        for length in (1, 40, 333):
+            bits = rng.integers(0, 2, length)
+            theirs = nrCRCEncode(bits.copy(), name).ravel()[length:].tolist()
+            if theirs != crc_bits(bits.tolist(), name):
+                raise SystemExit(f"CRC{name} differs from py3gpp")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=7)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    cross_check(rng)
+
+    # Sizes at the CRC and segmentation boundaries, then random ones
+    plan = [(24, 1, None), (100, 2, None), (3824, 1, None), (3825, 2, "data"),
+            (3816, 2, None), (3817, 2, None), (8424, 1, None), (8425, 1, None),
+            (8456, 1, "parity"), (20496, 1, "many"), (40, 2, "data"), (3840, 2, None),
+            (100000, 1, None), (60000, 2, "many")]
+    for _ in range(40):
+        a_bits = int(rng.integers(8, 30000))
+        if rng.random() < 0.7:
+            a_bits = max(8, a_bits - a_bits % 8)
+        plan.append((a_bits, int(rng.integers(1, 3)),
+                     rng.choice([None, None, "data", "parity", "many"])))
+
+    headers_all = []
+    beats_all = []
+    packets = []
+    oks = 0
+    for index, (a_bits, bg, error) in enumerate(plan):
+        a_bits = valid_size(a_bits, bg)
+        headers, beats, packet, status = make_job(rng, a_bits, bg, 0x1000 + index, index % 16, error)
+        oks += status & 1
+        headers_all += headers
+        beats_all += beats
+        packets += packet
+
+    with open(os.path.join(args.out, "headers.hex"), "w") as handle:
+        handle.write("".join(f"{h:021x}\n" for h in headers_all))
+    with open(os.path.join(args.out, "beats.hex"), "w") as handle:
+        handle.write("".join(f"{(last << 64) | word:017x}\n" for last, word in beats_all))
+    with open(os.path.join(args.out, "packets.hex"), "w") as handle:
+        for last, user, keep, data in packets:
+            handle.write(f"{(last << 90) | (user << 72) | (keep << 64) | data:023x}\n")
+    with open(os.path.join(args.out, "sizes.hex"), "w") as handle:
+        handle.write(f"{len(plan):08x}\n{len(headers_all):08x}\n{len(beats_all):08x}\n"
+                     f"{len(packets):08x}\n")
+    print(f"{len(plan)} jobs ({oks} passing), {len(headers_all)} blocks, {len(beats_all)} beats, "
+          f"{len(packets)} output beats")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,9 @@
++incdir+../../rtl/include
+../../rtl/common/pud_fifo.v
+../../rtl/crc_deseg/pud_crc_deseg_crc.v
+../../rtl/crc_deseg/pud_crc_deseg.v
+../checkers/pud_stream_chk.sv
+../checkers/pud_fifo_chk.sv
+../checkers/pud_common_bind.sv
+../checkers/pud_crc_deseg_chk.sv
+tb_crc_deseg.sv

@@ -1,0 +1,331 @@
+// CRC and desegmentation against the reference vectors
+`include "pud_defs.vh"
+
+module tb_crc_deseg;
+
+  localparam MAX_BLOCKS = 4096;
+  localparam MAX_BEATS = 1 << 17;
+  localparam MAX_OUT = 1 << 17;
+  localparam OUT_W = 91;
+  localparam TIMEOUT = 400000;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Ports
+  reg                       s_dec_valid;
+  wire                      s_dec_ready;
+  reg  [    `PUD_DEC_W-1:0] s_dec_data;
+  reg                       s_dec_last;
+  reg  [   `PUD_DHDR_W-1:0] s_dec_hdr;
+  wire                      m_axis_tb_tvalid;
+  reg                       m_axis_tb_tready;
+  wire [              63:0] m_axis_tb_tdata;
+  wire [               7:0] m_axis_tb_tkeep;
+  wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser;
+  wire                      m_axis_tb_tlast;
+  wire                      tb_done_valid;
+  wire [   `PUD_SLOT_W-1:0] tb_done_slot;
+  wire [   `PUD_TBST_W-1:0] tb_done_status;
+  reg                       quiesce;
+  wire                      idle;
+
+  pud_crc_deseg dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_dec_valid     (s_dec_valid),
+      .s_dec_ready     (s_dec_ready),
+      .s_dec_data      (s_dec_data),
+      .s_dec_last      (s_dec_last),
+      .s_dec_hdr       (s_dec_hdr),
+      .m_axis_tb_tvalid(m_axis_tb_tvalid),
+      .m_axis_tb_tready(m_axis_tb_tready),
+      .m_axis_tb_tdata (m_axis_tb_tdata),
+      .m_axis_tb_tkeep (m_axis_tb_tkeep),
+      .m_axis_tb_tuser (m_axis_tb_tuser),
+      .m_axis_tb_tlast (m_axis_tb_tlast),
+      .tb_done_valid   (tb_done_valid),
+      .tb_done_slot    (tb_done_slot),
+      .tb_done_status  (tb_done_status),
+      .quiesce         (quiesce),
+      .idle            (idle)
+  );
+
+  // Vectors
+  logic   [`PUD_DHDR_W-1:0] headers          [0:MAX_BLOCKS-1];
+  logic   [           64:0] beats            [ 0:MAX_BEATS-1];
+  logic   [      OUT_W-1:0] packets          [   0:MAX_OUT-1];
+  logic   [           31:0] sizes            [           0:3];
+  integer                   packet_start     [  0:MAX_BLOCKS];
+  integer                   num_jobs;
+  integer                   num_blocks;
+  integer                   num_beats;
+  integer                   num_out;
+
+  // Traffic and scoreboard state
+  integer                   errors = 0;
+  integer                   cycle = 0;
+  integer                   beat_index;
+  integer                   block_index;
+  integer                   out_index;
+  integer                   packet_index;
+  integer                   packets_seen;
+  integer                   aborted_packets;
+  integer                   valid_percent;
+  integer                   ready_percent;
+  bit                       hold_input;
+  bit                       checking;
+  bit                       allow_abort;
+  integer                   done_expected;
+  integer                   done_seen;
+  logic   [`PUD_SLOT_W-1:0] done_slot_queue  [             $];
+  logic   [`PUD_TBST_W-1:0] done_status_queue[             $];
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  task automatic restart_traffic();
+    beat_index = 0;
+    block_index = 0;
+    out_index = 0;
+    packet_index = 0;
+    packets_seen = 0;
+    aborted_packets = 0;
+    s_dec_valid <= 1'b0;
+    done_slot_queue.delete();
+    done_status_queue.delete();
+  endtask
+
+  task automatic drive_input();
+    if (s_dec_valid && !s_dec_ready) return;
+    if (beat_index < num_beats && !hold_input && ($urandom % 100) < valid_percent) begin
+      s_dec_valid <= 1'b1;
+      s_dec_data  <= beats[beat_index][63:0];
+      s_dec_last  <= beats[beat_index][64];
+      s_dec_hdr   <= headers[block_index];
+      if (beats[beat_index][64]) block_index++;
+      beat_index++;
+    end else begin
+      s_dec_valid <= 1'b0;
+      s_dec_data  <= 'x;
+      s_dec_hdr   <= 'x;
+    end
+  endtask
+
+  // Output beats against the packet list; an aborted packet may end early
+  task automatic score();
+    logic [OUT_W-1:0] got;
+    logic [OUT_W-1:0] expect_beat;
+    logic [`PUD_TBST_W-1:0] status;
+    logic [`PUD_TBST_W-1:0] full_status;
+    if (!rst_n) return;
+    if (tb_done_valid && checking) begin
+      check(done_slot_queue.size() > 0, "completion without a status beat");
+      if (done_slot_queue.size() > 0) begin
+        check(tb_done_slot == done_slot_queue[0] && tb_done_status == done_status_queue[0],
+              "completion slot or status differs from the status beat");
+        void'(done_slot_queue.pop_front());
+        void'(done_status_queue.pop_front());
+      end
+      done_seen++;
+    end
+    if (!(m_axis_tb_tvalid && m_axis_tb_tready) || !checking) return;
+    got = {m_axis_tb_tlast, m_axis_tb_tuser, m_axis_tb_tkeep, m_axis_tb_tdata};
+    if (out_index >= num_out) begin
+      check(1'b0, "output beyond the expected packets");
+      return;
+    end
+    expect_beat = packets[out_index];
+    if (m_axis_tb_tlast) begin
+      done_slot_queue.push_back(headers[packet_start[packet_index]][`PUD_DHDR_SLOT]);
+      done_status_queue.push_back(m_axis_tb_tdata);
+      done_expected++;
+    end
+    if (m_axis_tb_tlast && m_axis_tb_tuser[`PUD_TB_USER_ABORT]) begin
+      status = m_axis_tb_tdata;
+      check(allow_abort, "abort outside a quiesce");
+      check(m_axis_tb_tuser[`PUD_TB_USER_STATUS] && m_axis_tb_tkeep == 8'hFF,
+            "abort beat without the status flag");
+      check(m_axis_tb_tuser[`PUD_TB_USER_TAG] == expect_beat[87:72], "abort beat tag");
+      check(status[`PUD_TBST_ABORT] && !status[`PUD_TBST_CRC_OK], "abort status bits");
+      check(status[`PUD_TBST_C] == headers[packet_start[packet_index]][`PUD_DHDR_C],
+            "abort status C");
+      while (!packets[out_index][90]) out_index++;
+
+      // Counts over part of the job never exceed those over all of it
+      full_status = packets[out_index][63:0];
+      check(
+          status[`PUD_TBST_MAX_ITERS] <= full_status[`PUD_TBST_MAX_ITERS] &&
+            status[`PUD_TBST_EARLY_STOPS] <= full_status[`PUD_TBST_EARLY_STOPS] &&
+            status[`PUD_TBST_ITER_SUM] <= full_status[`PUD_TBST_ITER_SUM],
+          "abort status counts");
+      check(
+          status[`PUD_TBST_C] == 1 ? status[`PUD_TBST_FAILED_CBS] == 0 :
+            status[`PUD_TBST_FAILED_CBS] <= full_status[`PUD_TBST_FAILED_CBS],
+          "abort failed count");
+      check(status[63:56] == 0 && status[31:30] == 0 && status[7:2] == 0, "abort status zero bits");
+      out_index++;
+      packet_index++;
+      aborted_packets++;
+      packets_seen++;
+      return;
+    end
+    if (got !== expect_beat) begin
+      check(
+          1'b0, $sformatf(
+          "output %0d of packet %0d: got %h expected %h", out_index, packet_index, got, expect_beat
+          ));
+    end
+    out_index++;
+    if (m_axis_tb_tlast) begin
+      packet_index++;
+      packets_seen++;
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    cycle++;
+    score();
+    drive_input();
+    m_axis_tb_tready <= ($urandom % 100) < ready_percent;
+  endtask
+
+  task automatic run_all(input string phase);
+    integer waited;
+    waited = 0;
+    while (!(out_index == num_out && beat_index == num_beats && idle && !s_dec_valid) &&
+           waited < TIMEOUT) begin
+      step();
+      waited++;
+    end
+    check(out_index == num_out, $sformatf("%s: %0d of %0d output beats", phase, out_index, num_out
+          ));
+    check(idle, $sformatf("%s: not idle at the end", phase));
+    repeat (2) step();
+    check(done_slot_queue.size() == 0, $sformatf("%s: completions missing", phase));
+    $display("%s: %0d packets (%0d aborted) by cycle %0d", phase, packets_seen, aborted_packets,
+             cycle);
+  endtask
+
+  initial begin
+    string  vec;
+    integer block;
+    integer start_cycle;
+    if (!$value$plusargs("vec=%s", vec)) vec = "build/crc_deseg/vec";
+    $readmemh({vec, "/sizes.hex"}, sizes);
+    num_jobs = sizes[0];
+    num_blocks = sizes[1];
+    num_beats = sizes[2];
+    num_out = sizes[3];
+    $readmemh({vec, "/headers.hex"}, headers);
+    $readmemh({vec, "/beats.hex"}, beats);
+    $readmemh({vec, "/packets.hex"}, packets);
+
+    // First block of every job, for the slot and C of each packet
+    block = 0;
+    for (int job = 0; job < num_jobs; job++) begin
+      packet_start[job] = block;
+      block += headers[block][`PUD_DHDR_C];
+    end
+    if (block != num_blocks) $fatal(1, "vector sizes disagree");
+
+    s_dec_valid = 1'b0;
+    s_dec_data = '0;
+    s_dec_last = 1'b0;
+    s_dec_hdr = '0;
+    m_axis_tb_tready = 1'b0;
+    quiesce = 1'b0;
+    hold_input = 1'b0;
+    checking = 1'b1;
+    allow_abort = 1'b0;
+    packets_seen = 0;
+    aborted_packets = 0;
+    done_expected = 0;
+    done_seen = 0;
+    restart_traffic();
+
+    // Nothing is taken or offered in reset
+    repeat (2) @(posedge clk);
+    s_dec_valid <= 1'b1;
+    s_dec_hdr <= headers[0];
+    s_dec_data <= beats[0][63:0];
+    s_dec_last <= beats[0][64];
+    m_axis_tb_tready <= 1'b1;
+    repeat (2) @(posedge clk);
+    check(!s_dec_ready && !m_axis_tb_tvalid && !tb_done_valid, "handshake during reset");
+    s_dec_valid <= 1'b0;
+    @(posedge clk);
+
+    // Phase 1: random gaps and backpressure
+    rst_n <= 1'b1;
+    valid_percent = 80;
+    ready_percent = 60;
+    run_all("backpressure");
+
+    // Phase 2: reset in mid-packet, traffic from the first cycle after it
+    restart_traffic();
+    valid_percent = 90;
+    ready_percent = 70;
+    checking = 1'b0;
+    repeat (1500 + $urandom % 2000) step();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    cycle++;
+    restart_traffic();
+    @(posedge clk);
+    cycle++;
+    check(!s_dec_ready && !m_axis_tb_tvalid, "handshake during reset in traffic");
+    checking = 1'b1;
+    rst_n <= 1'b1;
+    drive_input();
+    run_all("after reset");
+
+    // Phase 3: quiesce windows with the decoder held off
+    restart_traffic();
+    allow_abort = 1'b1;
+    while (beat_index < num_beats) begin
+      repeat (200 + $urandom % 600) step();
+      quiesce <= 1'b1;
+      hold_input = ($urandom % 2) == 0;
+      repeat (3) step();
+      hold_input = 1'b1;
+      begin
+        integer waited;
+        waited = 0;
+        while (!(idle && !s_dec_valid) && waited < 200) begin
+          step();
+          waited++;
+        end
+        check(idle, "not idle within 200 cycles of a quiesce");
+      end
+      repeat (5) step();
+      quiesce <= 1'b0;
+      hold_input = 1'b0;
+    end
+    run_all("quiesce");
+    check(aborted_packets > 0, "no packet was aborted");
+
+    // Phase 4: full rate
+    restart_traffic();
+    allow_abort   = 1'b0;
+    valid_percent = 100;
+    ready_percent = 100;
+    start_cycle   = cycle;
+    run_all("full rate");
+    $display("full rate: %0d beats in %0d cycles", num_beats, cycle - start_cycle);
+    check((cycle - start_cycle) <= num_beats + 4 * num_jobs + 20,
+          "throughput below one beat per cycle");
+    check(done_seen == done_expected, "completion count");
+
+    if (errors == 0) $display("tb_crc_deseg: scoreboard clean");
+    else $error("tb_crc_deseg: %0d scoreboard errors", errors);
+    $finish;
+  end
+
+endmodule
