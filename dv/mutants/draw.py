@@ -29,7 +29,21 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|count|ptr|last|done|busy|stall|_en\b")
-SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\s+\[.*\]\s+\w+;|reg\b|integer\b|genvar\b|end\b|begin\b|else\s*$|\)|\(|assert|$)")
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\s+\[.*\]\s+\w+;|reg\b|integer\b|genvar\b|for\b|end\b|begin\b|else\s*$|\)|\(|assert|$)")
+
+
+def outside_brackets(text):
+    """Blank out part selects and comments so that only logic operators are mutated."""
+    masked = re.sub(r"//.*", lambda m: " " * len(m.group()), text)
+    depth = 0
+    chars = []
+    for char in masked:
+        if char == "[":
+            depth += 1
+        chars.append(" " if depth else char)
+        if char == "]" and depth:
+            depth -= 1
+    return "".join(chars)
 
 
 def candidates(files, kind):
@@ -41,7 +55,7 @@ def candidates(files, kind):
             is_control = bool(CONTROL.search(text))
             if (kind == "control") != is_control:
                 continue
-            if any(re.search(pattern, text) for pattern, _ in OPERATORS):
+            if any(re.search(pattern, outside_brackets(text)) for pattern, _ in OPERATORS):
                 found.append(f"{path.relative_to(ROOT)}:{number}")
     return found
 
@@ -56,7 +70,7 @@ def shuffle(lines, seed):
 
 def mutate(text):
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, text)
+        match = re.search(pattern, outside_brackets(text))
         if match:
             return text[:match.start()] + replacement + text[match.end():]
     return None
