@@ -12,7 +12,7 @@ TESTS :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
 MODEL_JOBS :=
-MUTANT_UNITS :=
+MUTANT_UNITS := ulsch_rr crc_deseg
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
@@ -54,7 +54,7 @@ elab:
 	$(call elab_build,small)
 
 # CI runs every check, counts each one, and ends with the totals of all of them
-CI_CHECKS := lint elab formal
+CI_CHECKS := lint elab formal mutants
 
 ci:
 	@mkdir -p $(BUILD_DIR)

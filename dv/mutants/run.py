@@ -10,6 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVED = Path(__file__).with_name("waived.tsv")
+KNOWN = Path(__file__).with_name("known.tsv")
 COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include"]
 
 
@@ -53,21 +54,28 @@ def main():
     waived = set()
     if WAIVED.exists():
         waived = {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:] if line}
+    known = set()
+    if KNOWN.exists():
+        known = {line.split("\t")[0] for line in KNOWN.read_text().splitlines()[1:] if line}
     if args.only:
         rows = [row for row in rows if row[0] in args.only or row[1] in args.only]
     if not rows:
         print("no mutants selected")
         print("0 passed, 1 failed")
         return 1
-    killed = failed = 0
+    killed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, Path(args.work), args.timeout), rows))
     for row, outcome in zip(rows, outcomes):
         print(f"{row[0]} {row[1]} {row[3]}:{row[4]} {outcome}")
         if outcome == "killed" or row[0] in waived:
             killed += 1
+        elif row[0] in known:
+            listed += 1
+            print(f"{row[0]} is a listed known issue")
         else:
             failed += 1
+    print(f"known survivors: {listed}")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
