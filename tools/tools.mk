@@ -26,3 +26,11 @@ define synth_run
 	$(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
 	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(3)/synth.log; cat $(3)/timing.rpt 2>/dev/null; exit $$status
 endef
+
+# The same run from a random register state in one module: $(5) module, $(6) seed of the state
+define sim_test_random
+	@mkdir -p $(BUILD_DIR)/sim/$(1)
+	cd $(BUILD_DIR)/sim/$(1) && $(SIM) -F $(CURDIR)/$(2) --top $(3) --timescale 1ns/1ps --seed $(SEED) \
+	  --two-state=random:$(6) --two-state-module $(5) $(4) +build=$(BUILD) > sim.log 2>&1; \
+	  status=$$?; tail -n 5 sim.log; exit $$status
+endef
