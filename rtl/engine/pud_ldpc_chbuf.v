@@ -83,38 +83,83 @@ module pud_ldpc_chbuf #(
                                                   (take == to_end))));
   wire block_end = line_used && line_last_reg;
 
-  // Placement of the taken values
-  wire [VEC_W-1:0] line_wide = {{(VEC_W - 256) {1'b0}}, line_reg >> {index_reg, 3'b000}};
-  wire [VEC_W-1:0] placed = line_wide << {lane_reg, 3'b000};
-  wire [ZC_W:0] take_end = lane_reg + take[ZC_W-1:0];
+  // Incoming lines
+  wire fifo_s_ready;
+  wire fifo_m_valid;
+  wire [256:0] fifo_m_data;
+  wire line_pop = fifo_m_valid && (state_reg == S_FILL) &&
+                  (!line_valid_reg || (line_used && !line_last_reg));
+
+  assign s_ld_ready = (state_reg == S_FILL) && fifo_s_ready;
+
+  pud_fifo #(
+      .WIDTH(257),
+      .DEPTH(2)
+  ) u_lines (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_ld_valid && s_ld_ready),
+      .s_ready(fifo_s_ready),
+      .s_data ({s_ld_last, s_ld_data}),
+      .m_valid(fifo_m_valid),
+      .m_ready(line_pop),
+      .m_data (fifo_m_data),
+      .level  ()
+  );
+
+  // Placement, one cycle behind the step
+  wire flush = block_end && !col_full && (lane_next != 0);
+  reg place_valid_reg;
+  reg write_reg;
+  reg [6:0] write_col_reg;
+  reg [5:0] place_index_reg;
+  reg [ZC_W-1:0] place_lane_reg;
+  reg [ZC_W:0] place_end_reg;
+  reg [255:0] place_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      place_valid_reg <= 1'b0;
+      write_reg       <= 1'b0;
+    end else begin
+      place_valid_reg <= do_take;
+      write_reg       <= (work && col_full) || flush;
+    end
+    write_col_reg   <= col_reg;
+    place_index_reg <= index_reg;
+    place_lane_reg  <= lane_reg;
+    place_end_reg   <= lane_reg + take[ZC_W-1:0];
+    place_line_reg  <= line_reg;
+  end
+
+  wire [VEC_W-1:0] line_wide = {{(VEC_W - 256) {1'b0}}, place_line_reg >> {place_index_reg, 3'b000}};
+  wire [VEC_W-1:0] placed = line_wide << {place_lane_reg, 3'b000};
   reg [VEC_W-1:0] acc_placed;
   integer lane;
 
   always @* begin
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      if (do_take && lane >= lane_reg && lane < take_end) acc_placed[lane*8+:8] = placed[lane*8+:8];
-      else acc_placed[lane*8+:8] = acc_reg[lane*8+:8];
+      if (place_valid_reg && lane >= place_lane_reg && lane < place_end_reg) begin
+        acc_placed[lane*8+:8] = placed[lane*8+:8];
+      end else begin
+        acc_placed[lane*8+:8] = acc_reg[lane*8+:8];
+      end
     end
   end
-
-  // Buffer writes
-  wire flush = block_end && !col_full && (lane_next != 0);
-  wire wr_en = (work && col_full) || flush;
 
   pud_ram_1r1w #(
       .DEPTH(68),
       .WIDTH(VEC_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(col_reg),
+      .wr_en  (write_reg),
+      .wr_addr(write_col_reg),
       .wr_data(acc_placed),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data)
   );
 
-  assign s_ld_ready = rst_n && (state_reg == S_FILL) && (!line_valid_reg || (line_used && !line_last_reg));
   assign busy = (state_reg != S_IDLE);
   assign done = block_end;
   assign full = (state_reg == S_FULL);
@@ -158,9 +203,9 @@ module pud_ldpc_chbuf #(
           end else begin
             lane_reg <= lane_next[ZC_W-1:0];
           end
-          if (s_ld_valid && s_ld_ready) begin
+          if (line_pop) begin
             line_valid_reg <= 1'b1;
-            line_last_reg  <= s_ld_last;
+            line_last_reg  <= fifo_m_data[256];
             index_reg      <= 6'd0;
           end else if (line_used) begin
             line_valid_reg <= 1'b0;
@@ -181,7 +226,7 @@ module pud_ldpc_chbuf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_reg <= {VEC_W{1'b0}};
-    end else if (wr_en) begin
+    end else if (write_reg) begin
       acc_reg <= {VEC_W{1'b0}};
     end else begin
       acc_reg <= acc_placed;
@@ -189,7 +234,7 @@ module pud_ldpc_chbuf #(
   end
 
   always @(posedge clk) begin
-    if (s_ld_valid && s_ld_ready) line_reg <= s_ld_data;
+    if (line_pop) line_reg <= fifo_m_data[255:0];
   end
 
 endmodule
