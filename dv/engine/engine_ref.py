@@ -66,10 +66,12 @@ def _message(row, k, signs):
     return np.where(neg == 1, -mag, mag)
 
 
-def decode(cmd, values, trace=None, variant=None):
+def decode(cmd, values, trace=None, variant=None, stats=None):
     """Decode one block. cmd is a dict of the ECMD fields, values the NF_LEN channel values.
 
-    Returns (bits, iterations, stop) with bits the K' decoded bits.
+    Returns (bits, iterations, stop) with bits the K' decoded bits. A stats dict
+    gets the read count and the stale reads (reads that miss the write of the
+    layer before them on that column) over all iterations run.
     """
     bg, zc, kp, f = cmd["bg"], cmd["zc"], cmd["kp"], cmd["f"]
     ils = cmd["ils"]
@@ -94,6 +96,9 @@ def decode(cmd, values, trace=None, variant=None):
     flips = [False] * limit
     snapshots = [None] * limit
     zeros = np.zeros(zc, dtype=np.int64)
+    last_reader = {}
+    applied = set()
+    stale = []
     for cycle, kind, ev in events:
         _, it, pos, k, col = ev
         layer = layers[pos]
@@ -106,6 +111,9 @@ def decode(cmd, values, trace=None, variant=None):
                                 "min2": np.full(zc, MSG_MAX), "idx": np.zeros(zc, dtype=np.int64),
                                 "parity": np.zeros(zc, dtype=np.int64)}
             rec = pending[key]
+            writer = last_reader.get(col)
+            stale.append((it, writer is not None and (writer, col) not in applied))
+            last_reader[col] = key
             p = np.roll(app[col], -s)
             if rec["old"] is None:
                 r_old = zeros
@@ -147,6 +155,7 @@ def decode(cmd, values, trace=None, variant=None):
             after = np.clip(before + d, -APP_MAX, APP_MAX)
             flip = bool(((before < 0) != (after < 0)).any())
             app[col] = after
+            applied.add(((it, pos), col))
             if trace is not None:
                 trace.append(("w", cycle, col))
             for i in range(limit):
@@ -154,13 +163,22 @@ def decode(cmd, values, trace=None, variant=None):
                     flips[i] |= flip
             if cycle == last_write[it]:
                 snapshots[it] = (app[:kb].reshape(-1)[:kp] < 0).astype(np.int64)
+    result = None
     for i in range(limit):
         syn = not syn_fail[i] and not flips[i]
         if cmd["es_syn"] and syn:
-            return snapshots[i], i + 1, 1
-        if cmd["es_crc"] and crc_ok(snapshots[i], crc_sel):
-            return snapshots[i], i + 1, 2
-    return snapshots[limit - 1], limit, 0
+            result = (snapshots[i], i + 1, 1)
+        elif cmd["es_crc"] and crc_ok(snapshots[i], crc_sel):
+            result = (snapshots[i], i + 1, 2)
+        elif i == limit - 1:
+            result = (snapshots[i], limit, 0)
+        if result is not None:
+            break
+    if stats is not None:
+        run = [flag for it, flag in stale if it < result[1]]
+        stats["reads"] = stats.get("reads", 0) + len(run)
+        stats["stale"] = stats.get("stale", 0) + sum(run)
+    return result
 
 
 @functools.lru_cache(maxsize=None)

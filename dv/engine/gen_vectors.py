@@ -85,11 +85,12 @@ def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, va
            "tag": tag}
     ref_cmd = dict(cmd)
     ref_cmd["bg"] = bg
-    out, iters, stop = engine_ref.decode(ref_cmd, values, variant=variant)
+    stats = {}
+    out, iters, stop = engine_ref.decode(ref_cmd, values, variant=variant, stats=stats)
     hdr = {"slot": cmd["slot"], "cb": cmd["cb"], "c": c, "kp": kp, "crc_sel": crc_sel,
            "a": cmd["a"], "tag": tag, "iters": iters, "stop": stop}
     errors = int((out != np.asarray(msg)).sum())
-    return cmd, values, out, hdr, errors
+    return cmd, values, out, hdr, errors, stats
 
 
 def write_block(fh, cmd, values, out, hdr):
@@ -158,12 +159,13 @@ def main():
     rng = np.random.default_rng(args.seed)
     with open(args.out, "w") as fh:
         for tag, (bg, zc, snr, limit, es_syn, es_crc, c, full) in enumerate(SUITES[args.suite]):
-            cmd, values, out, hdr, errors = make_block(rng, bg, zc, snr, limit, es_syn, es_crc, c,
+            cmd, values, out, hdr, errors, stats = make_block(rng, bg, zc, snr, limit, es_syn, es_crc, c,
                                                        full, tag, args.schedule)
             if snr >= 5.0 and full:
                 assert errors == 0, f"block {tag} did not decode at {snr} dB"
             print(f"block {tag}: BG{bg} Zc {zc} K' {cmd['kp']} rows {cmd['rows']} "
-                  f"iterations {hdr['iters']} stop {hdr['stop']} bit errors {errors}")
+                  f"iterations {hdr['iters']} stop {hdr['stop']} bit errors {errors} "
+                  f"stale reads {stats['stale']} of {stats['reads']}")
             write_block(fh, cmd, values, out, hdr)
         fh.write("E\n")
 
