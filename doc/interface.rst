@@ -86,7 +86,7 @@ offset  name             access  fields
 0x064   STAT_BLOCKS      RO      code blocks decoded
 0x068   STAT_CRC_FAIL    RO      transport blocks whose CRC failed
 0x06C   STAT_ITERS       RO      decoder iterations
-0x070   STAT_EARLY_STOP  RO      code blocks that stopped before the iteration limit
+0x070   STAT_EARLY_STOP  RO      code blocks that stopped on a clean syndrome or a passing CRC
 0x074   STAT_FRAME_ERR   RO      jobs with a framing error, plus beats dropped between jobs
 0x078   STAT_DESC_ERR    RO      jobs rejected for a descriptor error
 0x07C   STAT_AXI_ERR     RO      AXI error responses on either master
@@ -312,7 +312,7 @@ bits     status word field
 15:8     FAILED_CBS, code blocks whose CRC24B failed (for C = 1, 1 when the TB CRC failed)
 23:16    C, code blocks
 29:24    MAX_ITERS, most iterations any code block ran
-39:32    EARLY_STOPS, code blocks that stopped before the iteration limit
+39:32    EARLY_STOPS, code blocks that stopped on a clean syndrome or a passing CRC
 55:40    ITER_SUM, iterations of all code blocks, saturating
 =======  ==================================================================
 
