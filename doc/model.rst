@@ -1,0 +1,261 @@
+Transaction-level model
+=======================
+
+The model is a Python and NumPy description of the whole block, written from
+the specification and 38.211 and 38.212. It plays both sides of a test. The
+transmitter side stands in for L1 software and the UE: it picks a job,
+encodes a transport block and the UCI, multiplexes them onto a symbol plan,
+scrambles, modulates, adds noise and demaps to 8-bit LLRs. The receiver side
+is the block itself, unit by unit, and produces every value that can be seen
+at the ports, bit for bit. The engine comes from ``model/ldpc_decoder.py``
+(``decode_fixed``), so the decoded blocks, iteration counts and early stops
+match the RTL's schedule.
+
+``model/pusch.py`` runs both sides and writes the vector files that the
+top-level testbench reads.
+
+Organisation
+------------
+
+====================================  ==========================================================
+file                                  contents
+====================================  ==========================================================
+``model/pusch.py``                    command line
+``model/pudmodel/nrcore.py``          segmentation, k0, E, rows, UCI code parameters, CRCs, Gold sequence
+``model/pudmodel/coding.py``          LDPC, polar, Reed-Muller and small-block encoding, rate matching
+``model/pudmodel/plan.py``            UCI multiplexing of 38.212, 6.2.7, and the symbol plan
+``model/pudmodel/channel.py``         scrambling, modulation, AWGN, max-log demapper, quantizer
+``model/pudmodel/descriptor.py``      descriptor packing and unpacking
+``model/pudmodel/transmitter.py``     job set-up and the transmit chain
+``model/pudmodel/receiver.py``        front end, descrambler, demultiplexer, rate recovery, HARQ, CRC
+``model/pudmodel/records.py``         front-end records packed by the shared include
+``model/pudmodel/session.py``         job sequences and HARQ memory
+``model/pudmodel/vectors.py``         vector file writers
+``model/tests/``                      pytest suite, run by ``make test-model``
+====================================  ==========================================================
+
+The receiver functions take the descriptor as the block sees it (unpacked
+from its 128 words) and never look at transmitter state. A unit test can
+call any one of them on its own, for example ``receiver.uci_recover`` with a
+hand-made LLR sequence.
+
+Command line
+------------
+
+The customer's example writes one job::
+
+    python3 model/pusch.py --bg 1 --zc 384 --qm 8 --layers 4 --rv 2 \
+        --ack 4 --csi1 12 --csi2 40 --snr 9.5 --seed 7 --out vec/
+
+``--help`` lists every option with its default. The parameters that are not
+given are chosen like this:
+
+* The TB size A is the largest whole number of bytes (or, if none fits, of
+  bits) that segments into ``--cbs`` code blocks of lifting size ``--zc``.
+  ``--tbs`` overrides it, and ``--tbs 0`` gives a UCI-only job. Note that
+  BG2 never segments to Zc = 2 (the smallest K' is 17), so its smallest
+  lifting size on PUSCH is 3.
+* The allocation has ``--symbols`` symbols (14) in ``--hops`` hops (2). Each
+  hop starts with a type 1 DMRS symbol, whose other CDM group carries data
+  (6 REs per PRB) for one or two layers with UL-SCH and is empty otherwise.
+  With one hop the second DMRS symbol is symbol 8. The PRB count is the
+  smallest that carries the TB at ``--rate`` (default 0.2, 1/3, 0.5, 0.6 and
+  0.75 for Qm of 1 to 8), or ``--prb``.
+* The UCI sizes Q' follow 38.212, 6.3.2.4.1 with beta offsets of 8 (HARQ-ACK)
+  and 4 (CSI), alpha of 1 (``--alpha``), and a code rate of 0.5 for UCI-only
+  jobs. A PRB count works when the TB fits at ``--rate`` and every polar
+  class has more LLRs than code bits and at most 8192 per segment. When a
+  large UCI payload next to a small TB leaves no PRB count that works, the
+  betas are halved up to three times. ``--beta`` fixes them instead. The plan is then built by the procedure of 38.212, 6.2.7, which
+  gives the counts and spacings of every symbol record. A setting that the
+  front end would reject is refused unless ``--bad-desc`` asks for it.
+* Scrambling uses RNTI 0x4601 and NID 0x155, the HARQ base is 0x01_0000_0000
+  and the process stride is C x 25600 bytes.
+* The decoder runs 8 iterations with offset 1 and both early stops enabled.
+
+The LLR of a bit is the max-log value ``(d1 - d0) / N0``, where d0 and d1
+are the smallest squared distances to a point with the bit 0 and 1, and the
+constellation has unit mean energy. It is multiplied by ``--llr-scale`` (2.0),
+rounded, and clipped to [-128, 127]. So at 2.0 one LLR unit is half a
+natural unit, and -128 does occur on the stream, which checks the block's
+clamp to -127.
+
+Sequences
+~~~~~~~~~
+
+``--jobs N`` writes N transmissions. ``--rv-seq``, ``--qm-seq``,
+``--combine-seq`` and ``--process-seq`` give per-transmission values and
+repeat to fill N. By default the first transmission is new and the others
+combine, so all of them carry one TB. A 0 in ``--combine-seq`` starts a new
+TB. Every transmission has its own noise. ``--part1`` precedes every job by
+a part-1 pass with the same descriptor (PART1 set, next tag) over the same
+LLRs. Some examples:
+
+=========================================================  ====================================================
+options                                                    run
+=========================================================  ====================================================
+``--jobs 4 --rv-seq 0,2,3,1``                              one TB in four transmissions on process 0
+``--rv-seq 0,0 --qm-seq 2,4``                              a retransmission at a different modulation order
+``--combine-seq 0,0 --cbs 3 --zc 384``                     two new TBs of three blocks back to back on one process
+``--combine-seq 1,1``                                      two combining jobs over old memory contents
+``--part1 --csi1 20 --csi2 60``                            a part-1 pass followed by the full job
+=========================================================  ====================================================
+
+Every job keeps the PRB count of the first one, so a retransmission at
+another modulation order has another G and E.
+
+Errors
+~~~~~~
+
+``--bad-desc 1`` gives job 1 a wrong MAGIC, so the block rejects it and
+drains its beats. ``--frame-error JOB:KIND:SYMBOL`` damages the beats of one
+job at one of its symbols (counted from 0 in the job's symbol records) and
+can be given several times:
+
+===============  ==================================================================
+kind             damage
+===============  ==================================================================
+``early-tlast``  ``tlast`` on the last beat of the symbol, later beats still sent
+``no-tlast``     ``tlast`` cleared on the job's last beat (the symbol is ignored)
+``cut``          the beats after the symbol are left out, so the next job's mark arrives inside the job
+``bad-start``    ``tuser[0]`` inverted on the symbol's first beat
+``bad-keep``     the top lane of the symbol's last beat cleared in ``tkeep``
+``trailing``     three unmarked beats of zeros after the job (the symbol is ignored)
+===============  ==================================================================
+
+``--harq-error JOB:BLOCK:LINE`` makes the HARQ read of one line by one
+combining job fail. The block then takes the old values of that line as
+zeros and marks the job with HARQ_AXI. ``harq_rerr.txt`` names each failing
+read by its line address and by its count among the run's reads of that
+line (1 for the first), so the memory model can answer it with SLVERR.
+
+The damage is placed at symbol boundaries, so the block sees the same LLRs
+and erasures in both builds. Only the count of dropped beats can differ, and
+``job.txt`` gives it for each build. A ``cut`` on the last job leaves the job
+open at the end of the stream, which the model refuses.
+
+Vector files
+------------
+
+All files are plain text with one record per line and hexadecimal fields
+separated by one space, written most significant digit first, so that
+``$fscanf(fd, "%h %h %h %h", ...)`` reads them. Jobs appear in ring order in
+every file. The format is stable, and new fields will only be added as new
+files.
+
+========================  ===========================================================================
+file                      line
+========================  ===========================================================================
+``job.txt``               ``key value`` pairs for the testbench, then comment lines starting with ``#``
+``desc.txt``              one 32-bit descriptor word (8 digits), 128 lines per job
+``llr16.txt``             LLR beat for LLR_LANES = 16: ``tuser tlast tkeep tdata`` (1, 1, 4, 32 digits)
+``llr8.txt``              LLR beat for LLR_LANES = 8: ``tuser tlast tkeep tdata`` (1, 1, 2, 16 digits)
+``ack.txt``               HARQ-ACK beat: ``tuser tlast tkeep tdata`` (5, 1, 8, 64 digits)
+``csi1.txt``              CSI part 1 beat, as ``ack.txt``
+``csi2.txt``              CSI part 2 beat, as ``ack.txt``
+``tb.txt``                TB beat: ``tuser tlast tkeep tdata`` (5, 1, 2, 16 digits)
+``comp.txt``              completion record: words 0 to 3 (8 digits each)
+``stats.txt``             expected statistics counter after the run: ``name value``
+``harq_before.txt``       HARQ memory line before the run: ``address data`` (10, 64 digits)
+``harq_after.txt``        HARQ memory line after the run, same format
+``harq_rerr.txt``         HARQ read that gets SLVERR: ``address count`` (10, 4 digits)
+========================  ===========================================================================
+
+The keys of ``job.txt`` come in this order:
+
+==================  ===========================================================
+key                 value
+==================  ===========================================================
+``ring_base``       RING_BASE, descriptor ``i`` of ``desc.txt`` sits at ``ring_base + 512 i``
+``ring_size``       RING_SIZE to program
+``ring_tail``       RING_TAIL to write once the descriptors are in memory
+``jobs``            descriptors in ``desc.txt``
+``llr_beats16``     lines of ``llr16.txt``
+``llr_beats8``      lines of ``llr8.txt``
+``expect_tb``       1 when ``tb.txt`` and ``comp.txt`` were written
+``frame_drops16``   beats dropped while no job was open, for LLR_LANES = 16
+``frame_drops8``    the same for LLR_LANES = 8
+==================  ===========================================================
+
+The comment lines give each job's parameters (A, C, K', Zc, F, Ncb, k0, E,
+rows, class sizes), whether it is rejected or has a framing error, and
+whether the decoded TB equals the one sent. The drop counts add to the
+framing errors of the completion records in STAT_FRAME_ERR.
+
+In the LLR files LLR ``k`` of a beat is in ``tdata[8 k + 7 : 8 k]``, and the
+beats follow the interface rules (each symbol starts a beat, ``tuser[0]``
+on a symbol's first beat, ``tuser[1]`` on a job's first beat, ``tlast`` on
+its last beat). A part-1 pass and its full job each have their own copy of
+the beats. In the output files a beat's ``tdata`` lanes past ``tkeep`` are
+written as 0, and the testbench compares only the lanes that ``tkeep``
+marks, except in ``tb.txt``, where the interface fixes them to 0.
+
+HARQ lines hold value ``32 L + i`` of a block in bits ``8 i + 7 : 8 i``. The
+before file holds every line that some job of the run reads or writes, and
+the testbench loads it into its memory model. Lines that a new transmission
+overwrites start with random values, so a stale value shows. The after file
+holds the same addresses and must match the memory model at the end of the
+run.
+
+``stats.txt`` gives the counters that a run started after reset must end
+with, in the order jobs, blocks, crc_fail, iters, early_stop, frame_err16,
+frame_err8, desc_err, axi_err and stray (STAT_JOBS to STAT_STRAY, with
+STAT_FRAME_ERR for each build).
+
+When the engine model is missing or fails, ``expect_tb`` is 0, ``tb.txt``,
+``comp.txt`` and ``stats.txt`` are left out and ``job.txt`` says why. The other files do
+not depend on the engine.
+
+Unit tests
+----------
+
+A unit testbench can take its expected values from the receiver functions
+directly. Each one works on plain NumPy arrays and the unpacked descriptor.
+
+=============================  ==================================================================
+function                       unit and result
+=============================  ==================================================================
+``receiver.derive``            front end: checks, ``nrcore.UlschParams`` and ``UciParams``
+``records.job_records``        front end: packed ijob, srec, ujob, ljob, hblk and ecmd records
+``receiver.ingest``            ingest framing: LLRs with erasures and the FRAME flag of each job
+``receiver.descramble``        ingest: clamped, descrambled LLRs and their Gold bits
+``receiver.symbol_classes``    demultiplexer: class of every RE of a symbol, punctured REs
+``receiver.demultiplex``       demultiplexer: the four class streams of a job
+``receiver.uci_recover``       UCI rate recovery: packets of one class
+``receiver.ulsch_recover``     UL-SCH rate recovery: values and touched lines of every block
+``receiver.harq_combine``      HARQ manager: memory update and the engine input of every block
+``receiver.desegment``         CRC and desegmentation: TB bits and the status word
+=============================  ==================================================================
+
+``--records`` also writes the front-end records of every job, one packed
+record per line in hex, to ``rec_ijob.txt``, ``rec_srec.txt``,
+``rec_ujob.txt``, ``rec_ljob.txt``, ``rec_hblk.txt`` and ``rec_ecmd.txt``.
+Field positions are read from ``rtl/include/pud_defs.vh``, and the slot of
+job ``i`` is ``i mod 16``, as after a reset.
+
+Receiver rules
+--------------
+
+The receiver follows the interface chapter and the unit chapters, including
+the order of the clamped additions in UL-SCH rate recovery. Where they leave
+a value at the ports open, ``model/OPEN_QUESTIONS.rst`` gives the model's
+choice.
+
+Tests
+-----
+
+``make test-model`` runs ``model/tests`` with pytest and fails on any
+failure or when no test runs. The tests compare the model with py3gpp
+where py3gpp covers a step (LDPC encoding, rate matching and recovery, polar
+rate recovery, CRCs, the Gold sequence, segmentation, modulation), check
+every derived parameter against the examples of the unit chapters, decode
+jobs end to end at high SNR, and run the corner cases of the requirements.
+
+py3gpp has limits that the tests work around. Its ``nrLDPCEncode`` picks the
+wrong set index for BG2 when K is at most 640 (Zc up to 64), so the model
+calls its encoder core with the right one and checks every code word
+against the parity-check matrix. Its polar functions know neither the frozen
+positions of puncturing and shortening nor the coded-bit interleaver, so
+they are compared only for repetition. Its rate recovery splits E by
+``nLayers = 1`` and takes Ncb = N, so the tests call its per-block function
+with the model's E and k0.

@@ -1,0 +1,310 @@
+"""A run of one or more jobs: set-up, transmission, expected outputs."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import channel, nrcore, plan, receiver, transmitter, vectors
+from .descriptor import Descriptor
+
+RING_BASE = 0x0000100000
+HARQ_BASE = 0x0100000000
+FIRST_TAG = 0x100
+
+
+@dataclass
+class Settings:
+    bg: int = 1
+    zc: int = 384
+    qm: int = 2
+    layers: int = 1
+    rv: int = 0
+    ack: int = 0
+    csi1: int = 0
+    csi2: int = 0
+    snr: float = 20.0
+    seed: int = 1
+    tbs: int = -1
+    cbs: int = 1
+    prb: int = 0
+    symbols: int = 14
+    hops: int = 2
+    rate: float = 0.0
+    jobs: int = 0
+    rv_seq: list = None
+    qm_seq: list = None
+    combine_seq: list = None
+    process_seq: list = None
+    part1: bool = False
+    bypass: bool = False
+    nref: int = 0
+    iter_limit: int = 8
+    offset: int = 1
+    es_syn: bool = True
+    es_crc: bool = True
+    rnti: int = 0x4601
+    nid: int = 0x155
+    llr_scale: float = channel.DEFAULT_LLR_SCALE
+    betas: tuple = None
+    alpha: float = plan.ALPHA
+    bad_desc: list = None
+    harq_errors: list = None
+    frame_errors: list = None
+    noiseless: bool = False
+    decode: bool = True
+
+
+@dataclass
+class Job:
+    desc: Descriptor
+    llrs: np.ndarray
+    tx: object
+    result: object = None
+    tb_bits: object = None
+    tb_id: int = 0
+
+
+@dataclass
+class Session:
+    settings: Settings
+    jobs: list = field(default_factory=list)
+    memory_before: dict = field(default_factory=dict)
+    memory_after: dict = field(default_factory=dict)
+    decoded: bool = False
+    decode_error: str = ""
+    beat_counts: dict = field(default_factory=dict)
+    streams: dict = field(default_factory=dict)
+    dropped: dict = field(default_factory=dict)
+    read_errors: list = field(default_factory=list)
+    n_prb: int = 0
+    betas: tuple = ()
+
+    @property
+    def ring_size(self):
+        return max(16, len(self.jobs) + 1)
+
+    def job_text(self):
+        lines = [
+            f"ring_base {RING_BASE:010x}",
+            f"ring_size {self.ring_size:x}",
+            f"ring_tail {len(self.jobs):x}",
+            f"jobs {len(self.jobs):x}",
+            f"llr_beats16 {self.beat_counts.get(16, 0):x}",
+            f"llr_beats8 {self.beat_counts.get(8, 0):x}",
+            f"expect_tb {int(self.decoded):x}",
+            f"frame_drops16 {self.dropped.get(16, 0):x}",
+            f"frame_drops8 {self.dropped.get(8, 0):x}",
+        ]
+        if not self.decoded:
+            lines.append(f"# TB and completion expectations left out: {self.decode_error}")
+        for index, job in enumerate(self.jobs):
+            d = job.desc
+            text = (
+                f"# job {index} tag {d.tag:#06x}: A {d.a} BG{d.bg} Qm {d.qm} NL {d.nl} rv {d.rv}"
+                f" combine {int(d.combine)} part1 {int(d.part1)} process {d.process}"
+                f" O ack/csi1/csi2 {d.o_ack}/{d.o_csi1}/{d.o_csi2}"
+                f" G ack/csi1/csi2/ulsch {d.g_ack}/{d.g_csi1}/{d.g_csi2}/{d.g_ulsch}"
+                f" symbols {len(d.symbols)} PRB {self.n_prb}"
+                f" beta {'/'.join(f'{b:g}' for b in self.betas)}"
+            )
+            setup = job.result.setup
+            if setup.errors:
+                text += " rejected"
+            if job.result.record[0] >> 16 & (1 << receiver.ERR_FRAME):
+                text += " framing_error"
+            if job.result.record[0] >> 16 & (1 << receiver.ERR_HARQ_AXI):
+                text += " harq_read_error"
+            if setup.ulsch is not None:
+                p = setup.ulsch
+                text += (
+                    f" C {p.c} K' {p.kp} Zc {p.zc} F {p.f} Ncb {p.ncb} k0 {p.k0}"
+                    f" E {'/'.join(str(e) for e in sorted(set(p.e)))} rows {'/'.join(str(r) for r in sorted(set(p.rows)))}"
+                )
+            if job.result.tb_bits is not None:
+                sent_ok = np.array_equal(job.result.tb_bits, job.tb_bits)
+                text += f" crc_ok {job.result.status & 1} matches_sent {int(sent_ok)}"
+            lines.append(text)
+        return "\n".join(lines) + "\n"
+
+
+    def statistics(self):
+        """Expected statistics counters after the run, from a cleared start."""
+        records = [job.result.record[0] for job in self.jobs]
+        flags = [word >> 16 & 0xFF for word in records]
+        blocks = [block for job in self.jobs for block in job.result.decoded]
+        frame_jobs = sum(1 for f in flags if f & 1 << receiver.ERR_FRAME)
+        return [
+            ("jobs", len(self.jobs)),
+            ("blocks", len(blocks)),
+            ("crc_fail", sum(1 for word in records if word >> 25 & 1 and not word >> 24 & 1)),
+            ("iters", sum(block.iterations for block in blocks)),
+            ("early_stop", sum(1 for block in blocks if block.stop != 0)),
+            ("frame_err16", frame_jobs + self.dropped.get(16, 0)),
+            ("frame_err8", frame_jobs + self.dropped.get(8, 0)),
+            ("desc_err", sum(1 for f in flags if f & 1 << receiver.ERR_DESC)),
+            ("axi_err", len(self.read_errors)),
+            ("stray", 0),
+        ]
+
+
+def _sequence(values, default, count):
+    if not values:
+        return [default] * count
+    return [values[i % len(values)] for i in range(count)]
+
+
+def build(settings):
+    s = settings
+    rng = np.random.default_rng(s.seed)
+    count = s.jobs or max(len(s.rv_seq or []), len(s.qm_seq or []), len(s.combine_seq or []), 1)
+    rvs = _sequence(s.rv_seq, s.rv, count)
+    qms = _sequence(s.qm_seq, s.qm, count)
+    combines = s.combine_seq or ([0] + [1] * (count - 1))
+    combines = _sequence(combines, 0, count)
+    processes = _sequence(s.process_seq, 0, count)
+
+    a = s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, s.cbs)
+    o = (s.ack, s.csi1, s.csi2)
+    rate = s.rate or transmitter.DEFAULT_RATE[qms[0]]
+    betas = tuple(s.betas) if s.betas is not None else plan.BETAS
+    if s.prb:
+        n_prb = s.prb
+    else:
+        n_prb, betas = transmitter.choose_allocation(o, a, s.bg, qms[0], s.layers, s.symbols, s.hops,
+                                                     rate, s.betas, s.alpha)
+    sum_k = 0
+    c_max = 1
+    if a:
+        p = nrcore.segment(a, s.bg)
+        sum_k = p.c * p.k
+        c_max = p.c
+    session = Session(settings=s, n_prb=n_prb, betas=betas)
+    stride = c_max * nrcore.HARQ_CB_STRIDE
+
+    tb_bits = None
+    tb_id = -1
+    tag = FIRST_TAG
+    memory = {}
+    for index in range(count):
+        if not combines[index] or tb_bits is None:
+            tb_bits = rng.integers(0, 2, a).astype(np.uint8)
+            tb_id += 1
+        payload = {name: rng.integers(0, 2, bits).astype(np.uint8) for name, bits in zip(("ack", "csi1", "csi2"), o)}
+        job_plan = plan.build_plan(o, n_prb, s.symbols, s.hops, s.layers, qms[index], sum_k, betas, s.alpha)
+        desc = Descriptor(
+            tag=tag, a=a, bg=s.bg, qm=qms[index], nl=s.layers, rv=rvs[index],
+            bypass=s.bypass, combine=bool(combines[index]), es_syn=s.es_syn, es_crc=s.es_crc,
+            iter_limit=s.iter_limit, offset=s.offset, process=processes[index],
+            harq_base=HARQ_BASE, proc_stride=stride, nref=s.nref, rnti=s.rnti, nid=s.nid,
+            o_ack=s.ack, g_ack=job_plan.g["ack"], o_csi1=s.csi1, g_csi1=job_plan.g["csi1"],
+            o_csi2=s.csi2, g_csi2=job_plan.g["csi2"], g_ulsch=job_plan.g["ulsch"],
+            symbols=transmitter.descriptor_symbols(job_plan),
+        )
+        tx = transmitter.transmit(desc, job_plan, tb_bits, payload, s.snr, rng, s.llr_scale, s.noiseless)
+        passes = []
+        if s.part1:
+            first = Descriptor(**{**desc.__dict__, "symbols": list(desc.symbols)})
+            first.part1 = True
+            first.tag = tag
+            tag += 1
+            passes.append(first)
+        desc.tag = tag
+        tag += 1
+        passes.append(desc)
+        for job_desc in passes:
+            session.jobs.append(Job(desc=job_desc, llrs=tx.llrs, tx=tx, tb_bits=tb_bits, tb_id=tb_id))
+
+    for job_index in s.bad_desc or []:
+        session.jobs[job_index].desc.magic = 0x5A
+
+    # HARQ memory before the run: old contents of every region a job touches
+    for job in session.jobs:
+        setup = receiver.derive(job.desc)
+        if setup.ulsch is None:
+            continue
+        for r in range(setup.ulsch.c):
+            base = receiver.block_address(job.desc, r)
+            for line in range(setup.ulsch.nlines):
+                address = base + 32 * line
+                if address not in memory:
+                    memory[address] = rng.integers(-128, 128, 32)
+                    # The pad values of a last line are 0, as the block writes them
+                    pad = 32 * (line + 1) - setup.ulsch.nf_len
+                    if pad > 0:
+                        memory[address][32 - pad:] = 0
+    session.memory_before = {k: v.copy() for k, v in memory.items()}
+
+    # LLR streams of both builds and what the ingest makes of them
+    damage = {}
+    for job_index, kind, symbol in s.frame_errors or []:
+        damage.setdefault(job_index, []).append((kind, symbol))
+    setups = [receiver.derive(job.desc) for job in session.jobs]
+    for index, setup in enumerate(setups):
+        if setup.errors and index not in (s.bad_desc or []):
+            raise ValueError(f"job {index} would be rejected by the front end (for example a polar "
+                             "segment above 8192 LLRs); change the UCI sizes or --beta")
+    descs = [job.desc for job in session.jobs]
+    seen = None
+    for lanes in vectors.LLR_BUILDS:
+        stream = []
+        for job_index, job in enumerate(session.jobs):
+            beats = vectors.llr_beats(job.desc, job.llrs, lanes)
+            for kind, symbol in damage.get(job_index, []):
+                beats = vectors.frame_error(beats, kind, symbol)
+            stream.extend(beats)
+        session.streams[lanes] = stream
+        taken, session.dropped[lanes] = receiver.ingest(stream, descs, setups, lanes)
+        view = [None if t is None else (t.llrs.tolist(), t.frame_error, t.complete) for t in taken]
+        if seen is not None and view != seen:
+            raise ValueError("the framing errors give different jobs in the two builds")
+        seen = view
+    ingested = taken
+
+    def job_input(index):
+        taken = ingested[index]
+        if taken is None:
+            return session.jobs[index].llrs, False
+        if not taken.complete:
+            raise ValueError(f"the stream ends inside job {index}")
+        return taken.llrs, taken.frame_error
+
+    # Failing HARQ reads, each named by its line address and by how many
+    # reads of that line the run has made up to it
+    failing = {}
+    for job_index, block, line in s.harq_errors or []:
+        desc = session.jobs[job_index].desc
+        setup = setups[job_index]
+        if not (desc.combine and setup.ulsch is not None and block < setup.ulsch.c and line < setup.ulsch.nlines):
+            raise ValueError(f"job {job_index} reads no line {line} of block {block}")
+        failing.setdefault(job_index, set()).add(receiver.block_address(desc, block) + 32 * line)
+    reads = {}
+    for job_index, job in enumerate(session.jobs):
+        setup = setups[job_index]
+        if setup.errors or setup.ulsch is None or not job.desc.combine:
+            continue
+        for block in range(setup.ulsch.c):
+            base = receiver.block_address(job.desc, block)
+            for line in range(setup.ulsch.nlines):
+                address = base + 32 * line
+                reads[address] = reads.get(address, 0) + 1
+                if address in failing.get(job_index, ()):
+                    session.read_errors.append((address, reads[address]))
+
+    # The HARQ memory never depends on the decoder, so the engine runs last
+    for index, job in enumerate(session.jobs):
+        llrs, framing = job_input(index)
+        job.result = receiver.run_job(job.desc, llrs, memory, decode=False, frame_error=framing,
+                                      read_errors=failing.get(index, set()))
+    decode = s.decode
+    if not decode:
+        session.decode_error = "not requested"
+    else:
+        try:
+            for job in session.jobs:
+                receiver.decode_job(job.result)
+        except Exception as exc:
+            decode = False
+            session.decode_error = f"engine model failed ({type(exc).__name__}: {exc})"
+    session.decoded = decode
+    session.memory_after = memory
+    return session

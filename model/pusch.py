@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Write test vectors for one or more PUSCH jobs of Obihiro-PUSCH."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from pudmodel import session as session_module  # noqa: E402
+from pudmodel import records, vectors  # noqa: E402
+from pudmodel.channel import DEFAULT_LLR_SCALE  # noqa: E402
+from pudmodel.vectors import FRAME_ERRORS  # noqa: E402
+
+
+def int_list(text):
+    return [int(v, 0) for v in text.split(",") if v.strip()]
+
+
+def frame_error(text):
+    job, kind, symbol = text.split(":")
+    if kind not in FRAME_ERRORS:
+        raise argparse.ArgumentTypeError(f"unknown framing error {kind}")
+    return int(job), kind, int(symbol)
+
+
+class HelpFormatter(argparse.ArgumentDefaultsHelpFormatter):
+    def _get_help_string(self, action):
+        default = action.default
+        if default is None or default is False or default == [] or default is argparse.SUPPRESS:
+            return action.help
+        return super()._get_help_string(action)
+
+
+def harq_error(text):
+    job, block, line = (int(v, 0) for v in text.split(":"))
+    return job, block, line
+
+
+def parse(argv):
+    ap = argparse.ArgumentParser(
+        description="Generate a job descriptor, an LLR stream and every expected output "
+        "(UCI streams, HARQ memory before and after, transport blocks, completion records) "
+        "for the PUSCH decoder testbench.",
+        formatter_class=HelpFormatter,
+    )
+    code = ap.add_argument_group("code and modulation")
+    code.add_argument("--bg", type=int, choices=(1, 2), default=1, help="LDPC base graph")
+    code.add_argument("--zc", type=int, default=384,
+                      help="lifting size; the TB size is chosen so that segmentation lands on it")
+    code.add_argument("--qm", type=int, choices=(1, 2, 4, 6, 8), default=2,
+                      help="modulation order (1 is pi/2-BPSK)")
+    code.add_argument("--layers", type=int, choices=(1, 2, 3, 4), default=1, help="MIMO layers")
+    code.add_argument("--rv", type=int, choices=(0, 1, 2, 3), default=0, help="redundancy version")
+    code.add_argument("--tbs", type=int, default=-1,
+                      help="TB size A in bits, 0 for a UCI-only job, -1 to choose it from --zc and --cbs")
+    code.add_argument("--cbs", type=int, default=1, help="code blocks per TB when A is chosen")
+    code.add_argument("--nref", type=int, default=0, help="circular-buffer limit N_ref in bits (0 for none)")
+
+    uci = ap.add_argument_group("UCI payloads in bits")
+    uci.add_argument("--ack", type=int, default=0, help="HARQ-ACK bits")
+    uci.add_argument("--csi1", type=int, default=0, help="CSI part 1 bits")
+    uci.add_argument("--csi2", type=int, default=0, help="CSI part 2 bits")
+    uci.add_argument("--beta", type=lambda v: tuple(float(x) for x in v.split(",")),
+                     metavar="ACK,CSI1,CSI2",
+                     help="beta offsets of the UCI sizes (38.212, 6.3.2.4); by default 8,4,4, "
+                     "halved up to three times when the UCI would crowd out the TB")
+    uci.add_argument("--alpha", type=float, default=1.0, help="scaling alpha that caps the UCI REs")
+
+    alloc = ap.add_argument_group("allocation")
+    alloc.add_argument("--prb", type=int, default=0,
+                       help="PRB count; 0 picks the smallest that carries the TB at --rate")
+    alloc.add_argument("--symbols", type=int, default=14, help="OFDM symbols of the allocation")
+    alloc.add_argument("--hops", type=int, choices=(1, 2), default=2, help="frequency hops")
+    alloc.add_argument("--rate", type=float, default=0.0,
+                       help="target UL-SCH code rate; 0 takes a default for the modulation order")
+
+    chan = ap.add_argument_group("channel")
+    chan.add_argument("--snr", type=float, default=20.0, help="Es/N0 in dB on every layer")
+    chan.add_argument("--llr-scale", type=float, default=DEFAULT_LLR_SCALE,
+                      help="8-bit LLR units per natural LLR unit")
+    chan.add_argument("--noiseless", action="store_true", help="no noise, for exact-value checks")
+    chan.add_argument("--seed", type=int, default=1, help="seed of payloads, noise and old HARQ contents")
+
+    seq = ap.add_argument_group("job sequences")
+    seq.add_argument("--jobs", type=int, default=0,
+                     help="number of transmissions, 0 for the length of the longest sequence below; "
+                     "the sequences repeat to fill it")
+    seq.add_argument("--rv-seq", type=int_list, metavar="LIST",
+                     help="redundancy version of each transmission, e.g. 0,2,3,1 (default --rv)")
+    seq.add_argument("--qm-seq", type=int_list, metavar="LIST",
+                     help="modulation order of each transmission, e.g. 2,4 (default --qm)")
+    seq.add_argument("--combine-seq", type=int_list, metavar="LIST",
+                     help="1 combines with the HARQ buffer, 0 starts a new TB (default 0,1,1,...)")
+    seq.add_argument("--process-seq", type=int_list, metavar="LIST",
+                     help="HARQ process of each transmission (default 0)")
+    seq.add_argument("--part1", action="store_true",
+                     help="precede every job by a part-1 pass over the same LLRs")
+
+    dec = ap.add_argument_group("decoder and descriptor")
+    dec.add_argument("--iter-limit", type=int, default=8, help="decoder iteration limit, 1 to 63")
+    dec.add_argument("--offset", type=int, default=1, help="min-sum offset in message units")
+    dec.add_argument("--no-es-syn", action="store_true", help="clear the zero-syndrome early stop")
+    dec.add_argument("--no-es-crc", action="store_true", help="clear the block-CRC early stop")
+    dec.add_argument("--bypass", action="store_true", help="send LLRs already descrambled")
+    dec.add_argument("--rnti", type=lambda v: int(v, 0), default="0x4601", help="RNTI of the scrambling")
+    dec.add_argument("--nid", type=lambda v: int(v, 0), default="0x155", help="data scrambling identity")
+    dec.add_argument("--records", action="store_true",
+                     help="also write the front end's internal records (rec_*.txt) for unit testbenches")
+    dec.add_argument("--no-decode", action="store_true",
+                     help="skip the engine model and leave out tb.txt and comp.txt")
+
+    err = ap.add_argument_group("errors")
+    err.add_argument("--bad-desc", type=int_list, default=[], metavar="LIST",
+                     help="jobs (counted from 0 in ring order) whose descriptor has a wrong MAGIC")
+    err.add_argument("--frame-error", type=frame_error, action="append", default=[], metavar="JOB:KIND:SYMBOL",
+                     help="damage the LLR beats of a job at a symbol; KIND is one of "
+                     + ", ".join(FRAME_ERRORS) + "; may be given more than once")
+
+    err.add_argument("--harq-error", type=harq_error, action="append", default=[], metavar="JOB:BLOCK:LINE",
+                     help="the HARQ read of this line by this combining job gets an error response; "
+                     "may be given more than once")
+
+    ap.add_argument("--out", default="vec", help="output folder")
+    return ap.parse_args(argv)
+
+
+def main(argv=None):
+    args = parse(argv)
+    settings = session_module.Settings(
+        bg=args.bg, zc=args.zc, qm=args.qm, layers=args.layers, rv=args.rv,
+        ack=args.ack, csi1=args.csi1, csi2=args.csi2, snr=args.snr, seed=args.seed,
+        tbs=args.tbs, cbs=args.cbs, prb=args.prb, symbols=args.symbols, hops=args.hops,
+        rate=args.rate, jobs=args.jobs, rv_seq=args.rv_seq, qm_seq=args.qm_seq,
+        combine_seq=args.combine_seq, process_seq=args.process_seq, part1=args.part1,
+        bypass=args.bypass, nref=args.nref, iter_limit=args.iter_limit, offset=args.offset,
+        es_syn=not args.no_es_syn, es_crc=not args.no_es_crc, rnti=args.rnti, nid=args.nid,
+        llr_scale=args.llr_scale, noiseless=args.noiseless, decode=not args.no_decode,
+        bad_desc=args.bad_desc, frame_errors=args.frame_error, harq_errors=args.harq_error, betas=args.beta, alpha=args.alpha,
+    )
+    try:
+        run = session_module.build(settings)
+    except ValueError as exc:
+        print(f"pusch.py: {exc}", file=sys.stderr)
+        return 2
+    vectors.write_all(args.out, run)
+    if args.records:
+        records.write_records(args.out, [job.desc for job in run.jobs])
+    else:
+        for name in os.listdir(args.out):
+            if name.startswith("rec_") and name.endswith(".txt"):
+                os.remove(os.path.join(args.out, name))
+    first = run.jobs[0].desc
+    crc = ""
+    if run.decoded:
+        passed = sum(1 for job in run.jobs if job.result.tb_bits is not None and job.result.status & 1)
+        with_tb = sum(1 for job in run.jobs if job.result.tb_bits is not None)
+        crc = f", TB CRC passed {passed}/{with_tb}"
+    else:
+        crc = f", no TB expectation ({run.decode_error})"
+    coded = [job.result.setup.ulsch for job in run.jobs if job.result.setup.ulsch is not None]
+    zc = coded[0].zc if coded else "-"
+    print(
+        f"wrote {len(run.jobs)} job(s) to {args.out}: A={first.a} BG{first.bg} Zc={zc} "
+        f"PRB={run.n_prb} {run.beat_counts.get(16, 0)} LLR beats (16 lanes){crc}"
+    )
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
