@@ -59,7 +59,7 @@ Numbers and widths
 ==================  ======  ===============================================
 quantity            bits    range
 ==================  ======  ===============================================
-channel value       8       -128 to 127, two's complement
+channel value       8       -128 to 127, two's complement, taken as is
 APP value           10      -511 to 511, saturated
 check message       8       sign and 7-bit magnitude, -127 to 127
 message difference  9       -254 to 254
@@ -207,7 +207,8 @@ Early stop and output
 ``h_k`` over its edges is 0 in every lane below Zc. A write flips a sign when,
 in some lane, the re-read value and the written value differ in sign. The
 window of iteration ``i`` is the writes at cycles ``T_i`` to ``w_last(i)``,
-the cycle of the last write of iteration ``i``'s last layer. The syndrome of
+the cycle of the last write of iteration ``i``'s last layer, so the late
+writes of iteration ``i - 1`` count in it as well. The syndrome of
 iteration ``i`` is clean when every active layer of iteration ``i`` passes and
 no write in its window flips a sign. The columns then hold a code word of the
 active rows, because every read of the iteration saw the same signs.
@@ -230,7 +231,9 @@ The check takes ``Kb + 4`` cycles.
    ``PUD_STOP_CRC``.
 #. ``i + 1 = ITER_LIMIT``: stop with ``PUD_STOP_LIMIT``.
 
-Otherwise the decode goes on. Reads of iteration ``ITER_LIMIT`` never start.
+Otherwise the decode goes on. A block whose snapshot passes in its last
+iteration therefore stops with ``PUD_STOP_SYNDROME`` or ``PUD_STOP_CRC`` and
+``ITERS = ITER_LIMIT``. Reads of iteration ``ITER_LIMIT`` never start.
 At a stop, reads and writes still in flight are dropped. The block's result
 is snapshot ``i`` and its iteration count is ``i + 1``, whichever rule
 stopped it.
