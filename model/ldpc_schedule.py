@@ -43,7 +43,7 @@ MIN_ROWS = 4
 
 ROM_PATH = os.path.join("rtl", "engine", "pud_bg_rom.v")
 
-# Layer orders found by search_order() (run this file with --search BG STEPS)
+# Layer orders found by search_order() (run this file with --search BG STEPS [ROWS,..])
 LAYER_ORDER = {
     1: [
         18, 19, 24, 22, 45, 30, 36, 33, 39, 11, 2, 12, 5, 34, 44, 26, 3, 32, 38, 0, 31, 42, 40,
@@ -306,18 +306,38 @@ def _ordered(bg, order):
     return layers
 
 
-def search_order(bg, steps, seed=5):
-    """Anneal the layer order against the stale reads of one iteration."""
+def _order_cost(bg, order, rows):
+    layers = _ordered(bg, order)
+    if rows is None:
+        return stale_reads(layers)
+    total = 0.0
+    for count in rows:
+        edges = sum(l.degree for l in layers if l.row < count)
+        total += stale_reads(layers, count) / edges
+    return total
+
+
+def search_order(bg, steps, seed=5, rows=None, start=None):
+    """Anneal the layer order against stale reads.
+
+    Without rows the cost is the stale reads of one iteration with every row
+    active, with rows it is the sum of the stale fractions at those row counts.
+    """
     rng = random.Random(seed)
-    start = None
-    for _ in range(8):
-        order, _ = _order_layers(bg, rng)
-        cost = stale_reads(_ordered(bg, order))
-        if start is None or cost < start[0]:
-            start = (cost, order)
-    cost, order = start
+    if start is None:
+        best_start = None
+        for _ in range(8):
+            order, _ = _order_layers(bg, rng)
+            cost = _order_cost(bg, order, rows)
+            if best_start is None or cost < best_start[0]:
+                best_start = (cost, order)
+        cost, order = best_start
+    else:
+        order = list(start)
+        cost = _order_cost(bg, order, rows)
     best = (cost, order)
-    temperature = 4.0
+    temperature = 4.0 if rows is None else 0.05
+    floor = 0.2 if rows is None else 0.002
     for _ in range(steps):
         trial = list(order)
         i, j = sorted(rng.sample(range(len(trial)), 2))
@@ -325,12 +345,12 @@ def search_order(bg, steps, seed=5):
             trial[i], trial[j] = trial[j], trial[i]
         else:
             trial[i:j + 1] = reversed(trial[i:j + 1])
-        trial_cost = stale_reads(_ordered(bg, trial))
+        trial_cost = _order_cost(bg, trial, rows)
         if trial_cost <= cost or rng.random() < math.exp((cost - trial_cost) / temperature):
             order, cost = trial, trial_cost
             if cost < best[0]:
                 best = (cost, order)
-        temperature = max(0.2, temperature * 0.997)
+        temperature = max(floor, temperature * 0.997)
     return best[1]
 
 
@@ -517,7 +537,8 @@ if __name__ == "__main__":
     if args and args[0] == "--summary":
         print(summary())
     elif args and args[0] == "--search":
-        print(search_order(int(args[1]), int(args[2])))
+        rows = [int(r) for r in args[3].split(",")] if len(args) > 3 else None
+        print(search_order(int(args[1]), int(args[2]), rows=rows))
     else:
         variant = None
         if args and args[0] == "--variant":
