@@ -156,8 +156,9 @@ iteration with every row active takes at most 328 read slots at BG1 and 209
 at BG2.
 
 The layer order comes from a search that anneals it against the stale reads
-of an iteration with every row active (``--search BG STEPS``), and the result
-is kept in ``LAYER_ORDER``. Within each layer the reads go in the order in
+of an iteration with every row active (``--search BG STEPS``, or
+``--search BG STEPS ROWS,ROWS,..`` to weigh the stale fractions at several
+row counts), and the result is kept in ``LAYER_ORDER``. Within each layer the reads go in the order in
 which their columns become fresh, and the writes in the order in which later
 layers read their columns. The idle slots are then placed one at a time where
 each removes the most stale reads. ``python3 model/ldpc_schedule.py
@@ -194,10 +195,11 @@ read of that cycle and then the write of that cycle. The edge messages
 one iteration later.
 
 In the RTL the 11 cycles are the read of the APP memory, three stages of the
-forward shift network, the subtraction, the magnitude, the min finder and the
-new row (8 cycles to the first write launch), and then the edge queue, three
-stages of the inverse shift network and the re-read. A read that comes 12
-slots or more after a layer's last read sees that layer's first write.
+forward shift network, the subtraction, the magnitude, the min finder, the new
+row and its queue (9 cycles to the launch of the first write), and then the
+difference and the inverse shift network, whose output meets the re-read data
+two cycles after the launch. A read that comes 12 slots or more after a
+layer's last read sees that layer's first write.
 
 Early stop and output
 ---------------------
