@@ -196,9 +196,9 @@ one iteration later.
 
 In the RTL the 11 cycles are the read of the APP memory, three stages of the
 forward shift network, the subtraction, the magnitude, the min finder, the new
-row and its queue (9 cycles to the launch of the first write), and then the
-difference and the inverse shift network, whose output meets the re-read data
-two cycles after the launch. A read that comes 12 slots or more after a
+row and its queue (9 cycles to the launch of the first write), and then two
+cycles of the difference and the inverse shift network up to the re-read,
+whose data meets the rotated difference one cycle later. A read that comes 12 slots or more after a
 layer's last read sees that layer's first write.
 
 Early stop and output
