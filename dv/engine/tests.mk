@@ -1,12 +1,18 @@
 # LDPC engine and shift network
 ENGINE_BUILD := $(BUILD_DIR)/engine
 
-TESTS += engine engine_large engine_r2 engine_rom shift
+TESTS += engine engine_random engine_large engine_r2 engine_rom shift
 
 test-engine:
 	@mkdir -p $(ENGINE_BUILD)
 	$(PYTHON) dv/engine/gen_vectors.py --suite engine --seed $(SEED) --out $(ENGINE_BUILD)/engine.vec
 	$(call sim_test,engine,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/engine.vec))
+
+# The same blocks from a random register state of the engine
+test-engine_random:
+	@mkdir -p $(ENGINE_BUILD)/random
+	$(PYTHON) dv/engine/gen_vectors.py --suite engine --seed $(SEED) --out $(ENGINE_BUILD)/random/engine.vec
+	$(call sim_test_random,engine_random,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/random/engine.vec),pud_ldpc_engine,$(SEED))
 
 test-engine_large:
 	@mkdir -p $(ENGINE_BUILD)
