@@ -161,9 +161,18 @@ of an iteration with every row active (``--search BG STEPS``, or
 row counts), and the result is kept in ``LAYER_ORDER``. Within each layer the reads go in the order in
 which their columns become fresh, and the writes in the order in which later
 layers read their columns. The idle slots are then placed one at a time where
-each removes the most stale reads. ``python3 model/ldpc_schedule.py
+each lowers most the sum of the stale fractions at 46, 30, 20 and 10 rows
+(BG1) or 42, 30, 18 and 10 rows (BG2), and they are kept in ``IDLE_SLOTS``
+(``--idles BG`` searches them again). ``python3 model/ldpc_schedule.py
 --summary`` prints the layer order, the idle count and the stale reads per
 iteration with every row active.
+
+==========  ==========  ====================================
+graph       idle slots  stale reads per iteration at rows
+==========  ==========  ====================================
+BG1         8           104 (46), 107 (30), 97 (20), 63 (10)
+BG2         10          74 (42), 67 (30), 59 (18), 37 (10)
+==========  ==========  ====================================
 
 Timing
 ------

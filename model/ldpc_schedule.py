@@ -43,6 +43,15 @@ MIN_ROWS = 4
 
 ROM_PATH = os.path.join("rtl", "engine", "pud_bg_rom.v")
 
+# Row counts whose stale fractions the idle slots are placed against
+IDLE_ROWS = {1: (46, 30, 20, 10), 2: (42, 30, 18, 10)}
+
+# Idle slots found by search_idles() (--idles BG), as (row, read position)
+IDLE_SLOTS = {
+    1: [(25, 0), (6, 0), (6, 0), (6, 0), (6, 0), (6, 0), (28, 0), (28, 0)],
+    2: [(0, 0), (0, 0), (6, 0), (9, 0), (0, 0), (14, 0), (14, 0), (15, 0), (27, 0), (27, 0)],
+}
+
 # Layer orders found by search_order() (run this file with --search BG STEPS [ROWS,..])
 LAYER_ORDER = {
     1: [
@@ -262,41 +271,36 @@ def _refine_columns(layers, rows=None):
         layer.writes.sort(key=lambda c: (need[c], c))
 
 
-def _stale_positions(layers):
-    """Layer and read positions of the stale reads of the second iteration."""
-    reads, writes, _ = timeline(layers, None, 2)
-    write_at = {(it, pos, col): cycle for cycle, it, pos, _, col in writes}
-    n = len(layers)
-    found = []
-    for cycle, it, pos, k, col in reads:
-        if it != 1:
-            continue
-        for back in range(1, n + 1):
-            prev = pos - back
-            key = (1, prev, col) if prev >= 0 else (0, prev + n, col)
-            if col in layers[key[1]].reads:
-                if write_at[key] >= cycle:
-                    found.append((pos, k))
-                break
-    return found
+def _row_cost(bg, layers, rows):
+    """Sum over row counts of the stale fraction of one iteration."""
+    total = 0.0
+    for count in rows:
+        edges = sum(l.degree for l in layers if l.row < count)
+        total += stale_reads(layers, count if count < GRAPH[bg][0] else None) / edges
+    return total
 
 
-def _place_idles(layers):
-    best = stale_reads(layers)
+def search_idles(bg):
+    """Place idle slots one at a time where each lowers the row-weighted stale reads most."""
+    layers = _ordered(bg, LAYER_ORDER[bg])
+    rows = IDLE_ROWS[bg]
+    best = _row_cost(bg, layers, rows)
+    placed = []
     for _ in range(IDLE_LIMIT):
         choice = None
-        for pos, k in _stale_positions(layers):
-                layer = layers[pos]
+        for layer in layers:
+            for k in range(layer.degree):
                 layer.idle_before[k] += 1
-                s = stale_reads(layers)
+                cost = _row_cost(bg, layers, rows)
                 layer.idle_before[k] -= 1
-                if s < best:
-                    best = s
-                    choice = (pos, k)
+                if cost < best - 1e-9 and (choice is None or cost < choice[0]):
+                    choice = (cost, layer, k)
         if choice is None:
             break
-        layers[choice[0]].idle_before[choice[1]] += 1
-    return best
+        best, layer, k = choice
+        layer.idle_before[k] += 1
+        placed.append((layer.row, k))
+    return placed
 
 
 def _ordered(bg, order):
@@ -357,7 +361,9 @@ def search_order(bg, steps, seed=5, rows=None, start=None):
 @functools.lru_cache(maxsize=None)
 def _schedule(bg):
     layers = _ordered(bg, LAYER_ORDER[bg])
-    _place_idles(layers)
+    by_row = {l.row: l for l in layers}
+    for row, k in IDLE_SLOTS[bg]:
+        by_row[row].idle_before[k] += 1
     _check(bg, layers)
     return layers
 
@@ -385,9 +391,8 @@ def schedule(bg, variant=None):
     layers = [Layer(l.row, list(l.reads), list(l.writes), list(l.idle_before), dict(l.shifts))
               for l in _schedule(bg)]
     if variant == "r2":
-        # idle slots at an iteration start and inside a layer
+        # an idle slot at the iteration start
         layers[0].idle_before[0] += 1
-        layers[5].idle_before[min(2, layers[5].degree - 1)] += 2
         # a column written last (or second last) by one layer and first by the next
         start = 0
         for tail in (1, 2):
@@ -536,6 +541,8 @@ if __name__ == "__main__":
     args = sys.argv[1:]
     if args and args[0] == "--summary":
         print(summary())
+    elif args and args[0] == "--idles":
+        print(search_idles(int(args[1])))
     elif args and args[0] == "--search":
         rows = [int(r) for r in args[3].split(",")] if len(args) > 3 else None
         print(search_order(int(args[1]), int(args[2]), rows=rows))
