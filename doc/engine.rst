@@ -299,4 +299,5 @@ Verification
 schedule variant ``r2`` of ``schedule(bg, "r2")`` moves one shared column to
 the end of one layer's write order and the start of the next, once with the
 two writes a cycle apart and once two cycles apart, so that the forwarding
-into the re-read is exercised.
+into the re-read is exercised. It also starts each iteration with an idle
+slot.
