@@ -1,0 +1,404 @@
+Job front end
+=============
+
+``pud_frontend`` reads descriptors off the ring, checks them, derives every
+code parameter of the job and hands each consumer its records in ring order.
+It works on one descriptor at a time. A fetch is one 64-beat burst, the
+symbol records are checked as their beats arrive, and a sequential calculator
+with one shift-subtract divider derives the parameters in about 250 cycles.
+The records then go into small per-consumer queues, and the next fetch can
+start at once, so a job costs a few hundred cycles of front-end time against
+thousands of cycles in the rest of the chain.
+
+Ports
+-----
+
+===========================================  ===  ========================================================
+port                                         dir  meaning
+===========================================  ===  ========================================================
+``enable``, ``quiesce``                      in   CTRL.ENABLE and CTRL.QUIESCE
+``ring_base``, ``ring_head``, ``ring_tail``  in   ring registers
+``fetch_issued``                             out  a descriptor read was accepted, RING_HEAD advances
+``slot_free_valid``, ``slot_free_slot``      in   the completion record of that slot was written
+``m_axi_desc_*``                             out  descriptor reads (AR and R)
+``m_ijob_*``, ``m_srec_*``                   out  records to ``pud_ingest``
+``m_ujob_ack_*``, ``_csi1_*``, ``_csi2_*``   out  records to the three ``pud_uci_rr`` instances
+``m_ljob_*``                                 out  records to ``pud_ulsch_rr``
+``m_hblk_*``                                 out  records to ``pud_harq``
+``m_ecmd_*``                                 out  records to ``pud_cb_sched``
+``job_*``                                    out  job report to ``pud_regs``
+``desc_stray``, ``desc_axi_err``             out  one R beat dropped as a stray, or with an error response
+``idle``                                     out  no fetch, derivation or queued record
+===========================================  ===  ========================================================
+
+Fetch and job slots
+-------------------
+
+The front end holds 16 job slots. A slot is taken when a fetch is issued and
+given back when ``pud_regs`` writes the job's completion record. Slots are
+handed out in order 0, 1, ..., 15, 0, and so on, and because completion
+records are written in ring order they also come back in that order. The slot
+number travels in every record and event of the job.
+
+A fetch is issued when all of these hold:
+
+* CTRL.ENABLE is set and CTRL.QUIESCE is clear,
+* RING_HEAD differs from RING_TAIL,
+* the next slot in order is free,
+* no earlier descriptor is still being fetched or derived.
+
+The read is one INCR burst at ``RING_BASE + 512 RING_HEAD`` with ID 0, 64 beats
+of 64 bits (``arlen`` 63, ``arsize`` 3). ``pud_regs`` advances RING_HEAD when
+the address is accepted. ``rready`` is high whenever the block is out of
+reset. R beats that arrive while no fetch is outstanding (for example after a
+reset) are dropped and reported as strays. Every beat with an error response
+is reported as one AXI error, and the job of that fetch is rejected with the
+DESC_AXI flag.
+
+Descriptor checks
+-----------------
+
+A job whose fetch saw an error response carries DESC_AXI alone, whatever its
+contents. Any other job is rejected with the DESC flag when one of these
+holds:
+
+#. MAGIC is not 0xA5.
+#. QM is not 1, 2, 4, 6 or 8, NL is not 1 to 4, NSYM is not 1 to 14, or
+   ITER_LIMIT is 0. BG is a single bit and is always valid.
+#. A symbol record below NSYM has a count that does not fit its set (see
+   below).
+#. O_ACK is above 2 and some symbol below NSYM has RSV_CNT above 0.
+#. A class total from the plan differs from its G field (see below).
+#. A UCI class has O = 0 with G above 0, or O above 0 with G = 0.
+#. A UCI class has O above 1706, which no polar segmentation of 38.212,
+   6.3.1.2.1 can carry.
+#. A polar-coded UCI class has a segment length E_UCI above 8192.
+#. The job has UL-SCH (A above 0 and PART1 clear) and C is above 255 (the
+   width of the C fields), or K' is not an integer.
+
+Zc above 384 cannot happen for any A up to 2^21 - 1 with the rules below,
+but the check is kept in the calculator and would reject the job the same
+way.
+
+Set checks
+~~~~~~~~~~
+
+For every symbol record ``s`` below NSYM, with ``ackl = ACK_CNT`` when O_ACK
+is above 2 and ``ackl = 0`` otherwise, each class counts over a set of this
+size:
+
+==========  ==============================================
+class       set size
+==========  ==============================================
+reserved    NRE
+HARQ-ACK    RSV_CNT when O_ACK is at most 2, NRE otherwise
+CSI part 1  NRE - RSV_CNT - ackl
+CSI part 2  NRE - CSI1_CNT - ackl
+==========  ==============================================
+
+A count fails when it is above 0 and either its spacing D is 0 or
+``(CNT - 1) x D`` is not below its set size. The set sizes are signed, so a
+negative set fails every count above 0. A count of 0 never fails.
+
+Plan totals
+~~~~~~~~~~~
+
+With ``LPR = NL x QM`` (LLRs per RE) and the sums taken over the symbols
+below NSYM:
+
+* HARQ-ACK total = LPR x sum of ACK_CNT,
+* CSI part 1 total = LPR x sum of CSI1_CNT,
+* CSI part 2 total = LPR x sum of CSI2_CNT,
+* UL-SCH total = LPR x sum of (NRE - CSI1_CNT - CSI2_CNT - ackl).
+
+Each must equal G_ACK, G_CSI1, G_CSI2 and G_ULSCH. Note that the UL-SCH
+total counts the REs of a 1- or 2-bit HARQ-ACK, since the UL-SCH keeps those
+positions as zeros. The per-symbol LLR count is ``NLLR = NRE x LPR`` and the
+job's ``TOTAL_LLR`` is the sum of NLLR.
+
+UL-SCH parameters
+-----------------
+
+A job has UL-SCH when A is above 0 and PART1 is clear. Only such a job gets
+an ljob, hblk and ecmd records. The derivation follows 38.212, 5.2.2, 5.3.2
+and 5.4.2.1. Every division below is integer division with the stated
+rounding.
+
+Segmentation
+~~~~~~~~~~~~
+
+========  ============================================================================
+quantity  rule
+========  ============================================================================
+L         24 when A > 3824, else 16
+B         A + L
+Kcb       8448 for BG1, 3840 for BG2
+C         1 when B <= Kcb, else ceil(B / (Kcb - 24))
+B'        B when C = 1, else B + 24 C
+K'        B' / C, the job is rejected when the remainder is not 0
+Kb        22 for BG1. For BG2, 10 when B > 640, 9 when B > 560, 8 when B > 192, else 6
+Zc        the smallest lifting size of 38.212 Table 5.3.2-1 with Kb x Zc >= K'
+iLS       the set index (0 to 7) of Zc in that table
+K         22 Zc for BG1, 10 Zc for BG2 (also when Kb is below 10)
+F         K - K'
+CRC_SEL   CRC24B when C > 1, else CRC24A when A > 3824, else CRC16
+========  ============================================================================
+
+The calculator finds Zc as the smallest lifting size that is at least
+``ceil(K' / Kb)``, which is the same value. For example, A = 8448 with BG1
+gives L = 24, B = 8472, C = 2, B' = 8520, K' = 4260, Zc = 208 (iLS 6),
+K = 4576 and F = 316.
+
+Circular buffer
+~~~~~~~~~~~~~~~
+
+========  ==============================================================
+quantity  rule
+========  ==============================================================
+N         66 Zc for BG1, 50 Zc for BG2
+Ncb       N when NREF = 0, else min(N, NREF)
+k0        0 for rv 0, else floor(m Ncb / (Nz Zc)) Zc with m and Nz below
+========  ==============================================================
+
+===  =====  =====
+rv   BG1 m  BG2 m
+===  =====  =====
+1    17     13
+2    33     25
+3    56     43
+===  =====  =====
+
+Nz is 66 for BG1 and 50 for BG2.
+
+The circular buffer is indexed by ``q = codeword bit - 2 Zc``, because the
+first 2 Zc systematic bits are never sent. The F filler bits sit at
+``q`` in ``[FS, FE)`` with ``FS = K' - 2 Zc`` and ``FE = K - 2 Zc``. FS is
+always above 0. The rest of the chain works only on the positions below Ncb
+that are not filler bits, numbered in order from 0 (the non-filler index).
+
+========  ================================================================================
+quantity  rule
+========  ================================================================================
+NF_LEN    Ncb - min(max(Ncb - FS, 0), F), the non-filler positions below Ncb
+K0NF      k0 - min(max(k0 - FS, 0), F), the non-filler index where the transmission starts
+NLINES    ceil(NF_LEN / 32), HARQ lines per code block
+========  ================================================================================
+
+When k0 falls inside the filler range, K0NF is FS, the first non-filler
+position after it. For rv 3 at BG1 with Zc = 384, Ncb = 25344 and F = 0,
+k0 = 21504 and K0NF = 21504.
+
+Rate-matched lengths
+~~~~~~~~~~~~~~~~~~~~
+
+With ``Q = NL x QM`` and ``G = G_ULSCH`` (a multiple of Q because it equals
+the plan total), ``GQ = G / Q``, ``qd = floor(GQ / C)`` and
+``rm = GQ - C qd``:
+
+========  =====================================================
+quantity  rule
+========  =====================================================
+C_E0      C - rm, the number of blocks that get E0
+E0        Q qd, for blocks r < C_E0
+E1        Q (qd + 1) when rm > 0, else E0, for blocks r >= C_E0
+EROW0     E0 / QM = NL qd
+EROW1     E1 / QM
+========  =====================================================
+
+Active rows
+~~~~~~~~~~~
+
+A job with COMBINE set runs every row of its graph (46 for BG1, 42 for BG2).
+Otherwise the row count of a block follows from its E (E0 or E1) as below,
+with ``KB = 22`` and ``RMAX = 46`` for BG1 and ``KB = 10`` and ``RMAX = 42``
+for BG2:
+
+#. When E = 0 the block has 4 rows.
+#. When ``K0NF + E > NF_LEN`` the transmission wraps, and the highest
+   position reached is ``qmax = Ncb - 1``.
+#. Otherwise the last non-filler index reached is ``p = K0NF + E - 1``, and
+   ``qmax = p`` when ``p < FS``, else ``qmax = p + F``.
+#. The last column reached is ``col = floor((qmax + 2 Zc) / Zc)``.
+#. Rows = min(RMAX, max(4, col + 1 - KB)).
+
+For example, BG1 with Zc = 384, K' = 8448, rv 0, COMBINE clear and E = 12672
+gives p = 12671, qmax = 12671, col = 34 and 13 rows.
+
+UCI parameters
+--------------
+
+Each of the three classes (HARQ-ACK, CSI part 1, CSI part 2) gets its own
+parameters from its payload O and its LLR count G (G_ACK, G_CSI1 or G_CSI2)
+by 38.212, 6.3.2 and the polar rules of 5.3.1 and 5.4.1.
+
+========  =======================================================================
+quantity  rule
+========  =======================================================================
+MODE      NONE for O = 0, SMALL for 1 or 2, RM for 3 to 11, POLAR for 12 and more
+L_UCI     6 for O of 12 to 19, 11 for O of 20 and more (polar only)
+C_UCI     2 when O >= 1013, or O >= 360 and G >= 1088, else 1 (polar only)
+K         ceil(O / C_UCI) + L_UCI
+E_UCI     floor(G / C_UCI)
+========  =======================================================================
+
+For a polar class the mother code length is ``N = 2^n`` with
+``n = max(min(n1, n2, 10), 5)``, where ``e = ceil(log2(E_UCI))``,
+``n1 = e - 1`` when ``8 E_UCI <= 9 x 2^(e - 1)`` and ``16 K < 9 E_UCI``, else
+``n1 = e``, and ``n2 = ceil(log2(8 K))``. The rate-matching type is
+repetition when ``E_UCI >= N``, else puncturing when ``16 K <= 7 E_UCI``,
+else shortening. The triangular interleaver size T is the smallest integer
+with ``T (T + 1) / 2 >= E_UCI``.
+
+For example, a 71-bit HARQ-ACK with G = 1104 gives L_UCI = 11, C_UCI = 1,
+K = 82, E_UCI = 1104, e = 11, n1 = 10, n2 = 10, N = 1024, repetition and
+T = 47.
+
+Records
+-------
+
+The record layouts are in ``pud_defs.vh``. This table gives the value of
+every field. Fields not listed are 0.
+
+ijob
+~~~~
+
+One per job, rejected jobs included.
+
+=============  ===================================================================
+field          value
+=============  ===================================================================
+SLOT, TAG      job slot and TAG
+CINIT          ``RNTI x 2^15 + NID``
+BYPASS, PART1  from the descriptor
+DRAIN          1 for a rejected job, whose other fields (SLOT and TAG aside) are 0
+ULSCH          1 when A > 0 and PART1 is clear
+ACK_SMALL      1 when O_ACK is at most 2
+QM, NL, NSYM   from the descriptor
+LLR_PER_RE     NL x QM
+TOTAL_LLR      sum of NLLR over the job's symbols
+=============  ===================================================================
+
+srec
+~~~~
+
+NSYM per accepted job, in symbol order. NLLR is ``NRE x NL x QM``, the
+counts, spacings, HOP and DMRS come from the symbol record unchanged, and
+LAST is set on the last symbol.
+
+ujob
+~~~~
+
+One per accepted job on each of the three instances, also when the class has
+no payload (MODE NONE).
+
+===========  =============================================
+field        value
+===========  =============================================
+SLOT, TAG    job slot and TAG
+MODE, OBITS  as above, OBITS = O
+ETOTAL       G of the class
+TWO_SEG      1 when C_UCI = 2
+NLOG2        n for POLAR, 5 for RM, 0 otherwise
+ESEG         E_UCI for POLAR, 0 otherwise
+RM_TYPE      as above for POLAR, 0 otherwise
+TRI_T        T for POLAR, 0 otherwise
+QM           from the descriptor
+DROP         1 on the CSI part 2 instance of a part-1 pass
+===========  =============================================
+
+A class with DROP set still receives its G_CSI2 LLRs from the demultiplexer
+and discards them, and sends no packet and no done event.
+
+ljob
+~~~~
+
+One per job with UL-SCH: SLOT, QM, C, E0, E1, C_E0, EROW0, EROW1, K0NF,
+NF_LEN and NLINES as derived above.
+
+hblk
+~~~~
+
+One per code block of a job with UL-SCH, block r from 0 to C - 1. ADDR is
+``HARQ_BASE + PROCESS x PROC_STRIDE + r x 25600`` modulo 2^40, NLINES as
+above, COMBINE from the descriptor, LAST_CB set on block C - 1.
+
+ecmd
+~~~~
+
+One per code block of a job with UL-SCH: SLOT, CB = r, C, BG, ILS, ZC,
+KP = K', F, NF_LEN, ROWS (of E0 for r < C_E0, of E1 otherwise, or all rows
+with COMBINE), ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL, A and TAG.
+
+Record order and queues
+-----------------------
+
+Each consumer has its own queue, so a stalled consumer holds back the others
+only once its own queue is full. All records of one job enter their queues
+in the same cycle, after the calculator is done.
+
+======  ===========================  ================================
+record  queue                        consumer
+======  ===========================  ================================
+ijob    4 jobs                       ``pud_ingest``
+srec    4 jobs, expanded per symbol  ``pud_ingest``
+ujob    4 jobs per instance          ``pud_uci_rr`` (ACK, CSI1, CSI2)
+ljob    4 jobs                       ``pud_ulsch_rr``
+hblk    4 jobs, expanded per block   ``pud_harq``
+ecmd    4 jobs, expanded per block   ``pud_cb_sched``
+======  ===========================  ================================
+
+The symbol plans stay in a per-slot RAM until their srec records have been
+sent. hblk records go out as soon as the job is derived, ahead of the job's
+LLRs, so that the HARQ manager can start its reads early.
+
+Job report
+----------
+
+When a job leaves the calculator the front end reports it to ``pud_regs``
+with a one-cycle ``job_valid``. The report carries the slot, TAG, PART1, the
+error flags (DESC or DESC_AXI for a rejected job) and the parts that the
+completion record must wait for:
+
+==========  ====================================
+expect bit  set when
+==========  ====================================
+0 ACK       accepted and O_ACK > 0
+1 CSI1      accepted and O_CSI1 > 0
+2 CSI2      accepted, O_CSI2 > 0 and PART1 clear
+3 TB        accepted, A > 0 and PART1 clear
+==========  ====================================
+
+Reset and quiesce
+-----------------
+
+Reset clears every slot, queue and counter. A burst that was outstanding at
+reset is not tracked any more, so its late beats are counted as strays.
+While QUIESCE is set no fetch starts, but a fetch already issued completes and
+its job is derived and queued like any other. Records already queued keep
+being offered, so every consumer must keep taking records while it
+quiesces. The front end reports idle when no fetch is outstanding, the
+calculator is free and every queue is empty.
+
+Verification
+------------
+
+``make test-frontend`` runs ``tb_frontend`` on descriptors from
+``dv/frontend/gen_fe.py``. The generator builds about 160 descriptors per
+seed: the smallest and largest lifting sizes of both graphs (BG2 cannot go
+below Zc = 3, because A = 1 already needs K' = 17), A at the CRC and
+segmentation boundaries, every rv with and without COMBINE, every QM and NL,
+NREF below, at and above N, UCI payloads at every mode and segmentation
+boundary, and one descriptor for each rejection rule. Its reference
+(``dv/frontend/fe_ref.py``) is written from this chapter and 38.212, and it
+checks C, K, Zc and F against py3gpp's segmentation and, for NREF = 0, the
+start and the last position of every block against py3gpp's rate matcher.
+
+The testbench serves the ring from a memory with random latency and gaps,
+returns one error response in three chosen descriptors, takes every record
+stream with random backpressure (including long stretches at 5 to 10 percent
+ready), toggles ENABLE and QUIESCE, injects stray beats while no fetch is
+outstanding, resets the block together with the memory while a descriptor
+streams in, and offers the next fetch in the first cycle after each reset.
+Every field of every record and job report is compared. ``pud_frontend_chk``
+checks the stream rules on every output, that a fetch starts only when it is
+allowed and into a free slot, and that jobs are reported in slot order.

@@ -1,0 +1,160 @@
+// Front-end handshakes, fetch rules and job order
+`include "pud_defs.vh"
+
+module pud_frontend_chk (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         enable,
+    input wire                         quiesce,
+    input wire [                 15:0] ring_head,
+    input wire [                 15:0] ring_tail,
+    input wire                         fetch_issued,
+    input wire                         slot_free_valid,
+    input wire [    `PUD_SLOT_W-1:0]   slot_free_slot,
+    input wire [     `PUD_SLOTS-1:0]   slot_busy_reg,
+    input wire [    `PUD_SLOT_W-1:0]   alloc_slot_reg,
+    input wire                         m_axi_desc_arvalid,
+    input wire                         m_axi_desc_arready,
+    input wire [    `PUD_ADDR_W-1:0]   m_axi_desc_araddr,
+    input wire                         m_axi_desc_rvalid,
+    input wire                         m_axi_desc_rready,
+    input wire                         m_ijob_valid,
+    input wire                         m_ijob_ready,
+    input wire [    `PUD_IJOB_W-1:0]   m_ijob_data,
+    input wire                         m_srec_valid,
+    input wire                         m_srec_ready,
+    input wire [    `PUD_SREC_W-1:0]   m_srec_data,
+    input wire                         m_ujob_ack_valid,
+    input wire                         m_ujob_ack_ready,
+    input wire [    `PUD_UJOB_W-1:0]   m_ujob_ack_data,
+    input wire                         m_ujob_csi1_valid,
+    input wire                         m_ujob_csi1_ready,
+    input wire [    `PUD_UJOB_W-1:0]   m_ujob_csi1_data,
+    input wire                         m_ujob_csi2_valid,
+    input wire                         m_ujob_csi2_ready,
+    input wire [    `PUD_UJOB_W-1:0]   m_ujob_csi2_data,
+    input wire                         m_ljob_valid,
+    input wire                         m_ljob_ready,
+    input wire [    `PUD_LJOB_W-1:0]   m_ljob_data,
+    input wire                         m_hblk_valid,
+    input wire                         m_hblk_ready,
+    input wire [    `PUD_HBLK_W-1:0]   m_hblk_data,
+    input wire                         m_ecmd_valid,
+    input wire                         m_ecmd_ready,
+    input wire [    `PUD_ECMD_W-1:0]   m_ecmd_data,
+    input wire                         job_valid,
+    input wire [    `PUD_SLOT_W-1:0]   job_slot
+);
+
+  // Record streams
+  pud_stream_chk #(.WIDTH(`PUD_IJOB_W), .NAME("frontend ijob")) u_ijob (
+      .clk(clk), .rst_n(rst_n), .valid(m_ijob_valid), .ready(m_ijob_ready), .data(m_ijob_data));
+  pud_stream_chk #(.WIDTH(`PUD_SREC_W), .NAME("frontend srec")) u_srec (
+      .clk(clk), .rst_n(rst_n), .valid(m_srec_valid), .ready(m_srec_ready), .data(m_srec_data));
+  pud_stream_chk #(.WIDTH(`PUD_UJOB_W), .NAME("frontend ujob ack")) u_ujob_ack (
+      .clk(clk), .rst_n(rst_n), .valid(m_ujob_ack_valid), .ready(m_ujob_ack_ready),
+      .data(m_ujob_ack_data));
+  pud_stream_chk #(.WIDTH(`PUD_UJOB_W), .NAME("frontend ujob csi1")) u_ujob_csi1 (
+      .clk(clk), .rst_n(rst_n), .valid(m_ujob_csi1_valid), .ready(m_ujob_csi1_ready),
+      .data(m_ujob_csi1_data));
+  pud_stream_chk #(.WIDTH(`PUD_UJOB_W), .NAME("frontend ujob csi2")) u_ujob_csi2 (
+      .clk(clk), .rst_n(rst_n), .valid(m_ujob_csi2_valid), .ready(m_ujob_csi2_ready),
+      .data(m_ujob_csi2_data));
+  pud_stream_chk #(.WIDTH(`PUD_LJOB_W), .NAME("frontend ljob")) u_ljob (
+      .clk(clk), .rst_n(rst_n), .valid(m_ljob_valid), .ready(m_ljob_ready), .data(m_ljob_data));
+  pud_stream_chk #(.WIDTH(`PUD_HBLK_W), .NAME("frontend hblk")) u_hblk (
+      .clk(clk), .rst_n(rst_n), .valid(m_hblk_valid), .ready(m_hblk_ready), .data(m_hblk_data));
+  pud_stream_chk #(.WIDTH(`PUD_ECMD_W), .NAME("frontend ecmd")) u_ecmd (
+      .clk(clk), .rst_n(rst_n), .valid(m_ecmd_valid), .ready(m_ecmd_ready), .data(m_ecmd_data));
+  pud_stream_chk #(.WIDTH(`PUD_ADDR_W), .NAME("frontend desc AR")) u_ar (
+      .clk(clk), .rst_n(rst_n), .valid(m_axi_desc_arvalid), .ready(m_axi_desc_arready),
+      .data(m_axi_desc_araddr));
+
+  // Fetch rules
+  // A request is raised only when a fetch is allowed, and may be accepted later
+  a_request_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_desc_arvalid && !$past(m_axi_desc_arvalid) && $past(rst_n) |-> $past(enable && !quiesce &&
+      ring_head != ring_tail))
+  else $error("frontend: fetch started outside its conditions");
+
+  a_fetch_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issued |-> !slot_busy_reg[alloc_slot_reg])
+  else $error("frontend: fetch into a busy slot");
+
+  a_one_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issued |=> !m_axi_desc_arvalid)
+  else $error("frontend: second request right after a fetch");
+
+  a_free_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> slot_busy_reg[slot_free_slot])
+  else $error("frontend: free of a slot that is not busy");
+
+  a_rready_out_of_reset :
+  assert property (@(posedge clk) rst_n |-> m_axi_desc_rready)
+  else $error("frontend: R channel stalled");
+
+  // Jobs are reported in slot order
+  reg [`PUD_SLOT_W-1:0] next_report_reg;
+  always @(posedge clk) begin
+    if (!rst_n) next_report_reg <= {`PUD_SLOT_W{1'b0}};
+    else if (job_valid) next_report_reg <= next_report_reg + 1'b1;
+  end
+
+  a_report_order :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_slot == next_report_reg)
+  else $error("frontend: job reported out of slot order");
+
+  a_report_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> slot_busy_reg[job_slot])
+  else $error("frontend: job reported for a free slot");
+
+  c_all_slots_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &slot_busy_reg);
+
+endmodule
+
+bind pud_frontend pud_frontend_chk u_frontend_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .enable            (enable),
+    .quiesce           (quiesce),
+    .ring_head         (ring_head),
+    .ring_tail         (ring_tail),
+    .fetch_issued      (fetch_issued),
+    .slot_free_valid   (slot_free_valid),
+    .slot_free_slot    (slot_free_slot),
+    .slot_busy_reg     (slot_busy_reg),
+    .alloc_slot_reg    (alloc_slot_reg),
+    .m_axi_desc_arvalid(m_axi_desc_arvalid),
+    .m_axi_desc_arready(m_axi_desc_arready),
+    .m_axi_desc_araddr (m_axi_desc_araddr),
+    .m_axi_desc_rvalid (m_axi_desc_rvalid),
+    .m_axi_desc_rready (m_axi_desc_rready),
+    .m_ijob_valid      (m_ijob_valid),
+    .m_ijob_ready      (m_ijob_ready),
+    .m_ijob_data       (m_ijob_data),
+    .m_srec_valid      (m_srec_valid),
+    .m_srec_ready      (m_srec_ready),
+    .m_srec_data       (m_srec_data),
+    .m_ujob_ack_valid  (m_ujob_ack_valid),
+    .m_ujob_ack_ready  (m_ujob_ack_ready),
+    .m_ujob_ack_data   (m_ujob_ack_data),
+    .m_ujob_csi1_valid (m_ujob_csi1_valid),
+    .m_ujob_csi1_ready (m_ujob_csi1_ready),
+    .m_ujob_csi1_data  (m_ujob_csi1_data),
+    .m_ujob_csi2_valid (m_ujob_csi2_valid),
+    .m_ujob_csi2_ready (m_ujob_csi2_ready),
+    .m_ujob_csi2_data  (m_ujob_csi2_data),
+    .m_ljob_valid      (m_ljob_valid),
+    .m_ljob_ready      (m_ljob_ready),
+    .m_ljob_data       (m_ljob_data),
+    .m_hblk_valid      (m_hblk_valid),
+    .m_hblk_ready      (m_hblk_ready),
+    .m_hblk_data       (m_hblk_data),
+    .m_ecmd_valid      (m_ecmd_valid),
+    .m_ecmd_ready      (m_ecmd_ready),
+    .m_ecmd_data       (m_ecmd_data),
+    .job_valid         (job_valid),
+    .job_slot          (job_slot)
+);

@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+"""Descriptor ring and expected front-end records for tb_frontend."""
+
+import argparse
+import os
+import random
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(__file__))
+import fe_ref  # noqa: E402
+
+MAGIC = 0xA5
+
+
+def spacing(rng, cnt, size):
+    if cnt == 0:
+        return rng.choice([0, rng.randint(0, 4095)])
+    if cnt == 1:
+        return rng.randint(1, 4095)
+    return rng.randint(1, (size - 1) // (cnt - 1))
+
+
+def count(rng, size, limit):
+    if size <= 0 or limit <= 0:
+        return 0
+    return rng.randint(0, min(size, limit))
+
+
+def make_plan(rng, nsym, o, big=False):
+    """Symbol records whose counts fit their sets; classes with O = 0 stay empty."""
+    ack_small = o[0] <= 2
+    syms = []
+    for s in range(14):
+        nre = rng.randint(1, 3300 if big else 400)
+        rsv = ack = c1 = c2 = 0
+        if ack_small:
+            rsv = count(rng, nre, 60)
+            if o[0] > 0:
+                ack = count(rng, rsv, 30)
+        elif o[0] > 0:
+            ack = count(rng, nre, 40)
+        ackl = 0 if ack_small else ack
+        if o[1] > 0:
+            c1 = count(rng, nre - rsv - ackl, 60)
+        if o[2] > 0:
+            c2 = count(rng, nre - c1 - ackl, 60)
+        syms.append(
+            dict(
+                NRE=nre, HOP=int(s == nsym // 2), DMRS=rng.randint(0, 1),
+                RSV_CNT=rsv, RSV_D=spacing(rng, rsv, nre),
+                ACK_CNT=ack, ACK_D=spacing(rng, ack, rsv if ack_small else nre),
+                CSI1_CNT=c1, CSI1_D=spacing(rng, c1, nre - rsv - ackl),
+                CSI2_CNT=c2, CSI2_D=spacing(rng, c2, nre - c1 - ackl),
+            )
+        )
+    # Every class with a payload needs at least one RE
+    for i, key in enumerate(["ACK_CNT", "CSI1_CNT", "CSI2_CNT"]):
+        if o[i] > 0 and sum(s[key] for s in syms[:nsym]) == 0:
+            s = syms[0]
+            s["NRE"] = max(s["NRE"], 8)
+            s["RSV_CNT"] = 4 if ack_small else 0
+            s["RSV_D"] = 1
+            s["ACK_CNT"] = 1 if o[0] > 0 else 0
+            s["ACK_D"] = 1
+            s["CSI1_CNT"] = 1 if o[1] > 0 else 0
+            s["CSI1_D"] = 1
+            s["CSI2_CNT"] = 1 if o[2] > 0 else 0
+            s["CSI2_D"] = 1
+    return syms
+
+
+def totals(syms, nsym, o_ack, lpr):
+    ack_small = o_ack <= 2
+    t = [0, 0, 0, 0]
+    for s in syms[:nsym]:
+        ackl = 0 if ack_small else s["ACK_CNT"]
+        t[0] += s["ACK_CNT"]
+        t[1] += s["CSI1_CNT"]
+        t[2] += s["CSI2_CNT"]
+        t[3] += s["NRE"] - s["CSI1_CNT"] - s["CSI2_CNT"] - ackl
+    return [x * lpr for x in t]
+
+
+def valid_a(a, bg):
+    L = 24 if a > 3824 else 16
+    B = a + L
+    kcb = 8448 if bg == 0 else 3840
+    if B <= kcb:
+        return True
+    C = -(-B // (kcb - 24))
+    return (B + 24 * C) % C == 0
+
+
+def random_a(rng, bg, kind):
+    while True:
+        if kind == "small":
+            a = rng.randint(1, 400)
+        elif kind == "one":
+            a = rng.randint(1, 8424 if bg == 0 else 3816)
+        else:
+            a = rng.randint(1, 300000 if bg == 0 else 120000)
+        if valid_a(a, bg):
+            return a
+
+
+def encode(d):
+    w = [0] * 128
+    w[0] = d["TAG"] | d["PART1"] << 16 | d["BYPASS"] << 17 | d["COMBINE"] << 18
+    w[0] |= d["ES_SYN"] << 19 | d["ES_CRC"] << 20 | d["MAGIC"] << 24
+    w[1] = d["A"] | d["BG"] << 24 | d["QM"] << 28
+    w[2] = d["NL"] | d["RV"] << 4 | d["NSYM"] << 8 | d["ITER_LIMIT"] << 16
+    w[2] |= d["OFFSET"] << 24 | d["PROCESS"] << 28
+    w[3] = (d["HARQ_BASE"] & 0xFFFFFFFF) | d["JUNK3"]
+    w[4] = d["HARQ_BASE"] >> 32
+    w[5] = d["PROC_STRIDE"] | d["JUNK5"]
+    w[6] = d["NREF"]
+    w[7] = d["RNTI"] | d["NID"] << 16
+    w[8], w[9] = d["O"][0], d["G"][0]
+    w[10], w[11] = d["O"][1], d["G"][1]
+    w[12], w[13] = d["O"][2], d["G"][2]
+    w[14] = d["G_ULSCH"]
+    for s, sym in enumerate(d["SYM"]):
+        b = 16 + 5 * s
+        w[b] = sym["NRE"] | sym["HOP"] << 12 | sym["DMRS"] << 13
+        w[b + 1] = sym["RSV_CNT"] | sym["RSV_D"] << 16
+        w[b + 2] = sym["ACK_CNT"] | sym["ACK_D"] << 16
+        w[b + 3] = sym["CSI1_CNT"] | sym["CSI1_D"] << 16
+        w[b + 4] = sym["CSI2_CNT"] | sym["CSI2_D"] << 16
+    for i in range(86, 128):
+        w[i] = d["JUNK_TAIL"][i - 86]
+    return w
+
+
+def make_desc(rng, tag, **force):
+    d = dict(
+        TAG=tag, PART1=0, BYPASS=rng.randint(0, 1), COMBINE=rng.randint(0, 1),
+        ES_SYN=rng.randint(0, 1), ES_CRC=rng.randint(0, 1), MAGIC=MAGIC,
+        BG=rng.randint(0, 1), QM=rng.choice([1, 2, 4, 6, 8]), NL=rng.randint(1, 4),
+        RV=rng.randint(0, 3), NSYM=rng.randint(1, 14), ITER_LIMIT=rng.randint(1, 63),
+        OFFSET=rng.randint(0, 15), PROCESS=rng.randint(0, 15),
+        HARQ_BASE=rng.getrandbits(31) << 9, PROC_STRIDE=rng.getrandbits(23) << 9,
+        NREF=0, RNTI=rng.getrandbits(16), NID=rng.getrandbits(10),
+        JUNK3=rng.getrandbits(9), JUNK5=rng.getrandbits(9),
+        JUNK_TAIL=[rng.getrandbits(32) for _ in range(42)],
+    )
+    d["PART1"] = int(rng.random() < 0.1)
+    o = [rng.choice([0, 0, 1, 2, rng.randint(3, 11), rng.randint(12, 400)]) for _ in range(3)]
+    if "O" in force:
+        o = force.pop("O")
+    d["O"] = o
+    kind = rng.choice(["small", "one", "many"])
+    d["A"] = rng.choice([0, random_a(rng, d["BG"], kind), random_a(rng, d["BG"], kind)])
+    d.update(force)
+    if "NREF" not in force and rng.random() < 0.3:
+        d["NREF"] = rng.randint(1, 32767)
+    d["SYM"] = make_plan(rng, d["NSYM"], d["O"], big=force.get("BIG", False))
+    lpr = d["NL"] * d["QM"]
+    t = totals(d["SYM"], d["NSYM"], d["O"][0], lpr)
+    d["G"] = t[:3]
+    d["G_ULSCH"] = t[3]
+    return d
+
+
+def edge_descs(rng):
+    """Directed cases: lifting size limits, segmentation, rv, UCI boundaries."""
+    out = []
+    tag = 0x8000
+    for bg, a in [(0, 8), (0, 8000), (1, 1), (1, 3800), (0, 3824), (0, 3825), (1, 3824),
+                  (1, 3825), (0, 8424), (0, 8448), (0, 1000000), (1, 100000), (0, 25104)]:
+        if not valid_a(a, bg):
+            continue
+        for rv in range(4):
+            out.append(make_desc(rng, tag, BG=bg, A=a, RV=rv, PART1=0, COMBINE=rv & 1))
+            tag += 1
+    for qm in [1, 2, 4, 6, 8]:
+        for nl in [1, 2, 3, 4]:
+            out.append(make_desc(rng, tag, QM=qm, NL=nl, A=random_a(rng, 0, "one"), PART1=0))
+            tag += 1
+    for nref in [1, 100, 2000, 7000, 25343, 25344, 32767]:
+        out.append(make_desc(rng, tag, BG=0, A=8000, NREF=nref, RV=rng.randint(0, 3), PART1=0))
+        tag += 1
+    for o in [1, 2, 3, 11, 12, 19, 20, 359, 360, 1012, 1013, 1706]:
+        out.append(make_desc(rng, tag, O=[o, 0, 0], BIG=True, QM=8, NL=4))
+        tag += 1
+        out.append(make_desc(rng, tag, O=[0, o, o], BIG=True))
+        tag += 1
+    out.append(make_desc(rng, tag, A=0, O=[71, 20, 0], PART1=0))
+    tag += 1
+    out.append(make_desc(rng, tag, A=5000, O=[2, 30, 40], PART1=1))
+    tag += 1
+    return out
+
+
+def reject_descs(rng):
+    """One descriptor per rejection reason."""
+    out = []
+    tag = 0x4000
+
+    def base(**kw):
+        nonlocal tag
+        tag += 1
+        kw.setdefault("A", random_a(rng, 0, "one"))
+        kw.setdefault("PART1", 0)
+        return make_desc(rng, tag, **kw)
+
+    d = base()
+    d["MAGIC"] = 0x5A
+    out.append(d)
+    for key, val in [("QM", 3), ("QM", 0), ("QM", 9), ("NL", 0), ("NL", 5), ("NSYM", 0),
+                     ("NSYM", 15), ("ITER_LIMIT", 0)]:
+        d = base()
+        d[key] = val
+        if key in ("QM", "NL", "NSYM"):
+            lpr = d["NL"] * d["QM"]
+            t = totals(d["SYM"], min(d["NSYM"], 14), d["O"][0], lpr)
+            d["G"], d["G_ULSCH"] = t[:3], t[3]
+        out.append(d)
+    # Count does not fit, spacing 0, RSV with a large HARQ-ACK
+    for field in ["RSV", "ACK", "CSI1", "CSI2"]:
+        d = base(O=[1 if field in ("RSV", "ACK") else 5, 5, 5])
+        s = d["SYM"][0]
+        s["NRE"] = 100
+        if field == "RSV":
+            s["RSV_CNT"], s["RSV_D"] = 11, 10
+        elif field == "ACK":
+            s["RSV_CNT"], s["RSV_D"], s["ACK_CNT"], s["ACK_D"] = 10, 2, 5, 3
+        elif field == "CSI1":
+            s["RSV_CNT"], s["ACK_CNT"], s["CSI1_CNT"], s["CSI1_D"] = 0, 0, 3, 0
+        else:
+            s["ACK_CNT"], s["RSV_CNT"], s["CSI1_CNT"], s["CSI1_D"] = 0, 0, 50, 1
+            s["CSI2_CNT"], s["CSI2_D"] = 26, 2
+        lpr = d["NL"] * d["QM"]
+        t = totals(d["SYM"], d["NSYM"], d["O"][0], lpr)
+        d["G"], d["G_ULSCH"] = t[:3], t[3]
+        out.append(d)
+    d = base(O=[5, 0, 0])
+    d["SYM"][0]["RSV_CNT"], d["SYM"][0]["RSV_D"] = 1, 1
+    d["SYM"][0]["NRE"] = max(d["SYM"][0]["NRE"], 2)
+    lpr = d["NL"] * d["QM"]
+    t = totals(d["SYM"], d["NSYM"], d["O"][0], lpr)
+    d["G"], d["G_ULSCH"] = t[:3], t[3]
+    out.append(d)
+    for i in range(4):
+        d = base(O=[3, 4, 5])
+        if i < 3:
+            d["G"][i] += d["NL"] * d["QM"]
+        else:
+            d["G_ULSCH"] += d["NL"] * d["QM"]
+        out.append(d)
+    d = base(O=[0, 4, 5])
+    d["G"][0] = 8
+    out.append(d)
+    d = base(O=[1707, 0, 0], BIG=True)
+    out.append(d)
+    d = base(O=[300, 0, 0], BIG=True, QM=8, NL=4, NSYM=14)
+    for s in d["SYM"]:
+        s["NRE"], s["RSV_CNT"], s["ACK_CNT"], s["ACK_D"] = 100, 0, 30, 1
+        s["CSI1_CNT"] = s["CSI2_CNT"] = 0
+    t = totals(d["SYM"], d["NSYM"], d["O"][0], 32)
+    d["G"], d["G_ULSCH"] = t[:3], t[3]
+    out.append(d)
+    for bg in [0, 1]:
+        a = 100
+        while valid_a(a, bg):
+            a = rng.randint(9000, 200000)
+        out.append(base(BG=bg, A=a))
+    out.append(base(BG=1, A=2000000))
+    return out
+
+
+def cross_check(d, up):
+    """Segmentation and rate matching against py3gpp."""
+    from py3gpp.nrDLSCHInfo import getCBSInfo
+    from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
+
+    info = getCBSInfo(up["B"], d["BG"] + 1)
+    assert info["C"] == up["C"], ("C", info["C"], up["C"])
+    assert info["K"] == up["K"] and info["Zc"] == up["Zc"] and info["F"] == up["F"], (info, up)
+    if d["NREF"] != 0 or up["E0"] == 0 or up["E0"] > 60000:
+        return
+    n = up["N"]
+    cw = np.arange(n)
+    cw[up["FS"]:up["FS"] + up["F"]] = -1
+    mods = {1: "pi/2-BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
+    for e in {up["E0"], up["E1"]}:
+        out = nrRateMatchLDPC(cw[:, None].astype(float), e, d["RV"], mods[d["QM"]], 1)
+        first = int(out[0])
+        k0nf = first - (up["F"] if first >= up["FS"] + up["F"] else 0)
+        assert k0nf == up["K0NF"] or up["NF_LEN"] <= up["K0NF"], ("k0", first, up)
+        if not d["COMBINE"]:
+            col = (int(out.max()) + 2 * up["Zc"]) // up["Zc"]
+            kb, rmax = (22, 46) if d["BG"] == 0 else (10, 42)
+            rows = min(rmax, max(4, col + 1 - kb))
+            mine = up["ROWS0"] if e == up["E0"] else up["ROWS1"]
+            assert rows == mine, ("rows", rows, mine, e, up)
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--seed", type=int, default=7)
+    ap.add_argument("--jobs", type=int, default=160)
+    ap.add_argument("--out", required=True)
+    args = ap.parse_args()
+    rng = random.Random(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    descs = edge_descs(rng) + reject_descs(rng)
+    while len(descs) < args.jobs:
+        descs.append(make_desc(rng, len(descs)))
+    rng.shuffle(descs)
+    njobs = len(descs)
+
+    # Jobs fetched with an error response, and the job fetched when reset hits
+    axi_err = {j: rng.randint(0, 63) for j in rng.sample(range(4, njobs), 3)}
+    reset_job = njobs // 2
+    while reset_job in axi_err:
+        reset_job += 1
+
+    streams = ["ijob", "srec", "ujob0", "ujob1", "ujob2", "ljob", "hblk", "ecmd"]
+    files = {s: open(os.path.join(args.out, "exp_%s.hex" % s), "w") for s in streams}
+    rep = open(os.path.join(args.out, "exp_job.hex"), "w")
+    cnt = open(os.path.join(args.out, "counts.txt"), "w")
+    mem = open(os.path.join(args.out, "desc.hex"), "w")
+    errf = open(os.path.join(args.out, "axi_err.txt"), "w")
+    reasons_seen = set()
+    checked = 0
+    for j, d in enumerate(descs):
+        slot = (j if j < reset_job else j - reset_job) % 16
+        words = encode(d)
+        for b in range(64):
+            mem.write("%016x\n" % (words[2 * b] | words[2 * b + 1] << 32))
+        recs, report, reasons, pd, up, _ = fe_ref.derive(words, slot, j in axi_err)
+        reasons_seen.update(r.rstrip("0123") for r in reasons)
+        if up is not None and j not in axi_err and not reasons:
+            cross_check(pd, up)
+            checked += 1
+        for s in streams:
+            for r in recs[s]:
+                files[s].write("%x\n" % r)
+        rep.write("%x\n" % (report["slot"] | report["tag"] << 4 | report["part1"] << 20 |
+                            report["flags"] << 21 | report["expect"] << 29))
+        cnt.write(" ".join(str(len(recs[s])) for s in streams) + "\n")
+        errf.write("%d\n" % axi_err.get(j, 64))
+    with open(os.path.join(args.out, "params.txt"), "w") as f:
+        f.write("%d %d\n" % (njobs, reset_job))
+    print("jobs %d, reset at %d, py3gpp cross-checked %d, reasons %s" %
+          (njobs, reset_job, checked, sorted(reasons_seen)))
+
+
+if __name__ == "__main__":
+    main()

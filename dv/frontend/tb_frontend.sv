@@ -1,0 +1,410 @@
+// Front end against the Python reference records
+`include "pud_defs.vh"
+
+module tb_frontend;
+
+  localparam MAX_JOBS = 1024;
+  localparam STREAMS = 8;
+  localparam REC_W = 160;
+  localparam [39:0] RING_BASE = 40'h12_3456_7000 & ~40'h1ff;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  string  vec_dir;
+  integer errors = 0;
+  integer cycle = 0;
+
+  // Ring control
+  reg         enable;
+  reg         quiesce;
+  reg  [15:0] ring_head;
+  reg  [15:0] ring_tail;
+  wire        fetch_issued;
+  reg         slot_free_valid;
+  reg  [ 3:0] slot_free_slot;
+  wire        fe_idle;
+
+  // Descriptor master
+  wire        arvalid;
+  reg         arready;
+  wire [ 3:0] arid;
+  wire [39:0] araddr;
+  wire [ 7:0] arlen;
+  wire [ 2:0] arsize;
+  wire [ 1:0] arburst;
+  reg         rvalid;
+  wire        rready;
+  reg  [63:0] rdata;
+  reg  [ 1:0] rresp;
+  reg         rlast;
+
+  // Record streams
+  wire [STREAMS-1:0] s_valid;
+  reg  [STREAMS-1:0] s_ready;
+  wire [REC_W-1:0] s_data[0:STREAMS-1];
+
+  wire [`PUD_IJOB_W-1:0] ijob_data;
+  wire [`PUD_SREC_W-1:0] srec_data;
+  wire [`PUD_UJOB_W-1:0] ujob_ack_data;
+  wire [`PUD_UJOB_W-1:0] ujob_csi1_data;
+  wire [`PUD_UJOB_W-1:0] ujob_csi2_data;
+  wire [`PUD_LJOB_W-1:0] ljob_data;
+  wire [`PUD_HBLK_W-1:0] hblk_data;
+  wire [`PUD_ECMD_W-1:0] ecmd_data;
+
+  assign s_data[0] = REC_W'(ijob_data);
+  assign s_data[1] = REC_W'(srec_data);
+  assign s_data[2] = REC_W'(ujob_ack_data);
+  assign s_data[3] = REC_W'(ujob_csi1_data);
+  assign s_data[4] = REC_W'(ujob_csi2_data);
+  assign s_data[5] = REC_W'(ljob_data);
+  assign s_data[6] = REC_W'(hblk_data);
+  assign s_data[7] = REC_W'(ecmd_data);
+
+  wire                   job_valid;
+  wire [            3:0] job_slot;
+  wire [           15:0] job_tag;
+  wire                   job_part1;
+  wire [            7:0] job_flags;
+  wire [            3:0] job_expect;
+  wire                   desc_stray;
+  wire                   desc_axi_err;
+
+  pud_frontend dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (enable),
+      .quiesce           (quiesce),
+      .ring_base         (RING_BASE),
+      .ring_head         (ring_head),
+      .ring_tail         (ring_tail),
+      .fetch_issued      (fetch_issued),
+      .slot_free_valid   (slot_free_valid),
+      .slot_free_slot    (slot_free_slot),
+      .idle              (fe_idle),
+      .m_axi_desc_arvalid(arvalid),
+      .m_axi_desc_arready(arready),
+      .m_axi_desc_arid   (arid),
+      .m_axi_desc_araddr (araddr),
+      .m_axi_desc_arlen  (arlen),
+      .m_axi_desc_arsize (arsize),
+      .m_axi_desc_arburst(arburst),
+      .m_axi_desc_rvalid (rvalid),
+      .m_axi_desc_rready (rready),
+      .m_axi_desc_rid    (4'd0),
+      .m_axi_desc_rdata  (rdata),
+      .m_axi_desc_rresp  (rresp),
+      .m_axi_desc_rlast  (rlast),
+      .m_ijob_valid      (s_valid[0]),
+      .m_ijob_ready      (s_ready[0]),
+      .m_ijob_data       (ijob_data),
+      .m_srec_valid      (s_valid[1]),
+      .m_srec_ready      (s_ready[1]),
+      .m_srec_data       (srec_data),
+      .m_ujob_ack_valid  (s_valid[2]),
+      .m_ujob_ack_ready  (s_ready[2]),
+      .m_ujob_ack_data   (ujob_ack_data),
+      .m_ujob_csi1_valid (s_valid[3]),
+      .m_ujob_csi1_ready (s_ready[3]),
+      .m_ujob_csi1_data  (ujob_csi1_data),
+      .m_ujob_csi2_valid (s_valid[4]),
+      .m_ujob_csi2_ready (s_ready[4]),
+      .m_ujob_csi2_data  (ujob_csi2_data),
+      .m_ljob_valid      (s_valid[5]),
+      .m_ljob_ready      (s_ready[5]),
+      .m_ljob_data       (ljob_data),
+      .m_hblk_valid      (s_valid[6]),
+      .m_hblk_ready      (s_ready[6]),
+      .m_hblk_data       (hblk_data),
+      .m_ecmd_valid      (s_valid[7]),
+      .m_ecmd_ready      (s_ready[7]),
+      .m_ecmd_data       (ecmd_data),
+      .job_valid         (job_valid),
+      .job_slot          (job_slot),
+      .job_tag           (job_tag),
+      .job_part1         (job_part1),
+      .job_flags         (job_flags),
+      .job_expect        (job_expect),
+      .desc_stray        (desc_stray),
+      .desc_axi_err      (desc_axi_err)
+  );
+
+  // Expected values
+  logic   [REC_W-1:0] expected    [STREAMS][$];
+  logic   [     32:0] exp_report  [$];
+  integer             counts      [MAX_JOBS][STREAMS];
+  integer             err_beat    [MAX_JOBS];
+  logic   [     63:0] memory      [$];
+  integer             njobs;
+  integer             reset_job;
+  integer             consumed    [STREAMS];
+  integer             cum_needed  [STREAMS];
+  integer             reports_seen = 0;
+  integer             strays = 0;
+  integer             exp_strays = 0;
+  integer             axi_errs = 0;
+  integer             exp_axi_errs = 0;
+  string              names       [STREAMS] = '{"ijob", "srec", "ujob_ack", "ujob_csi1",
+                                               "ujob_csi2", "ljob", "hblk", "ecmd"};
+  string              files       [STREAMS] = '{"ijob", "srec", "ujob0", "ujob1", "ujob2",
+                                               "ljob", "hblk", "ecmd"};
+
+  task automatic load_hex(input string path, inout logic [REC_W-1:0] q[$]);
+    integer fd;
+    logic [REC_W-1:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%h", value) == 1) q.push_back(value);
+    $fclose(fd);
+  endtask
+
+  initial begin
+    integer fd;
+    integer j;
+    integer s;
+    logic [REC_W-1:0] tmp[$];
+    if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = "build/fe/vec";
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      load_hex({vec_dir, "/exp_", files[s], ".hex"}, expected[s]);
+    end
+    load_hex({vec_dir, "/exp_job.hex"}, tmp);
+    foreach (tmp[i]) exp_report.push_back(tmp[i][32:0]);
+    tmp.delete();
+    load_hex({vec_dir, "/desc.hex"}, tmp);
+    foreach (tmp[i]) memory.push_back(tmp[i][63:0]);
+    fd = $fopen({vec_dir, "/params.txt"}, "r");
+    void'($fscanf(fd, "%d %d", njobs, reset_job));
+    $fclose(fd);
+    fd = $fopen({vec_dir, "/counts.txt"}, "r");
+    for (j = 0; j < njobs; j = j + 1) begin
+      for (s = 0; s < STREAMS; s = s + 1) void'($fscanf(fd, "%d", counts[j][s]));
+    end
+    $fclose(fd);
+    fd = $fopen({vec_dir, "/axi_err.txt"}, "r");
+    for (j = 0; j < njobs; j = j + 1) begin
+      void'($fscanf(fd, "%d", err_beat[j]));
+      if (err_beat[j] < 64) exp_axi_errs = exp_axi_errs + 1;
+    end
+    $fclose(fd);
+  end
+
+  // Descriptor memory with random latency, gaps and one error beat per marked job
+  integer burst_job  [$];
+  reg     memory_reset = 1'b0;
+  integer stray_beats = 0;
+  integer beat_count;
+  reg     in_reset_fetch;
+  integer ready_percent;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    arready <= ($urandom % 100) < 60;
+    if (arvalid && arready && rst_n) begin
+      if (arlen != 8'd63 || arsize != 3'd3 || arburst != 2'b01 || arid != 4'd0) begin
+        $error("bad AR attributes");
+        errors = errors + 1;
+      end
+      if ((araddr - RING_BASE) % 512 != 0) begin
+        $error("misaligned descriptor address %h", araddr);
+        errors = errors + 1;
+      end
+      burst_job.push_back(int'((araddr - RING_BASE) / 512));
+    end
+    if (rvalid && rready) begin
+      beat_count = beat_count + 1;
+      if (rlast) begin
+        void'(burst_job.pop_front());
+        beat_count = 0;
+      end
+    end
+    if (memory_reset) begin
+      // The interconnect is reset together with the block
+      burst_job.delete();
+      beat_count = 0;
+      rvalid <= 1'b0;
+    end else if (stray_beats > 0) begin
+      rvalid <= 1'b1;
+      rdata  <= 64'hdead_beef_0bad_f00d;
+      rresp  <= 2'b00;
+      rlast  <= stray_beats == 1;
+      if (rvalid && rready) begin
+        stray_beats = stray_beats - 1;
+        if (stray_beats == 0) rvalid <= 1'b0;
+      end
+    end else if (!rvalid || rready) begin
+      if (burst_job.size() > 0 && ($urandom % 100) < 70) begin
+        rvalid <= 1'b1;
+        rdata  <= memory[burst_job[0]*64+beat_count];
+        rresp  <= (err_beat[burst_job[0]] == beat_count) ? 2'b10 : 2'b00;
+        rlast  <= beat_count == 63;
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Record consumers
+  always @(posedge clk) begin
+    integer s;
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      s_ready[s] <= ($urandom % 100) < ready_percent;
+      if (rst_n && s_valid[s] && s_ready[s]) begin
+        if (expected[s].size() == 0) begin
+          $error("%s: unexpected record %h", names[s], s_data[s]);
+          errors = errors + 1;
+        end else begin
+          if (s_data[s] !== expected[s][0]) begin
+            $error("%s record %0d: got %h expected %h", names[s], consumed[s], s_data[s],
+                   expected[s][0]);
+            errors = errors + 1;
+          end
+          void'(expected[s].pop_front());
+        end
+        consumed[s] = consumed[s] + 1;
+      end
+    end
+    if (rst_n && job_valid) begin
+      if (exp_report.size() == 0 ||
+          {job_expect, job_flags, job_part1, job_tag, job_slot} !== exp_report[0]) begin
+        $error("job report %0d: got %h expected %h", reports_seen,
+               {job_expect, job_flags, job_part1, job_tag, job_slot}, exp_report[0]);
+        errors = errors + 1;
+      end
+      if (exp_report.size() > 0) void'(exp_report.pop_front());
+      reports_seen = reports_seen + 1;
+    end
+    if (rst_n && desc_stray) strays = strays + 1;
+    if (rst_n && desc_axi_err) axi_errs = axi_errs + 1;
+  end
+
+  // Ring head and slot release in job order once a job's records are all taken
+  integer next_free;
+  integer free_slot;
+  function automatic bit job_drained(input integer job);
+    integer s;
+    integer k;
+    integer need;
+    job_drained = reports_seen > job;
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      need = 0;
+      for (k = 0; k <= job; k = k + 1) need = need + counts[k][s];
+      if (consumed[s] < need) job_drained = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    slot_free_valid <= 1'b0;
+    if (rst_n) begin
+      if (fetch_issued) ring_head <= (ring_head == njobs) ? 16'd0 : ring_head + 16'd1;
+      if (next_free < njobs && job_drained(next_free) && ($urandom % 4) == 0) begin
+        slot_free_valid <= 1'b1;
+        slot_free_slot  <= free_slot[3:0];
+        next_free       <= next_free + 1;
+        free_slot       <= free_slot + 1;
+      end
+    end
+  end
+
+  initial begin
+    integer s;
+    integer timeout;
+    rst_n = 1'b0;
+    enable = 1'b1;
+    quiesce = 1'b0;
+    ring_head = 16'd0;
+    ring_tail = 16'd0;
+    rvalid = 1'b0;
+    rlast = 1'b0;
+    rresp = 2'b00;
+    rdata = 64'd0;
+    arready = 1'b0;
+    beat_count = 0;
+    next_free = 0;
+    free_slot = 0;
+    ready_percent = 70;
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      consumed[s] = 0;
+      s_ready[s] = 1'b0;
+    end
+    #1;
+    repeat (5) @(posedge clk);
+    ring_tail = reset_job[15:0];
+    // The first fetch is offered in the first cycle out of reset
+    rst_n = 1'b1;
+
+    // Phase 1 with a stretch of heavy backpressure
+    timeout = 0;
+    while (next_free < reset_job && timeout < 400000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+      ready_percent = (timeout % 20000 < 6000) ? 10 : 70;
+    end
+    if (!fe_idle) begin
+      $error("front end not idle after phase 1");
+      errors = errors + 1;
+    end
+
+    // Responses that match no request are dropped and counted
+    @(negedge clk);
+    stray_beats = 5;
+    exp_strays = 5;
+    wait (stray_beats == 0);
+    repeat (5) @(posedge clk);
+
+    // Reset, with the memory, while the next descriptor streams in
+    @(negedge clk);
+    ring_tail = njobs[15:0];
+    wait (burst_job.size() > 0 && beat_count >= 20);
+    @(negedge clk);
+    rst_n = 1'b0;
+    memory_reset = 1'b1;
+    repeat (3) @(posedge clk);
+    memory_reset = 1'b0;
+    ring_head = reset_job[15:0];
+    free_slot = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    timeout = 0;
+    while (next_free < njobs && timeout < 600000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+      ready_percent = (timeout % 15000 < 3000) ? 5 : 80;
+      // Fetches pause while quiescing or disabled, and the bound checker flags any that start
+      quiesce <= (timeout % 7000) >= 6000;
+      enable <= (timeout % 11000) < 10000;
+    end
+    quiesce <= 1'b0;
+    enable <= 1'b1;
+    repeat (50) @(posedge clk);
+
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      if (expected[s].size() != 0) begin
+        $error("%s: %0d records never arrived", names[s], expected[s].size());
+        errors = errors + 1;
+      end
+    end
+    if (exp_report.size() != 0) begin
+      $error("%0d job reports never arrived", exp_report.size());
+      errors = errors + 1;
+    end
+    if (strays != exp_strays) begin
+      $error("strays %0d, expected %0d", strays, exp_strays);
+      errors = errors + 1;
+    end
+    if (axi_errs != exp_axi_errs) begin
+      $error("AXI error beats %0d, expected %0d", axi_errs, exp_axi_errs);
+      errors = errors + 1;
+    end
+    if (!fe_idle) begin
+      $error("front end not idle at the end");
+      errors = errors + 1;
+    end
+    if (errors == 0) $display("PASS tb_frontend: %0d jobs, %0d cycles", njobs, cycle);
+    else $error("FAIL tb_frontend: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

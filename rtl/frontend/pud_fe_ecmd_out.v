@@ -1,0 +1,93 @@
+// Engine commands, one per code block, expanded from a job queue
+`include "pud_defs.vh"
+
+module pud_fe_ecmd_out #(
+    parameter DEPTH = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                   s_valid,
+    output wire                   s_ready,
+    input  wire [`PUD_ECMD_W-1:0] s_template,
+    input  wire [`PUD_ROWS_W-1:0] s_rows0,
+    input  wire [`PUD_ROWS_W-1:0] s_rows1,
+    input  wire [   `PUD_C_W-1:0] s_c_e0,
+
+    output wire                   m_ecmd_valid,
+    input  wire                   m_ecmd_ready,
+    output wire [`PUD_ECMD_W-1:0] m_ecmd_data,
+
+    output wire idle
+);
+
+  localparam JOB_W = `PUD_ECMD_W + 2 * `PUD_ROWS_W + `PUD_C_W;
+
+  wire                       job_valid;
+  wire                       job_ready;
+  wire [          JOB_W-1:0] job_data;
+  wire [$clog2(DEPTH+1)-1:0] job_level;
+
+  pud_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(DEPTH)
+  ) u_jobs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_valid),
+      .s_ready(s_ready),
+      .s_data ({s_template, s_rows0, s_rows1, s_c_e0}),
+      .m_valid(job_valid),
+      .m_ready(job_ready),
+      .m_data (job_data),
+      .level  (job_level)
+  );
+
+  wire [`PUD_ECMD_W-1:0] job_template;
+  wire [`PUD_ROWS_W-1:0] job_rows0;
+  wire [`PUD_ROWS_W-1:0] job_rows1;
+  wire [   `PUD_C_W-1:0] job_c_e0;
+
+  assign {job_template, job_rows0, job_rows1, job_c_e0} = job_data;
+
+  wire [   `PUD_C_W-1:0] job_blocks = job_template[`PUD_ECMD_C];
+
+  reg                    out_valid_reg;
+  reg  [`PUD_ECMD_W-1:0] out_data_reg;
+  reg  [   `PUD_C_W-1:0] block_reg;
+
+  wire                   load = job_valid && (!out_valid_reg || m_ecmd_ready);
+  wire                   last_block = block_reg == job_blocks - 1'b1;
+
+  assign job_ready = load && last_block;
+
+  reg [`PUD_ECMD_W-1:0] record;
+  always @(*) begin
+    record                 = job_template;
+    record[`PUD_ECMD_CB]   = block_reg;
+    record[`PUD_ECMD_ROWS] = (block_reg < job_c_e0) ? job_rows0 : job_rows1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+      block_reg     <= {`PUD_C_W{1'b0}};
+    end else begin
+      if (load) begin
+        out_valid_reg <= 1'b1;
+        block_reg     <= last_block ? {`PUD_C_W{1'b0}} : block_reg + 1'b1;
+      end else if (m_ecmd_ready) begin
+        out_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) out_data_reg <= record;
+  end
+
+  assign m_ecmd_valid = rst_n && out_valid_reg;
+  assign m_ecmd_data = out_data_reg;
+  assign idle = !out_valid_reg && (job_level == 0);
+
+endmodule

@@ -1,0 +1,355 @@
+// Descriptor fetch and symbol plan checks
+//
+// We read one descriptor as a single 64-beat burst and keep its first 16
+// words for the calculator. Symbol records are assembled from the word stream
+// as they arrive, checked against their sets in a three-stage pipeline, summed
+// per class and written to the slot's plan RAM as finished symbol records.
+`include "pud_defs.vh"
+
+module pud_fe_fetch (
+    input wire clk,
+    input wire rst_n,
+
+    // Fetch request
+    input  wire                   start,
+    input  wire [`PUD_ADDR_W-1:0] start_addr,
+    input  wire [`PUD_SLOT_W-1:0] start_slot,
+    output wire                   issued,
+    output wire                   busy,
+    output wire                   done,
+
+    // Descriptor read master
+    output wire                        m_axi_desc_arvalid,
+    input  wire                        m_axi_desc_arready,
+    output wire [  `PUD_DESC_ID_W-1:0] m_axi_desc_arid,
+    output wire [     `PUD_ADDR_W-1:0] m_axi_desc_araddr,
+    output wire [                 7:0] m_axi_desc_arlen,
+    output wire [                 2:0] m_axi_desc_arsize,
+    output wire [                 1:0] m_axi_desc_arburst,
+    input  wire                        m_axi_desc_rvalid,
+    output wire                        m_axi_desc_rready,
+    input  wire [  `PUD_DESC_ID_W-1:0] m_axi_desc_rid,
+    input  wire [`PUD_DESC_DATA_W-1:0] m_axi_desc_rdata,
+    input  wire [                 1:0] m_axi_desc_rresp,
+    input  wire                        m_axi_desc_rlast,
+
+    // Parsed descriptor, stable from done until the next start
+    output wire [       511:0] header,
+    output wire                axi_error,
+    output wire                plan_fail,
+    output wire [        15:0] sum_ack,
+    output wire [        15:0] sum_csi1,
+    output wire [        15:0] sum_csi2,
+    output wire [        15:0] sum_ulsch,
+    output wire [`PUD_A_W-1:0] total_llr,
+
+    // Plan RAM write port
+    output wire                   plan_wr_en,
+    output wire [`PUD_SLOT_W+3:0] plan_wr_addr,
+    output wire [`PUD_SREC_W-1:0] plan_wr_data,
+
+    // Events
+    output wire stray,
+    output wire axi_err_beat
+);
+
+  localparam [5:0] LAST_BEAT = 6'd63;
+  localparam [7:0] BURST_LEN = 8'd63;
+  localparam [2:0] BURST_SIZE = 3'd3;
+  localparam [5:0] FIRST_PLAN_BEAT = 6'd8;
+  localparam [5:0] LAST_PLAN_BEAT = 6'd42;
+
+  // Request and burst state
+  reg                    arvalid_reg;
+  reg  [`PUD_ADDR_W-1:0] araddr_reg;
+  reg  [`PUD_SLOT_W-1:0] slot_reg;
+  reg                    outstanding_reg;
+  reg                    parsing_reg;
+  reg  [            5:0] beat_reg;
+  reg                    done_reg;
+  reg                    axi_error_reg;
+
+  reg  [           31:0] header_reg                                                         [0:15];
+
+  wire                   ar_fire = arvalid_reg && m_axi_desc_arready;
+  wire                   r_fire = m_axi_desc_rvalid && m_axi_desc_rready;
+  wire                   beat_ok = r_fire && outstanding_reg;
+
+  // The ring master uses ID 0 only, so the returned ID carries nothing
+  wire                   unused_rid = ^{m_axi_desc_rid, m_axi_desc_rresp[0]};
+  wire                   last_beat = beat_ok && (m_axi_desc_rlast || beat_reg == LAST_BEAT);
+
+  assign m_axi_desc_arvalid = rst_n && arvalid_reg;
+  assign m_axi_desc_arid = {`PUD_DESC_ID_W{1'b0}};
+  assign m_axi_desc_araddr = araddr_reg;
+  assign m_axi_desc_arlen = BURST_LEN;
+  assign m_axi_desc_arsize = BURST_SIZE;
+  assign m_axi_desc_arburst = `PUD_AXI_BURST_INCR;
+  assign m_axi_desc_rready = rst_n;
+
+  assign issued = ar_fire;
+  assign done = done_reg;
+  assign axi_error = axi_error_reg;
+  assign stray = r_fire && !outstanding_reg;
+  assign axi_err_beat = beat_ok && m_axi_desc_rresp[1];
+
+  // Job fields needed while the plan streams in
+  wire [2:0] nl = header_reg[2][2:0];
+  wire [3:0] qm = header_reg[1][31:28];
+  wire [3:0] nsym = header_reg[2][11:8];
+  wire ack_large = header_reg[8][10:0] > 11'd2;
+  reg [5:0] lpr_reg;
+
+  // Symbol record assembly
+  reg [2:0] sym_pos_reg;
+  reg [3:0] sym_idx_reg;
+  reg [31:0] asm_reg[0:3];
+
+  wire [31:0] word0 = m_axi_desc_rdata[31:0];
+  wire [31:0] word1 = m_axi_desc_rdata[63:32];
+  wire plan_beat = beat_ok && beat_reg >= FIRST_PLAN_BEAT && beat_reg <= LAST_PLAN_BEAT;
+  wire complete0 = sym_pos_reg == 3'd4;
+  wire complete1 = sym_pos_reg == 3'd3;
+
+  reg s1_valid_reg;
+  reg [3:0] s1_sym_reg;
+  reg [31:0] s1_word_reg[0:4];
+
+  reg s2_valid_reg;
+  reg [3:0] s2_sym_reg;
+  reg [11:0] s2_cnt_reg[0:3];
+  reg [11:0] s2_d_reg[0:3];
+  reg [23:0] s2_prod_reg[0:3];
+  reg [13:0] s2_size_reg[0:3];
+  reg [13:0] s2_ulsch_reg;
+  reg [16:0] s2_nllr_reg;
+  reg [11:0] s2_nre_reg;
+  reg s2_hop_reg;
+  reg s2_dmrs_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid_reg     <= 1'b0;
+      outstanding_reg <= 1'b0;
+      parsing_reg     <= 1'b0;
+      beat_reg        <= 6'd0;
+      done_reg        <= 1'b0;
+      axi_error_reg   <= 1'b0;
+      sym_pos_reg     <= 3'd0;
+      sym_idx_reg     <= 4'd0;
+      s1_valid_reg    <= 1'b0;
+    end else begin
+      done_reg     <= 1'b0;
+      s1_valid_reg <= 1'b0;
+
+      if (start && !parsing_reg) begin
+        arvalid_reg   <= 1'b1;
+        parsing_reg   <= 1'b1;
+        beat_reg      <= 6'd0;
+        axi_error_reg <= 1'b0;
+        sym_pos_reg   <= 3'd0;
+        sym_idx_reg   <= 4'd0;
+      end
+
+      if (ar_fire) begin
+        arvalid_reg     <= 1'b0;
+        outstanding_reg <= 1'b1;
+      end
+
+      if (beat_ok) begin
+        beat_reg <= beat_reg + 1'b1;
+        if (m_axi_desc_rresp[1]) axi_error_reg <= 1'b1;
+        if (last_beat) outstanding_reg <= 1'b0;
+      end
+
+      // One record completes on at most one word of a beat
+      if (plan_beat) begin
+        if (complete0) begin
+          sym_pos_reg <= 3'd1;
+        end else if (complete1) begin
+          sym_pos_reg <= 3'd0;
+        end else begin
+          sym_pos_reg <= sym_pos_reg + 3'd2;
+        end
+        if (complete0 || complete1) begin
+          sym_idx_reg  <= sym_idx_reg + 1'b1;
+          s1_valid_reg <= sym_idx_reg < nsym;
+        end
+      end
+
+      if (parsing_reg && !outstanding_reg && !arvalid_reg && !s1_valid_reg && !s2_valid_reg) begin
+        parsing_reg <= 1'b0;
+        done_reg    <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start && !parsing_reg) begin
+      araddr_reg <= start_addr;
+      slot_reg   <= start_slot;
+    end
+    if (beat_ok && beat_reg < FIRST_PLAN_BEAT) begin
+      header_reg[{beat_reg[2:0], 1'b0}] <= word0;
+      header_reg[{beat_reg[2:0], 1'b1}] <= word1;
+    end
+    lpr_reg <= {3'd0, nl} * {2'd0, qm};
+
+    if (plan_beat) begin
+      if (complete0) begin
+        asm_reg[0] <= word1;
+        s1_word_reg[0] <= asm_reg[0];
+        s1_word_reg[1] <= asm_reg[1];
+        s1_word_reg[2] <= asm_reg[2];
+        s1_word_reg[3] <= asm_reg[3];
+        s1_word_reg[4] <= word0;
+      end else if (complete1) begin
+        s1_word_reg[0] <= asm_reg[0];
+        s1_word_reg[1] <= asm_reg[1];
+        s1_word_reg[2] <= asm_reg[2];
+        s1_word_reg[3] <= word0;
+        s1_word_reg[4] <= word1;
+      end else begin
+        asm_reg[sym_pos_reg[1:0]] <= word0;
+        asm_reg[sym_pos_reg[1:0]+2'd1] <= word1;
+      end
+      s1_sym_reg <= sym_idx_reg;
+    end
+  end
+
+  // Set sizes and spacing products
+  wire [11:0] nre = s1_word_reg[0][11:0];
+  wire [11:0] rsv_cnt = s1_word_reg[1][11:0];
+  wire [11:0] rsv_d = s1_word_reg[1][27:16];
+  wire [11:0] ack_cnt = s1_word_reg[2][11:0];
+  wire [11:0] ack_d = s1_word_reg[2][27:16];
+  wire [11:0] csi1_cnt = s1_word_reg[3][11:0];
+  wire [11:0] csi1_d = s1_word_reg[3][27:16];
+  wire [11:0] csi2_cnt = s1_word_reg[4][11:0];
+  wire [11:0] csi2_d = s1_word_reg[4][27:16];
+  wire [11:0] ackl = ack_large ? ack_cnt : 12'd0;
+
+
+  function [23:0] spacing_product;
+    input [11:0] count;
+    input [11:0] spacing;
+    begin
+      spacing_product = {12'd0, count - 12'd1} * {12'd0, spacing};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_sym_reg     <= s1_sym_reg;
+    s2_cnt_reg[0]  <= rsv_cnt;
+    s2_cnt_reg[1]  <= ack_cnt;
+    s2_cnt_reg[2]  <= csi1_cnt;
+    s2_cnt_reg[3]  <= csi2_cnt;
+    s2_d_reg[0]    <= rsv_d;
+    s2_d_reg[1]    <= ack_d;
+    s2_d_reg[2]    <= csi1_d;
+    s2_d_reg[3]    <= csi2_d;
+    s2_prod_reg[0] <= spacing_product(rsv_cnt, rsv_d);
+    s2_prod_reg[1] <= spacing_product(ack_cnt, ack_d);
+    s2_prod_reg[2] <= spacing_product(csi1_cnt, csi1_d);
+    s2_prod_reg[3] <= spacing_product(csi2_cnt, csi2_d);
+    s2_size_reg[0] <= {2'b00, nre};
+    s2_size_reg[1] <= ack_large ? {2'b00, nre} : {2'b00, rsv_cnt};
+    s2_size_reg[2] <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
+    s2_size_reg[3] <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, ackl};
+    s2_ulsch_reg   <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, csi2_cnt} - {2'b00, ackl};
+    s2_nllr_reg    <= nre * lpr_reg;
+    s2_nre_reg     <= nre;
+    s2_hop_reg     <= s1_word_reg[0][12];
+    s2_dmrs_reg    <= s1_word_reg[0][13];
+  end
+
+  // Set checks, class sums and the plan write
+  reg  [3:0] class_fail;
+  integer    class_index;
+
+  always @(*) begin
+    for (class_index = 0; class_index < 4; class_index = class_index + 1) begin
+      class_fail[class_index] = (s2_cnt_reg[class_index] != 12'd0) &&
+          ((s2_d_reg[class_index] == 12'd0) || s2_size_reg[class_index][13] ||
+           (s2_prod_reg[class_index] >= {10'd0, s2_size_reg[class_index]}));
+    end
+  end
+
+  wire                rsv_fail = ack_large && (s2_cnt_reg[0] != 12'd0);
+
+  reg                 plan_fail_reg;
+  reg  [        15:0] sum_reg                                          [0:3];
+  reg  [`PUD_A_W-1:0] total_llr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plan_fail_reg <= 1'b0;
+      sum_reg[0]    <= 16'd0;
+      sum_reg[1]    <= 16'd0;
+      sum_reg[2]    <= 16'd0;
+      sum_reg[3]    <= 16'd0;
+      total_llr_reg <= {`PUD_A_W{1'b0}};
+    end else if (start && !parsing_reg) begin
+      plan_fail_reg <= 1'b0;
+      sum_reg[0]    <= 16'd0;
+      sum_reg[1]    <= 16'd0;
+      sum_reg[2]    <= 16'd0;
+      sum_reg[3]    <= 16'd0;
+      total_llr_reg <= {`PUD_A_W{1'b0}};
+    end else if (s2_valid_reg) begin
+      if ((|class_fail) || rsv_fail) plan_fail_reg <= 1'b1;
+      sum_reg[0]    <= sum_reg[0] + {4'd0, s2_cnt_reg[1]};
+      sum_reg[1]    <= sum_reg[1] + {4'd0, s2_cnt_reg[2]};
+      sum_reg[2]    <= sum_reg[2] + {4'd0, s2_cnt_reg[3]};
+      sum_reg[3]    <= sum_reg[3] + {{2{s2_ulsch_reg[13]}}, s2_ulsch_reg};
+      total_llr_reg <= total_llr_reg + {4'd0, s2_nllr_reg};
+    end
+  end
+
+  reg [`PUD_SREC_W-1:0] srec;
+
+  always @(*) begin
+    srec                     = {`PUD_SREC_W{1'b0}};
+    srec[`PUD_SREC_NLLR]     = s2_nllr_reg;
+    srec[`PUD_SREC_NRE]      = s2_nre_reg;
+    srec[`PUD_SREC_RSV_CNT]  = s2_cnt_reg[0];
+    srec[`PUD_SREC_RSV_D]    = s2_d_reg[0];
+    srec[`PUD_SREC_ACK_CNT]  = s2_cnt_reg[1];
+    srec[`PUD_SREC_ACK_D]    = s2_d_reg[1];
+    srec[`PUD_SREC_CSI1_CNT] = s2_cnt_reg[2];
+    srec[`PUD_SREC_CSI1_D]   = s2_d_reg[2];
+    srec[`PUD_SREC_CSI2_CNT] = s2_cnt_reg[3];
+    srec[`PUD_SREC_CSI2_D]   = s2_d_reg[3];
+    srec[`PUD_SREC_HOP]      = s2_hop_reg;
+    srec[`PUD_SREC_DMRS]     = s2_dmrs_reg;
+    srec[`PUD_SREC_LAST]     = s2_sym_reg == nsym - 4'd1;
+  end
+
+  assign plan_wr_en = s2_valid_reg;
+  assign plan_wr_addr = {slot_reg, s2_sym_reg};
+  assign plan_wr_data = srec;
+
+  assign busy = parsing_reg || done_reg;
+  assign plan_fail = plan_fail_reg;
+  assign sum_ack = sum_reg[0];
+  assign sum_csi1 = sum_reg[1];
+  assign sum_csi2 = sum_reg[2];
+  assign sum_ulsch = sum_reg[3];
+  assign total_llr = total_llr_reg;
+
+  genvar word_index;
+  generate
+    for (word_index = 0; word_index < 16; word_index = word_index + 1) begin : g_header
+      assign header[32*word_index+:32] = header_reg[word_index];
+    end
+  endgenerate
+
+endmodule
