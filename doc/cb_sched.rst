@@ -1,0 +1,102 @@
+Code block scheduler
+====================
+
+``pud_cb_sched`` sits between the HARQ manager and the decoder engines. It
+takes one command (``ecmd``) per code block from the front end, picks an
+engine for the block, sends the engine the command and then the block's
+lines from the HARQ manager's ``ld`` stream, and finally pulls the decoded
+blocks out of the engines in block order onto the ``dec`` stream to CRC and
+desegmentation. Blocks of one job may finish out of order on two engines, but
+they always leave in the order their commands arrived.
+
+Engine choice
+-------------
+
+A block is given to an engine once that engine has taken every line of its
+earlier blocks and its command queue has room. Among such engines we take the
+one with fewer blocks in flight (assigned and not yet retired), and on a tie
+the lower index. With one engine this simply serializes blocks. An engine
+that already holds a decoded block in its output buffer can still take the
+next command and lines, because the engine queues two commands and fills its
+channel buffer while it decodes.
+
+The choice is recorded twice. A route queue (4 entries) tells the line path
+which engine the next block's lines go to, and a retire queue
+(``RETIRE_DEPTH``, 8) holds the engine of every block not yet retired, in
+block order. A command is held back while either queue is full.
+
+Lines and retirement
+--------------------
+
+Lines pass straight through. ``s_ld_ready`` follows the ready of the engine at
+the head of the route queue, and the route entry is popped on the block's last
+line. Lines that arrive before their block has an engine wait.
+
+The head of the retire queue selects the engine whose ``dec`` beats are
+passed on, through a skid buffer, to ``m_dec``. The other engine keeps its
+finished block in its output buffer until it becomes the head. On the last
+beat of a block the entry is popped and ``blk_valid`` reports the block's
+ITERS, and whether it stopped before its limit, to the statistics.
+
+Ports
+-----
+
+===========================================  ===  =============================================
+port                                         dir  meaning
+===========================================  ===  =============================================
+``s_ecmd_*``                                 in   block commands, ``PUD_ECMD``
+``s_ld_*``                                   in   combined lines of the blocks, in block order
+``m_cmd_valid[e]``, ``m_cmd_ready[e]``       out  command to engine e, ``m_cmd_data`` is shared
+``m_ld_valid[e]``, ``m_ld_ready[e]``         out  lines to engine e, data and last are shared
+``s_dec_*[e]``                               in   decoded beats and header of engine e
+``m_dec_*``                                  out  decoded beats in block order
+``blk_valid``, ``blk_iters``, ``blk_early``  out  one block retired
+``quiesce``                                  in   take commands and drop their blocks
+``idle``                                     out  no block queued, routed or unretired
+===========================================  ===  =============================================
+
+Iteration budget and bound
+--------------------------
+
+Each engine stops a block at its ITER_LIMIT, which the command carries. The
+scheduler adds only queueing, and because the oldest unretired block never
+waits for a younger one, its time from its last line to its last ``dec`` beat
+is the engine's decode time plus a fixed scheduler bound, not counting cycles
+in which ``m_dec_ready`` holds the output.
+
+We prove this with two abstract engines that take a block, accept its lines
+with any stalls, decide at any cycle up to ITER_LIMIT x 2 cycles after the
+last line, and send two beats. Every block gets its own ITER_LIMIT of 1 to 3. The proof shows that every block retires
+within ITER_LIMIT x 2 + 7 cycles of its last line while ``m_dec_ready`` is
+high, and that every beat on ``m_dec`` belongs to the oldest unretired block.
+It runs by property-directed reachability (``make formal``), so it is not
+bounded in depth. A second run cuts the bound to 2 and must find a
+counterexample within 20 steps, which shows that the properties are not
+vacuous.
+
+The bound checker ``pud_cb_sched_chk`` asserts the same two properties in
+simulation for the real engine, with a decode bound of
+``ITER_LIMIT x 328 + 196`` cycles from the engine chapter plus the 7 cycles
+of the scheduler.
+
+Quiesce and reset
+-----------------
+
+While ``quiesce`` is high no block goes to an engine. Commands are still
+taken and their lines are accepted and dropped, so the front end and the HARQ
+manager can drain. Blocks already given to an engine finish and retire
+normally. Reset clears both queues, so blocks in the engines at the time of a
+reset are lost with them.
+
+Verification
+------------
+
+``make test-cb_sched_e1`` and ``make test-cb_sched_e2`` run 400 blocks through
+the scheduler with one and two behavioural engines. The engines decode for a
+random time that grows with ITER_LIMIT, so blocks often finish out of order,
+and the test counts those cycles to make sure they happen. Sources and the
+output stall at random, a reset hits in the middle of the traffic with the
+sources offering in the first cycle after it, and a final quiesce phase checks
+that commands and lines are taken and dropped. Every beat is compared with
+the block it belongs to, and the block statistics with their sum.
+``make formal-cb_sched`` runs both proof runs above in a few minutes.

@@ -1,0 +1,321 @@
+// Scheduler with engine stand-ins: order, steering, backpressure, reset and quiesce
+`include "pud_defs.vh"
+
+module tb_cb_sched;
+
+  parameter ENGINES = 2;
+  localparam BLOCKS = 400;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg quiesce = 1'b0;
+  always #1 clk = ~clk;
+
+  integer errors = 0;
+  integer cycle = 0;
+
+  reg                    ecmd_valid;
+  wire                   ecmd_ready;
+  reg  [`PUD_ECMD_W-1:0] ecmd_data;
+  reg                    ld_valid;
+  wire                   ld_ready;
+  reg  [`PUD_LINE_W-1:0] ld_data;
+  reg                    ld_last;
+
+  wire [ENGINES-1:0] cmd_valid;
+  wire [ENGINES-1:0] cmd_ready;
+  wire [`PUD_ECMD_W-1:0] cmd_data;
+  wire [ENGINES-1:0] eng_ld_valid;
+  wire [ENGINES-1:0] eng_ld_ready;
+  wire [`PUD_LINE_W-1:0] eng_ld_data;
+  wire eng_ld_last;
+  wire [ENGINES-1:0] dec_valid;
+  wire [ENGINES-1:0] dec_ready;
+  wire [ENGINES*`PUD_DEC_W-1:0] dec_data;
+  wire [ENGINES-1:0] dec_last;
+  wire [ENGINES*`PUD_DHDR_W-1:0] dec_hdr;
+
+  wire out_valid;
+  reg out_ready;
+  wire [`PUD_DEC_W-1:0] out_data;
+  wire out_last;
+  wire [`PUD_DHDR_W-1:0] out_hdr;
+  wire blk_valid;
+  wire [`PUD_ITER_W-1:0] blk_iters;
+  wire blk_early;
+  wire idle;
+
+  pud_cb_sched #(
+      .ENGINES(ENGINES)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .quiesce     (quiesce),
+      .s_ecmd_valid(ecmd_valid),
+      .s_ecmd_ready(ecmd_ready),
+      .s_ecmd_data (ecmd_data),
+      .s_ld_valid  (ld_valid),
+      .s_ld_ready  (ld_ready),
+      .s_ld_data   (ld_data),
+      .s_ld_last   (ld_last),
+      .m_cmd_valid (cmd_valid),
+      .m_cmd_ready (cmd_ready),
+      .m_cmd_data  (cmd_data),
+      .m_ld_valid  (eng_ld_valid),
+      .m_ld_ready  (eng_ld_ready),
+      .m_ld_data   (eng_ld_data),
+      .m_ld_last   (eng_ld_last),
+      .s_dec_valid (dec_valid),
+      .s_dec_ready (dec_ready),
+      .s_dec_data  (dec_data),
+      .s_dec_last  (dec_last),
+      .s_dec_hdr   (dec_hdr),
+      .m_dec_valid (out_valid),
+      .m_dec_ready (out_ready),
+      .m_dec_data  (out_data),
+      .m_dec_last  (out_last),
+      .m_dec_hdr   (out_hdr),
+      .blk_valid   (blk_valid),
+      .blk_iters   (blk_iters),
+      .blk_early   (blk_early),
+      .idle        (idle)
+  );
+
+  genvar e;
+  generate
+    for (e = 0; e < ENGINES; e = e + 1) begin : g_engine
+      tb_cb_engine u_engine (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .s_cmd_valid(cmd_valid[e]),
+          .s_cmd_ready(cmd_ready[e]),
+          .s_cmd_data (cmd_data),
+          .s_ld_valid (eng_ld_valid[e]),
+          .s_ld_ready (eng_ld_ready[e]),
+          .s_ld_data  (eng_ld_data),
+          .s_ld_last  (eng_ld_last),
+          .m_dec_valid(dec_valid[e]),
+          .m_dec_ready(dec_ready[e]),
+          .m_dec_data (dec_data[e*`PUD_DEC_W+:`PUD_DEC_W]),
+          .m_dec_last (dec_last[e]),
+          .m_dec_hdr  (dec_hdr[e*`PUD_DHDR_W+:`PUD_DHDR_W])
+      );
+    end
+  endgenerate
+
+  // Blocks: a command, 1 to 6 random lines, and the expected decoded beats
+  logic [`PUD_ECMD_W-1:0] cmd_of[BLOCKS];
+  integer lines_of[BLOCKS];
+  logic [`PUD_LINE_W-1:0] line_of[BLOCKS][6];
+  logic [63:0] sig_of[BLOCKS];
+
+  integer block;
+  integer line;
+  initial begin
+    for (block = 0; block < BLOCKS; block = block + 1) begin
+      cmd_of[block] = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      cmd_of[block][`PUD_ECMD_SLOT] = block[3:0];
+      cmd_of[block][`PUD_ECMD_CB] = block[11:4];
+      cmd_of[block][`PUD_ECMD_ITER_LIMIT] = 1 + $urandom % 63;
+      lines_of[block] = 1 + $urandom % 6;
+      sig_of[block] = 64'd0;
+      for (line = 0; line < lines_of[block]; line = line + 1) begin
+        line_of[block][line] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                $urandom, $urandom};
+        sig_of[block] = {sig_of[block][62:0], sig_of[block][63]} ^
+            line_of[block][line][63:0] ^ line_of[block][line][127:64] ^
+            line_of[block][line][191:128] ^ line_of[block][line][255:192];
+      end
+    end
+  end
+
+  // Sources with random gaps
+  integer cmd_next;
+  integer ld_block;
+  integer ld_line;
+  integer source_limit;
+  integer gap_percent;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      ecmd_valid <= 1'b0;
+      ld_valid <= 1'b0;
+    end else begin
+      if (ecmd_valid && ecmd_ready) cmd_next = cmd_next + 1;
+      if (!ecmd_valid || ecmd_ready) begin
+        ecmd_valid <= cmd_next < source_limit && ($urandom % 100) >= gap_percent;
+        ecmd_data <= cmd_of[cmd_next % BLOCKS];
+      end
+      if (ld_valid && ld_ready) begin
+        ld_line = ld_line + 1;
+        if (ld_last) begin
+          ld_block = ld_block + 1;
+          ld_line = 0;
+        end
+      end
+      if (!ld_valid || ld_ready) begin
+        ld_valid <= ld_block < source_limit && ($urandom % 100) >= gap_percent;
+        ld_data <= line_of[ld_block % BLOCKS][ld_line];
+        ld_last <= ld_line == lines_of[ld_block % BLOCKS] - 1;
+      end
+    end
+  end
+
+  // Output check
+  integer out_block;
+  integer out_beat;
+  integer ready_percent;
+  integer blk_count;
+  integer iter_sum;
+  integer exp_iter_sum;
+  logic [`PUD_ECMD_W-1:0] c;
+
+  always @(posedge clk) begin
+    out_ready <= ($urandom % 100) < ready_percent;
+    if (rst_n && out_valid && out_ready) begin
+      c = cmd_of[out_block % BLOCKS];
+      if (out_hdr[`PUD_DHDR_SLOT] !== c[`PUD_ECMD_SLOT] || out_hdr[`PUD_DHDR_CB] !== c[`PUD_ECMD_CB] ||
+          out_hdr[`PUD_DHDR_TAG] !== c[`PUD_ECMD_TAG] || out_hdr[`PUD_DHDR_ITERS] !== c[`PUD_ECMD_ITER_LIMIT]) begin
+        $error("block %0d: header %h does not match its command", out_block, out_hdr);
+        errors = errors + 1;
+      end
+      if (out_data !== sig_of[out_block % BLOCKS] + out_beat) begin
+        $error("block %0d beat %0d: data %h expected %h", out_block, out_beat, out_data,
+               sig_of[out_block % BLOCKS] + out_beat);
+        errors = errors + 1;
+      end
+      if (out_last !== (out_beat == c[`PUD_ECMD_KP] % 4)) begin
+        $error("block %0d beat %0d: last %b", out_block, out_beat, out_last);
+        errors = errors + 1;
+      end
+      out_beat = out_beat + 1;
+      if (out_last) begin
+        exp_iter_sum = exp_iter_sum + c[`PUD_ECMD_ITER_LIMIT];
+        out_block = out_block + 1;
+        out_beat = 0;
+      end
+    end
+    if (rst_n && blk_valid) begin
+      blk_count = blk_count + 1;
+      iter_sum = iter_sum + blk_iters;
+      if (blk_early) begin
+        $error("early stop reported for a block that ran to its limit");
+        errors = errors + 1;
+      end
+    end
+  end
+
+  // Engines used, and cycles a finished block waited behind an older one
+  integer engine_blocks[ENGINES];
+  integer waited_cycles = 0;
+  always @(posedge clk) begin
+    integer k;
+    for (k = 0; k < ENGINES; k = k + 1) begin
+      if (rst_n && dec_valid[k] && !dec_ready[k] && !out_valid) waited_cycles = waited_cycles + 1;
+    end
+    for (k = 0; k < ENGINES; k = k + 1) begin
+      if (rst_n && cmd_valid[k] && cmd_ready[k]) engine_blocks[k] = engine_blocks[k] + 1;
+    end
+  end
+
+  task automatic restart(input integer first);
+    cmd_next = first;
+    ld_block = first;
+    ld_line = 0;
+    out_block = first;
+    out_beat = 0;
+  endtask
+
+  initial begin
+    integer timeout;
+    integer k;
+    restart(0);
+    source_limit = BLOCKS / 2;
+    gap_percent = 30;
+    ready_percent = 80;
+    blk_count = 0;
+    iter_sum = 0;
+    exp_iter_sum = 0;
+    for (k = 0; k < ENGINES; k = k + 1) engine_blocks[k] = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // First half, then a reset in the middle of traffic
+    timeout = 0;
+    while (out_block < BLOCKS / 4 && timeout < 200000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+      ready_percent = (timeout % 3000 < 800) ? 15 : 80;
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    restart(BLOCKS / 2);
+    source_limit = BLOCKS;
+    blk_count = 0;
+    iter_sum = 0;
+    exp_iter_sum = 0;
+    @(negedge clk);
+    // The sources offer in the first cycle out of reset
+    rst_n = 1'b1;
+
+    timeout = 0;
+    while (out_block < BLOCKS && timeout < 400000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+      ready_percent = (timeout % 2500 < 500) ? 5 : 90;
+      gap_percent = (timeout % 4000 < 1000) ? 0 : 30;
+    end
+    repeat (20) @(posedge clk);
+    if (out_block != BLOCKS) begin
+      $error("only %0d of %0d blocks retired", out_block, BLOCKS);
+      errors = errors + 1;
+    end
+    if (blk_count != BLOCKS / 2 || iter_sum != exp_iter_sum) begin
+      $error("block statistics: %0d blocks, %0d iterations, expected %0d and %0d", blk_count,
+             iter_sum, BLOCKS / 2, exp_iter_sum);
+      errors = errors + 1;
+    end
+    if (!idle) begin
+      $error("scheduler not idle after the last block");
+      errors = errors + 1;
+    end
+    if (ENGINES > 1 && waited_cycles == 0) begin
+      $error("no block ever finished ahead of an older one");
+      errors = errors + 1;
+    end
+    for (k = 0; k < ENGINES; k = k + 1) begin
+      if (engine_blocks[k] == 0) begin
+        $error("engine %0d never got a block", k);
+        errors = errors + 1;
+      end
+    end
+
+    // Quiesce: commands and their lines are taken and dropped
+    @(negedge clk);
+    quiesce = 1'b1;
+    restart(0);
+    source_limit = 8;
+    timeout = 0;
+    while (ld_block < 8 && timeout < 10000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+    end
+    repeat (20) @(posedge clk);
+    if (out_block != 0 || ld_block != 8 || !idle) begin
+      $error("quiesce: %0d blocks out, %0d blocks of lines taken, idle %b", out_block, ld_block,
+             idle);
+      errors = errors + 1;
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits",
+               ENGINES, cycle, waited_cycles);
+    end
+    if (errors != 0) $error("FAIL tb_cb_sched: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

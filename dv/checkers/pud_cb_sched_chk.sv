@@ -1,0 +1,118 @@
+// Scheduler retirement order and decode-time bound per block
+`include "pud_defs.vh"
+
+module pud_cb_sched_chk #(
+    parameter ENGINES = 2,
+    parameter ITER_CYCLES = 328,
+    parameter FIXED_CYCLES = 196,
+    parameter SCHED_CYCLES = 7
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   quiesce,
+    input wire                   s_ecmd_valid,
+    input wire                   s_ecmd_ready,
+    input wire [`PUD_ECMD_W-1:0] s_ecmd_data,
+    input wire                   s_ld_valid,
+    input wire                   s_ld_ready,
+    input wire                   s_ld_last,
+    input wire                   route_drop,
+    input wire                   m_dec_valid,
+    input wire                   m_dec_ready,
+    input wire                   m_dec_last,
+    input wire [`PUD_DHDR_W-1:0] m_dec_hdr,
+    input wire [`PUD_DEC_W-1:0]  m_dec_data
+);
+
+  pud_stream_chk #(
+      .WIDTH(`PUD_DEC_W + 1 + `PUD_DHDR_W),
+      .NAME ("cb_sched dec")
+  ) u_dec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_dec_valid),
+      .ready(m_dec_ready),
+      .data ({m_dec_last, m_dec_hdr, m_dec_data})
+  );
+
+  // Block identity (SLOT and CB) and iteration limit in dispatch order
+  logic [11:0] order_id[$];
+  logic [`PUD_ITER_W-1:0] order_limit[$];
+  integer loaded;
+  integer age[$];
+  logic [11:0] head_id;
+  logic head_known;
+  integer head_age;
+  integer head_bound;
+
+  wire dispatch = s_ecmd_valid && s_ecmd_ready && !quiesce;
+  wire load_done = s_ld_valid && s_ld_ready && s_ld_last && !route_drop;
+  wire retire = m_dec_valid && m_dec_ready && m_dec_last;
+  wire stalled = m_dec_valid && !m_dec_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_id.delete();
+      order_limit.delete();
+      age.delete();
+      loaded = 0;
+    end else begin
+      if (!stalled) begin
+        foreach (age[k]) age[k] = age[k] + 1;
+      end
+      if (load_done) begin
+        age.push_back(0);
+        loaded = loaded + 1;
+      end
+      if (retire && order_id.size() > 0) begin
+        void'(order_id.pop_front());
+        void'(order_limit.pop_front());
+        if (age.size() > 0) void'(age.pop_front());
+        loaded = loaded - 1;
+      end
+      if (dispatch) begin
+        order_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
+        order_limit.push_back(s_ecmd_data[`PUD_ECMD_ITER_LIMIT]);
+      end
+    end
+    head_known = order_id.size() > 0;
+    head_id = head_known ? order_id[0] : 12'd0;
+    head_age = (age.size() > 0) ? age[0] : 0;
+    head_bound = (order_limit.size() > 0) ?
+        order_limit[0] * ITER_CYCLES + FIXED_CYCLES + SCHED_CYCLES : 0;
+  end
+
+  a_retire_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_valid |-> head_known && {m_dec_hdr[`PUD_DHDR_CB], m_dec_hdr[`PUD_DHDR_SLOT]} == head_id)
+  else $error("cb_sched: block %h out of order, expected %h", {m_dec_hdr[`PUD_DHDR_CB],
+                                                              m_dec_hdr[`PUD_DHDR_SLOT]}, head_id);
+
+  a_retire_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_age <= head_bound)
+  else $error("cb_sched: oldest block took %0d cycles, bound %0d", head_age, head_bound);
+
+  c_two_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) order_id.size() >= 2);
+
+endmodule
+
+bind pud_cb_sched pud_cb_sched_chk #(
+    .ENGINES(ENGINES)
+) u_cb_sched_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .quiesce     (quiesce),
+    .s_ecmd_valid(s_ecmd_valid),
+    .s_ecmd_ready(s_ecmd_ready),
+    .s_ecmd_data (s_ecmd_data),
+    .s_ld_valid  (s_ld_valid),
+    .s_ld_ready  (s_ld_ready),
+    .s_ld_last   (s_ld_last),
+    .route_drop  (route_drop),
+    .m_dec_valid (m_dec_valid),
+    .m_dec_ready (m_dec_ready),
+    .m_dec_last  (m_dec_last),
+    .m_dec_hdr   (m_dec_hdr),
+    .m_dec_data  (m_dec_data)
+);

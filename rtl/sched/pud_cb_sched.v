@@ -1,0 +1,272 @@
+// Code block scheduler
+//
+// We hand each block command to an engine once that engine has taken every
+// line of its earlier blocks, preferring the engine with fewer blocks in
+// flight, and steer the block's lines from the HARQ manager to it. A retire
+// queue in block order then pulls each decoded block from the engine that
+// holds it, so blocks leave in order even when engines finish out of order.
+`include "pud_defs.vh"
+
+module pud_cb_sched #(
+    parameter ENGINES = `PUD_ENGINES,
+    parameter RETIRE_DEPTH = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire quiesce,
+
+    // Block commands from the front end
+    input  wire                   s_ecmd_valid,
+    output wire                   s_ecmd_ready,
+    input  wire [`PUD_ECMD_W-1:0] s_ecmd_data,
+
+    // Combined lines from the HARQ manager
+    input  wire                   s_ld_valid,
+    output wire                   s_ld_ready,
+    input  wire [`PUD_LINE_W-1:0] s_ld_data,
+    input  wire                   s_ld_last,
+
+    // Engines
+    output wire [            ENGINES-1:0] m_cmd_valid,
+    input  wire [            ENGINES-1:0] m_cmd_ready,
+    output wire [        `PUD_ECMD_W-1:0] m_cmd_data,
+    output wire [            ENGINES-1:0] m_ld_valid,
+    input  wire [            ENGINES-1:0] m_ld_ready,
+    output wire [        `PUD_LINE_W-1:0] m_ld_data,
+    output wire                           m_ld_last,
+    input  wire [            ENGINES-1:0] s_dec_valid,
+    output wire [            ENGINES-1:0] s_dec_ready,
+    input  wire [ ENGINES*`PUD_DEC_W-1:0] s_dec_data,
+    input  wire [            ENGINES-1:0] s_dec_last,
+    input  wire [ENGINES*`PUD_DHDR_W-1:0] s_dec_hdr,
+
+    // Decoded blocks in order
+    output wire                   m_dec_valid,
+    input  wire                   m_dec_ready,
+    output wire [ `PUD_DEC_W-1:0] m_dec_data,
+    output wire                   m_dec_last,
+    output wire [`PUD_DHDR_W-1:0] m_dec_hdr,
+
+    // Block retired
+    output wire                   blk_valid,
+    output wire [`PUD_ITER_W-1:0] blk_iters,
+    output wire                   blk_early,
+
+    output wire idle
+);
+
+  localparam ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam ROUTE_W = ENGINE_W + 1;
+  localparam COUNT_W = $clog2(RETIRE_DEPTH + 1);
+  localparam OUT_W = `PUD_DEC_W + 1 + `PUD_DHDR_W;
+  localparam PAD = 1 << ENGINE_W;
+
+  // Engine-indexed inputs padded to a power of two, so no select runs past the end
+  wire [            PAD-1:0] ld_ready_pad;
+  wire [            PAD-1:0] dec_valid_pad;
+  wire [            PAD-1:0] dec_last_pad;
+  wire [ PAD*`PUD_DEC_W-1:0] dec_data_pad;
+  wire [PAD*`PUD_DHDR_W-1:0] dec_hdr_pad;
+
+  genvar pad;
+  generate
+    for (pad = 0; pad < PAD; pad = pad + 1) begin : g_pad
+      if (pad < ENGINES) begin : g_engine
+        assign ld_ready_pad[pad] = m_ld_ready[pad];
+        assign dec_valid_pad[pad] = s_dec_valid[pad];
+        assign dec_last_pad[pad] = s_dec_last[pad];
+        assign dec_data_pad[pad*`PUD_DEC_W+:`PUD_DEC_W] = s_dec_data[pad*`PUD_DEC_W+:`PUD_DEC_W];
+        assign dec_hdr_pad[pad*`PUD_DHDR_W+:`PUD_DHDR_W] = s_dec_hdr[pad*`PUD_DHDR_W+:`PUD_DHDR_W];
+      end else begin : g_none
+        assign ld_ready_pad[pad] = 1'b0;
+        assign dec_valid_pad[pad] = 1'b0;
+        assign dec_last_pad[pad] = 1'b0;
+        assign dec_data_pad[pad*`PUD_DEC_W+:`PUD_DEC_W] = {`PUD_DEC_W{1'b0}};
+        assign dec_hdr_pad[pad*`PUD_DHDR_W+:`PUD_DHDR_W] = {`PUD_DHDR_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Blocks per engine whose lines are still to come, and blocks not yet retired
+  reg     [               ENGINES-1:0] lines_owed_reg;
+  reg     [               COUNT_W-1:0] in_flight_reg  [0:ENGINES-1];
+
+  wire                                 route_ready;
+  wire                                 route_valid;
+  wire    [               ROUTE_W-1:0] route_head;
+  wire                                 retire_ready;
+  wire                                 retire_valid;
+  wire    [              ENGINE_W-1:0] retire_head;
+  wire    [$clog2(RETIRE_DEPTH+1)-1:0] retire_level;
+  wire    [                       2:0] route_level;
+  wire                                 route_pop;
+  wire                                 retire_pop;
+
+  // Engine choice
+  reg     [              ENGINE_W-1:0] pick;
+  reg                                  pick_ok;
+  integer                              candidate;
+  integer                              engine;
+
+  always @(*) begin
+    pick    = {ENGINE_W{1'b0}};
+    pick_ok = 1'b0;
+    for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
+      if (!lines_owed_reg[candidate] && m_cmd_ready[candidate]) begin
+        if (!pick_ok || in_flight_reg[candidate] <= in_flight_reg[pick]) begin
+          pick    = candidate[ENGINE_W-1:0];
+          pick_ok = 1'b1;
+        end
+      end
+    end
+  end
+
+  // While quiescing, commands are taken and their lines dropped
+  wire dispatch = s_ecmd_valid && route_ready && retire_ready && !quiesce && pick_ok;
+  wire discard = s_ecmd_valid && route_ready && quiesce;
+
+  assign s_ecmd_ready = dispatch || discard;
+  assign m_cmd_data   = s_ecmd_data;
+
+  genvar index;
+  generate
+    for (index = 0; index < ENGINES; index = index + 1) begin : g_cmd
+      assign m_cmd_valid[index] = dispatch && pick == index;
+    end
+  endgenerate
+
+  pud_fifo #(
+      .WIDTH(ROUTE_W),
+      .DEPTH(4)
+  ) u_route (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(dispatch || discard),
+      .s_ready(route_ready),
+      .s_data ({discard, pick}),
+      .m_valid(route_valid),
+      .m_ready(route_pop),
+      .m_data (route_head),
+      .level  (route_level)
+  );
+
+  pud_fifo #(
+      .WIDTH(ENGINE_W),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_retire (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(dispatch),
+      .s_ready(retire_ready),
+      .s_data (pick),
+      .m_valid(retire_valid),
+      .m_ready(retire_pop),
+      .m_data (retire_head),
+      .level  (retire_level)
+  );
+
+  // Line steering
+  wire                route_drop = route_head[ROUTE_W-1];
+  wire [ENGINE_W-1:0] route_engine = route_head[ENGINE_W-1:0];
+  wire                ld_take = route_valid && (route_drop || ld_ready_pad[route_engine]);
+  wire                ld_fire = s_ld_valid && ld_take;
+  assign route_pop  = ld_fire && s_ld_last;
+
+  assign s_ld_ready = ld_take;
+  assign m_ld_data  = s_ld_data;
+  assign m_ld_last  = s_ld_last;
+
+  generate
+    for (index = 0; index < ENGINES; index = index + 1) begin : g_ld
+      assign m_ld_valid[index] = s_ld_valid && route_valid && !route_drop && route_engine == index;
+    end
+  endgenerate
+
+  // Retirement in block order
+  wire [ `PUD_DEC_W-1:0] head_data = dec_data_pad[retire_head*`PUD_DEC_W+:`PUD_DEC_W];
+  wire [`PUD_DHDR_W-1:0] head_hdr = dec_hdr_pad[retire_head*`PUD_DHDR_W+:`PUD_DHDR_W];
+  wire                   head_valid = retire_valid && dec_valid_pad[retire_head];
+  wire                   out_ready;
+  wire                   dec_fire = head_valid && out_ready;
+  assign retire_pop = dec_fire && dec_last_pad[retire_head];
+
+  generate
+    for (index = 0; index < ENGINES; index = index + 1) begin : g_dec
+      assign s_dec_ready[index] = retire_valid && out_ready && retire_head == index;
+    end
+  endgenerate
+
+  wire [OUT_W-1:0] out_data;
+
+  pud_skid #(
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(head_valid),
+      .s_ready(out_ready),
+      .s_data ({dec_last_pad[retire_head], head_hdr, head_data}),
+      .m_valid(m_dec_valid),
+      .m_ready(m_dec_ready),
+      .m_data (out_data)
+  );
+
+  assign m_dec_last = out_data[OUT_W-1];
+  assign m_dec_hdr  = out_data[`PUD_DEC_W+:`PUD_DHDR_W];
+  assign m_dec_data = out_data[`PUD_DEC_W-1:0];
+
+  // Block statistics at retirement
+  reg                   blk_valid_reg;
+  reg [`PUD_ITER_W-1:0] blk_iters_reg;
+  reg                   blk_early_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blk_valid_reg <= 1'b0;
+    end else begin
+      blk_valid_reg <= retire_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire_pop) begin
+      blk_iters_reg <= head_hdr[`PUD_DHDR_ITERS];
+      blk_early_reg <= head_hdr[`PUD_DHDR_STOP] != `PUD_STOP_LIMIT;
+    end
+  end
+
+  assign blk_valid = blk_valid_reg;
+  assign blk_iters = blk_iters_reg;
+  assign blk_early = blk_early_reg;
+
+  // Per-engine bookkeeping
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lines_owed_reg <= {ENGINES{1'b0}};
+      for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+        in_flight_reg[engine] <= {COUNT_W{1'b0}};
+      end
+    end else begin
+      for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+        if (dispatch && pick == engine[ENGINE_W-1:0]) begin
+          lines_owed_reg[engine] <= 1'b1;
+        end else if (route_pop && !route_drop && route_engine == engine[ENGINE_W-1:0]) begin
+          lines_owed_reg[engine] <= 1'b0;
+        end
+        case ({
+          dispatch && pick == engine[ENGINE_W-1:0],
+          retire_pop && retire_head == engine[ENGINE_W-1:0]
+        })
+          2'b10:   in_flight_reg[engine] <= in_flight_reg[engine] + 1'b1;
+          2'b01:   in_flight_reg[engine] <= in_flight_reg[engine] - 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign idle = !route_valid && !retire_valid && !m_dec_valid && !s_ecmd_valid;
+
+  wire unused_levels = ^{retire_level, route_level};
+
+endmodule

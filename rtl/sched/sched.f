@@ -1,0 +1,1 @@
+rtl/sched/pud_cb_sched.v
