@@ -1,0 +1,163 @@
+Registers, completion and interrupts
+====================================
+
+``pud_regs`` holds the register file of the interface specification, the
+ring registers that drive the front end, the completion FIFO, the statistics
+counters and the interrupt. It also assembles each job's completion record
+from the events that the units send with the job's slot. The register map
+itself is given once, in the interface specification, and
+``include/pud_regs.h`` repeats it for software.
+
+Register port
+-------------
+
+The AXI4-Lite slave serves one read and one write at a time. A write takes
+its address and data in either order, or together, and is carried out in the
+cycle after both have arrived. The B response follows one cycle later. A read
+is answered in the cycle after its address is accepted, with the value that
+the register holds in the accepting cycle. While ``rst_n`` is low no
+``ready`` is asserted, so an access offered during reset is taken in the
+first cycle after it. Protection bits and ``wstrb`` are ignored.
+
+Because the read value is taken in the accepting cycle, a COMP_DATA read
+accepted in the cycle that carries out a COMP_POP write returns the record
+before the pop, as the interface requires.
+
+Ports
+-----
+
+===========================================  ===  =================================================
+port                                         dir  meaning
+===========================================  ===  =================================================
+``s_axil_*``                                 in   register port
+``enable``, ``quiesce``                      out  CTRL.ENABLE and CTRL.QUIESCE, to every unit
+``ring_base``, ``ring_head``, ``ring_tail``  out  ring registers, to the front end
+``fetch_issued``                             in   the front end issued a fetch, RING_HEAD advances
+``slot_free_valid``, ``slot_free_slot``      out  a completion record was written for that slot
+``job_*``                                    in   job report of the front end
+``desc_stray``, ``desc_axi_err``             in   stray or error R beat on the descriptor master
+``ingest_err_*``, ``harq_err_*``             in   error flags of a job, one-cycle event
+``frame_drop``                               in   one LLR beat dropped outside a job
+``harq_stray``, ``harq_axi_err``             in   count (0 to 2) of stray or error beats this cycle
+``uci_done_valid[i]``, ``uci_done_slot``     in   packet done on UCI instance i (ACK, CSI1, CSI2)
+``tb_valid``, ``tb_slot``, ``tb_status``     in   TB status word of a job
+``blk_valid``, ``blk_iters``, ``blk_early``  in   one code block retired
+``unit_idle``                                in   idle level of every unit
+``irq``                                      out  interrupt level
+===========================================  ===  =================================================
+
+Completion assembly
+-------------------
+
+The front end reports every job once its parameters are known, with the slot,
+the TAG, PART1, its own error flags and a mask of the parts to wait for
+(bit 0 ACK, 1 CSI1, 2 CSI2, 3 TB). We keep, per slot, the flags collected so
+far, the parts that have reported and the TB status word. Error events only
+OR flags into the slot, so they may come at any time before the record is
+written.
+
+Slots are used in order, so the oldest job is always the slot after the last
+one written. That job is written to the FIFO when every part in its mask has
+reported and the FIFO has room. A rejected job has an empty mask and is
+written as soon as it is the oldest. In the cycle the record is written the
+slot is cleared and ``slot_free_valid`` gives it back to the front end.
+
+The record takes its fields as follows.
+
+=============  ===============================================================
+field          value
+=============  ===============================================================
+TAG, PART1     from the job report
+error flags    OR of every event of the job, plus ABORT when the TB status has
+               ABORT or the record was forced by a quiesce, cut to bits 0 to 4
+TB_PRESENT     the TB status arrived
+TB_CRC_OK      CRC_OK of the TB status
+C to ITER_SUM  from the TB status, 0 without one
+=============  ===============================================================
+
+Events that arrive for a slot after its record was written are lost. The
+units must therefore report a job's error flags no later than the last part
+that the record waits for. For the ingest this means the FRAME flag of a job
+goes out before its last LLR leaves the ingest, and for the HARQ manager
+that HARQ_AXI goes out before the TB status of the job can be produced.
+
+Statistics
+----------
+
+Every counter is 32 bits and saturates at 2^32 - 1. Each adds the number of
+its events in a cycle, so two sources in one cycle both count. A STAT_CLEAR
+write zeroes every counter and wins over any increment of the same cycle.
+
+===============  ==================================================
+counter          adds
+===============  ==================================================
+STAT_JOBS        1 per record written
+STAT_BLOCKS      1 per ``blk_valid``
+STAT_CRC_FAIL    1 per record with TB_PRESENT and CRC_OK clear
+STAT_ITERS       ``blk_iters`` per ``blk_valid``
+STAT_EARLY_STOP  1 per ``blk_valid`` with ``blk_early``
+STAT_FRAME_ERR   1 per record with FRAME, plus 1 per ``frame_drop``
+STAT_DESC_ERR    1 per record with DESC
+STAT_AXI_ERR     ``desc_axi_err`` plus ``harq_axi_err``
+STAT_STRAY       ``desc_stray`` plus ``harq_stray``
+===============  ==================================================
+
+Interrupts and status
+---------------------
+
+IRQ_STATUS bits are set by their events and cleared by writing 1. The new
+value is ``(old AND NOT cleared) OR events``, so an event in the cycle of a
+clearing write keeps its bit set. ``irq`` is the OR of IRQ_STATUS AND
+IRQ_ENABLE.
+
+==========  =======================================
+bit         event
+==========  =======================================
+COMPLETION  a record is written
+ERROR       a record with any error flag is written
+STRAY       a stray beat on either master
+QUIESCED    STATUS.QUIESCED rises
+==========  =======================================
+
+Jobs in flight counts fetches issued minus records written. STATUS.IDLE is
+set when every ``unit_idle`` bit is set and no job is in flight, and
+STATUS.QUIESCED when IDLE and CTRL.QUIESCE are both set.
+
+Quiesce
+-------
+
+``quiesce`` follows CTRL.QUIESCE. Each unit finishes or aborts its work and
+raises its idle level. Once every unit is idle while QUIESCE is set, the
+jobs still in flight are written one per cycle, each with ABORT added when
+some of its parts never reported. The jobs in flight then drop to 0, IDLE
+rises with QUIESCED, and the QUIESCED interrupt is set. While the FIFO is
+full the forced records wait like any other, so software must keep popping
+to finish a quiesce.
+
+The ring registers RING_BASE_LO, RING_BASE_HI and RING_SIZE take writes only
+while ENABLE is clear and IDLE is set. A RING_SIZE write clears RING_HEAD.
+
+Verification
+------------
+
+``make test-regs`` reads every register after reset, including holes, takes a
+read offered during reset in the first cycle after it, and checks the write
+locks of the ring registers, the RING_TAIL range check and the RING_HEAD
+wrap. It drives job reports and events out of order to check ring-order
+completion, the record fields, every error source, the FIFO at 16 records
+with a record entering while one is popped, a COMP_DATA read in the cycle of
+a pop, a pop of an empty FIFO, RW1C against a same-cycle event, saturation,
+STAT_CLEAR against a same-cycle increment, a quiesce that forces two records
+with ABORT, and a reset in the middle of a write. ``pud_regs_chk`` checks the
+AXI4-Lite response rules, the interrupt level, the FIFO bound and that slots
+are released in ring order.
+
+``make test-regs_top`` runs the whole ``pud_top`` on a rejected descriptor and
+a 5-bit HARQ-ACK job, and checks both completion records, the statistics,
+the HARQ-ACK packet and a quiesce with nothing in flight.
+``make test-regs_top_ulsch`` adds three UL-SCH jobs whose LLRs are all strong
+zeros, so the all-zero transport block must decode with a passing CRC: one
+block at BG2 with Zc = 20, then two blocks at BG1 with Zc = 208, first as a
+new transmission and then combining at rv 2 against HARQ reads that return
+zeros. It checks the TB packets, their status words, the completion records
+and STAT_BLOCKS.

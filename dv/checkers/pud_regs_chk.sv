@@ -1,0 +1,93 @@
+// Register port handshakes, record order and interrupt level
+`include "pud_defs.vh"
+
+module pud_regs_chk (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   s_axil_awvalid,
+    input wire                   s_axil_awready,
+    input wire                   s_axil_wvalid,
+    input wire                   s_axil_wready,
+    input wire                   s_axil_bvalid,
+    input wire                   s_axil_bready,
+    input wire                   s_axil_arvalid,
+    input wire                   s_axil_arready,
+    input wire                   s_axil_rvalid,
+    input wire                   s_axil_rready,
+    input wire [           31:0] s_axil_rdata,
+    input wire                   slot_free_valid,
+    input wire [`PUD_SLOT_W-1:0] slot_free_slot,
+    input wire [            3:0] irq_status_reg,
+    input wire [            3:0] irq_enable_reg,
+    input wire [            4:0] in_flight_reg,
+    input wire [            4:0] comp_level,
+    input wire                   irq
+);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("regs: ready during reset");
+
+  a_no_response_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid)
+  else $error("regs: response after reset");
+
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
+  else $error("regs: bvalid dropped");
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+  else $error("regs: read data not held");
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
+  else $error("regs: second read accepted");
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg))
+  else $error("regs: irq does not follow status and enable");
+
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_level <= 5'd16 && in_flight_reg <= 5'd16)
+  else $error("regs: FIFO level or jobs in flight above 16");
+
+  // Slots come back in ring order
+  reg [`PUD_SLOT_W-1:0] next_free_reg;
+  always @(posedge clk) begin
+    if (!rst_n) next_free_reg <= {`PUD_SLOT_W{1'b0}};
+    else if (slot_free_valid) next_free_reg <= slot_free_slot + 1'b1;
+  end
+
+  a_free_order :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> slot_free_slot == next_free_reg)
+  else $error("regs: completion out of ring order");
+
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) comp_level == 5'd16);
+
+endmodule
+
+bind pud_regs pud_regs_chk u_regs_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .slot_free_valid(slot_free_valid),
+    .slot_free_slot (slot_free_slot),
+    .irq_status_reg (irq_status_reg),
+    .irq_enable_reg (irq_enable_reg),
+    .in_flight_reg  (in_flight_reg),
+    .comp_level     (comp_level),
+    .irq            (irq)
+);

@@ -1,0 +1,537 @@
+// Register file against the register map and completion rules of the interface
+`include "pud_defs.vh"
+
+module tb_regs;
+
+  localparam IDLE_W = 3;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  integer errors = 0;
+
+  reg         awvalid = 1'b0;
+  wire        awready;
+  reg  [11:0] awaddr;
+  reg         wvalid = 1'b0;
+  wire        wready;
+  reg  [31:0] wdata;
+  wire        bvalid;
+  reg         bready = 1'b0;
+  wire [ 1:0] bresp;
+  reg         arvalid = 1'b0;
+  wire        arready;
+  reg  [11:0] araddr;
+  wire        rvalid;
+  reg         rready = 1'b0;
+  wire [31:0] rdata;
+  wire [ 1:0] rresp;
+
+  wire        enable;
+  wire        quiesce;
+  wire [39:0] ring_base;
+  wire [15:0] ring_head;
+  wire [15:0] ring_tail;
+  reg         fetch_issued = 1'b0;
+  wire        slot_free_valid;
+  wire [ 3:0] slot_free_slot;
+  reg         job_valid = 1'b0;
+  reg  [ 3:0] job_slot;
+  reg  [15:0] job_tag;
+  reg         job_part1;
+  reg  [ 7:0] job_flags;
+  reg  [ 3:0] job_expect;
+  reg         desc_stray = 1'b0;
+  reg         desc_axi_err = 1'b0;
+  reg         ingest_err_valid = 1'b0;
+  reg  [ 3:0] ingest_err_slot;
+  reg  [ 7:0] ingest_err_flags;
+  reg         frame_drop = 1'b0;
+  reg         harq_err_valid = 1'b0;
+  reg  [ 3:0] harq_err_slot;
+  reg  [ 7:0] harq_err_flags;
+  reg  [ 1:0] harq_stray = 2'd0;
+  reg  [ 1:0] harq_axi_err = 2'd0;
+  reg  [ 2:0] uci_done_valid = 3'd0;
+  reg  [11:0] uci_done_slot;
+  reg         tb_valid = 1'b0;
+  reg  [ 3:0] tb_slot;
+  reg  [63:0] tb_status;
+  reg         blk_valid = 1'b0;
+  reg  [ 5:0] blk_iters;
+  reg         blk_early;
+  reg  [IDLE_W-1:0] unit_idle = {IDLE_W{1'b1}};
+  wire        irq;
+
+  pud_regs #(
+      .ENGINES  (2),
+      .LLR_LANES(16),
+      .Z_LANES  (384),
+      .IDLE_W   (IDLE_W)
+  ) dut (
+      .clk(clk), .rst_n(rst_n),
+      .s_axil_awvalid(awvalid), .s_axil_awready(awready), .s_axil_awaddr(awaddr),
+      .s_axil_awprot(3'd0), .s_axil_wvalid(wvalid), .s_axil_wready(wready),
+      .s_axil_wdata(wdata), .s_axil_wstrb(4'hf), .s_axil_bvalid(bvalid),
+      .s_axil_bready(bready), .s_axil_bresp(bresp), .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready), .s_axil_araddr(araddr), .s_axil_arprot(3'd0),
+      .s_axil_rvalid(rvalid), .s_axil_rready(rready), .s_axil_rdata(rdata),
+      .s_axil_rresp(rresp),
+      .enable(enable), .quiesce(quiesce), .ring_base(ring_base), .ring_head(ring_head),
+      .ring_tail(ring_tail), .fetch_issued(fetch_issued), .slot_free_valid(slot_free_valid),
+      .slot_free_slot(slot_free_slot), .job_valid(job_valid), .job_slot(job_slot),
+      .job_tag(job_tag), .job_part1(job_part1), .job_flags(job_flags), .job_expect(job_expect),
+      .desc_stray(desc_stray), .desc_axi_err(desc_axi_err),
+      .ingest_err_valid(ingest_err_valid), .ingest_err_slot(ingest_err_slot),
+      .ingest_err_flags(ingest_err_flags), .frame_drop(frame_drop),
+      .harq_err_valid(harq_err_valid), .harq_err_slot(harq_err_slot),
+      .harq_err_flags(harq_err_flags), .harq_stray(harq_stray), .harq_axi_err(harq_axi_err),
+      .uci_done_valid(uci_done_valid), .uci_done_slot(uci_done_slot), .tb_valid(tb_valid),
+      .tb_slot(tb_slot), .tb_status(tb_status), .blk_valid(blk_valid), .blk_iters(blk_iters),
+      .blk_early(blk_early), .unit_idle(unit_idle), .irq(irq)
+  );
+
+  // Bus tasks with random gaps between address and data
+  task automatic axil_write(input [11:0] addr, input [31:0] data);
+    integer gap;
+    reg aw_take;
+    reg w_take;
+    gap = $urandom % 3;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = addr;
+    wvalid = gap == 0;
+    wdata = data;
+    while (awvalid || wvalid || gap > 0) begin
+      aw_take = awvalid && awready;
+      w_take = wvalid && wready;
+      @(negedge clk);
+      if (aw_take) awvalid = 1'b0;
+      if (w_take) wvalid = 1'b0;
+      if (gap > 0) begin
+        gap = gap - 1;
+        if (gap == 0) wvalid = 1'b1;
+      end
+    end
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    if (bresp !== 2'b00) begin
+      $error("write %h: bresp %b", addr, bresp);
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input [11:0] addr, output [31:0] data);
+    reg take;
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr = addr;
+    take = 1'b0;
+    while (!take) begin
+      take = arready;
+      @(negedge clk);
+    end
+    arvalid = 1'b0;
+    rready = 1'b1;
+    while (!rvalid) @(negedge clk);
+    data = rdata;
+    if (rresp !== 2'b00) begin
+      $error("read %h: rresp %b", addr, rresp);
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic expect_reg(input [11:0] addr, input [31:0] value, input string what);
+    reg [31:0] data;
+    axil_read(addr, data);
+    if ($test$plusargs("trace")) $display("%t %s", $time, what);
+    if (data !== value) begin
+      $error("%s: %h reads %h, expected %h", what, addr, data, value);
+      errors = errors + 1;
+    end
+  endtask
+
+  // Events are single-cycle pulses driven between clock edges
+  task automatic report_job(input [3:0] slot, input [15:0] tag, input part1, input [7:0] flags,
+                            input [3:0] expect_mask);
+    if (!prefetched) begin
+      @(negedge clk);
+      fetch_issued = 1'b1;
+      @(negedge clk);
+      fetch_issued = 1'b0;
+    end
+    @(negedge clk);
+    job_valid = 1'b1;
+    job_slot = slot;
+    job_tag = tag;
+    job_part1 = part1;
+    job_flags = flags;
+    job_expect = expect_mask;
+    @(negedge clk);
+    job_valid = 1'b0;
+  endtask
+
+  task automatic fetch;
+    @(negedge clk);
+    fetch_issued = 1'b1;
+    @(negedge clk);
+    fetch_issued = 1'b0;
+  endtask
+
+  task automatic uci_done(input integer instance_index, input [3:0] slot);
+    @(negedge clk);
+    uci_done_valid[instance_index] = 1'b1;
+    uci_done_slot[4*instance_index+:4] = slot;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+  endtask
+
+  task automatic tb_done(input [3:0] slot, input [63:0] status);
+    @(negedge clk);
+    tb_valid = 1'b1;
+    tb_slot = slot;
+    tb_status = status;
+    @(negedge clk);
+    tb_valid = 1'b0;
+  endtask
+
+  reg prefetched = 1'b0;
+
+  // Slot releases seen
+  integer frees = 0;
+  reg [3:0] last_free;
+  always @(posedge clk) begin
+    if (rst_n && slot_free_valid) begin
+      frees = frees + 1;
+      last_free = slot_free_slot;
+    end
+  end
+
+  task automatic expect_record(input [31:0] w0, input [31:0] w1, input [31:0] w2,
+                               input string what);
+    expect_reg(12'h040, w0, {what, " word 0"});
+    expect_reg(12'h044, w1, {what, " word 1"});
+    expect_reg(12'h048, w2, {what, " word 2"});
+    expect_reg(12'h04C, 32'd0, {what, " word 3"});
+  endtask
+
+  localparam [11:0] ID = 12'h000, BUILD = 12'h004, CTRL = 12'h008, STATUS = 12'h00C;
+  localparam [11:0] IRQ_STATUS = 12'h010, IRQ_ENABLE = 12'h014, BASE_LO = 12'h018;
+  localparam [11:0] BASE_HI = 12'h01C, SIZE = 12'h020, TAIL = 12'h024, HEAD = 12'h028;
+  localparam [11:0] LEVEL = 12'h02C, POP = 12'h030, STAT_CLEAR = 12'h05C;
+  localparam [11:0] STAT_JOBS = 12'h060, STAT_BLOCKS = 12'h064, STAT_CRC_FAIL = 12'h068;
+  localparam [11:0] STAT_ITERS = 12'h06C, STAT_EARLY = 12'h070, STAT_FRAME = 12'h074;
+  localparam [11:0] STAT_DESC = 12'h078, STAT_AXI = 12'h07C, STAT_STRAY = 12'h080;
+
+  initial begin
+    reg [31:0] data;
+    reg [63:0] status;
+    integer k;
+
+    // An access waits through reset and completes in the first cycle after it
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr = ID;
+    rready = 1'b1;
+    @(posedge clk);
+    if (arready || rvalid) begin
+      $error("read accepted during reset");
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!arready) begin
+      $error("read not accepted in the first cycle after reset");
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    if (!rvalid || rdata !== 32'h5055_4401) begin
+      $error("first read after reset: rvalid %b rdata %h", rvalid, rdata);
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    rready = 1'b0;
+
+    // Reset values
+    expect_reg(ID, 32'h5055_4401, "ID");
+    expect_reg(BUILD, {7'd0, 9'd384, 3'd0, 5'd16, 4'd0, 4'd2}, "BUILD");
+    expect_reg(CTRL, 32'd0, "CTRL");
+    expect_reg(STATUS, 32'h1, "STATUS");
+    expect_reg(IRQ_STATUS, 32'd0, "IRQ_STATUS");
+    expect_reg(IRQ_ENABLE, 32'd0, "IRQ_ENABLE");
+    expect_reg(BASE_LO, 32'd0, "RING_BASE_LO");
+    expect_reg(BASE_HI, 32'd0, "RING_BASE_HI");
+    expect_reg(SIZE, 32'd0, "RING_SIZE");
+    expect_reg(TAIL, 32'd0, "RING_TAIL");
+    expect_reg(HEAD, 32'd0, "RING_HEAD");
+    expect_reg(LEVEL, 32'd0, "COMP_LEVEL");
+    for (k = 0; k < 4; k = k + 1) expect_reg(12'h040 + 4 * k, 32'd0, "COMP_DATA empty");
+    for (k = 0; k < 9; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "statistics");
+    expect_reg(12'h034, 32'd0, "hole");
+    expect_reg(12'h0FC, 32'd0, "hole");
+    expect_reg(12'hFFC, 32'd0, "hole");
+
+    // Ring registers, reserved bits and write locks
+    axil_write(BASE_LO, 32'hFFFF_FFFF);
+    axil_write(BASE_HI, 32'hFFFF_FF5A);
+    axil_write(SIZE, 32'hABCD_0005);
+    expect_reg(BASE_LO, 32'hFFFF_FE00, "RING_BASE_LO write");
+    expect_reg(BASE_HI, 32'h0000_005A, "RING_BASE_HI write");
+    expect_reg(SIZE, 32'h0000_0005, "RING_SIZE write");
+    if (ring_base !== 40'h5A_FFFF_FE00) begin
+      $error("ring_base %h", ring_base);
+      errors = errors + 1;
+    end
+    axil_write(TAIL, 32'd5);
+    expect_reg(TAIL, 32'd0, "RING_TAIL at RING_SIZE is ignored");
+    axil_write(TAIL, 32'd4);
+    expect_reg(TAIL, 32'd4, "RING_TAIL write");
+    axil_write(CTRL, 32'hFFFF_FFFD);
+    expect_reg(CTRL, 32'h1, "CTRL write");
+    axil_write(SIZE, 32'd9);
+    axil_write(BASE_LO, 32'd0);
+    expect_reg(SIZE, 32'd5, "RING_SIZE locked while enabled");
+    expect_reg(BASE_LO, 32'hFFFF_FE00, "RING_BASE_LO locked while enabled");
+    for (k = 0; k < 6; k = k + 1) fetch;
+    expect_reg(HEAD, 32'd1, "RING_HEAD wraps at RING_SIZE");
+    expect_reg(STATUS, {23'd0, 5'd6, 4'd0}, "STATUS with jobs in flight");
+    axil_write(CTRL, 32'd0);
+    axil_write(SIZE, 32'd7);
+    expect_reg(SIZE, 32'd5, "RING_SIZE locked while not idle");
+
+    // The six fetched jobs complete at once with nothing expected
+    prefetched = 1'b1;
+    for (k = 0; k < 6; k = k + 1) report_job(4'(k), 16'(16'h0A00 + k), 1'b0, 8'd0, 4'd0);
+    prefetched = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(LEVEL, 32'd6, "six records");
+    expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'd0, 16'h0A00}, 32'd0, 32'd0, "first ring job");
+    for (k = 0; k < 6; k = k + 1) axil_write(POP, 32'h1);
+    expect_reg(STATUS, 32'h1, "STATUS idle again");
+    axil_write(SIZE, 32'd7);
+    expect_reg(SIZE, 32'd7, "RING_SIZE written while idle and disabled");
+    expect_reg(HEAD, 32'd0, "RING_SIZE write clears RING_HEAD");
+    frees = 0;
+
+    // Ring order, where the older job waits for every part and the younger is complete first
+    axil_write(IRQ_ENABLE, 32'hF);
+    report_job(4'd6, 16'h1111, 1'b0, 8'd0, 4'b1011);
+    report_job(4'd7, 16'h2222, 1'b1, 8'd0, 4'b0011);
+    uci_done(0, 4'd7);
+    uci_done(1, 4'd7);
+    uci_done(0, 4'd6);
+    uci_done(1, 4'd6);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "no record before every part reported");
+    status = 64'd0;
+    status[0] = 1'b1;
+    status[15:8] = 8'd2;
+    status[23:16] = 8'd3;
+    status[29:24] = 6'd17;
+    status[39:32] = 8'd1;
+    status[55:40] = 16'd40;
+    tb_done(4'd6, status);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd2, "both records after the TB status");
+    expect_record({5'd0, 1'b0, 1'b1, 1'b1, 8'd0, 16'h1111}, {8'd1, 2'd0, 6'd17, 8'd2, 8'd3},
+                  {16'd0, 16'd40}, "job 0");
+    if (frees != 2 || last_free !== 4'd7) begin
+      $error("slot releases %0d, last %0d", frees, last_free);
+      errors = errors + 1;
+    end
+    expect_reg(IRQ_STATUS, 32'h1, "COMPLETION interrupt");
+    if (!irq) begin
+      $error("irq low with COMPLETION enabled");
+      errors = errors + 1;
+    end
+    axil_write(POP, 32'h1);
+    expect_record({5'd0, 1'b1, 1'b0, 1'b0, 8'd0, 16'h2222}, 32'd0, 32'd0, "job 1");
+    axil_write(POP, 32'h1);
+    axil_write(POP, 32'h1);
+    expect_reg(LEVEL, 32'd0, "pop of an empty FIFO is ignored");
+    axil_write(IRQ_STATUS, 32'h1);
+    expect_reg(IRQ_STATUS, 32'h0, "RW1C clear");
+
+    // Error flags from every source, and TB ABORT
+    report_job(4'd8, 16'h3333, 1'b0, 8'd0, 4'b1000);
+    @(negedge clk);
+    ingest_err_valid = 1'b1;
+    ingest_err_slot = 4'd8;
+    ingest_err_flags = 8'h02;
+    harq_err_valid = 1'b1;
+    harq_err_slot = 4'd8;
+    harq_err_flags = 8'h04;
+    @(negedge clk);
+    ingest_err_valid = 1'b0;
+    harq_err_valid = 1'b0;
+    status = 64'd0;
+    status[1] = 1'b1;
+    tb_done(4'd8, status);
+    report_job(4'd9, 16'h4444, 1'b0, 8'h01, 4'b0000);
+    report_job(4'd10, 16'h5555, 1'b0, 8'h08, 4'b0000);
+    repeat (3) @(posedge clk);
+    expect_record({5'd0, 1'b0, 1'b1, 1'b0, 8'h16, 16'h3333}, 32'd0, 32'd0, "job 2 flags");
+    axil_write(POP, 32'h1);
+    expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'h01, 16'h4444}, 32'd0, 32'd0, "job 3 DESC");
+    axil_write(POP, 32'h1);
+    expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'h08, 16'h5555}, 32'd0, 32'd0, "job 4 DESC_AXI");
+    axil_write(POP, 32'h1);
+    expect_reg(IRQ_STATUS, 32'h3, "COMPLETION and ERROR");
+    expect_reg(STAT_JOBS, 32'd11, "STAT_JOBS");
+    expect_reg(STAT_CRC_FAIL, 32'd1, "STAT_CRC_FAIL");
+    expect_reg(STAT_DESC, 32'd1, "STAT_DESC_ERR");
+    expect_reg(STAT_FRAME, 32'd1, "STAT_FRAME_ERR");
+
+    // An event and a clearing write in one cycle leave the bit set
+    fork
+      axil_write(IRQ_STATUS, 32'hF);
+      begin
+        while (!(dut.aw_full_reg && dut.w_full_reg)) @(negedge clk);
+        desc_stray = 1'b1;
+        @(negedge clk);
+        desc_stray = 1'b0;
+      end
+    join
+    expect_reg(IRQ_STATUS, 32'h4, "STRAY set by an event meeting the clear");
+    axil_write(IRQ_STATUS, 32'h4);
+    expect_reg(IRQ_STATUS, 32'h0, "STRAY cleared");
+
+    // Block statistics, AXI errors, strays and frame drops
+    @(negedge clk);
+    blk_valid = 1'b1;
+    blk_iters = 6'd9;
+    blk_early = 1'b1;
+    desc_axi_err = 1'b1;
+    harq_axi_err = 2'd1;
+    harq_stray = 2'd2;
+    frame_drop = 1'b1;
+    @(negedge clk);
+    blk_valid = 1'b0;
+    desc_axi_err = 1'b0;
+    harq_axi_err = 2'd0;
+    harq_stray = 2'd0;
+    frame_drop = 1'b0;
+    expect_reg(STAT_BLOCKS, 32'd1, "STAT_BLOCKS");
+    expect_reg(STAT_ITERS, 32'd9, "STAT_ITERS");
+    expect_reg(STAT_EARLY, 32'd1, "STAT_EARLY_STOP");
+    expect_reg(STAT_AXI, 32'd2, "STAT_AXI_ERR");
+    expect_reg(STAT_STRAY, 32'd3, "STAT_STRAY");
+    expect_reg(STAT_FRAME, 32'd2, "STAT_FRAME_ERR with a drop");
+
+    // Saturation
+    @(negedge clk);
+    dut.stat_reg[3] = 32'hFFFF_FFF0;
+    blk_valid = 1'b1;
+    blk_iters = 6'd63;
+    @(negedge clk);
+    blk_valid = 1'b0;
+    expect_reg(STAT_ITERS, 32'hFFFF_FFFF, "STAT_ITERS saturates");
+
+    // A clear meeting an increment leaves the counter at 0
+    fork
+      axil_write(STAT_CLEAR, 32'h1);
+      begin
+        while (!(dut.aw_full_reg && dut.w_full_reg)) @(negedge clk);
+        blk_valid = 1'b1;
+        blk_iters = 6'd5;
+        @(negedge clk);
+        blk_valid = 1'b0;
+      end
+    join
+    for (k = 0; k < 9; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "after STAT_CLEAR");
+
+    // With the FIFO full the 17th job waits for a pop
+    for (k = 0; k < 17; k = k + 1) report_job(4'(11 + k), 16'(16'h100 + k), 1'b0, 8'd0, 4'd0);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "FIFO full");
+    expect_reg(STAT_JOBS, 32'd16, "16 records written");
+    expect_reg(12'h040, 32'h0000_0100, "head of the full FIFO");
+    axil_write(POP, 32'h1);
+    repeat (2) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "record entered while one was popped");
+    expect_reg(12'h040, 32'h0000_0101, "next head");
+
+    // A COMP_DATA read meeting the pop returns the record before it
+    fork
+      axil_write(POP, 32'h1);
+      begin
+        while (!(dut.aw_full_reg && dut.w_full_reg)) @(negedge clk);
+        araddr = 12'h040;
+        arvalid = 1'b1;
+        rready = 1'b1;
+        @(posedge clk);
+        @(negedge clk);
+        arvalid = 1'b0;
+        if (rdata !== 32'h0000_0101) begin
+          $error("COMP_DATA0 read with the pop: %h", rdata);
+          errors = errors + 1;
+        end
+        @(negedge clk);
+        rready = 1'b0;
+      end
+    join
+    expect_reg(12'h040, 32'h0000_0102, "head after the pop");
+    for (k = 0; k < 15; k = k + 1) axil_write(POP, 32'h1);
+    expect_reg(LEVEL, 32'd0, "FIFO drained");
+
+    // Quiesce with two jobs whose parts never arrive
+    report_job(4'd12, 16'h6666, 1'b0, 8'd0, 4'b0001);
+    report_job(4'd13, 16'h7777, 1'b0, 8'd0, 4'b1000);
+    unit_idle = 3'b101;
+    axil_write(IRQ_STATUS, 32'hF);
+    axil_write(CTRL, 32'h2);
+    repeat (5) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "no forced completion while a unit is busy");
+    expect_reg(STATUS, {23'd0, 5'd2, 4'd0}, "STATUS busy while quiescing");
+    unit_idle = 3'b111;
+    repeat (5) @(posedge clk);
+    expect_reg(LEVEL, 32'd2, "jobs in flight complete on quiesce");
+    expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'h10, 16'h6666}, 32'd0, 32'd0, "aborted job");
+    expect_reg(STATUS, 32'h3, "STATUS quiesced");
+    expect_reg(IRQ_STATUS, 32'hB, "QUIESCED interrupt");
+    axil_write(IRQ_ENABLE, 32'h0);
+    if (irq) begin
+      $error("irq high with every source masked");
+      errors = errors + 1;
+    end
+
+    // Reset in the middle of activity clears everything
+    fork
+      axil_write(CTRL, 32'h1);
+      begin
+        repeat (1) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join_any
+    disable fork;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    repeat (2) @(posedge clk);
+    expect_reg(CTRL, 32'd0, "CTRL after reset");
+    expect_reg(LEVEL, 32'd0, "FIFO after reset");
+    expect_reg(IRQ_STATUS, 32'd0, "IRQ_STATUS after reset");
+    expect_reg(SIZE, 32'd0, "RING_SIZE after reset");
+
+    if (errors == 0) $display("PASS tb_regs");
+    else $error("FAIL tb_regs: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $error("tb_regs timed out");
+    $finish;
+  end
+
+endmodule

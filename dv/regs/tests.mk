@@ -1,0 +1,5 @@
+TESTS += regs
+
+test-regs:
+	$(call sim_test,regs,dv/regs/tb_regs.f,tb_regs,)
+

@@ -1,0 +1,166 @@
+// Completion assembly and the completion record FIFO
+//
+// Each job slot collects its error flags, UCI done events and TB status as
+// they arrive. The oldest job is written to the FIFO once every part that its
+// job report asked for has come in, or, while quiescing with every unit idle,
+// at once with the ABORT flag.
+`include "pud_defs.vh"
+
+module pud_regs_comp (
+    input wire clk,
+    input wire rst_n,
+
+    // Job report from the front end
+    input wire                   job_valid,
+    input wire [`PUD_SLOT_W-1:0] job_slot,
+    input wire [ `PUD_TAG_W-1:0] job_tag,
+    input wire                   job_part1,
+    input wire [ `PUD_ERR_W-1:0] job_flags,
+    input wire [            3:0] job_expect,
+
+    // Unit events
+    input wire                     ingest_err_valid,
+    input wire [  `PUD_SLOT_W-1:0] ingest_err_slot,
+    input wire [   `PUD_ERR_W-1:0] ingest_err_flags,
+    input wire                     harq_err_valid,
+    input wire [  `PUD_SLOT_W-1:0] harq_err_slot,
+    input wire [   `PUD_ERR_W-1:0] harq_err_flags,
+    input wire [              2:0] uci_done_valid,
+    input wire [3*`PUD_SLOT_W-1:0] uci_done_slot,
+    input wire                     tb_valid,
+    input wire [  `PUD_SLOT_W-1:0] tb_slot,
+    input wire [  `PUD_TBST_W-1:0] tb_status,
+
+    // Abort every job in flight
+    input wire force_abort,
+
+    // Record FIFO
+    input  wire        pop,
+    output wire [95:0] head_record,
+    output wire [ 4:0] level,
+
+    // Record written
+    output wire                   written,
+    output wire [`PUD_SLOT_W-1:0] written_slot,
+    output wire [ `PUD_ERR_W-1:0] written_flags,
+    output wire                   written_tb,
+    output wire                   written_crc_ok
+);
+
+  localparam SLOTS = `PUD_SLOTS;
+  localparam FIFO_DEPTH = 16;
+  localparam RECORD_W = 96;
+  localparam [`PUD_ERR_W-1:0] RECORD_FLAGS = 8'h1f;
+  localparam EXPECT_TB = 3;
+
+  reg [SLOTS-1:0] known_reg;
+  reg [`PUD_TAG_W-1:0] tag_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] part1_reg;
+  reg [3:0] expect_reg[0:SLOTS-1];
+  reg [3:0] got_reg[0:SLOTS-1];
+  reg [`PUD_ERR_W-1:0] flags_reg[0:SLOTS-1];
+  reg [`PUD_TBST_W-1:0] status_reg[0:SLOTS-1];
+  reg [`PUD_SLOT_W-1:0] head_reg;
+
+  wire fifo_ready;
+  wire fifo_valid;
+
+  // Oldest job
+  wire [`PUD_SLOT_W-1:0] head = head_reg;
+  wire head_known = known_reg[head];
+  wire head_complete = (got_reg[head] & expect_reg[head]) == expect_reg[head];
+  wire write = head_known && (head_complete || force_abort) && fifo_ready;
+  wire head_tb = got_reg[head][EXPECT_TB];
+  wire [`PUD_TBST_W-1:0] head_status = status_reg[head];
+  wire [    `PUD_ERR_W-1:0] head_flags = (flags_reg[head] |
+      (head_complete ? 8'd0 : 8'd1 << `PUD_ERR_ABORT) |
+      (head_tb && head_status[`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) & RECORD_FLAGS;
+
+  wire unused_status = ^{head_status[63:56], head_status[31:30], head_status[7:2]};
+
+  reg [RECORD_W-1:0] record;
+  always @(*) begin
+    record        = {RECORD_W{1'b0}};
+    record[15:0]  = tag_reg[head];
+    record[23:16] = head_flags;
+    record[24]    = head_tb && head_status[`PUD_TBST_CRC_OK];
+    record[25]    = head_tb;
+    record[26]    = part1_reg[head];
+    if (head_tb) begin
+      record[39:32] = head_status[`PUD_TBST_C];
+      record[47:40] = head_status[`PUD_TBST_FAILED_CBS];
+      record[53:48] = head_status[`PUD_TBST_MAX_ITERS];
+      record[63:56] = head_status[`PUD_TBST_EARLY_STOPS];
+      record[79:64] = head_status[`PUD_TBST_ITER_SUM];
+    end
+  end
+
+  // Slot table
+  integer slot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      known_reg <= {SLOTS{1'b0}};
+      head_reg  <= {`PUD_SLOT_W{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        got_reg[slot]   <= 4'd0;
+        flags_reg[slot] <= {`PUD_ERR_W{1'b0}};
+      end
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (write && head == slot[`PUD_SLOT_W-1:0]) begin
+          known_reg[slot] <= 1'b0;
+          got_reg[slot]   <= 4'd0;
+          flags_reg[slot] <= {`PUD_ERR_W{1'b0}};
+        end else begin
+          if (job_valid && job_slot == slot[`PUD_SLOT_W-1:0]) known_reg[slot] <= 1'b1;
+          flags_reg[slot] <= flags_reg[slot] |
+              ((job_valid && job_slot == slot[`PUD_SLOT_W-1:0]) ? job_flags : 8'd0) |
+              ((ingest_err_valid && ingest_err_slot == slot[`PUD_SLOT_W-1:0]) ?
+               ingest_err_flags : 8'd0) |
+              ((harq_err_valid && harq_err_slot == slot[`PUD_SLOT_W-1:0]) ? harq_err_flags : 8'd0);
+          got_reg[slot] <= got_reg[slot] | {
+              tb_valid && tb_slot == slot[`PUD_SLOT_W-1:0],
+              uci_done_valid[2] && uci_done_slot[3*`PUD_SLOT_W-1:2*`PUD_SLOT_W] == slot[`PUD_SLOT_W-1:0],
+              uci_done_valid[1] && uci_done_slot[2*`PUD_SLOT_W-1:`PUD_SLOT_W] == slot[`PUD_SLOT_W-1:0],
+              uci_done_valid[0] && uci_done_slot[`PUD_SLOT_W-1:0] == slot[`PUD_SLOT_W-1:0]};
+        end
+      end
+      if (write) head_reg <= head_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_valid) begin
+      tag_reg[job_slot]    <= job_tag;
+      part1_reg[job_slot]  <= job_part1;
+      expect_reg[job_slot] <= job_expect;
+    end
+    if (tb_valid) status_reg[tb_slot] <= tb_status;
+  end
+
+  // Record FIFO, word 3 is always 0
+  wire [RECORD_W-1:0] fifo_data;
+
+  pud_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(write),
+      .s_ready(fifo_ready),
+      .s_data (record),
+      .m_valid(fifo_valid),
+      .m_ready(pop),
+      .m_data (fifo_data),
+      .level  (level)
+  );
+
+  assign head_record = fifo_valid ? fifo_data : {RECORD_W{1'b0}};
+  assign written = write;
+  assign written_slot = head;
+  assign written_flags = head_flags;
+  assign written_tb = head_tb;
+  assign written_crc_ok = head_status[`PUD_TBST_CRC_OK];
+
+endmodule
