@@ -208,6 +208,9 @@ do not fit their sets in some symbol (``(CNT - 1) x D`` not below the size of
 the set that rule counts over, or D = 0 with CNT > 0), whose class LLR totals
 from the plan differ from G_ACK, G_CSI1, G_CSI2 and G_ULSCH, or whose UCI
 payload needs a rate-matched length of more than 8192 bits per polar segment.
+A descriptor is also rejected when a UCI payload and its LLR total disagree
+(O = 0 with G > 0, or the reverse), when O is above 1706, when C is above 255,
+or when RSV_CNT is not 0 in a job whose HARQ-ACK has more than 2 bits.
 A rejected job produces no output on any stream and no HARQ traffic. Its
 completion record carries the DESC error flag, and the job's LLR beats are
 still drained from the LLR stream. A descriptor read with an error response is
