@@ -95,13 +95,15 @@ module tb_regs;
   // Bus tasks with random gaps between address and data
   task automatic axil_write(input [11:0] addr, input [31:0] data);
     integer gap;
+    reg aw_first;
     reg aw_take;
     reg w_take;
     gap = $urandom % 3;
+    aw_first = $urandom % 2;
     @(negedge clk);
-    awvalid = 1'b1;
+    awvalid = aw_first || gap == 0;
     awaddr = addr;
-    wvalid = gap == 0;
+    wvalid = !aw_first || gap == 0;
     wdata = data;
     while (awvalid || wvalid || gap > 0) begin
       aw_take = awvalid && awready;
@@ -111,7 +113,8 @@ module tb_regs;
       if (w_take) wvalid = 1'b0;
       if (gap > 0) begin
         gap = gap - 1;
-        if (gap == 0) wvalid = 1'b1;
+        if (gap == 0 && aw_first) wvalid = 1'b1;
+        if (gap == 0 && !aw_first) awvalid = 1'b1;
       end
     end
     bready = 1'b1;
