@@ -214,8 +214,13 @@ module pud_ldpc_engine #(
   assign chbuf_rd_addr = load_count_reg;
 
   // Filler lanes of this column lie in [filler_low, filler_high)
-  wire [ZC_W-1:0] filler_low = hd_limit(load_base_d_reg, kp, zc);
-  wire [ZC_W-1:0] filler_high = hd_limit(load_base_d_reg, k_full[13:0], zc);
+  reg [ZC_W-1:0] filler_low;
+  reg [ZC_W-1:0] filler_high;
+
+  always @(posedge clk) begin
+    filler_low  <= hd_limit(load_base_reg, kp, zc);
+    filler_high <= hd_limit(load_base_reg, k_full[13:0], zc);
+  end
 
   always @* begin
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
@@ -259,6 +264,13 @@ module pud_ldpc_engine #(
   wire [4:0] layer_rom_count;
   wire [8:0] layer_rom_edge;
   wire [4:0] layer_rom_degree;
+
+  reg list_valid_reg;
+  reg [5:0] list_pos_reg;
+  reg [5:0] list_row_reg;
+  reg [8:0] list_entry_reg;
+  reg [4:0] list_count_reg;
+  reg [4:0] list_degree_reg;
 
   pud_bg_layer_rom u_layer_rom (
       .bg    (bg),
@@ -1045,12 +1057,12 @@ module pud_ldpc_engine #(
         end
         S_LOAD: begin
           load_count_reg <= load_count_reg + 7'd1;
-          if (load_count_reg < {1'b0, nlayers} && layer_rom_row < rows) begin
-            act_pos_reg[act_total_reg]    <= load_count_reg[5:0];
-            act_row_reg[act_total_reg]    <= layer_rom_row;
-            act_entry_reg[act_total_reg]  <= layer_rom_entry;
-            act_count_reg[act_total_reg]  <= layer_rom_count;
-            act_degree_reg[act_total_reg] <= layer_rom_degree;
+          if (list_valid_reg && list_row_reg < rows) begin
+            act_pos_reg[act_total_reg]    <= list_pos_reg;
+            act_row_reg[act_total_reg]    <= list_row_reg;
+            act_entry_reg[act_total_reg]  <= list_entry_reg;
+            act_count_reg[act_total_reg]  <= list_count_reg;
+            act_degree_reg[act_total_reg] <= list_degree_reg;
             act_total_reg                 <= act_total_reg + 6'd1;
           end
           if (load_done) begin
@@ -1076,6 +1088,16 @@ module pud_ldpc_engine #(
         default: state_reg <= S_IDLE;
       endcase
     end
+  end
+
+  // Layer ROM rows, one cycle ahead of the active list
+  always @(posedge clk) begin
+    list_valid_reg  <= (state_reg == S_LOAD) && (load_count_reg < {1'b0, nlayers});
+    list_pos_reg    <= load_count_reg[5:0];
+    list_row_reg    <= layer_rom_row;
+    list_entry_reg  <= layer_rom_entry;
+    list_count_reg  <= layer_rom_count;
+    list_degree_reg <= layer_rom_degree;
   end
 
   // Load datapath
