@@ -34,3 +34,6 @@ define sim_test_random
 	  --two-state=random:$(6) --two-state-module $(5) $(4) +build=$(BUILD) > sim.log 2>&1; \
 	  status=$$?; tail -n 5 sim.log; exit $$status
 endef
+
+# Options that start one module from a random register state: $(1) module
+sim_random_init = --two-state=random:$(SEED) --two-state-module $(1)
