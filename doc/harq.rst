@@ -1,0 +1,352 @@
+HARQ buffer manager
+===================
+
+``pud_harq`` keeps the soft values of every code block in the external HARQ
+buffer. For a retransmission it reads the block's old values, adds the new
+ones from the UL-SCH rate recovery with saturation, hands the sum to the
+engines and writes back the lines that this transmission reached. For a new
+transmission it reads nothing and writes every line. The hard part is the
+ordering: reads come back out of order across IDs, and two jobs on one HARQ
+process must behave as if they ran one after the other.
+
+The unit is built from these parts, each in its own file:
+
+===================  =====================================================================
+module               job
+===================  =====================================================================
+``pud_harq_hazard``  block table in job order, with the address dependencies of each block
+``pud_harq_rd``      read issue, one 16-line AR burst per free reorder slot
+``pud_harq_rob``     reorder buffer (one slot per read ID), R channel and stray R beats
+``pud_harq_cmb``     combine pipeline, engine stream and burst commands for the writes
+``pud_harq_wr``      write issue (AW, W, B), block retirement and stray B beats
+``pud_harq_lineq``   write line queue in RAM, used by the write issue
+===================  =====================================================================
+
+Ports
+-----
+
+======================  ====  ==================================================================
+port                    dir   meaning
+======================  ====  ==================================================================
+``s_blk_*``             in    one ``PUD_HBLK`` record per code block, in job order
+``s_cbl_*``             in    NLINES lines per block in line order, ``touched`` and ``last``
+``m_ld_*``              out   NLINES combined lines per block in line order, ``last``
+``m_axi_harq_*``        mstr  AXI4, 40-bit address, 256-bit data, 5-bit ID
+``err_valid``           out   one-cycle pulse, one per block that saw an AXI error
+``err_slot``            out   job slot of that block, valid with ``err_valid``
+``err_flags``           out   ``PUD_ERR_HARQ_AXI`` set, every other bit 0
+``stray_valid``         out   one-cycle pulse per dropped stray R or B beat
+``quiesce``             in    level, stops new requests
+``idle``                out   level, see below
+======================  ====  ==================================================================
+
+Of the block record we use ADDR, NLINES, COMBINE and SLOT. The CB index and
+LAST_CB fields are ignored. NLINES must be 1 to 792. The prefetch of a block
+starts when its record is taken, so the front end sends records as early as
+it can. Lines pass a two-entry input register, and they wait there until the
+record of their block has been taken. ``s_cbl_last`` must be set on line
+NLINES - 1 of each block. The unit counts lines itself, and a bound checker
+compares the flag with that count.
+
+Memory layout
+-------------
+
+A block's region starts at ADDR, the byte address in the record (UE base +
+process x process stride + block index x 25600, all 512-byte aligned). Line
+``L`` (0 <= L < NLINES) sits at ``ADDR + 32 L`` and holds values ``32 L`` to
+``32 L + 31``. Value ``32 L + i`` is in bits ``8 i + 7`` to ``8 i`` of the
+line, as 8-bit two's complement in [-127, 127]. For example, value 100 of a
+block is byte 4 of line 3, at ``ADDR + 100``.
+
+Lines are grouped into bursts of 16 counted from the start of the block.
+Burst ``b`` covers lines ``16 b`` to ``min(16 b + 15, NLINES - 1)`` at
+``ADDR + 512 b``, so only the last burst of a block can be shorter. Because
+ADDR is 512-byte aligned, no burst crosses a 4 KB boundary. Every burst is
+INCR with ``arsize`` and ``awsize`` 5 (32 bytes).
+
+Normal operation
+----------------
+
+Block table
+~~~~~~~~~~~
+
+Every record enters the block table when it is accepted, whether it combines
+or not, and leaves it in job order once its write-back is complete (see
+`Write-back`_). The table holds 8 blocks. While it is full, ``s_blk_ready`` is
+low. When a record enters, the table notes every older entry with the same
+ADDR. Two blocks with different ADDR never overlap, because regions are 25600
+bytes apart and a block takes at most 792 x 32 = 25344 bytes. Software must
+not give two processes overlapping regions, as the interface chapter already
+requires.
+
+Prefetch
+~~~~~~~~
+
+The read issue walks the table in order. It skips a block without COMBINE.
+For a block with COMBINE it issues one AR per burst, in burst order, once all
+of these hold:
+
+* every older block with the same ADDR has left the table,
+* the reorder slot of the next ID is free,
+* ``quiesce`` is low and no AR is waiting for ``arready``.
+
+IDs are used in rotation 0, 1, ..., 31, 0, and so on, and ID ``n`` always
+reads into reorder slot ``n`` (16 lines of 256 bits, 512 lines in all). Up to
+32 bursts are outstanding, and the prefetch runs across block boundaries. The
+next block waits only if it conflicts with an older one. A slot is busy from
+the cycle its AR is raised until the combine has used the slot's last line.
+Its burst is open from the cycle the AR is accepted until its last R beat,
+counted against ``arlen`` (``rlast`` is not used). R beats of one ID arrive
+in order, beats of different IDs in any order and interleaved. ``rready`` is
+high whenever the unit is out of reset. Each beat is registered and written
+into its slot in the next cycle, and whether it belongs to an open burst is
+decided from the state of its ID in the cycle it arrives.
+
+Combine
+~~~~~~~
+
+The combine takes one line per cycle of the block at the head of the
+uncombined blocks. A line starts when the input register holds it, its old
+line is in its slot (or the block has no COMBINE), and the engine queue, the
+line queue and the burst command queue all have room for it. Room is counted
+in credits that a line takes when it starts and that come back when it leaves
+each queue. Two cycles later every value ``i`` of the line is
+
+    ``out[i] = min(127, max(-127, old[i] + new[i]))``
+
+where ``old`` is the value read from memory, or 0 when the block has no
+COMBINE or the R beat of that line had an error response. A new transmission
+is therefore written as ``min(127, max(-127, new))``, which only matters for
+an input of -128. The rate recovery sends 0 for positions it did not reach.
+
+Every combined line goes to ``m_ld`` in order, with ``last`` on line NLINES - 1.
+``m_ld`` has a 4-line output queue.
+
+Write-back
+~~~~~~~~~~
+
+The combined lines are also queued for writing (40 lines). A block without
+COMBINE writes every line with all strobes on. A block with COMBINE writes
+the lines with ``touched`` = 1 with all strobes on, and the other lines of the
+same burst with all strobes off, so their memory contents do not change. A
+burst in which no line is touched is not written at all. The AW of a burst is
+raised only when all of its lines are in the queue, so a W burst never waits
+for the rate recovery. W beats of a burst follow its AW, and bursts are
+written in combine order.
+
+Every write uses AWID 0. AXI keeps writes with one ID in order, which keeps a
+younger block's write to a line behind an older block's write to it, and
+returns B responses in order. A block is complete when the B response of its
+last written burst has arrived, or, if its last burst was not written, as
+soon as every earlier burst of it has its B response. The completion queue
+holds 32 bursts, written or not, in combine order.
+
+Ordering guarantees
+-------------------
+
+Jobs that share a HARQ region behave as if each job's reads and writes
+happened in ring order. A combining block always reads the write-back of
+every earlier block on its ADDR, and never a later one. The rules that give
+this are:
+
+#. A read of block ``n`` is issued only after every older block with the same
+   ADDR has left the table, that is, after the last B response of its writes.
+#. A write never waits for a read. A write of block ``n`` can only start after
+   block ``n`` was combined, which needs every older block to have been
+   combined, and so every older read of that line to be complete.
+#. All writes use one ID, so writes to one line reach memory in job order.
+#. Blocks are combined, handed to ``m_ld`` and retired in job order.
+
+For example, with job 5 a new transmission on process 3 and job 6 a
+retransmission on the same process, job 6's prefetch waits until job 5 has
+combined its last line and received the B response of its last burst. With
+both jobs combining, job 6 again waits for job 5's write-back, so it adds to
+job 5's sum and not to the buffer as it was before job 5.
+
+Because a block's prefetch waits for the older block to complete, two
+back-to-back transmissions of one TB combine more slowly than blocks on
+different processes. The second block's reads start only after the first
+block's last write response, so its first line waits about two memory
+latencies after the first block's last line.
+
+Errors and strays
+-----------------
+
+An R beat with an error response (``rresp[1]`` set) is taken as a line of
+zeros and marks its block. A B response with an error marks the block whose
+burst it completes. When a marked block leaves the table, ``err_valid`` is
+high for one cycle with the block's SLOT in ``err_slot``. A block gives at
+most one event, and events come in block order. Note that this is after the
+block's lines have gone to ``m_ld``, and it can be after the engine has
+finished the block. A failed read never stops the combine.
+
+An R beat whose ID has no open burst, and a B response whose ID is not 0 or
+that arrives with no written burst waiting, is accepted, dropped and counted
+with a one-cycle ``stray_valid`` pulse. If a stray R beat and a B response
+arrive in the same cycle, ``bready`` is held low for that cycle, so every
+stray gives its own pulse. A written burst counts as waiting for its B
+response from the cycle its AW is accepted.
+
+Quiesce and reset
+-----------------
+
+While ``quiesce`` is high:
+
+* no new AR or AW is raised, and one already raised stays until it is
+  accepted, as AXI requires,
+* the combine takes no new line (up to two more can enter the input register
+  and stay there), and lines already in the pipeline (at most 6) still leave
+  on ``m_ld``,
+* bursts whose AW was raised finish their W beats, and every beat that enters
+  the W output register while ``quiesce`` is high has all strobes off (up to
+  two beats registered before it keep theirs),
+* R and B responses are taken until nothing is open.
+
+``idle`` is high when no AR or AW is waiting, no read burst is open, no W beat
+is owed and no B response is owed, and either ``quiesce`` is high or the unit
+holds no block at all. A block cut by a quiesce leaves its region partly
+written, so its HARQ contents are undefined, and its job completes with the
+ABORT flag. Clearing ``quiesce`` without a reset resumes where the unit
+stopped, but the lines written with strobes off are lost, so the unit must be
+reset after a quiesce before it takes new jobs.
+
+A reset clears every table, queue and counter. During reset every ``valid``
+and ``ready`` output of the unit is low. After reset the read IDs start again
+at 0. An R beat from before the reset is dropped as a stray only while its ID
+has no open burst. Once the unit reads again on that ID, the old beat would be
+taken as data. After a reset without a quiesce, either the interconnect must
+be reset too or no new block record may be sent until the longest memory
+latency has passed.
+
+Sizes and rates
+---------------
+
+==============================  ==========  ===============================================
+item                            size        storage
+==============================  ==========  ===============================================
+block table                     8 blocks    flops, ADDR compare on entry
+line input register             2 x 258     ``pud_skid``
+reorder buffer                  512 x 256   ``pud_ram_1r1w``
+write line queue                40 x 257    ``pud_ram_1r1w`` and a two-entry output buffer
+burst commands, W bookkeeping   4 each      ``pud_fifo``
+completion queue                32 bursts   ``pud_fifo``
+engine output queue             4 x 257     ``pud_fifo``
+==============================  ==========  ===============================================
+
+The combine runs at one line per cycle while the old lines keep up.
+Prefetching 32 bursts of 16 lines against 400 cycles of read latency gives
+512 lines per 400 cycles, so the 256-bit R channel (one line per cycle) is the
+limit. The combine starts on a block's first line once the first beat of its
+first burst has arrived, so a retransmission sees one memory latency before
+its first line, which the front end hides by sending the record early.
+
+Models and decisions
+--------------------
+
+The ordering was model-checked in Murphi before the RTL was written, with
+two jobs on one process, two lines or three lines per block and two read IDs
+(``model/murphi``). The message model sends AR, R, AW with W, and B as
+messages, and any message that the manager does not expect is an error. The
+pipeline model runs the unit's tables and queues cycle by cycle. Both check
+that each combine reads the latest older write-back, that memory ends as ring
+order leaves it, that no write starts while an older read of its burst is
+open, and that the models never deadlock. The pipeline model also checks that
+every line is combined exactly once, from the slot of its own burst.
+
+What the models found while the rules were being settled, and what we
+decided:
+
+* Releasing a block's dependency when its lines are combined, rather than at
+  its last B response, lets the younger prefetch read the old buffer. The
+  dependency is held until the last B response.
+* With a write ID per burst the interconnect may reorder two writes of one
+  line. A combining job followed by a new job on one process then leaves the
+  older job's values in memory. All writes use one ID.
+* Freeing a reorder slot when its last R beat arrives, rather than when the
+  combine has used it, lets the read issue reuse the ID early and hangs the
+  pipeline. A slot is freed by the combine.
+* A write never needs to wait for a read, because the combine is in job order.
+  The pipeline model checks this as an assertion instead of a stall.
+
+Each of these cases is a directed test (``harq_r1`` for the first two,
+``harq_ooo`` and ``harq_random`` for the third, which the proof below also
+catches).
+
+Verification
+------------
+
+The unit testbench (``dv/harq``) drives records and lines from a Python
+reference model written from this chapter, with random gaps on the inputs and
+random ``ready`` on ``m_ld``. The memory model (``dv/common/pud_axi_mem.sv``)
+takes each read at AR acceptance and returns it after a random latency of up
+to 400 cycles, with beats of different IDs interleaved. A write burst lands in
+memory only when its B response is sent, and B responses of different IDs may
+pass each other. Every channel has random ready. Every test checks each
+``m_ld`` line, the final memory, the error events and the stray count, and
+offers a block record in the first cycle after reset. The bound checker
+``pud_harq_chk`` runs in every test.
+
+======================  ===================================================================
+test                    case
+======================  ===================================================================
+``harq_r1``             new then combine, combine then combine, combine then new, C of 1 and 3
+``harq_random``         80 random blocks on six regions, latency up to 400
+``harq_ooo``            the same with short latency and no backpressure, so bursts overtake
+``harq_error``          error responses on R and B
+``harq_stray``          40 stray R beats and 20 stray B responses
+``harq_reset_keep``     reset with reads open, memory not reset, late beats counted as strays
+``harq_reset_mem``      reset with reads open, memory reset too
+``harq_quiesce``        quiesce with reads open and a write burst half sent, then reset
+``harq_backpressure``   ready at 30 % on AXI and 25 % on ``m_ld``
+``harq_perf``           792-line retransmission, lines per cycle through the combine
+``harq_random_init``    ``harq_random`` with the unit started from a random state
+======================  ===================================================================
+
+``harq_perf`` gives the record at once, the first line 1200 cycles later, and
+no backpressure, with a read latency of 380 to 400 cycles. It measured 792
+lines in 792 cycles (1.00 lines per cycle) and fails below 0.95. With the
+first line after 600 cycles, the first 512 lines are still arriving and the
+rate is 0.80, because the R channel itself carries one line per cycle.
+
+The checker compares every ``m_ld`` line with the sum of the accepted line and
+the R data of its address. It also follows every block from its record to its
+last B response and asserts that reads go out in block and burst order, that
+no read starts while an older block on its ADDR is incomplete, that no AR
+overlaps a written burst waiting for its B response, and that no AW meets an
+open read of its address. With the dependency check of the block table
+disabled, ``harq_r1`` fails on these assertions and on the data. With a
+different AWID for every burst, it fails on the final memory.
+
+The SymbiYosys proof (``formal/harq``) runs the unit with two IDs, two-line
+bursts, a two-block table and blocks of one to three lines against a memory
+that returns a tag of each line's address. Records, lines, every AXI ready and
+response, ``m_ld_ready`` and ``quiesce`` are free inputs. The proof asserts
+that every ``m_ld`` line carries the next input sequence number and the tag of
+its own block's line, so no combine is lost, duplicated, reordered or given
+another line's old values, and that no AR reuses an open ID. It is a bounded
+proof of depth 20 from reset. That depth covers several blocks, both IDs in
+rotation and partial bursts. The shortest trace in which a combining block
+waits for an older block's write-back on its region hands its first line to
+``m_ld`` at step 19, so later lines of such a block are left to the Murphi
+models and to the checker in every test. The same check on ``m_ld`` is
+the concurrent assertion ``a_ld_order`` in ``pud_harq_chk``. With a reorder
+slot freed at its last R beat instead of at its last combine, the proof fails
+at step 15.
+
+Results
+-------
+
+===============================  ===============================================================
+run                              result
+===============================  ===============================================================
+``make model-harq``              both models pass (2,360 and 1,934 states)
+unit tests, seeds 7, 1, 2 and 3  the ten tests above all pass on each seed
+``harq_perf``                    792 lines in 792 cycles, 1.00 lines per cycle
+``make formal-harq``             passes at depth 20 in about 7 minutes (depth 18 takes 2)
+synthesis of ``pud_harq`` alone  20,317 cells, 4,960 registers, 8,688 um2 and 231 ps of setup
+                                 slack at 2.5 ns (slow corner, before placement)
+===============================  ===============================================================
+
+``harq_random_init`` needs the simulator's random start option from the tool
+include, which does not define it yet, so that test fails in ``make test``.
+Run by hand with the option, it passes.

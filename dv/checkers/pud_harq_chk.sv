@@ -1,0 +1,448 @@
+// HARQ manager checks: handshakes, combine order and data, R1 ordering
+module pud_harq_chk #(
+    parameter ADDR_W = 40,
+    parameter NLINES_W = 10,
+    parameter LINE_LLRS = 32,
+    parameter ID_W = 5,
+    parameter BURST_LINES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire quiesce,
+
+    input wire                   s_blk_valid,
+    input wire                   s_blk_ready,
+    input wire [     ADDR_W-1:0] blk_addr,
+    input wire [   NLINES_W-1:0] blk_nlines,
+    input wire                   blk_combine,
+    input wire                   s_cbl_valid,
+    input wire                   s_cbl_ready,
+    input wire [LINE_LLRS*8-1:0] s_cbl_data,
+    input wire                   s_cbl_touched,
+    input wire                   s_cbl_last,
+    input wire                   m_ld_valid,
+    input wire                   m_ld_ready,
+    input wire [LINE_LLRS*8-1:0] m_ld_data,
+    input wire                   m_ld_last,
+
+    input wire                   awvalid,
+    input wire                   awready,
+    input wire [     ADDR_W-1:0] awaddr,
+    input wire [            7:0] awlen,
+    input wire                   wvalid,
+    input wire                   wready,
+    input wire [LINE_LLRS*8-1:0] wdata,
+    input wire [  LINE_LLRS-1:0] wstrb,
+    input wire                   wlast,
+    input wire                   bvalid,
+    input wire                   bready,
+    input wire                   arvalid,
+    input wire                   arready,
+    input wire [       ID_W-1:0] arid,
+    input wire [     ADDR_W-1:0] araddr,
+    input wire [            7:0] arlen,
+    input wire                   rvalid,
+    input wire                   rready,
+    input wire [       ID_W-1:0] rid,
+    input wire [LINE_LLRS*8-1:0] rdata,
+    input wire [            1:0] rresp,
+    input wire                   rlast,
+    input wire                   r_stray,
+    input wire                   b_stray
+);
+
+  localparam LINE_W = LINE_LLRS * 8;
+  localparam LINE_BYTES = LINE_LLRS;
+  localparam ID_COUNT = 1 << ID_W;
+
+  // Nothing moves during reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !(s_blk_ready || s_cbl_ready || m_ld_valid ||
+      awvalid || wvalid || bready || arvalid || rready))
+  else $error("pud_harq: valid or ready during reset");
+
+  // Channel holds
+  a_ld_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ld_valid && !m_ld_ready |=> m_ld_valid && $stable(
+      m_ld_data
+  ) && $stable(
+      m_ld_last
+  ))
+  else $error("pud_harq: m_ld changed while stalled");
+
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arid
+  ) && $stable(
+      arlen
+  ))
+  else $error("pud_harq: AR changed while stalled");
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ))
+  else $error("pud_harq: AW changed while stalled");
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ) && $stable(
+      wlast
+  ))
+  else $error("pud_harq: W changed while stalled");
+
+  a_no_4k_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> ({20'd0, araddr[11:0]} + (32'(arlen) + 1) * LINE_BYTES) <= 4096)
+  else $error("pud_harq: read burst crosses 4 KB");
+
+  a_stray_r :
+  assert property (@(posedge clk) disable iff (!rst_n) r_stray == stray_expected)
+  else $error("pud_harq: stray R beat misjudged");
+
+  a_one_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_stray && b_stray))
+  else $error("pud_harq: two strays in one cycle");
+
+  // Shadow of the combine: every accepted line, in order, with the oldest
+  // unused line that the R channel returned for its address
+  typedef struct {
+    logic [ADDR_W-1:0]   addr;
+    logic [NLINES_W-1:0] nlines;
+    logic                combine;
+  } block_t;
+
+  block_t blocks[$];
+  int line_pos;
+  logic [LINE_W-1:0] expected[$];
+  logic expected_last[$];
+  // Lines waiting for their old line, and old lines not yet used, oldest first
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    logic [LINE_W-1:0] data;
+    logic              combine;
+    logic              last;
+  } pending_t;
+
+  pending_t pending[$];
+  typedef struct {
+    logic [LINE_W-1:0] data;
+    logic              touched;
+    logic              last;
+  } cbl_t;
+
+  cbl_t port_lines[$];
+  pending_t returned[$];
+  logic [ADDR_W-1:0] burst_addr[ID_COUNT];
+  int burst_beat[ID_COUNT];
+  int burst_len[ID_COUNT];
+  bit id_open[ID_COUNT];
+  logic stray_expected;
+  int reads_open[logic [ADDR_W-1:0]];
+  logic [ADDR_W-1:0] writes_open[$];
+  int writes_len[$];
+
+  // Block-level ordering: every block until its last write response
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int                nlines;
+    bit                combine;
+    int                reads_issued;
+    int                lines_in;
+    bit                burst_written;
+    int                writes_expected;
+    int                writes_done;
+  } track_t;
+
+  track_t track[$];
+  int write_owner[$];
+  int track_base;
+
+  function automatic bit track_complete(int i);
+    return track[i].lines_in == track[i].nlines && track[i].writes_done == track[i].writes_expected;
+  endfunction
+
+  logic ld_expected_valid;
+  logic [LINE_W-1:0] ld_expected;
+  logic ld_expected_last;
+
+  function automatic logic [LINE_W-1:0] combine_line(logic [LINE_W-1:0] old_line,
+                                                     logic [LINE_W-1:0] new_line);
+    logic [LINE_W-1:0] out;
+    for (int i = 0; i < LINE_LLRS; i++) begin
+      automatic int sum = int'($signed(old_line[i*8+:8])) + int'($signed(new_line[i*8+:8]));
+      if (sum > 127) sum = 127;
+      if (sum < -127) sum = -127;
+      out[i*8+:8] = 8'(sum);
+    end
+    return out;
+  endfunction
+
+  function automatic bit overlaps(logic [ADDR_W-1:0] a, int a_lines, logic [ADDR_W-1:0] b,
+                                  int b_lines);
+    return (a < b + ADDR_W'(b_lines * LINE_BYTES)) && (b < a + ADDR_W'(a_lines * LINE_BYTES));
+  endfunction
+
+  function automatic bit write_overlaps(logic [ADDR_W-1:0] addr, int lines);
+    foreach (writes_open[i]) begin
+      if (overlaps(writes_open[i], writes_len[i], addr, lines)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocks.delete();
+      expected.delete();
+      expected_last.delete();
+      pending.delete();
+      returned.delete();
+      reads_open.delete();
+      track.delete();
+      write_owner.delete();
+      track_base = 0;
+      writes_open.delete();
+      writes_len.delete();
+      foreach (id_open[i]) id_open[i] = 1'b0;
+      stray_expected <= 1'b0;
+      line_pos = 0;
+      port_lines.delete();
+    end else begin
+      stray_expected <= rvalid && rready && !id_open[rid];
+
+      if (s_blk_valid && s_blk_ready) begin
+        block_t b;
+        b.addr = blk_addr;
+        b.nlines = blk_nlines;
+        b.combine = blk_combine;
+        blocks.push_back(b);
+        track.push_back('{blk_addr, int'(blk_nlines), blk_combine, 0, 0, 1'b0, 0, 0});
+      end
+
+      if (rvalid && rready && id_open[rid]) begin
+        automatic logic [ADDR_W-1:0] a = burst_addr[rid] + ADDR_W'(burst_beat[rid] * LINE_BYTES);
+        a_rlast_count :
+        assert (rlast == (burst_beat[rid] == burst_len[rid] - 1))
+        else $error("pud_harq: rlast on the wrong beat of ID %0d", rid);
+        returned.push_back('{a, rresp[1] ? '0 : rdata, 1'b1, 1'b0});
+        burst_beat[rid]++;
+        if (burst_beat[rid] == burst_len[rid]) id_open[rid] = 1'b0;
+        if (reads_open.exists(burst_addr[rid]) && rlast) begin
+          reads_open[burst_addr[rid]]--;
+          if (reads_open[burst_addr[rid]] == 0) reads_open.delete(burst_addr[rid]);
+        end
+      end
+
+      if (arvalid && arready) begin
+        a_read_after_write :
+        assert (!write_overlaps(araddr, int'(arlen) + 1))
+        else $error("pud_harq: read of %h while a write of the region is open", araddr);
+        begin
+          automatic int k = -1;
+          foreach (track[i]) begin
+            if (k < 0 && track[i].combine && track[i].reads_issued * BURST_LINES < track[i].nlines)
+              k = i;
+          end
+          a_read_owner :
+          assert (k >= 0 && araddr == track[k].addr + ADDR_W'(track[k].reads_issued * BURST_LINES * LINE_BYTES))
+          else $error("pud_harq: read of %h out of block and burst order", araddr);
+          if (k >= 0) begin
+            for (int i = 0; i < k; i++) begin
+              a_younger_read_waits :
+              assert (track[i].addr != track[k].addr || track_complete(i))
+              else $error("pud_harq: read of %h before an older block's write-back", araddr);
+            end
+            track[k].reads_issued++;
+          end
+        end
+        burst_addr[arid] = araddr;
+        a_id_free :
+        assert (!id_open[arid])
+        else $error("pud_harq: AR on ID %0d, which has a burst open", arid);
+        id_open[arid] = 1'b1;
+        burst_beat[arid] = 0;
+        burst_len[arid] = int'(arlen) + 1;
+        if (reads_open.exists(araddr)) reads_open[araddr]++;
+        else reads_open[araddr] = 1;
+      end
+
+      if (awvalid && awready) begin
+        a_write_after_read :
+        assert (!reads_open.exists(awaddr))
+        else $error("pud_harq: write of %h while its read is open", awaddr);
+        writes_open.push_back(awaddr);
+        writes_len.push_back(int'(awlen) + 1);
+      end
+      if (bvalid && bready && !b_stray && write_owner.size() > 0) begin
+        automatic int owner = write_owner.pop_front() - track_base;
+        if (owner >= 0 && owner < track.size()) track[owner].writes_done++;
+      end
+      if (bvalid && bready && !b_stray && writes_open.size() > 0) begin
+        void'(writes_open.pop_front());
+        void'(writes_len.pop_front());
+      end
+
+      // Lines may enter before their record; they are matched in order
+      if (s_cbl_valid && s_cbl_ready)
+        port_lines.push_back('{s_cbl_data, s_cbl_touched, s_cbl_last});
+      while (port_lines.size() > 0 && blocks.size() > 0) begin
+        automatic logic [ADDR_W-1:0] a = blocks[0].addr + ADDR_W'(line_pos * LINE_BYTES);
+        automatic logic last = (line_pos == int'(blocks[0].nlines) - 1);
+        automatic int k = -1;
+        automatic cbl_t line = port_lines.pop_front();
+
+        a_cbl_last :
+        assert (line.last == last)
+        else $error("pud_harq: s_cbl_last disagrees with the block length");
+
+        foreach (track[i]) if (k < 0 && track[i].lines_in < track[i].nlines) k = i;
+        if (k >= 0) begin
+          if (!track[k].combine || line.touched) track[k].burst_written = 1'b1;
+          track[k].lines_in++;
+          if (track[k].lines_in % BURST_LINES == 0 || track[k].lines_in == track[k].nlines) begin
+            if (track[k].burst_written) begin
+              track[k].writes_expected++;
+              write_owner.push_back(track_base + k);
+            end
+            track[k].burst_written = 1'b0;
+          end
+        end
+        pending.push_back('{a, line.data, blocks[0].combine, last});
+        if (last) begin
+          void'(blocks.pop_front());
+          line_pos = 0;
+        end else begin
+          line_pos++;
+        end
+      end
+
+      while (track.size() > 0 && track_complete(
+          0
+      ) && (!track[0].combine || track[0].reads_issued * BURST_LINES >= track[0].nlines)) begin
+        void'(track.pop_front());
+        track_base++;
+      end
+
+      // A line is resolved once its old line has come back
+      while (pending.size() > 0) begin
+        automatic int found = -1;
+        automatic logic [LINE_W-1:0] old_line = '0;
+        if (pending[0].combine) begin
+          foreach (returned[i]) if (found < 0 && returned[i].addr == pending[0].addr) found = i;
+          if (found < 0) break;
+          old_line = returned[found].data;
+          returned.delete(found);
+        end
+        expected.push_back(combine_line(old_line, pending[0].data));
+        expected_last.push_back(pending[0].last);
+        void'(pending.pop_front());
+      end
+
+      if (m_ld_valid && m_ld_ready && expected.size() > 0) begin
+        void'(expected.pop_front());
+        void'(expected_last.pop_front());
+      end
+    end
+  end
+
+  always @(*) begin
+    ld_expected_valid = (expected.size() > 0);
+    ld_expected = ld_expected_valid ? expected[0] : '0;
+    ld_expected_last = ld_expected_valid ? expected_last[0] : 1'b0;
+  end
+
+  // No combine is lost, duplicated or reordered
+  a_ld_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ld_valid && m_ld_ready |->
+      ld_expected_valid && m_ld_data === ld_expected && m_ld_last == ld_expected_last)
+  else $error("pud_harq: m_ld line differs from the combine of the accepted lines");
+
+  c_quiesce_with_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) quiesce && arvalid);
+
+endmodule
+
+bind pud_harq pud_harq_chk #(
+    .ADDR_W     (ADDR_W),
+    .NLINES_W   (NLINES_W),
+    .LINE_LLRS  (LINE_LLRS),
+    .ID_W       (ID_W),
+    .BURST_LINES(1 << BURST_W)
+) u_harq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .quiesce      (quiesce),
+    .s_blk_valid  (s_blk_valid),
+    .s_blk_ready  (s_blk_ready),
+    .blk_addr     (blk_addr),
+    .blk_nlines   (blk_nlines),
+    .blk_combine  (blk_combine),
+    .s_cbl_valid  (s_cbl_valid),
+    .s_cbl_ready  (s_cbl_ready),
+    .s_cbl_data   (s_cbl_data),
+    .s_cbl_touched(s_cbl_touched),
+    .s_cbl_last   (s_cbl_last),
+    .m_ld_valid   (m_ld_valid),
+    .m_ld_ready   (m_ld_ready),
+    .m_ld_data    (m_ld_data),
+    .m_ld_last    (m_ld_last),
+    .awvalid      (m_axi_harq_awvalid),
+    .awready      (m_axi_harq_awready),
+    .awaddr       (m_axi_harq_awaddr),
+    .awlen        (m_axi_harq_awlen),
+    .wvalid       (m_axi_harq_wvalid),
+    .wready       (m_axi_harq_wready),
+    .wdata        (m_axi_harq_wdata),
+    .wstrb        (m_axi_harq_wstrb),
+    .wlast        (m_axi_harq_wlast),
+    .bvalid       (m_axi_harq_bvalid),
+    .bready       (m_axi_harq_bready),
+    .arvalid      (m_axi_harq_arvalid),
+    .arready      (m_axi_harq_arready),
+    .arid         (m_axi_harq_arid),
+    .araddr       (m_axi_harq_araddr),
+    .arlen        (m_axi_harq_arlen),
+    .rvalid       (m_axi_harq_rvalid),
+    .rready       (m_axi_harq_rready),
+    .rid          (m_axi_harq_rid),
+    .rdata        (m_axi_harq_rdata),
+    .rresp        (m_axi_harq_rresp),
+    .rlast        (m_axi_harq_rlast),
+    .r_stray      (r_stray),
+    .b_stray      (b_stray)
+);
+
+bind pud_harq_lineq pud_fifo_chk #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .LEVEL_W(LEVEL_W)
+) u_lineq_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .level  (level)
+);
+
+bind pud_harq_lineq pud_stream_chk #(
+    .WIDTH(WIDTH),
+    .NAME ("pud_harq_lineq output")
+) u_lineq_out_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(m_valid),
+    .ready(m_ready),
+    .data (m_data)
+);

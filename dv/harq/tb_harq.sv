@@ -1,0 +1,571 @@
+// Unit testbench for pud_harq
+`include "pud_defs.vh"
+
+module tb_harq;
+
+  localparam ADDR_W = `PUD_ADDR_W;
+  localparam LINE_W = `PUD_LINE_W;
+  localparam ID_W = `PUD_HARQ_ID_W;
+  localparam TIMEOUT = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic mem_rst_n = 1'b0;
+  logic quiesce = 1'b0;
+  bit   mark = 1'b0;
+
+  always #2 clk = ~clk;
+
+  // DUT ports
+  logic s_blk_valid;
+  logic s_blk_ready;
+  logic [`PUD_HBLK_W-1:0] s_blk_data;
+  logic s_cbl_valid;
+  logic s_cbl_ready;
+  logic [LINE_W-1:0] s_cbl_data;
+  logic s_cbl_touched;
+  logic s_cbl_last;
+  logic m_ld_valid;
+  logic m_ld_ready;
+  logic [LINE_W-1:0] m_ld_data;
+  logic m_ld_last;
+  logic err_valid;
+  logic [`PUD_SLOT_W-1:0] err_slot;
+  logic [`PUD_ERR_W-1:0] err_flags;
+  logic stray_valid;
+  logic idle;
+
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [ID_W-1:0] awid, bid, arid, rid;
+  logic [ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [LINE_W-1:0] wdata, rdata;
+  logic [LINE_W/8-1:0] wstrb;
+
+  pud_harq u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_blk_valid       (s_blk_valid),
+      .s_blk_ready       (s_blk_ready),
+      .s_blk_data        (s_blk_data),
+      .s_cbl_valid       (s_cbl_valid),
+      .s_cbl_ready       (s_cbl_ready),
+      .s_cbl_data        (s_cbl_data),
+      .s_cbl_touched     (s_cbl_touched),
+      .s_cbl_last        (s_cbl_last),
+      .m_ld_valid        (m_ld_valid),
+      .m_ld_ready        (m_ld_ready),
+      .m_ld_data         (m_ld_data),
+      .m_ld_last         (m_ld_last),
+      .m_axi_harq_awvalid(awvalid),
+      .m_axi_harq_awready(awready),
+      .m_axi_harq_awid   (awid),
+      .m_axi_harq_awaddr (awaddr),
+      .m_axi_harq_awlen  (awlen),
+      .m_axi_harq_awsize (awsize),
+      .m_axi_harq_awburst(awburst),
+      .m_axi_harq_wvalid (wvalid),
+      .m_axi_harq_wready (wready),
+      .m_axi_harq_wdata  (wdata),
+      .m_axi_harq_wstrb  (wstrb),
+      .m_axi_harq_wlast  (wlast),
+      .m_axi_harq_bvalid (bvalid),
+      .m_axi_harq_bready (bready),
+      .m_axi_harq_bid    (bid),
+      .m_axi_harq_bresp  (bresp),
+      .m_axi_harq_arvalid(arvalid),
+      .m_axi_harq_arready(arready),
+      .m_axi_harq_arid   (arid),
+      .m_axi_harq_araddr (araddr),
+      .m_axi_harq_arlen  (arlen),
+      .m_axi_harq_arsize (arsize),
+      .m_axi_harq_arburst(arburst),
+      .m_axi_harq_rvalid (rvalid),
+      .m_axi_harq_rready (rready),
+      .m_axi_harq_rid    (rid),
+      .m_axi_harq_rdata  (rdata),
+      .m_axi_harq_rresp  (rresp),
+      .m_axi_harq_rlast  (rlast),
+      .err_valid         (err_valid),
+      .err_slot          (err_slot),
+      .err_flags         (err_flags),
+      .stray_valid       (stray_valid),
+      .quiesce           (quiesce),
+      .idle              (idle)
+  );
+
+  // Memory behaviour
+  int lat_min = 1;
+  int lat_max = 400;
+  int ready_pct = 70;
+  int stray_r = 0;
+  int stray_b = 0;
+  int late_r, late_b, strays_r_sent, strays_b_sent, w_quiet;
+
+  pud_axi_mem #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(LINE_W),
+      .ID_W  (ID_W)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (mem_rst_n),
+      .min_latency  (lat_min),
+      .max_latency  (lat_max),
+      .ready_percent(ready_pct),
+      .stray_r      (stray_r),
+      .stray_b      (stray_b),
+      .mark         (mark),
+      .s_awvalid    (awvalid),
+      .s_awready    (awready),
+      .s_awid       (awid),
+      .s_awaddr     (awaddr),
+      .s_awlen      (awlen),
+      .s_wvalid     (wvalid),
+      .s_wready     (wready),
+      .s_wdata      (wdata),
+      .s_wstrb      (wstrb),
+      .s_wlast      (wlast),
+      .s_bvalid     (bvalid),
+      .s_bready     (bready),
+      .s_bid        (bid),
+      .s_bresp      (bresp),
+      .s_arvalid    (arvalid),
+      .s_arready    (arready),
+      .s_arid       (arid),
+      .s_araddr     (araddr),
+      .s_arlen      (arlen),
+      .s_rvalid     (rvalid),
+      .s_rready     (rready),
+      .s_rid        (rid),
+      .s_rdata      (rdata),
+      .s_rresp      (rresp),
+      .s_rlast      (rlast),
+      .late_r       (late_r),
+      .late_b       (late_b),
+      .strays_r_sent(strays_r_sent),
+      .strays_b_sent(strays_b_sent),
+      .w_beats_quiet(w_quiet)
+  );
+
+  // Scenario
+  logic [ADDR_W-1:0] blk_addr[$];
+  int blk_nlines[$];
+  bit blk_combine[$];
+  int blk_slot[$];
+  bit cbl_touched[$];
+  logic [LINE_W-1:0] cbl_data[$];
+  bit ld_last[$];
+  logic [LINE_W-1:0] ld_data[$];
+  int err_exp[$];
+  logic [ADDR_W-1:0] exp_addr[$];
+  logic [LINE_W-1:0] exp_data[$];
+
+  string dir;
+  string mode;
+  int blk_pct = 60;
+  int cbl_pct = 80;
+  int ld_pct = 70;
+  int cbl_delay = 0;
+  int errors = 0;
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  task automatic load(string prefix, bit preload);
+    int fd;
+    logic [63:0] a, n, c, s;
+    logic [ADDR_W-1:0] addr;
+    logic [LINE_W-1:0] word;
+    blk_addr.delete();
+    blk_nlines.delete();
+    blk_combine.delete();
+    blk_slot.delete();
+    cbl_touched.delete();
+    cbl_data.delete();
+    ld_last.delete();
+    ld_data.delete();
+    err_exp.delete();
+    exp_addr.delete();
+    exp_data.delete();
+    fd = $fopen({dir, "/", prefix, "blocks.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/%sblocks.txt", dir, prefix);
+    while ($fscanf(
+        fd, "%h %h %h %h\n", a, n, c, s
+    ) == 4) begin
+      blk_addr.push_back(a[ADDR_W-1:0]);
+      blk_nlines.push_back(int'(n));
+      blk_combine.push_back(c[0]);
+      blk_slot.push_back(int'(s));
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/", prefix, "cbl.txt"}, "r");
+    while ($fscanf(
+        fd, "%h %h\n", c, word
+    ) == 2) begin
+      cbl_touched.push_back(c[0]);
+      cbl_data.push_back(word);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/", prefix, "ld_exp.txt"}, "r");
+    while ($fscanf(
+        fd, "%h %h\n", c, word
+    ) == 2) begin
+      ld_last.push_back(c[0]);
+      ld_data.push_back(word);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/", prefix, "err_exp.txt"}, "r");
+    while ($fscanf(fd, "%h\n", s) == 1) err_exp.push_back(int'(s));
+    $fclose(fd);
+    fd = $fopen({dir, "/", prefix, "mem_exp.txt"}, "r");
+    while ($fscanf(
+        fd, "%h %h\n", addr, word
+    ) == 2) begin
+      exp_addr.push_back(addr);
+      exp_data.push_back(word);
+    end
+    $fclose(fd);
+    if (preload) begin
+      fd = $fopen({dir, "/", prefix, "mem_init.txt"}, "r");
+      while ($fscanf(fd, "%h %h\n", addr, word) == 2) u_mem.poke(addr, word);
+      $fclose(fd);
+      fd = $fopen({dir, "/", prefix, "rderr.txt"}, "r");
+      while ($fscanf(fd, "%h\n", addr) == 1) u_mem.set_read_error(addr);
+      $fclose(fd);
+      fd = $fopen({dir, "/", prefix, "wrerr.txt"}, "r");
+      while ($fscanf(fd, "%h\n", addr) == 1) u_mem.set_write_error(addr);
+      $fclose(fd);
+    end
+  endtask
+
+  // Block record driver
+  int blk_index;
+  bit blk_show;
+  bit blk_enable;
+
+  assign s_blk_valid = blk_enable && blk_show && (blk_index < blk_addr.size());
+  always_comb begin
+    s_blk_data = '0;
+    if (blk_index < blk_addr.size()) begin
+      s_blk_data[`PUD_HBLK_ADDR] = blk_addr[blk_index];
+      s_blk_data[`PUD_HBLK_NLINES] = `PUD_NLINES_W'(blk_nlines[blk_index]);
+      s_blk_data[`PUD_HBLK_COMBINE] = blk_combine[blk_index];
+      s_blk_data[`PUD_HBLK_SLOT] = `PUD_SLOT_W'(blk_slot[blk_index]);
+    end
+  end
+
+  bit restart;
+
+  always @(posedge clk) begin
+    if (restart) begin
+      blk_index <= 0;
+      // The first record is offered in the first cycle out of reset
+      blk_show  <= 1'b1;
+    end else begin
+      if (s_blk_valid && s_blk_ready) blk_index <= blk_index + 1;
+      if (!s_blk_valid || s_blk_ready) blk_show <= chance(blk_pct);
+    end
+  end
+
+  // The offer in the first cycle out of reset must be taken
+  bit rst_was;
+  int first_taken;
+  always @(posedge clk) begin
+    rst_was <= rst_n;
+    if (rst_n && !rst_was && s_blk_valid) begin
+      if (s_blk_ready) first_taken <= first_taken + 1;
+      else begin
+        $error("record not taken in the first cycle after reset");
+        errors++;
+      end
+    end
+  end
+
+  // Line driver
+  int cbl_index;
+  bit cbl_show;
+  bit cbl_enable;
+  int cbl_line;
+  int cbl_block;
+
+  always_comb begin
+    s_cbl_valid = cbl_enable && cbl_show && (cbl_index < cbl_data.size());
+    s_cbl_data = '0;
+    s_cbl_touched = 1'b0;
+    s_cbl_last = 1'b0;
+    if (cbl_index < cbl_data.size()) begin
+      s_cbl_data = cbl_data[cbl_index];
+      s_cbl_touched = cbl_touched[cbl_index];
+    end
+    if (cbl_block < blk_nlines.size()) s_cbl_last = (cbl_line == blk_nlines[cbl_block] - 1);
+  end
+
+  always @(posedge clk) begin
+    if (restart) begin
+      cbl_index <= 0;
+      cbl_line  <= 0;
+      cbl_block <= 0;
+    end else if (s_cbl_valid && s_cbl_ready) begin
+      cbl_index <= cbl_index + 1;
+      if (s_cbl_last) begin
+        cbl_line  <= 0;
+        cbl_block <= cbl_block + 1;
+      end else begin
+        cbl_line <= cbl_line + 1;
+      end
+    end
+    if (!s_cbl_valid || s_cbl_ready) cbl_show <= chance(cbl_pct);
+  end
+
+  // Engine stream monitor
+  int ld_index;
+  longint cycle;
+  longint first_fire;
+  longint last_fire;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    m_ld_ready <= chance(ld_pct);
+    if (s_cbl_valid && s_cbl_ready) begin
+      if (first_fire < 0) first_fire <= cycle;
+      last_fire <= cycle;
+    end
+    if (restart) ld_index <= 0;
+    if (rst_n && m_ld_valid && m_ld_ready) begin
+      if (ld_index >= ld_data.size()) begin
+        $error("extra line on m_ld");
+        errors++;
+      end else if (m_ld_data !== ld_data[ld_index] || m_ld_last !== ld_last[ld_index]) begin
+        $error("m_ld line %0d: got %h last %b, expected %h last %b", ld_index, m_ld_data,
+               m_ld_last, ld_data[ld_index], ld_last[ld_index]);
+        errors++;
+      end
+      ld_index <= ld_index + 1;
+    end
+  end
+
+  // Error and stray events
+  int err_index;
+  int strays_seen;
+
+  always @(posedge clk) begin
+    if (restart) begin
+      err_index   <= 0;
+      strays_seen <= 0;
+    end else if (rst_n) begin
+      if (err_valid) begin
+        if (err_index >= err_exp.size() || int'(err_slot) != err_exp[err_index] ||
+            err_flags != (1 << `PUD_ERR_HARQ_AXI)) begin
+          $error("unexpected error event for slot %0d", err_slot);
+          errors++;
+        end
+        err_index <= err_index + 1;
+      end
+      if (stray_valid) strays_seen <= strays_seen + 1;
+    end
+  end
+
+  // Quiesce rules: no new request, strobes off, then idle
+  bit ar_was, aw_was, quiesce_was;
+  int strobed_after;
+
+  // A request raised in a cycle was decided in the cycle before
+  always @(posedge clk) begin
+    ar_was <= arvalid;
+    aw_was <= awvalid;
+    quiesce_was <= quiesce;
+    if (rst_n && quiesce && quiesce_was) begin
+      if (arvalid && !ar_was) begin
+        $error("AR raised during quiesce");
+        errors++;
+      end
+      if (awvalid && !aw_was) begin
+        $error("AW raised during quiesce");
+        errors++;
+      end
+      if (wvalid && wready && wstrb != '0) strobed_after <= strobed_after + 1;
+    end
+  end
+
+  task automatic reset_dut(bit with_memory);
+    rst_n <= 1'b0;
+    mark  <= 1'b1;
+    if (with_memory) mem_rst_n <= 1'b0;
+    @(posedge clk);
+    mark <= 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic release_reset();
+    restart <= 1'b1;
+    @(posedge clk);
+    restart   <= 1'b0;
+    rst_n     <= 1'b1;
+    mem_rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic check_main(bit count_strays);
+    int waited = 0;
+    while ((ld_index < ld_data.size() || !idle) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= TIMEOUT) begin
+      $error("timeout: %0d of %0d lines, idle %b", ld_index, ld_data.size(), idle);
+      errors++;
+    end
+    wait_cycles(20);
+    foreach (exp_addr[i]) begin
+      if (u_mem.peek(exp_addr[i]) !== exp_data[i]) begin
+        $error("memory %h: got %h, expected %h", exp_addr[i], u_mem.peek(exp_addr[i]), exp_data[i]);
+        errors++;
+      end
+    end
+    if (err_index != err_exp.size()) begin
+      $error("%0d error events, expected %0d", err_index, err_exp.size());
+      errors++;
+    end
+    if (count_strays && strays_seen != strays_r_sent + strays_b_sent + late_r + late_b) begin
+      $error("%0d strays counted, %0d sent and %0d late", strays_seen,
+             strays_r_sent + strays_b_sent, late_r + late_b);
+      errors++;
+    end
+    $display("lines %0d, blocks %0d, error events %0d, strays %0d, late responses %0d", ld_index,
+             blk_addr.size(), err_index, strays_seen, late_r + late_b);
+  endtask
+
+  initial begin
+    int waited;
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
+    if (!$value$plusargs("mode=%s", mode)) mode = "normal";
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("ld_ready=%d", ld_pct));
+    void'($value$plusargs("cbl_valid=%d", cbl_pct));
+    void'($value$plusargs("blk_valid=%d", blk_pct));
+    void'($value$plusargs("stray_r=%d", stray_r));
+    void'($value$plusargs("stray_b=%d", stray_b));
+    void'($value$plusargs("cbl_delay=%d", cbl_delay));
+    cycle = 0;
+    first_fire = -1;
+    last_fire = 0;
+    blk_enable = 1'b1;
+    cbl_enable = 1'b1;
+    wait_cycles(4);
+
+    if (mode == "reset_keep" || mode == "reset_mem") begin
+      // Prefetch only, then reset with reads in flight
+      load("pre_", 1'b1);
+      cbl_enable = 1'b0;
+      release_reset();
+      waited = 0;
+      while (!(rvalid && rready) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(8);
+      if (!u_dut.u_rob.outstanding) begin
+        $error("no read outstanding at the reset");
+        errors++;
+      end
+      reset_dut(mode == "reset_mem");
+      cbl_enable = 1'b1;
+    end else if (mode == "quiesce") begin
+      load("pre_", 1'b1);
+      release_reset();
+      waited = 0;
+      // Quiesce in the middle of a write burst with reads outstanding
+      while (!(wvalid && wready && !wlast && u_dut.u_rob.outstanding) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) begin
+        $error("no partial write burst with reads outstanding");
+        errors++;
+      end
+      quiesce <= 1'b1;
+      waited = 0;
+      while (!idle && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!idle) begin
+        $error("idle not reached under quiesce");
+        errors++;
+      end
+      $display("quiesce: idle %0d cycles after quiesce, %0d quiet W beats", waited, w_quiet);
+      if (strobed_after > 2) begin
+        $error("%0d strobed W beats after quiesce", strobed_after);
+        errors++;
+      end
+      wait_cycles(200);
+      if (arvalid || awvalid || wvalid || u_dut.u_rob.outstanding) begin
+        $error("AXI not quiet while idle");
+        errors++;
+      end
+      reset_dut(1'b0);
+      quiesce <= 1'b0;
+    end else begin
+      reset_dut(1'b1);
+    end
+
+    load("", mode != "reset_keep" && mode != "reset_mem" && mode != "quiesce");
+    if (mode != "normal" && mode != "perf") begin
+      // main-phase memory was not preloaded above
+      int fd;
+      logic [ADDR_W-1:0] addr;
+      logic [LINE_W-1:0] word;
+      fd = $fopen({dir, "/mem_init.txt"}, "r");
+      while ($fscanf(fd, "%h %h\n", addr, word) == 2) u_mem.poke(addr, word);
+      $fclose(fd);
+    end
+    if (cbl_delay > 0) cbl_enable = 1'b0;
+    if (mode == "reset_keep") begin
+      // Old responses reuse IDs that new reads would get, so they drain first
+      blk_enable = 1'b0;
+      release_reset();
+      wait_cycles(lat_max * 2 + 600);
+      blk_enable = 1'b1;
+    end else begin
+      release_reset();
+    end
+    if (cbl_delay > 0) begin
+      wait_cycles(cbl_delay);
+      cbl_enable = 1'b1;
+    end
+    check_main(1'b1);
+
+    if (mode == "perf") begin
+      automatic real rate = real'(ld_index) / real'(last_fire - first_fire + 1);
+      $display("combine rate: %0d lines in %0d cycles, %0.3f lines per cycle", ld_index,
+               last_fire - first_fire + 1, rate);
+      if (rate < 0.95) begin
+        $error("combine rate below 0.95 lines per cycle");
+        errors++;
+      end
+    end
+    if (first_taken == 0) begin
+      $error("no record was offered in the first cycle after reset");
+      errors++;
+    end
+    if (errors == 0) $display("PASS");
+    else $error("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(64'd4 * TIMEOUT * 4);
+    $error("simulation timeout");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,72 @@
+# HARQ buffer manager: unit tests, Murphi models and proof
+HARQ_TB_F := dv/harq/harq_tb.f
+HARQ_BUILD := $(BUILD_DIR)/harq
+
+# name, scenario, mode and memory settings
+HARQ_TESTS := harq_r1 harq_random harq_ooo harq_error harq_stray harq_reset_keep \
+	harq_reset_mem harq_quiesce harq_backpressure harq_perf
+TESTS += $(HARQ_TESTS)
+
+harq_r1_ARGS := r1 normal +lat_min=1 +lat_max=400
+harq_random_ARGS := random normal +lat_min=1 +lat_max=400
+harq_ooo_ARGS := random normal +lat_min=1 +lat_max=40 +ready=100 +ld_ready=100 +cbl_valid=100
+harq_error_ARGS := error normal +lat_min=1 +lat_max=200
+harq_stray_ARGS := stray normal +lat_min=1 +lat_max=300 +stray_r=40 +stray_b=20
+harq_reset_keep_ARGS := reset reset_keep +lat_min=100 +lat_max=400
+harq_reset_mem_ARGS := reset reset_mem +lat_min=100 +lat_max=400
+harq_quiesce_ARGS := quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq_backpressure_ARGS := backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
+harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
+	+cbl_valid=100 +cbl_delay=1200
+
+# $(1) test name
+define harq_test_rule
+test-$(1):
+	@mkdir -p $(HARQ_BUILD)/$(1)
+	$(PYTHON) dv/harq/harq_ref.py --test $(word 1,$($(1)_ARGS)) --seed $(SEED) \
+	  --out $(HARQ_BUILD)/$(1)
+	$$(call sim_test,$(1),$(HARQ_TB_F),tb_harq,+dir=$(CURDIR)/$(HARQ_BUILD)/$(1) \
+	  +mode=$(word 2,$($(1)_ARGS)) $(wordlist 3,20,$($(1)_ARGS)))
+endef
+$(foreach t,$(HARQ_TESTS),$(eval $(call harq_test_rule,$(t))))
+
+# Random start state of the unit; the simulator option comes from the tool include
+TESTS += harq_random_init
+.PHONY: test-harq_random_init
+test-harq_random_init:
+	@if [ -z "$(call sim_random_init,pud_harq)" ]; then \
+	  echo "sim_random_init is not defined by the tool include"; exit 1; fi
+	@mkdir -p $(HARQ_BUILD)/harq_random_init
+	$(PYTHON) dv/harq/harq_ref.py --test random --seed $(SEED) --out $(HARQ_BUILD)/harq_random_init
+	$(call sim_test,harq_random_init,$(HARQ_TB_F),tb_harq,+dir=$(CURDIR)/$(HARQ_BUILD)/harq_random_init \
+	  +mode=normal +lat_min=1 +lat_max=400 $(call sim_random_init,pud_harq))
+
+# Murphi models of the HARQ ordering
+MODEL_JOBS += harq
+HARQ_MODELS := harq_msg harq_pipe
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16
+
+.PHONY: model-harq formal-harq
+model-harq:
+	@mkdir -p $(HARQ_BUILD)/model
+	@for m in $(HARQ_MODELS); do \
+	  $(RUMUR) --output $(HARQ_BUILD)/model/$$m.c model/murphi/$$m.m || exit 1; \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(HARQ_BUILD)/model/$$m $(HARQ_BUILD)/model/$$m.c \
+	    -lpthread || exit 1; \
+	  timeout 300 $(HARQ_BUILD)/model/$$m > $(HARQ_BUILD)/model/$$m.log 2>&1; \
+	  status=$$?; grep "rules fired" $(HARQ_BUILD)/model/$$m.log; \
+	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(HARQ_BUILD)/model/$$m.log; then \
+	    echo "model $$m failed, see $(HARQ_BUILD)/model/$$m.log"; exit 1; \
+	  fi; \
+	  echo "model $$m passed"; \
+	done
+
+# Bounded proof of combine order
+FORMAL_JOBS += harq
+formal-harq:
+	@mkdir -p $(HARQ_BUILD)/formal
+	sby -f -d $(HARQ_BUILD)/formal/harq formal/harq/harq.sby > $(HARQ_BUILD)/formal/sby.log 2>&1; \
+	  status=$$?; tail -n 3 $(HARQ_BUILD)/formal/sby.log; \
+	  [ $$status -eq 0 ] && grep -q "DONE (PASS" $(HARQ_BUILD)/formal/sby.log

@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 20
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D PUD_FORMAL -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
+prep -top harq_formal
+
+[files]
+rtl/include/pud_defs.vh
+rtl/common/pud_ram_1r1w.v
+rtl/common/pud_fifo.v
+rtl/common/pud_skid.v
+rtl/harq/pud_harq_lineq.v
+rtl/harq/pud_harq_hazard.v
+rtl/harq/pud_harq_rd.v
+rtl/harq/pud_harq_rob.v
+rtl/harq/pud_harq_cmb.v
+rtl/harq/pud_harq_wr.v
+rtl/harq/pud_harq.v
+formal/harq/harq_formal.sv

@@ -1,0 +1,395 @@
+// HARQ buffer manager
+//
+// Every code block record enters a hazard table in job order. For a
+// retransmission the read issue prefetches the block's old lines into a
+// reorder buffer, once no older block on the same HARQ region still has
+// writes open. The combine adds old and new values with saturation, hands
+// every line to the engines and passes the lines to write back to the write
+// issue, whose last B response of a block retires it from the table.
+`include "pud_defs.vh"
+
+module pud_harq #(
+    parameter ADDR_W = `PUD_ADDR_W,
+    parameter NLINES_W = `PUD_NLINES_W,
+    parameter LINE_LLRS = `PUD_LINE_LLRS,
+    parameter ID_W = `PUD_HARQ_ID_W,
+    parameter BURST_W = 4,
+    parameter BLOCKS = 8,
+    parameter BLOCK_W = 3,
+    parameter LD_DEPTH = 4,
+    parameter WQ_DEPTH = 40,
+    parameter CMD_DEPTH = 4,
+    parameter COMP_DEPTH = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // block records from the front end
+    input  wire                   s_blk_valid,
+    output wire                   s_blk_ready,
+    input  wire [`PUD_HBLK_W-1:0] s_blk_data,
+
+    // new lines from the UL-SCH rate recovery
+    input  wire                   s_cbl_valid,
+    output wire                   s_cbl_ready,
+    input  wire [LINE_LLRS*8-1:0] s_cbl_data,
+    input  wire                   s_cbl_touched,
+    input  wire                   s_cbl_last,
+
+    // combined lines to the scheduler and engines
+    output wire                   m_ld_valid,
+    input  wire                   m_ld_ready,
+    output wire [LINE_LLRS*8-1:0] m_ld_data,
+    output wire                   m_ld_last,
+
+    // HARQ memory
+    output wire                   m_axi_harq_awvalid,
+    input  wire                   m_axi_harq_awready,
+    output wire [       ID_W-1:0] m_axi_harq_awid,
+    output wire [     ADDR_W-1:0] m_axi_harq_awaddr,
+    output wire [            7:0] m_axi_harq_awlen,
+    output wire [            2:0] m_axi_harq_awsize,
+    output wire [            1:0] m_axi_harq_awburst,
+    output wire                   m_axi_harq_wvalid,
+    input  wire                   m_axi_harq_wready,
+    output wire [LINE_LLRS*8-1:0] m_axi_harq_wdata,
+    output wire [  LINE_LLRS-1:0] m_axi_harq_wstrb,
+    output wire                   m_axi_harq_wlast,
+    input  wire                   m_axi_harq_bvalid,
+    output wire                   m_axi_harq_bready,
+    input  wire [       ID_W-1:0] m_axi_harq_bid,
+    input  wire [            1:0] m_axi_harq_bresp,
+    output wire                   m_axi_harq_arvalid,
+    input  wire                   m_axi_harq_arready,
+    output wire [       ID_W-1:0] m_axi_harq_arid,
+    output wire [     ADDR_W-1:0] m_axi_harq_araddr,
+    output wire [            7:0] m_axi_harq_arlen,
+    output wire [            2:0] m_axi_harq_arsize,
+    output wire [            1:0] m_axi_harq_arburst,
+    input  wire                   m_axi_harq_rvalid,
+    output wire                   m_axi_harq_rready,
+    input  wire [       ID_W-1:0] m_axi_harq_rid,
+    input  wire [LINE_LLRS*8-1:0] m_axi_harq_rdata,
+    input  wire [            1:0] m_axi_harq_rresp,
+    input  wire                   m_axi_harq_rlast,
+
+    // errors, strays and quiesce
+    output wire                   err_valid,
+    output wire [`PUD_SLOT_W-1:0] err_slot,
+    output wire [ `PUD_ERR_W-1:0] err_flags,
+    output wire                   stray_valid,
+    input  wire                   quiesce,
+    output wire                   idle
+);
+
+  localparam ID_COUNT = 1 << ID_W;
+  localparam LINE_W = LINE_LLRS * 8;
+  localparam LINE_BYTES_W = $clog2(LINE_LLRS);
+  localparam [`PUD_ERR_W-1:0] AXI_ERROR = 1 << `PUD_ERR_HARQ_AXI;
+
+  // Block record fields; the block index and last flag are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`PUD_HBLK_W-1:0] blk_record = s_blk_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ADDR_W-1:0] blk_addr = blk_record[`PUD_HBLK_ADDR];
+  wire [`PUD_NLINES_W-1:0] blk_nlines_full = blk_record[`PUD_HBLK_NLINES];
+  wire [NLINES_W-1:0] blk_nlines = blk_nlines_full[NLINES_W-1:0];
+  wire blk_combine = blk_record[`PUD_HBLK_COMBINE];
+  wire [`PUD_SLOT_W-1:0] blk_slot = blk_record[`PUD_HBLK_SLOT];
+
+  wire rd_valid;
+  wire [ADDR_W-1:0] rd_addr;
+  wire [NLINES_W-1:0] rd_nlines;
+  wire rd_combine;
+  wire rd_blocked;
+  wire rd_advance;
+  wire cmb_valid;
+  wire [ADDR_W-1:0] cmb_addr;
+  wire [NLINES_W-1:0] cmb_nlines;
+  wire cmb_combine;
+  wire cmb_advance;
+  wire retire;
+  wire retire_error;
+  wire [`PUD_SLOT_W-1:0] head_slot;
+  wire table_empty;
+
+  pud_harq_hazard #(
+      .BLOCKS  (BLOCKS),
+      .BLOCK_W (BLOCK_W),
+      .ADDR_W  (ADDR_W),
+      .NLINES_W(NLINES_W),
+      .SLOT_W  (`PUD_SLOT_W)
+  ) u_hazard (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_blk_valid  (s_blk_valid),
+      .s_blk_ready  (s_blk_ready),
+      .s_blk_addr   (blk_addr),
+      .s_blk_nlines (blk_nlines),
+      .s_blk_combine(blk_combine),
+      .s_blk_slot   (blk_slot),
+      .rd_valid     (rd_valid),
+      .rd_addr      (rd_addr),
+      .rd_nlines    (rd_nlines),
+      .rd_combine   (rd_combine),
+      .rd_blocked   (rd_blocked),
+      .rd_advance   (rd_advance),
+      .cmb_valid    (cmb_valid),
+      .cmb_addr     (cmb_addr),
+      .cmb_nlines   (cmb_nlines),
+      .cmb_combine  (cmb_combine),
+      .cmb_advance  (cmb_advance),
+      .retire       (retire),
+      .head_slot    (head_slot),
+      .empty        (table_empty)
+  );
+
+  wire [ID_COUNT-1:0] slot_busy;
+  wire alloc;
+  wire [ID_W-1:0] alloc_id;
+  wire [BURST_W:0] alloc_beats;
+  wire ar_busy;
+  wire accept;
+  wire [ID_W-1:0] accept_id;
+
+  pud_harq_rd #(
+      .ADDR_W      (ADDR_W),
+      .NLINES_W    (NLINES_W),
+      .ID_COUNT    (ID_COUNT),
+      .ID_W        (ID_W),
+      .BURST_W     (BURST_W),
+      .LINE_BYTES_W(LINE_BYTES_W)
+  ) u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .quiesce      (quiesce),
+      .rd_valid     (rd_valid),
+      .rd_addr      (rd_addr),
+      .rd_nlines    (rd_nlines),
+      .rd_combine   (rd_combine),
+      .rd_blocked   (rd_blocked),
+      .rd_advance   (rd_advance),
+      .slot_busy    (slot_busy),
+      .alloc        (alloc),
+      .alloc_id     (alloc_id),
+      .alloc_beats  (alloc_beats),
+      .m_axi_arvalid(m_axi_harq_arvalid),
+      .m_axi_arready(m_axi_harq_arready),
+      .m_axi_arid   (m_axi_harq_arid),
+      .m_axi_araddr (m_axi_harq_araddr),
+      .m_axi_arlen  (m_axi_harq_arlen),
+      .m_axi_arsize (m_axi_harq_arsize),
+      .m_axi_arburst(m_axi_harq_arburst),
+      .ar_busy      (ar_busy),
+      .accept       (accept),
+      .accept_id    (accept_id)
+  );
+
+  wire [ID_W-1:0] line_id;
+  wire [BURST_W-1:0] line_beat;
+  wire line_ready;
+  wire line_error;
+  wire line_read;
+  wire [LINE_W-1:0] line_data;
+  wire free;
+  wire reads_open;
+  wire r_stray;
+
+  pud_harq_rob #(
+      .ID_COUNT(ID_COUNT),
+      .ID_W    (ID_W),
+      .BURST_W (BURST_W),
+      .LINE_W  (LINE_W)
+  ) u_rob (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (alloc),
+      .alloc_id    (alloc_id),
+      .alloc_beats (alloc_beats),
+      .accept      (accept),
+      .accept_id   (accept_id),
+      .m_axi_rvalid(m_axi_harq_rvalid),
+      .m_axi_rready(m_axi_harq_rready),
+      .m_axi_rid   (m_axi_harq_rid),
+      .m_axi_rdata (m_axi_harq_rdata),
+      .m_axi_rresp (m_axi_harq_rresp),
+      .m_axi_rlast (m_axi_harq_rlast),
+      .line_id     (line_id),
+      .line_beat   (line_beat),
+      .line_ready  (line_ready),
+      .line_error  (line_error),
+      .line_read   (line_read),
+      .line_data   (line_data),
+      .free        (free),
+      .slot_busy   (slot_busy),
+      .outstanding (reads_open),
+      .r_stray     (r_stray)
+  );
+
+  // New lines pass a register slice so that s_cbl_ready does not wait on the
+  // reorder buffer lookup
+  wire cbl_valid;
+  wire cbl_ready;
+  wire [LINE_W-1:0] cbl_data;
+  wire cbl_touched;
+  wire cbl_last;
+
+  pud_skid #(
+      .WIDTH(LINE_W + 2)
+  ) u_cbl_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_cbl_valid),
+      .s_ready(s_cbl_ready),
+      .s_data ({s_cbl_last, s_cbl_touched, s_cbl_data}),
+      .m_valid(cbl_valid),
+      .m_ready(cbl_ready),
+      .m_data ({cbl_last, cbl_touched, cbl_data})
+  );
+
+  wire wl_push;
+  wire [LINE_W-1:0] wl_data;
+  wire wl_strobe;
+  wire wl_free;
+  wire cmd_push;
+  wire [ADDR_W-1:0] cmd_addr;
+  wire [BURST_W:0] cmd_beats;
+  wire cmd_drop;
+  wire cmd_block_last;
+  wire cmd_error;
+  wire cmd_free;
+  wire cmb_busy;
+
+  pud_harq_cmb #(
+      .ADDR_W      (ADDR_W),
+      .NLINES_W    (NLINES_W),
+      .ID_W        (ID_W),
+      .BURST_W     (BURST_W),
+      .LINE_LLRS   (LINE_LLRS),
+      .LINE_BYTES_W(LINE_BYTES_W),
+      .LD_DEPTH    (LD_DEPTH),
+      .WQ_DEPTH    (WQ_DEPTH),
+      .CMD_DEPTH   (CMD_DEPTH)
+  ) u_cmb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .quiesce       (quiesce),
+      .cmb_valid     (cmb_valid),
+      .cmb_addr      (cmb_addr),
+      .cmb_nlines    (cmb_nlines),
+      .cmb_combine   (cmb_combine),
+      .cmb_advance   (cmb_advance),
+      .s_cbl_valid   (cbl_valid),
+      .s_cbl_ready   (cbl_ready),
+      .s_cbl_data    (cbl_data),
+      .s_cbl_touched (cbl_touched),
+      .s_cbl_last    (cbl_last),
+      .line_id       (line_id),
+      .line_beat     (line_beat),
+      .line_ready    (line_ready),
+      .line_error    (line_error),
+      .line_read     (line_read),
+      .line_data     (line_data),
+      .free          (free),
+      .m_ld_valid    (m_ld_valid),
+      .m_ld_ready    (m_ld_ready),
+      .m_ld_data     (m_ld_data),
+      .m_ld_last     (m_ld_last),
+      .wl_push       (wl_push),
+      .wl_data       (wl_data),
+      .wl_strobe     (wl_strobe),
+      .wl_free       (wl_free),
+      .cmd_push      (cmd_push),
+      .cmd_addr      (cmd_addr),
+      .cmd_beats     (cmd_beats),
+      .cmd_drop      (cmd_drop),
+      .cmd_block_last(cmd_block_last),
+      .cmd_error     (cmd_error),
+      .cmd_free      (cmd_free),
+      .busy          (cmb_busy)
+  );
+
+  wire b_stray;
+  wire wr_busy;
+  wire wr_pending;
+
+  pud_harq_wr #(
+      .ADDR_W      (ADDR_W),
+      .ID_W        (ID_W),
+      .BURST_W     (BURST_W),
+      .LINE_W      (LINE_W),
+      .LINE_BYTES_W(LINE_BYTES_W),
+      .WQ_DEPTH    (WQ_DEPTH),
+      .CMD_DEPTH   (CMD_DEPTH),
+      .COMP_DEPTH  (COMP_DEPTH)
+  ) u_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .quiesce       (quiesce),
+      .wl_push       (wl_push),
+      .wl_data       (wl_data),
+      .wl_strobe     (wl_strobe),
+      .wl_free       (wl_free),
+      .cmd_push      (cmd_push),
+      .cmd_addr      (cmd_addr),
+      .cmd_beats     (cmd_beats),
+      .cmd_drop      (cmd_drop),
+      .cmd_block_last(cmd_block_last),
+      .cmd_error     (cmd_error),
+      .cmd_free      (cmd_free),
+      .m_axi_awvalid (m_axi_harq_awvalid),
+      .m_axi_awready (m_axi_harq_awready),
+      .m_axi_awid    (m_axi_harq_awid),
+      .m_axi_awaddr  (m_axi_harq_awaddr),
+      .m_axi_awlen   (m_axi_harq_awlen),
+      .m_axi_awsize  (m_axi_harq_awsize),
+      .m_axi_awburst (m_axi_harq_awburst),
+      .m_axi_wvalid  (m_axi_harq_wvalid),
+      .m_axi_wready  (m_axi_harq_wready),
+      .m_axi_wdata   (m_axi_harq_wdata),
+      .m_axi_wstrb   (m_axi_harq_wstrb),
+      .m_axi_wlast   (m_axi_harq_wlast),
+      .m_axi_bvalid  (m_axi_harq_bvalid),
+      .m_axi_bready  (m_axi_harq_bready),
+      .m_axi_bid     (m_axi_harq_bid),
+      .m_axi_bresp   (m_axi_harq_bresp),
+      .retire        (retire),
+      .retire_error  (retire_error),
+      .r_stray       (r_stray),
+      .b_stray       (b_stray),
+      .busy          (wr_busy),
+      .pending       (wr_pending)
+  );
+
+  // Events and idle
+  reg err_valid_reg;
+  reg [`PUD_SLOT_W-1:0] err_slot_reg;
+  reg stray_valid_reg;
+  reg idle_reg;
+
+  wire axi_quiet = !ar_busy && !reads_open && !wr_busy;
+  wire drained = table_empty && !cmb_busy && !wr_pending && !m_ld_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg   <= 1'b0;
+      stray_valid_reg <= 1'b0;
+      idle_reg        <= 1'b0;
+    end else begin
+      err_valid_reg   <= retire && retire_error;
+      stray_valid_reg <= r_stray || b_stray;
+      idle_reg        <= axi_quiet && (quiesce || drained);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire) err_slot_reg <= head_slot;
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_slot = err_slot_reg;
+  assign err_flags = AXI_ERROR;
+  assign stray_valid = stray_valid_reg;
+  assign idle = idle_reg;
+
+endmodule

@@ -1,0 +1,106 @@
+// HARQ prefetch issue: one AR burst per free reorder slot, IDs in rotation
+module pud_harq_rd #(
+    parameter ADDR_W = 40,
+    parameter NLINES_W = 10,
+    parameter ID_COUNT = 32,
+    parameter ID_W = 5,
+    parameter BURST_W = 4,
+    parameter LINE_BYTES_W = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire quiesce,
+
+    // block at the prefetch pointer
+    input  wire                rd_valid,
+    input  wire [  ADDR_W-1:0] rd_addr,
+    input  wire [NLINES_W-1:0] rd_nlines,
+    input  wire                rd_combine,
+    input  wire                rd_blocked,
+    output wire                rd_advance,
+
+    // reorder slot allocation
+    input  wire [ID_COUNT-1:0] slot_busy,
+    output wire                alloc,
+    output wire [    ID_W-1:0] alloc_id,
+    output wire [   BURST_W:0] alloc_beats,
+
+    // AR channel
+    output wire              m_axi_arvalid,
+    input  wire              m_axi_arready,
+    output wire [  ID_W-1:0] m_axi_arid,
+    output wire [ADDR_W-1:0] m_axi_araddr,
+    output wire [       7:0] m_axi_arlen,
+    output wire [       2:0] m_axi_arsize,
+    output wire [       1:0] m_axi_arburst,
+
+    output wire            ar_busy,
+    output wire            accept,
+    output wire [ID_W-1:0] accept_id
+);
+
+  localparam BURSTS_W = NLINES_W - BURST_W;
+  localparam [BURST_W-1:0] BEAT_LAST = {BURST_W{1'b1}};
+  localparam [2:0] BEAT_SIZE = LINE_BYTES_W;
+  localparam [1:0] BURST_INCR = 2'b01;
+
+  reg [BURSTS_W-1:0] burst_reg;
+  reg [ID_W-1:0] next_id_reg;
+  reg arvalid_reg;
+  reg [ID_W-1:0] arid_reg;
+  reg [ADDR_W-1:0] araddr_reg;
+  reg [BURST_W-1:0] arlen_reg;
+
+  // Burst geometry
+  wire [NLINES_W-1:0] line_last = rd_nlines - 1'b1;
+  wire [BURSTS_W-1:0] burst_last = line_last[NLINES_W-1:BURST_W];
+  wire final_burst = (burst_reg == burst_last);
+  wire [BURST_W-1:0] beats_minus_one = final_burst ? line_last[BURST_W-1:0] : BEAT_LAST;
+  wire [ADDR_W-1:0] burst_offset = {
+    {(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}}, burst_reg, {(BURST_W + LINE_BYTES_W) {1'b0}}
+  };
+
+  // Issue decision
+  wire skip = rd_valid && !rd_combine;
+  wire ar_free = !arvalid_reg || m_axi_arready;
+  wire issue = rd_valid && rd_combine && !rd_blocked && !quiesce && ar_free && !slot_busy[next_id_reg];
+
+  assign rd_advance = skip || (issue && final_burst);
+  assign alloc = issue;
+  assign alloc_id = next_id_reg;
+  assign alloc_beats = {1'b0, beats_minus_one} + 1'b1;
+
+  assign m_axi_arvalid = rst_n && arvalid_reg;
+  assign m_axi_arid = arid_reg;
+  assign m_axi_araddr = araddr_reg;
+  assign m_axi_arlen = {{(8 - BURST_W) {1'b0}}, arlen_reg};
+  assign m_axi_arsize = BEAT_SIZE;
+  assign m_axi_arburst = BURST_INCR;
+  assign ar_busy = arvalid_reg;
+  assign accept = m_axi_arvalid && m_axi_arready;
+  assign accept_id = arid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_reg   <= {BURSTS_W{1'b0}};
+      next_id_reg <= {ID_W{1'b0}};
+      arvalid_reg <= 1'b0;
+    end else begin
+      if (m_axi_arready) arvalid_reg <= 1'b0;
+      if (issue) begin
+        arvalid_reg <= 1'b1;
+        next_id_reg <= next_id_reg + 1'b1;
+        burst_reg   <= final_burst ? {BURSTS_W{1'b0}} : burst_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      arid_reg   <= next_id_reg;
+      araddr_reg <= rd_addr + burst_offset;
+      arlen_reg  <= beats_minus_one;
+    end
+  end
+
+endmodule

@@ -1,0 +1,151 @@
+// HARQ reorder buffer: one slot of BURST lines per read ID
+//
+// R beats land in the slot of their ID in beat order, so bursts may return in
+// any order across IDs. A burst opens when its AR is accepted, and a beat whose
+// ID has no open burst is accepted and dropped as a stray. A slot stays busy
+// until the combine has used its last line, because the read issue hands the
+// ID out again as soon as it is free.
+module pud_harq_rob #(
+    parameter ID_COUNT = 32,
+    parameter ID_W = 5,
+    parameter BURST_W = 4,
+    parameter LINE_W = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // allocation by the read issue, then AR acceptance
+    input wire             alloc,
+    input wire [ ID_W-1:0] alloc_id,
+    input wire [BURST_W:0] alloc_beats,
+    input wire             accept,
+    input wire [ ID_W-1:0] accept_id,
+
+    // R channel
+    input  wire              m_axi_rvalid,
+    output wire              m_axi_rready,
+    input  wire [  ID_W-1:0] m_axi_rid,
+    input  wire [LINE_W-1:0] m_axi_rdata,
+    // Only the error bit of rresp counts, and the beat count closes a burst, so
+    // rlast is left to the checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       1:0] m_axi_rresp,
+    input  wire              m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // combine side
+    input  wire [   ID_W-1:0] line_id,
+    input  wire [BURST_W-1:0] line_beat,
+    output wire               line_ready,
+    output wire               line_error,
+    input  wire               line_read,
+    output wire [ LINE_W-1:0] line_data,
+    input  wire               free,
+
+    output wire [ID_COUNT-1:0] slot_busy,
+    output wire                outstanding,
+    output wire                r_stray
+);
+
+  localparam ROB_W = ID_W + BURST_W;
+
+  reg [ID_COUNT-1:0] busy_reg;
+  reg [ID_COUNT-1:0] open_reg;
+  reg [ID_COUNT-1:0] error_reg;
+  reg [BURST_W:0] count_reg[0:ID_COUNT-1];
+  reg [BURST_W:0] beats_reg[0:ID_COUNT-1];
+  reg [ID_COUNT-1:0] final_reg;
+
+  // R beats are registered first, with the open state of their ID as it was
+  // when they arrived. A burst closed by the beat in the stage counts as
+  // closed, and one opened in the same cycle does not count yet.
+  reg beat_valid_reg;
+  reg beat_open_reg;
+  reg [ID_W-1:0] beat_id_reg;
+  reg beat_error_reg;
+  reg [LINE_W-1:0] beat_data_reg;
+
+  wire r_beat = m_axi_rvalid && m_axi_rready;
+  wire r_take = beat_valid_reg && beat_open_reg;
+  wire [BURST_W-1:0] r_index = count_reg[beat_id_reg][BURST_W-1:0];
+  wire r_close = r_take && final_reg[beat_id_reg];
+  wire arrive_open = open_reg[m_axi_rid] && !(r_close && (beat_id_reg == m_axi_rid));
+
+  assign m_axi_rready = rst_n;
+  assign r_stray = beat_valid_reg && !beat_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) beat_valid_reg <= 1'b0;
+    else beat_valid_reg <= r_beat;
+  end
+
+  always @(posedge clk) begin
+    if (r_beat) begin
+      beat_open_reg  <= arrive_open;
+      beat_id_reg    <= m_axi_rid;
+      beat_error_reg <= m_axi_rresp[1];
+      beat_data_reg  <= m_axi_rdata;
+    end
+  end
+
+  // A failed beat reads as zeros
+  wire [LINE_W-1:0] write_data = beat_error_reg ? {LINE_W{1'b0}} : beat_data_reg;
+  wire [ ROB_W-1:0] write_addr = {beat_id_reg, r_index};
+
+  pud_ram_1r1w #(
+      .DEPTH(ID_COUNT << BURST_W),
+      .WIDTH(LINE_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (r_take),
+      .wr_addr(write_addr),
+      .wr_data(write_data),
+      .rd_en  (line_read),
+      .rd_addr({line_id, line_beat}),
+      .rd_data(line_data)
+  );
+
+  assign line_ready  = busy_reg[line_id] && (count_reg[line_id] > {1'b0, line_beat});
+  assign line_error  = error_reg[line_id];
+  assign slot_busy   = busy_reg;
+  assign outstanding = (|open_reg) || beat_valid_reg;
+
+  // Slot state; each slot works out its own next count and whether its next
+  // beat is the last, so the R path only selects one bit per slot
+  genvar slot;
+  generate
+    for (slot = 0; slot < ID_COUNT; slot = slot + 1) begin : g_slot
+      wire take = r_take && (beat_id_reg == slot);
+      wire [BURST_W:0] count_next = count_reg[slot] + 1'b1;
+      wire [BURST_W:0] count_after = count_reg[slot] + {{(BURST_W - 1) {1'b0}}, 2'd2};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          busy_reg[slot]  <= 1'b0;
+          open_reg[slot]  <= 1'b0;
+          error_reg[slot] <= 1'b0;
+          final_reg[slot] <= 1'b0;
+          count_reg[slot] <= {(BURST_W + 1) {1'b0}};
+          beats_reg[slot] <= {(BURST_W + 1) {1'b0}};
+        end else begin
+          if (take) begin
+            count_reg[slot] <= count_next;
+            final_reg[slot] <= (count_after == beats_reg[slot]);
+            if (beat_error_reg) error_reg[slot] <= 1'b1;
+            if (final_reg[slot]) open_reg[slot] <= 1'b0;
+          end
+          if (free && (line_id == slot)) busy_reg[slot] <= 1'b0;
+          if (accept && (accept_id == slot)) open_reg[slot] <= 1'b1;
+          if (alloc && (alloc_id == slot)) begin
+            busy_reg[slot]  <= 1'b1;
+            error_reg[slot] <= 1'b0;
+            final_reg[slot] <= (alloc_beats == 1);
+            count_reg[slot] <= {(BURST_W + 1) {1'b0}};
+            beats_reg[slot] <= alloc_beats;
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,274 @@
+// HARQ write-back issue: whole bursts under one write ID, in combine order
+//
+// An AW is raised only once every line of its burst is queued, so a burst
+// never waits on the rate recovery. Every write uses the same ID, which keeps
+// writes to one region in job order and lets B responses retire blocks in
+// order. A burst whose lines are all untouched is dropped without an AW.
+module pud_harq_wr #(
+    parameter ADDR_W = 40,
+    parameter ID_W = 5,
+    parameter BURST_W = 4,
+    parameter LINE_W = 256,
+    parameter LINE_BYTES_W = 5,
+    parameter WQ_DEPTH = 40,
+    parameter CMD_DEPTH = 4,
+    parameter COMP_DEPTH = 32
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire quiesce,
+
+    // combined lines and burst commands
+    input  wire              wl_push,
+    input  wire [LINE_W-1:0] wl_data,
+    input  wire              wl_strobe,
+    output wire              wl_free,
+    input  wire              cmd_push,
+    input  wire [ADDR_W-1:0] cmd_addr,
+    input  wire [ BURST_W:0] cmd_beats,
+    input  wire              cmd_drop,
+    input  wire              cmd_block_last,
+    input  wire              cmd_error,
+    output wire              cmd_free,
+
+    // AW, W and B channels
+    output wire                m_axi_awvalid,
+    input  wire                m_axi_awready,
+    output wire [    ID_W-1:0] m_axi_awid,
+    output wire [  ADDR_W-1:0] m_axi_awaddr,
+    output wire [         7:0] m_axi_awlen,
+    output wire [         2:0] m_axi_awsize,
+    output wire [         1:0] m_axi_awburst,
+    output wire                m_axi_wvalid,
+    input  wire                m_axi_wready,
+    output wire [  LINE_W-1:0] m_axi_wdata,
+    output wire [LINE_W/8-1:0] m_axi_wstrb,
+    output wire                m_axi_wlast,
+    input  wire                m_axi_bvalid,
+    output wire                m_axi_bready,
+    input  wire [    ID_W-1:0] m_axi_bid,
+    // Only the error bit of bresp counts
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // block retirement
+    output wire retire,
+    output wire retire_error,
+
+    input  wire r_stray,
+    output wire b_stray,
+    output wire busy,
+    output wire pending
+);
+
+  localparam [ID_W-1:0] WRITE_ID = {ID_W{1'b0}};
+  localparam [2:0] BEAT_SIZE = LINE_BYTES_W;
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam CMD_W = ADDR_W + BURST_W + 4;
+  localparam WCMD_W = BURST_W + 2;
+  localparam COMP_W = 3;
+  localparam COMP_LEVEL_W = $clog2(COMP_DEPTH + 1);
+  localparam WQ_LEVEL_W = $clog2(WQ_DEPTH + 1);
+  localparam CMD_LEVEL_W = $clog2(CMD_DEPTH + 1);
+
+  wire [ WQ_LEVEL_W-1:0] wl_level_unused;
+  wire [CMD_LEVEL_W-1:0] cmd_level_unused;
+  localparam OUT_W = LINE_W + LINE_W / 8 + 1;
+
+  // Line queue
+  wire wq_valid;
+  wire wq_pop;
+  wire [LINE_W-1:0] wq_data;
+  wire wq_strobe;
+  wire wq_ready_unused;
+
+  pud_harq_lineq #(
+      .WIDTH(LINE_W + 1),
+      .DEPTH(WQ_DEPTH)
+  ) u_line_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(wl_push),
+      .s_ready(wq_ready_unused),
+      .s_data ({wl_strobe, wl_data}),
+      .m_valid(wq_valid),
+      .m_ready(wq_pop),
+      .m_data ({wq_strobe, wq_data}),
+      .level  (wl_level_unused)
+  );
+
+  // Burst commands
+  wire cmd_valid;
+  wire cmd_pop;
+  wire [ADDR_W-1:0] head_addr;
+  wire [BURST_W:0] head_beats;
+  wire head_drop;
+  wire head_block_last;
+  wire head_error;
+  wire cmd_ready_unused;
+
+  pud_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cmd_push),
+      .s_ready(cmd_ready_unused),
+      .s_data ({cmd_addr, cmd_beats, cmd_drop, cmd_block_last, cmd_error}),
+      .m_valid(cmd_valid),
+      .m_ready(cmd_pop),
+      .m_data ({head_addr, head_beats, head_drop, head_block_last, head_error}),
+      .level  (cmd_level_unused)
+  );
+
+  // Per-burst W bookkeeping
+  wire wcmd_ready;
+  wire [CMD_LEVEL_W-1:0] wcmd_level_unused;
+  wire wcmd_valid;
+  wire wcmd_pop;
+  wire [BURST_W:0] wcmd_beats;
+  wire wcmd_drop;
+
+  pud_fifo #(
+      .WIDTH(WCMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_wcmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cmd_pop),
+      .s_ready(wcmd_ready),
+      .s_data ({head_beats, head_drop}),
+      .m_valid(wcmd_valid),
+      .m_ready(wcmd_pop),
+      .m_data ({wcmd_beats, wcmd_drop}),
+      .level  (wcmd_level_unused)
+  );
+
+  // Completions in burst order
+  wire comp_ready;
+  wire comp_valid;
+  wire comp_pop;
+  wire comp_needs_b;
+  wire comp_block_last;
+  wire comp_error;
+  wire [COMP_LEVEL_W-1:0] comp_level_unused;
+
+  pud_fifo #(
+      .WIDTH(COMP_W),
+      .DEPTH(COMP_DEPTH)
+  ) u_comp_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cmd_pop),
+      .s_ready(comp_ready),
+      .s_data ({!head_drop, head_block_last, head_error}),
+      .m_valid(comp_valid),
+      .m_ready(comp_pop),
+      .m_data ({comp_needs_b, comp_block_last, comp_error}),
+      .level  (comp_level_unused)
+  );
+
+  // AW stage
+  reg awvalid_reg;
+  reg [ADDR_W-1:0] awaddr_reg;
+  reg [BURST_W-1:0] awlen_reg;
+
+  wire aw_free = !awvalid_reg || m_axi_awready;
+  wire aw_load = cmd_valid && !head_drop && !quiesce && aw_free && wcmd_ready && comp_ready;
+  wire drop_pass = cmd_valid && head_drop && wcmd_ready && comp_ready;
+  assign cmd_pop = aw_load || drop_pass;
+  assign cmd_free = cmd_pop;
+
+  assign m_axi_awvalid = rst_n && awvalid_reg;
+  assign m_axi_awid = WRITE_ID;
+  assign m_axi_awaddr = awaddr_reg;
+  assign m_axi_awlen = {{(8 - BURST_W) {1'b0}}, awlen_reg};
+  assign m_axi_awsize = BEAT_SIZE;
+  assign m_axi_awburst = BURST_INCR;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid_reg <= 1'b0;
+    end else begin
+      if (m_axi_awready) awvalid_reg <= 1'b0;
+      if (aw_load) awvalid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_load) begin
+      awaddr_reg <= head_addr;
+      awlen_reg  <= head_beats[BURST_W-1:0] - 1'b1;
+    end
+  end
+
+  // W stage; beats that leave under quiesce have every strobe off
+  reg [BURST_W:0] beat_reg;
+  wire out_ready;
+  wire beat_last = ((beat_reg + 1'b1) == wcmd_beats);
+  wire out_push = wcmd_valid && !wcmd_drop && wq_valid && out_ready;
+  wire line_drop = wcmd_valid && wcmd_drop && wq_valid;
+  wire line_done = out_push || line_drop;
+  wire [LINE_W/8-1:0] strobe = (wq_strobe && !quiesce) ? {(LINE_W / 8) {1'b1}} : {(LINE_W / 8) {1'b0}};
+
+  assign wq_pop   = line_done;
+  assign wl_free  = line_done;
+  assign wcmd_pop = line_done && beat_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_reg <= {(BURST_W + 1) {1'b0}};
+    end else if (line_done) begin
+      beat_reg <= beat_last ? {(BURST_W + 1) {1'b0}} : beat_reg + 1'b1;
+    end
+  end
+
+  pud_skid #(
+      .WIDTH(OUT_W)
+  ) u_w_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(out_push),
+      .s_ready(out_ready),
+      .s_data ({beat_last, strobe, wq_data}),
+      .m_valid(m_axi_wvalid),
+      .m_ready(m_axi_wready),
+      .m_data ({m_axi_wlast, m_axi_wstrb, m_axi_wdata})
+  );
+
+  // B responses; a stray R beat in the same cycle goes first
+  reg [COMP_LEVEL_W-1:0] b_open_reg;
+  reg error_reg;
+
+  wire b_match = (m_axi_bid == WRITE_ID) && (b_open_reg != {COMP_LEVEL_W{1'b0}});
+  assign m_axi_bready = rst_n && !r_stray && (!b_match || (comp_valid && comp_needs_b));
+  wire b_beat = m_axi_bvalid && m_axi_bready;
+  wire b_take = b_beat && b_match;
+  assign b_stray  = b_beat && !b_match;
+
+  assign comp_pop = comp_valid && (!comp_needs_b || b_take);
+  wire b_error = b_take && m_axi_bresp[1];
+  wire block_error = error_reg || comp_error || b_error;
+
+  assign retire = comp_pop && comp_block_last;
+  assign retire_error = block_error;
+
+  // A write counts once its AW is accepted
+  wire b_open_inc = m_axi_awvalid && m_axi_awready;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_open_reg <= {COMP_LEVEL_W{1'b0}};
+      error_reg  <= 1'b0;
+    end else begin
+      if (b_open_inc && !b_take) b_open_reg <= b_open_reg + 1'b1;
+      else if (b_take && !b_open_inc) b_open_reg <= b_open_reg - 1'b1;
+      if (comp_pop) error_reg <= comp_block_last ? 1'b0 : block_error;
+    end
+  end
+
+  assign busy = awvalid_reg || wcmd_valid || m_axi_wvalid || (b_open_reg != {COMP_LEVEL_W{1'b0}});
+  assign pending = cmd_valid || wq_valid || comp_valid;
+
+endmodule
