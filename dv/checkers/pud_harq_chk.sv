@@ -9,6 +9,7 @@ module pud_harq_chk #(
     input wire clk,
     input wire rst_n,
     input wire quiesce,
+    input wire idle,
 
     input wire                   s_blk_valid,
     input wire                   s_blk_ready,
@@ -365,6 +366,15 @@ module pud_harq_chk #(
       ld_expected_valid && m_ld_data === ld_expected && m_ld_last == ld_expected_last)
   else $error("pud_harq: m_ld line differs from the combine of the accepted lines");
 
+  // Idle means the AXI side is quiet, and under quiesce it stays quiet
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !(awvalid || wvalid || arvalid))
+  else $error("pud_harq: AXI request while idle");
+
+  a_idle_stays_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce && idle |=> !(awvalid || wvalid || arvalid))
+  else $error("pud_harq: AXI request after idle under quiesce");
+
   c_quiesce_with_reads :
   cover property (@(posedge clk) disable iff (!rst_n) quiesce && arvalid);
 
@@ -380,6 +390,7 @@ bind pud_harq pud_harq_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .quiesce      (quiesce),
+    .idle         (idle),
     .s_blk_valid  (s_blk_valid),
     .s_blk_ready  (s_blk_ready),
     .blk_addr     (blk_addr),
