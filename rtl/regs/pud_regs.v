@@ -135,7 +135,7 @@ module pud_regs #(
 
   assign s_axil_awready = rst_n && !aw_full_reg;
   assign s_axil_wready  = rst_n && !w_full_reg;
-  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bvalid  = rst_n && bvalid_reg;
   assign s_axil_bresp   = RESP_OKAY;
 
   always @(posedge clk) begin
@@ -336,7 +336,7 @@ module pud_regs #(
   endgenerate
 
   assign s_axil_arready = rst_n && !rvalid_reg;
-  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rvalid  = rst_n && rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = RESP_OKAY;
 
