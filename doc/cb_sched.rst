@@ -76,8 +76,9 @@ vacuous.
 
 The bound checker ``pud_cb_sched_chk`` asserts the same two properties in
 simulation for the real engine, with a decode bound of
-``ITER_LIMIT x 328 + 196`` cycles from the engine chapter plus the 7 cycles
-of the scheduler.
+``ITER_LIMIT x 328 + 196`` cycles from the engine chapter, plus the 7 cycles
+of the scheduler and one cycle for each of the block's ``ceil(K' / 64)``
+output beats.
 
 Quiesce and reset
 -----------------

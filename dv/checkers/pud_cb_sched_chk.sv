@@ -38,6 +38,7 @@ module pud_cb_sched_chk #(
   // Block identity (SLOT and CB) and iteration limit in dispatch order
   logic [11:0] order_id[$];
   logic [`PUD_ITER_W-1:0] order_limit[$];
+  integer order_beats[$];
   integer loaded;
   integer age[$];
   logic [11:0] head_id;
@@ -54,6 +55,7 @@ module pud_cb_sched_chk #(
     if (!rst_n) begin
       order_id.delete();
       order_limit.delete();
+      order_beats.delete();
       age.delete();
       loaded = 0;
     end else begin
@@ -67,19 +69,21 @@ module pud_cb_sched_chk #(
       if (retire && order_id.size() > 0) begin
         void'(order_id.pop_front());
         void'(order_limit.pop_front());
+        void'(order_beats.pop_front());
         if (age.size() > 0) void'(age.pop_front());
         loaded = loaded - 1;
       end
       if (dispatch) begin
         order_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
         order_limit.push_back(s_ecmd_data[`PUD_ECMD_ITER_LIMIT]);
+        order_beats.push_back((s_ecmd_data[`PUD_ECMD_KP] + 63) / 64);
       end
     end
     head_known = order_id.size() > 0;
     head_id = head_known ? order_id[0] : 12'd0;
     head_age = (age.size() > 0) ? age[0] : 0;
     head_bound = (order_limit.size() > 0) ?
-        order_limit[0] * ITER_CYCLES + FIXED_CYCLES + SCHED_CYCLES : 0;
+        order_limit[0] * ITER_CYCLES + FIXED_CYCLES + SCHED_CYCLES + order_beats[0] : 0;
   end
 
   a_retire_order :
