@@ -1,0 +1,408 @@
+UCI rate recovery
+=================
+
+``pud_uci_rr`` turns the LLR stream of one UCI class (HARQ-ACK, CSI part 1
+or CSI part 2) back into soft values of the code word before rate matching.
+The top level has one instance per class. Payloads of 1 to 11 bits are folded
+as they arrive into a small bank of wide accumulators. Polar payloads pass
+through a triangle staging buffer that undoes the interleave of coded bits,
+and the resulting row runs are accumulated into a segment buffer at
+sub-block deinterleaved addresses, so the readout produces the code word in
+natural order at 32 values per cycle.
+
+Every value is the exact sum of the LLRs that fold onto it, and it is
+saturated once, to [-127, 127], when it leaves the unit. The result therefore
+does not depend on the order in which LLRs are added.
+
+Ports
+-----
+
+=====================  =====  ==============================  ====================================================
+signal                 dir    width                           meaning
+=====================  =====  ==============================  ====================================================
+``clk``                in     1                               clock
+``rst_n``              in     1                               synchronous active-low reset
+``s_job_valid``        in     1                               job record offered
+``s_job_ready``        out    1                               job record taken
+``s_job_data``         in     ``PUD_UJOB_W``                  job record, fields ``PUD_UJOB_*``
+``s_llr_valid``        in     1                               LLR group offered
+``s_llr_ready``        out    1                               LLR group taken
+``s_llr_data``         in     ``8 LLR_LANES``                 LLR ``k`` of the group in bits ``8k+7:8k``
+``s_llr_scr``          in     ``LLR_LANES``                   scrambling bit of LLR ``k`` in bit ``k``
+``s_llr_cnt``          in     ``clog2(LLR_LANES + 1)``        valid LLRs, lanes 0 to ``cnt - 1``, 1 to LLR_LANES
+``s_llr_last``         in     1                               the group holds the job's last LLR of this class
+``m_axis_tvalid``      out    1                               output beat offered
+``m_axis_tready``      in     1                               output beat taken
+``m_axis_tdata``       out    ``8 UCI_LANES``                 value ``32 b + k`` of the packet in bits ``8k+7:8k`` of beat ``b``
+``m_axis_tkeep``       out    ``UCI_LANES``                   valid lanes, all set except on a packet's last beat
+``m_axis_tuser``       out    ``PUD_UCI_USER_W``              {abort, segment index, TAG}
+``m_axis_tlast``       out    1                               last beat of a packet
+``done_valid``         out    1                               one-cycle pulse, the job is finished in this class
+``done_slot``          out    ``PUD_SLOT_W``                  slot of the finished job
+``quiesce``            in     1                               quiesce request
+``idle``               out    1                               no job or packet held inside the unit
+=====================  =====  ==============================  ====================================================
+
+``LLR_LANES`` is 16 in the large build and 8 in the small one. ``UCI_LANES``
+must be 32, because the segment buffer has 32 banks.
+
+Job record
+----------
+
+The front end sends one record per accepted job, in ring order.
+
+============  =================================================================
+field         meaning
+============  =================================================================
+``SLOT``      job slot, returned on ``done_slot``
+``TAG``       job tag, returned in ``tuser``
+``MODE``      ``PUD_UCI_NONE``, ``PUD_UCI_SMALL``, ``PUD_UCI_RM`` or ``PUD_UCI_POLAR``
+``OBITS``     payload bits O (1 or 2 for SMALL)
+``ETOTAL``    LLRs of the class in the job
+``TWO_SEG``   polar payload with two segments
+``NLOG2``     log2 of the polar mother code length N, 5 to 10
+``ESEG``      rate-matched length E of one polar segment, at most 8192
+``RM_TYPE``   ``PUD_RM_REPEAT``, ``PUD_RM_PUNCTURE`` or ``PUD_RM_SHORTEN``
+``TRI_T``     side T of the coded-bit interleaver triangle, smallest T with T (T + 1) / 2 >= E
+``QM``        modulation order, 1, 2, 4, 6 or 8
+``DROP``      the class is dropped in this job (CSI part 2 of a part-1 pass)
+============  =================================================================
+
+The unit uses the fields as given and checks none of them. The front end
+must send RM_TYPE ``PUD_RM_REPEAT`` exactly when E >= N.
+
+Class stream
+------------
+
+A job of mode SMALL, RM or POLAR (with DROP clear) takes exactly the groups of
+its class stream up to and including the group with ``last`` set. The stream
+must carry ETOTAL LLRs for it, at least ``ESEG`` for one segment and ``2
+ESEG`` for two. A job of mode NONE, or with DROP set, takes no group at all,
+so the demultiplexer must send nothing for it. Groups of the next job may
+follow the last group at once.
+
+Soft values are in [-127, 127] and positive for bit 0. The LLRs on the stream
+are already descrambled. The scrambling bits are used only by the 1-bit
+payload.
+
+Small payloads
+--------------
+
+For 1 and 2 bits the encoded sequence c of 38.212, 5.3.3.1 and 5.3.3.2 is
+repeated by rate matching (38.212, 5.4.3), so LLR ``n`` of the job carries
+position ``n mod Q`` of c, with Q = Qm for 1 bit and Q = 3 Qm for 2 bits. The
+unit keeps one accumulator per output value and adds each LLR to the value
+its position names.
+
+=======  ===========================================================  ===============
+bits     position ``p`` of c (0 to Q - 1)                               output values
+=======  ===========================================================  ===============
+1        ``p = 0`` is c0, ``p = 1`` is the placeholder y, others x      c0
+2        ``p mod Qm = 0`` is c0, c2, c1 for ``p div Qm`` = 0, 1, 2      c0, c1, c2
+2        ``p mod Qm = 1`` is c1, c0, c2 for ``p div Qm`` = 0, 1, 2      (same)
+2        other positions are x                                          (same)
+=======  ===========================================================  ===============
+
+For Qm = 1 and 2 bits the sequence is c0, c1, c2. For example, with 2 bits
+and Qm = 4 the 12 positions are c0, c1, x, x, c2, c0, x, x, c1, c2, x, x.
+
+An x position contributes nothing. A y position is added to c0 with the sign
+``(-1)^(s_prev XOR s_y)``, where ``s_y`` is the scrambling bit of the y LLR
+and ``s_prev`` that of the LLR just before it (the c0 LLR of the same
+modulation symbol). The reason is that 38.211, 6.3.1.1 sends y as a copy of
+the scrambled bit before it, so after descrambling with its own bit the y LLR
+stands for ``c0 XOR s_prev XOR s_y``.
+
+For 3 to 11 bits (mode RM) LLR ``n`` is added to value ``n mod 32`` of the
+Reed-Muller code word, and the packet has 32 values.
+
+The accumulators are 29 bits wide, which holds the exact sum of 2^21 LLRs.
+The packet holds ``sat(acc)`` where ``sat(x) = min(127, max(-127, x))``.
+
+Polar payloads
+--------------
+
+With two segments, segment ``r`` (0 or 1) takes LLRs ``r ESEG`` to ``(r + 1)
+ESEG - 1`` of the job. Every LLR past the last segment is discarded.
+
+Inside a segment the unit undoes 38.212, 5.4.1 with ``I_BIL = 1``, in three
+steps.
+
+Triangle
+~~~~~~~~
+
+The transmitter writes e row by row into a triangle whose row ``i`` (0 to T -
+1) has ``T - i`` columns and reads it column by column, skipping the positions
+past E. Row ``i`` starts at ``S_i = i T - i (i - 1) / 2`` in e. The unit
+counts the received LLRs down the columns of the same triangle, so LLR ``f``
+of the segment lands on row ``i`` and column ``j``, which is ``e_k`` with ``k =
+S_i + j``. Column ``j`` holds ``L_j`` LLRs, and with ``Z = T (T + 1) / 2 - E``
+the lengths are
+
+- ``m`` the largest integer with ``m (m + 1) / 2 <= Z`` (m is at most 15),
+- ``iE = T - 1 - m``, the last row that holds any LLR,
+- ``cE = m - (Z - m (m + 1) / 2)``, the last column of row ``iE``,
+- ``L_j = min(T - j, iE) + (1 if j <= cE else 0)``.
+
+For example E = 20 gives T = 6 and Z = 1, so m = 1, iE = 4, cE = 1, and the
+column lengths are 5, 5, 4, 3, 2, 1 (row 5, a single position, is empty).
+
+Bit selection
+~~~~~~~~~~~~~
+
+N is ``2^NLOG2`` and E the segment length. ``e_k`` stands for ``y_n`` with
+
+==============  ==================  ================================================
+RM_TYPE         n                    positions that receive no LLR
+==============  ==================  ================================================
+repetition      ``k mod N``          none (E >= N)
+puncturing      ``k + N - E``        ``y_0`` to ``y_{N-E-1}``, which read as 0
+shortening      ``k``                ``y_E`` to ``y_{N-1}``, which read as +127
+==============  ==================  ================================================
+
+Sub-block deinterleave
+~~~~~~~~~~~~~~~~~~~~~~
+
+``y_n = d_{J(n)}`` with ``J(n) = P(i) B + (n mod B)``, ``B = N / 32`` and
+``i = n div B``, where P is the table of 38.212, 5.4.1.1:
+
+``0 1 2 4 3 5 6 7 8 16 9 17 10 18 11 19 12 20 13 21 14 22 15 23 24 25 26 28 27 29 30 31``
+
+Value ``d_m`` of the packet is ``sat(sum)`` of every LLR that lands on it, or
+the default of its position from the table above when no LLR does. The
+packet has N values, ``d_0`` first.
+
+Packets and done events
+-----------------------
+
+Each packet goes out as ``ceil(V / 32)`` beats, V being 1, 3, 32 or N, with
+value ``k`` in lane ``k mod 32`` of beat ``k div 32``. ``tkeep`` is all ones
+except on the last beat, where lanes 0 to ``(V - 1) mod 32`` are set. Lanes
+without a value carry 0. ``tuser`` holds the TAG in bits 15 to 0, the segment
+index in bit 16 (0 except for the second polar segment) and the abort flag in
+bit 17, on every beat. Packets leave in job order, segment 0 before segment 1.
+
+After the last beat of a job's last packet has been taken, ``done_valid``
+pulses for one cycle with the job's slot. A job of mode NONE, or with DROP
+set, has no packet, and its pulse comes as soon as every earlier job of the
+unit has had its own. Done pulses are in job order.
+
+Structure
+---------
+
+=====================  ====================================================================
+block                  contents
+=====================  ====================================================================
+input slice            register slice with a registered ready on the class stream
+job queue              two job records
+fold path              position tables, a two-stage adder, 32 accumulators of 29 bits, two result entries
+triangle ingest        splits each group into chunks of at most four columns and writes them
+staging buffer         64 banks of 64 x 8 bits, two buffers of 16 triangle columns
+flush                  reads up to two complete rows of a 16-column group per cycle
+accumulate             bit selection, deinterleave and a read-modify-write, in four stages
+segment buffer         two buffers, each two copies of 32 banks of 32 x 17 bits
+readout                one address of both copies per cycle, then sum, saturate and undo the skew in two stages
+order queue            four entries, the kind (fold, polar or none) and slot of each job
+beat queue             five beats, credited by the readout
+output slice           register slice in front of ``m_axis``, where quiesce is applied
+=====================  ====================================================================
+
+Every bank is a ``pud_ram_1r1w``. Because each bank is small, all of them are
+built from flops.
+
+Fold path
+~~~~~~~~~
+
+The job's Qm and payload size select two constant tables of 64 entries: the
+output (c0, c1 or y, c2, x) of every position ``p < 64`` modulo Q, and ``p mod
+Q`` itself. Lane ``k`` of a group then reads position ``pos + k`` from the first
+table, and the position of the next group is read from the second at ``pos +
+cnt``, so no divider is needed. The Reed-Muller mode uses ``(pos + k) mod 32``
+directly. The lane values are masked per output (or rotated onto the 32
+outputs for Reed-Muller), summed by a balanced adder tree and added to the
+accumulators. Each accumulator is split at bit 16, and the carry into the
+upper 13 bits (less the addend's sign) is added a cycle later, which keeps
+the long carry chain out of the one-cycle loop. The result is therefore read
+two cycles after the last addition. A job may start only when the result
+queue will have room for its result and the previous job's last group has
+left the pipeline.
+
+Staging buffer
+~~~~~~~~~~~~~~
+
+Columns are grouped 16 at a time (group ``g`` holds columns 16 g to 16 g +
+15), and each group goes into one of the two buffers in turn. Inside a group,
+local column ``c = j - 16 g`` of row ``i`` is kept in bank ``(c mod 4, (i +
+c) mod 16)`` at address ``i div 4``, and the buffer index is the top address
+bit. With this layout one cycle can write up to 16 LLRs from four consecutive
+columns, and one cycle can read two neighbouring rows of 16 columns, without
+a bank conflict. Only the last few columns of a triangle are short enough for
+a group to span more than four columns, and such a group takes a second
+cycle.
+
+The ingest keeps in registers the bounds of the current and the next four
+columns, that is the number of LLRs from its position to the end of each, so
+the loop from one chunk to the next holds only the comparisons, the choice
+of the take and one subtraction. A chunk also stops at the end of a segment,
+and at a group boundary when the other buffer is still being flushed.
+
+A row is complete once its last LLR in the group has been written. Rows
+complete from the bottom of the triangle upwards, so the flush walks the rows
+of a group from the highest down to row 0. It reads two rows per cycle when
+both are complete and one when only the higher is. For every group a
+descriptor (buffer, group, top row and ``S_top + 16 g``) is prepared while the
+group's first columns are written, and the flush compares each row's last
+column with the write position of the ingest, which is delayed to match the
+bank write. A buffer is free again when row 0 of its group has been read.
+
+Segment buffer
+~~~~~~~~~~~~~~
+
+Each run covers up to 16 consecutive e indices. The run of an even row goes
+to copy 0 and that of an odd row to copy 1, and the readout adds the two
+copies, so two runs never compete for a bank. Value ``d_m`` is kept in bank
+``(m + H) mod 32`` at address ``m div 32``, where H is the skew below.
+
+=====  ======================  ====
+N      address ``m div 32``    H
+=====  ======================  ====
+128    2                       16
+256    4 and 5                 16
+any    other                   0
+=====  ======================  ====
+
+We picked H so that any 16 consecutive y (modulo N) land in 16 different
+banks for every N from 32 to 1024. Without it, N = 128 and N = 256 map two
+neighbouring sub-blocks onto the same banks. Because the readout always takes
+a whole address, the skew costs only a rotation by 16 there.
+
+Each entry holds a 16-bit exact sum (at most 256 LLRs fold onto one value,
+since E <= 8192 and N >= 32) and a touched bit. Bit selection of each run's
+first index takes one stage and the deinterleave of every lane the next. The
+read-modify-write issues the read in one cycle and adds and writes in the
+next, and the previous write of each bank is forwarded when it hit the same
+address. The readout writes zero to every entry it reads. After reset the
+unit clears all entries in 32 cycles before the first accumulation.
+
+A segment's buffer goes to the readout queue when its last run has been
+written. The next segment accumulates into the other buffer, and its flush
+waits until that buffer has been read out. The flush of a new segment also
+waits until the previous segment's end has passed the accumulate stages.
+
+Packet order
+~~~~~~~~~~~~
+
+The order queue is written when a job starts, with the job's kind and slot.
+Its head decides where the next beat comes from: the fold result queue, the
+readout beat queue, or nothing for a job of mode NONE or with DROP set. A
+short fold job that follows a polar job therefore waits for the polar
+readout.
+
+Latency and throughput
+----------------------
+
+The HARQ-ACK budget is 64 cycles from the top-level LLR beat with the last
+HARQ-ACK RE to the ``tlast`` of the last HARQ-ACK packet. We assume that the
+ingest and demultiplexer take 6 cycles to bring that LLR to this unit, which
+leaves 58 cycles here. The unit's latency is counted from the transfer of the
+job's last group on ``s_llr`` to the transfer of the last ``tlast``, with
+``tready`` held high and 16 LLRs per cycle.
+
+==========================================================  ======
+case                                                        cycles
+==========================================================  ======
+SMALL or RM                                                 7
+polar, N = 1024, E = 2016 (T = 63, the dense case)          53
+polar, N = 1024, E = 1104 (T = 47, T mod 16 = 15)           53
+polar, N = 1024, E = 8192 (T = 128)                         53
+polar, N = 1024, worst over every T from 16 to 128          55
+==========================================================  ======
+
+With the 6 cycles in front, the worst case is 61 cycles. For N = 1024 the
+polar path needs 46 cycles once the last row is flushed: 1 in the input
+slice, 1 for the chunk, 1 for the staging write, 1 for the staging read, 5 to
+accumulate and hand the buffer over, 32 readout cycles, 4 to sum, saturate
+and queue the beat, and 1 in the output slice. The other 7 to 9 cycles are
+the flush of the rows that are still open when the last group arrives: the
+full rows of the previous group and the short rows of the last one, at two
+rows per cycle. A smaller N shortens the readout to N / 32 cycles.
+
+These figures hold when the port is not still busy with an earlier packet and
+when the job ends at least 32 cycles after reset (the segment buffer clear).
+A polar packet of N = 1024 occupies the port for 32 cycles, so HARQ-ACK
+packets of two jobs less than about 40 cycles apart queue behind each other.
+
+The class stream runs at ``LLR_LANES`` per cycle, except for these bubbles:
+
+- 6 cycles at the start of a polar job (triangle setup),
+- a second cycle for a group that spans more than four columns or the end of
+  segment 0,
+- a group boundary while the flush of the group two before is not done (only
+  at the end of a triangle, where groups are short),
+- the flush of a new segment while both segment buffers wait for readout,
+- 5 cycles between two fold jobs, while the last group of the first one
+  leaves the adder and accumulator pipeline.
+
+Quiesce, reset and idle
+-----------------------
+
+While ``quiesce`` is high the unit takes no new job record. A packet that has
+already sent a beat ends with its next beat, which has ``tlast`` and the abort
+bit set (a beat that ends the packet anyway keeps the abort bit clear). Its
+remaining beats and every packet that has not started are dropped. Every job
+that was taken still gets its done pulse, in order. The class stream of a
+job that was taken is still consumed up to its last group, so the
+neighbours must still deliver it (erasures will do).
+
+``idle`` is high when no job record is held, no job is open, no packet or
+done pulse is pending and every internal pipeline is empty.
+
+Reset is synchronous. It clears every control register and every queue.
+While ``rst_n`` is low no ready or valid output is asserted. The first job
+record is taken in the first cycle after reset, and the first LLR group one
+cycle later, because the input slice's ready is registered.
+
+Verification
+------------
+
+The unit testbench drives job records and class streams from vector files,
+with random gaps on both inputs and random backpressure on the output. The
+vectors and expected packets come from ``dv/uci_rr/gen_uci_rr.py``, a
+reference written from this chapter and 38.212. For repetition without
+saturation its polar output is compared with py3gpp's
+``nrRateRecoverPolar`` after the triangle step. The bound checkers
+``pud_uci_rr_chk`` check the handshakes, the packet framing, staging and
+segment bank conflicts, flushes of incomplete rows and queue overflows.
+
+==================  =============================================================================
+test                contents
+==================  =============================================================================
+uci_rr_small        1 and 2 bits at every Qm, Reed-Muller, NONE and DROP, exact sums of 64,000 LLRs
+uci_rr_polar        N from 32 to 1024 with E below, equal to and above N, one and two segments, T mod 16 of 0 and 15
+uci_rr_mixed        a mix of every mode with 50% input gaps and 60% backpressure
+uci_rr_random       120 random jobs over the whole parameter range
+uci_rr_latency      the latency table above, with no gaps and no backpressure, fails above 58 cycles
+uci_rr_reset        reset in the middle of a packet, then the whole vector set again from the first cycle
+uci_rr_quiesce      quiesce with a packet open, the aborted beat, done pulses, idle, then the jobs after the release
+uci_rr_lanes8       the small build's 8 input lanes
+==================  =============================================================================
+
+Every test runs with ``make test-<name>`` on fixed seeds.
+
+Status
+------
+
+The eight tests above pass in the simulator with the bound checkers on, at
+the default seed and at seeds 1 to 5, and Verilator builds and runs the same
+testbench. Verilator's ``-Wall`` lint and slang are clean for 16 and 8 input
+lanes, with every waiver commented in the source.
+
+The unit alone was synthesized at the slow corner. It takes about 460,000
+cells, 116,000 of them flops, and 65,900 µm². The flop banks of the segment
+buffer are about three quarters of that, because every entry holds a 16-bit
+exact sum and there are two copies of two buffers. The synthesis estimate of
+the layout meets the 2.5 ns clock with about 20 ps to spare, and the netlist
+before layout buffering misses it by about 20 ps on the chunk loop of the
+triangle ingest (from the column bounds through the take to the next row
+and bounds). Place and route, equivalence checking and the top-level tests
+have not been run on this unit yet.

@@ -1,0 +1,247 @@
+// UCI rate recovery: port rules and internal invariants
+`include "pud_defs.vh"
+
+module pud_uci_rr_chk #(
+    parameter LLR_LANES = 16,
+    parameter UCI_LANES = 32,
+    parameter CNT_W = 5
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            s_job_valid,
+    input wire                            s_job_ready,
+    input wire                            s_llr_valid,
+    input wire                            s_llr_ready,
+    input wire [LLR_LANES*`PUD_LLR_W-1:0] s_llr_data,
+    input wire [               CNT_W-1:0] s_llr_cnt,
+    input wire                            m_axis_tvalid,
+    input wire                            m_axis_tready,
+    input wire [           UCI_LANES-1:0] m_axis_tkeep,
+    input wire [     `PUD_UCI_USER_W-1:0] m_axis_tuser,
+    input wire                            m_axis_tlast,
+    input wire                            done_valid,
+    input wire                            quiesce,
+    input wire                            idle
+);
+
+  // Packet framing
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep)
+  else $error("uci_rr: partial tkeep before the last beat");
+
+  a_keep_first :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tkeep[0])
+  else $error("uci_rr: beat without lane 0");
+
+  a_abort_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tuser[`PUD_UCI_USER_ABORT] |-> m_axis_tlast)
+  else $error("uci_rr: abort flag on a beat without tlast");
+
+  reg packet_open_reg;
+  reg [16:0] packet_user_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) packet_open_reg <= 1'b0;
+    else if (m_axis_tvalid && m_axis_tready) begin
+      packet_open_reg <= !m_axis_tlast;
+      packet_user_reg <= m_axis_tuser[16:0];
+    end
+  end
+
+  a_user_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && packet_open_reg |-> m_axis_tuser[16:0] == packet_user_reg)
+  else $error("uci_rr: tag or segment changed inside a packet");
+
+  // Inputs and control
+  a_cnt_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_llr_valid |-> s_llr_cnt != 0 && s_llr_cnt <= LLR_LANES)
+  else $error("uci_rr: LLR group count out of range");
+
+  reg llr_in_range;
+  integer lane;
+
+  always @(*) begin
+    llr_in_range = 1'b1;
+    for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
+      if (lane < s_llr_cnt && s_llr_data[lane*`PUD_LLR_W+:`PUD_LLR_W] == 8'h80) llr_in_range = 1'b0;
+    end
+  end
+
+  a_llr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s_llr_valid |-> llr_in_range)
+  else $error("uci_rr: LLR of -128 on the class stream");
+
+  a_no_job_in_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce |-> !s_job_ready)
+  else $error("uci_rr: job record taken during quiesce");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_axis_tvalid)
+  else $error("uci_rr: idle with a beat offered");
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_job_ready && !s_llr_ready && !done_valid)
+  else $error("uci_rr: ready or done during reset");
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(done_valid))
+  else $error("uci_rr: done unknown");
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready && m_axis_tuser[`PUD_UCI_USER_ABORT]);
+
+  c_stall_in_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready && packet_open_reg);
+
+endmodule
+
+module pud_uci_rr_tri_chk #(
+    parameter LLR_LANES = 16
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [LLR_LANES-1:0] wr_lane,
+    input wire [          6:0] wr_row  [0:LLR_LANES-1],
+    input wire [          3:0] wr_col  [0:LLR_LANES-1],
+    input wire                 wr_buf  [0:LLR_LANES-1],
+    input wire [          1:0] buf_busy
+);
+
+  // Staging writes of one cycle never share a bank, and land in a claimed buffer
+  reg [5:0] bank_a;
+  reg [5:0] bank_b;
+  reg [3:0] low;
+  integer first;
+  integer second;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (first = 0; first < LLR_LANES; first = first + 1) begin
+        if (wr_lane[first]) begin
+          a_claimed :
+          assert (buf_busy[wr_buf[first]])
+          else $error("uci_rr: staging write into a free buffer");
+          low = wr_row[first][3:0] + wr_col[first];
+          bank_a = {wr_col[first][1:0], low};
+          for (second = first + 1; second < LLR_LANES; second = second + 1) begin
+            low = wr_row[second][3:0] + wr_col[second];
+            bank_b = {wr_col[second][1:0], low};
+            if (wr_lane[second]) begin
+              a_stage_bank :
+              assert (bank_a != bank_b)
+              else
+                $error("uci_rr: lanes %0d and %0d write staging bank %0d", first, second, bank_a);
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+module pud_uci_rr_flush_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       desc_push,
+    input wire       desc_ready,
+    input wire       flush_a,
+    input wire       flush_b,
+    input wire       group_done,
+    input wire [7:0] top_row
+);
+
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_ready)
+  else $error("uci_rr: group descriptor queue overflow");
+
+  // Every row of a group, from its top row down to row 0, is flushed once
+  reg  [8:0] rows_reg;
+  wire [8:0] rows_now = rows_reg + {8'd0, flush_a} + {8'd0, flush_b};
+
+  always @(posedge clk) begin
+    if (!rst_n || group_done) rows_reg <= 9'd0;
+    else rows_reg <= rows_now;
+  end
+
+  a_group_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_done |-> rows_now == {1'b0, top_row} + 9'd1)
+  else $error("uci_rr: group flushed %0d rows, top row %0d", rows_now, top_row);
+
+  a_pair_needs_first :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_b |-> flush_a)
+  else $error("uci_rr: second row flushed without the first");
+
+  c_two_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_b);
+
+endmodule
+
+module pud_uci_rr_seg_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [15:0] lane_valid [0:1],
+    input wire [ 4:0] lane_bank  [0:1][0:15],
+    input wire        st3_write,
+    input wire        st3_buf,
+    input wire [ 1:0] full,
+    input wire        seg_finish,
+    input wire        readq_ready,
+    input wire        beat_push,
+    input wire        beat_ready
+);
+
+  // The bank skew keeps every run conflict-free
+  integer copy;
+  integer first;
+  integer second;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (copy = 0; copy < 2; copy = copy + 1) begin
+        for (first = 0; first < 16; first = first + 1) begin
+          for (second = first + 1; second < 16; second = second + 1) begin
+            if (lane_valid[copy][first] && lane_valid[copy][second]) begin
+              a_run_bank :
+              assert (lane_bank[copy][first] != lane_bank[copy][second])
+              else $error("uci_rr: run lanes %0d and %0d share segment bank", first, second);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_acc_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) st3_write |-> !full[st3_buf])
+  else $error("uci_rr: accumulation into a buffer awaiting readout");
+
+  a_readq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_finish |-> readq_ready)
+  else $error("uci_rr: readout queue overflow");
+
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_ready)
+  else $error("uci_rr: readout beat queue overflow");
+
+endmodule
+
+module pud_uci_rr_fold_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire result_load,
+    input wire result_ready
+);
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_load |-> result_ready)
+  else $error("uci_rr: fold result queue overflow");
+
+endmodule

@@ -1,0 +1,304 @@
+// Row flush of the polar triangle staging buffer
+//
+// For each 16-column group we prepare the top row and its e index while the
+// group's first columns are written, then walk the rows from the top down to
+// row 0 and read up to two complete rows per cycle. A row is complete when the
+// committed write position of the ingest has passed its last column in the
+// group, or when the ingest has left the group.
+`include "pud_defs.vh"
+
+module pud_uci_rr_flush (
+    input  wire         clk,
+    input  wire         rst_n,
+    // Group opened by the ingest
+    input  wire         open_valid,
+    input  wire         open_buf,
+    input  wire [  2:0] open_group,
+    input  wire [  7:0] open_t,
+    input  wire [  7:0] open_ie,
+    input  wire [  7:0] open_ce,
+    // Committed write position of the ingest
+    input  wire [  1:0] closed,
+    input  wire         pos_valid,
+    input  wire         pos_buf,
+    input  wire [  7:0] pos_col,
+    input  wire [  7:0] pos_row,
+    output wire [  1:0] buf_release,
+    // Staging bank reads
+    output reg  [ 63:0] bank_rd_en,
+    output reg  [383:0] bank_rd_addr,
+    input  wire [511:0] bank_rd_data,
+    // Row runs, slot 0 from an even row, slot 1 from an odd row
+    input  wire         run_allow,
+    input  wire         seg_done,
+    output wire [  1:0] run_valid,
+    output wire [ 27:0] run_e,
+    output wire [  9:0] run_n,
+    output wire [255:0] run_values,
+    output wire         run_seg_end,
+    output wire         busy
+);
+
+  localparam BANKS = 64;
+  localparam DESC_W = 1 + 3 + 8 + 8 + 8 + 1 + 8 + 14;
+
+  // Group descriptors: top row and its e index are prepared while the first
+  // columns of the group are written
+  reg               desc0_valid_reg;
+  reg               desc0_buf_reg;
+  reg  [       2:0] desc0_group_reg;
+  reg  [       7:0] desc0_t_reg;
+  reg  [       7:0] desc0_ie_reg;
+  reg  [       7:0] desc0_ce_reg;
+  reg               desc1_valid_reg;
+  reg               desc1_buf_reg;
+  reg  [       2:0] desc1_group_reg;
+  reg  [       7:0] desc1_t_reg;
+  reg  [       7:0] desc1_ie_reg;
+  reg  [       7:0] desc1_ce_reg;
+  reg  [       7:0] desc1_top_reg;
+  reg               desc2_valid_reg;
+  reg  [DESC_W-1:0] desc2_data_reg;
+
+  wire [       7:0] group_first = {1'b0, desc0_group_reg, 4'd0};
+  wire [       7:0] top_full = desc0_t_reg - 8'd1 - group_first;
+  wire [       7:0] top_short = (top_full < desc0_ie_reg - 8'd1) ? top_full : desc0_ie_reg - 8'd1;
+  wire [       7:0] top_row = (desc0_ce_reg >= group_first) ? desc0_ie_reg : top_short;
+  wire [       8:0] top_factor = {desc1_t_reg, 1'b0} - desc1_top_reg + 9'd1;
+  // verilator lint_off UNUSEDSIGNAL
+  // The product is even and below 2^15
+  wire [      16:0] top_product = {9'd0, desc1_top_reg} * {8'd0, top_factor};
+  wire [       7:0] last_col = desc1_t_reg - 8'd1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [      13:0] top_e = top_product[14:1] + {7'd0, desc1_group_reg, 4'd0};
+  wire              desc1_last = (desc1_group_reg == last_col[6:4]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc0_valid_reg <= 1'b0;
+      desc1_valid_reg <= 1'b0;
+      desc2_valid_reg <= 1'b0;
+    end else begin
+      desc0_valid_reg <= open_valid;
+      desc1_valid_reg <= desc0_valid_reg;
+      desc2_valid_reg <= desc1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    desc0_buf_reg <= open_buf;
+    desc0_group_reg <= open_group;
+    desc0_t_reg <= open_t;
+    desc0_ie_reg <= open_ie;
+    desc0_ce_reg <= open_ce;
+    desc1_buf_reg <= desc0_buf_reg;
+    desc1_group_reg <= desc0_group_reg;
+    desc1_t_reg <= desc0_t_reg;
+    desc1_ie_reg <= desc0_ie_reg;
+    desc1_ce_reg <= desc0_ce_reg;
+    desc1_top_reg <= top_row;
+    desc2_data_reg <= {
+      desc1_buf_reg,
+      desc1_group_reg,
+      desc1_t_reg,
+      desc1_ie_reg,
+      desc1_ce_reg,
+      desc1_last,
+      desc1_top_reg,
+      top_e
+    };
+  end
+
+  // Two-entry descriptor queue that shifts, so the head is a register and
+  // the flush decision does not pass through a read multiplexer
+  reg               head_valid_reg;
+  reg  [DESC_W-1:0] head_reg;
+  reg               next_valid_reg;
+  reg  [DESC_W-1:0] next_reg;
+  wire              desc_valid = head_valid_reg;
+  wire              desc_pop;
+  wire [DESC_W-1:0] desc_data = head_reg;
+  // At most two groups are open, so the queue never overflows and its ready
+  // is only watched by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  wire              desc_ready = !next_valid_reg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+      next_valid_reg <= 1'b0;
+    end else begin
+      if (desc_pop || !head_valid_reg) begin
+        head_valid_reg <= next_valid_reg || desc2_valid_reg;
+        next_valid_reg <= next_valid_reg && desc2_valid_reg;
+      end else if (desc2_valid_reg) begin
+        next_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_pop || !head_valid_reg) begin
+      head_reg <= next_valid_reg ? next_reg : desc2_data_reg;
+      if (next_valid_reg && desc2_valid_reg) next_reg <= desc2_data_reg;
+    end else if (desc2_valid_reg) begin
+      next_reg <= desc2_data_reg;
+    end
+  end
+
+  // Flush of the oldest group
+  wire        fl_buf = desc_data[DESC_W-1];
+  wire [ 2:0] fl_group = desc_data[DESC_W-2-:3];
+  wire [ 7:0] fl_t = desc_data[DESC_W-5-:8];
+  wire [ 7:0] fl_ie = desc_data[DESC_W-13-:8];
+  wire [ 7:0] fl_ce = desc_data[DESC_W-21-:8];
+  wire        fl_last = desc_data[22];
+  wire [ 7:0] fl_top = desc_data[21:14];
+  wire [13:0] fl_top_e = desc_data[13:0];
+
+  reg         fl_loaded_reg;
+  reg  [ 7:0] fl_row_reg;
+  reg  [13:0] fl_e_reg;
+  reg         end_pending_reg;
+
+  wire [ 7:0] row_a = fl_loaded_reg ? fl_row_reg : fl_top;
+  wire [13:0] e_a = fl_loaded_reg ? fl_e_reg : fl_top_e;
+  wire [ 7:0] row_b = row_a - 8'd1;
+  wire [13:0] e_b = e_a - {6'd0, fl_t - row_a + 8'd1};
+  wire [ 7:0] group_last = {1'b0, fl_group, 4'hf};
+
+  function [7:0] row_end;
+    input [7:0] row;
+    input [7:0] t;
+    input [7:0] ie;
+    input [7:0] ce;
+    input [7:0] last;
+    reg [7:0] end_col;
+    begin
+      end_col = (row == ie) ? ce : t - 8'd1 - row;
+      row_end = (end_col < last) ? end_col : last;
+    end
+  endfunction
+
+  function row_complete;
+    input [7:0] row;
+    input [7:0] end_col;
+    input left;
+    input here;
+    input [7:0] write_col;
+    input [7:0] write_row;
+    begin
+      row_complete = left || (here && ((write_col > end_col) ||
+                                       (write_col == end_col && write_row > row)));
+    end
+  endfunction
+
+  wire [7:0] end_a = row_end(row_a, fl_t, fl_ie, fl_ce, group_last);
+  wire [7:0] end_b = row_end(row_b, fl_t, fl_ie, fl_ce, group_last);
+  wire pos_here = pos_valid && (pos_buf == fl_buf);
+  wire done_a = row_complete(row_a, end_a, closed[fl_buf], pos_here, pos_col, pos_row);
+  wire done_b = row_complete(row_b, end_b, closed[fl_buf], pos_here, pos_col, pos_row);
+  wire fl_go = desc_valid && run_allow && !end_pending_reg;
+  wire flush_a = fl_go && done_a;
+  wire flush_b = flush_a && (row_a != 8'd0) && done_b;
+  wire group_done = flush_a && (flush_b ? (row_b == 8'd0) : (row_a == 8'd0));
+
+  assign desc_pop = group_done;
+  assign buf_release = {group_done && fl_buf, group_done && !fl_buf};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fl_loaded_reg   <= 1'b0;
+      end_pending_reg <= 1'b0;
+    end else begin
+      if (group_done) fl_loaded_reg <= 1'b0;
+      else if (flush_a) fl_loaded_reg <= 1'b1;
+      if (group_done && fl_last) end_pending_reg <= 1'b1;
+      else if (seg_done) end_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush_b) begin
+      fl_row_reg <= row_b - 8'd1;
+      fl_e_reg   <= e_b - {6'd0, fl_t - row_b + 8'd1};
+    end else if (flush_a) begin
+      fl_row_reg <= row_b;
+      fl_e_reg   <= e_b;
+    end
+  end
+
+  // Staging reads: row a takes the banks whose index matches its row modulo 4
+  reg [1:0] bank_phase;
+
+  integer bank;
+
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      bank_phase = bank[1:0] - bank[5:4];
+      bank_rd_en[bank] = flush_a;
+      bank_rd_addr[bank*6+:6] = (bank_phase == row_a[1:0]) ? {fl_buf, row_a[6:2]} :
+          {fl_buf, row_b[6:2]};
+    end
+  end
+
+  // Run metadata, aligned with the read data
+  reg        run_a_valid_reg;
+  reg        run_b_valid_reg;
+  reg [ 3:0] run_a_row_reg;
+  reg [ 3:0] run_b_row_reg;
+  reg [13:0] run_a_e_reg;
+  reg [13:0] run_b_e_reg;
+  reg [ 4:0] run_a_n_reg;
+  reg [ 4:0] run_b_n_reg;
+  reg        run_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_a_valid_reg <= 1'b0;
+      run_b_valid_reg <= 1'b0;
+      run_end_reg <= 1'b0;
+    end else begin
+      run_a_valid_reg <= flush_a;
+      run_b_valid_reg <= flush_b;
+      run_end_reg <= group_done && fl_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    run_a_row_reg <= row_a[3:0];
+    run_b_row_reg <= row_b[3:0];
+    run_a_e_reg   <= e_a;
+    run_b_e_reg   <= e_b;
+    run_a_n_reg   <= end_a[4:0] - {fl_group[0], 4'd0} + 5'd1;
+    run_b_n_reg   <= end_b[4:0] - {fl_group[0], 4'd0} + 5'd1;
+  end
+
+  // Column k of a row sits in bank (k mod 4, (row + k) mod 16)
+  reg [127:0] values_a;
+  reg [127:0] values_b;
+  reg [3:0] bank_low;
+  integer column;
+
+  always @(*) begin
+    for (column = 0; column < 16; column = column + 1) begin
+      bank_low = run_a_row_reg + column[3:0];
+      values_a[column*8+:8] = bank_rd_data[{column[1:0], bank_low}*8+:8];
+      bank_low = run_b_row_reg + column[3:0];
+      values_b[column*8+:8] = bank_rd_data[{column[1:0], bank_low}*8+:8];
+    end
+  end
+
+  wire a_odd = run_a_row_reg[0];
+
+  assign run_valid = a_odd ? {run_a_valid_reg, run_b_valid_reg} : {run_b_valid_reg, run_a_valid_reg};
+  assign run_e = a_odd ? {run_a_e_reg, run_b_e_reg} : {run_b_e_reg, run_a_e_reg};
+  assign run_n = a_odd ? {run_a_n_reg, run_b_n_reg} : {run_b_n_reg, run_a_n_reg};
+  assign run_values = a_odd ? {values_a, values_b} : {values_b, values_a};
+  assign run_seg_end = run_end_reg;
+
+  assign busy = desc_valid || desc0_valid_reg || desc1_valid_reg || desc2_valid_reg ||
+      run_a_valid_reg || end_pending_reg;
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/uci_rr/pud_uci_rr_sum.v
+rtl/uci_rr/pud_uci_rr_fold.v
+rtl/uci_rr/pud_uci_rr_tri.v
+rtl/uci_rr/pud_uci_rr_flush.v
+rtl/uci_rr/pud_uci_rr_seg.v
+rtl/uci_rr/pud_uci_rr.v
