@@ -12,7 +12,7 @@ TESTS :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
 MODEL_JOBS :=
-MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest
+MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
