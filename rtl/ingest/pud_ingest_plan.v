@@ -176,7 +176,7 @@ module pud_ingest_plan #(
   assign m_job_valid  = drain_push || push_final;
   assign m_job_slot   = drain_push ? s_ijob_data[`PUD_IJOB_SLOT] : slot_reg;
   assign m_job_drain  = drain_push;
-  assign m_job_bypass = bypass_reg;
+  assign m_job_bypass = drain_push ? 1'b0 : bypass_reg;
 
   wire [`PUD_E_W-1:0] per_re = {{(`PUD_E_W - 6) {1'b0}}, llr_per_re_reg};
   wire [`PUD_E_W-1:0] ack_total = per_re * ack_sum_reg;
