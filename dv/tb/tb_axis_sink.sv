@@ -1,0 +1,124 @@
+// Output stream checker against an expected beat file
+module tb_axis_sink #(
+    parameter int DATA_W = 256,
+    parameter int USER_W = 18,
+    parameter string NAME = "stream",
+    parameter bit EXACT = 1'b0,
+    parameter int SALT = 1
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  longint              cycle,
+    input  int                  seed,
+    input  int                  ready_percent,
+    input  wire                 s_axis_tvalid,
+    output logic                s_axis_tready,
+    input  wire [   DATA_W-1:0] s_axis_tdata,
+    input  wire [ DATA_W/8-1:0] s_axis_tkeep,
+    input  wire [   USER_W-1:0] s_axis_tuser,
+    input  wire                 s_axis_tlast,
+    output int                  errors,
+    output int                  beats,
+    output logic                done
+);
+
+  localparam KEEP_W = DATA_W / 8;
+
+  logic [USER_W-1:0] expect_user [$];
+  logic              expect_last [$];
+  logic [KEEP_W-1:0] expect_keep [$];
+  logic [DATA_W-1:0] expect_data [$];
+
+  // Cycle of the latest tlast per tag
+  longint            last_cycle  [int];
+
+  int unsigned       state = 32'h1234_5678 ^ (SALT * 32'h9E37_79B9);
+  int                index;
+  int                error_count = 0;
+
+  function automatic int unsigned next_random();
+    state = state ^ (state << 13);
+    state = state ^ (state >> 17);
+    state = state ^ (state << 5);
+    return state;
+  endfunction
+
+  task automatic load(input string path);
+    int fd;
+    int fields;
+    logic [USER_W-1:0] user;
+    logic last;
+    logic [KEEP_W-1:0] keep;
+    logic [DATA_W-1:0] data;
+    expect_user.delete();
+    expect_last.delete();
+    expect_keep.delete();
+    expect_data.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while (!$feof(
+        fd
+    )) begin
+      fields = $fscanf(fd, "%h %h %h %h\n", user, last, keep, data);
+      if (fields != 4) break;
+      expect_user.push_back(user);
+      expect_last.push_back(last);
+      expect_keep.push_back(keep);
+      expect_data.push_back(data);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic logic [DATA_W-1:0] keep_mask(input logic [KEEP_W-1:0] keep);
+    logic [DATA_W-1:0] mask;
+    for (int i = 0; i < KEEP_W; i++) mask[8*i+:8] = {8{keep[i]}};
+    return mask;
+  endfunction
+
+  assign done = (index == expect_data.size());
+  assign beats = index;
+  assign errors = error_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      index <= 0;
+      s_axis_tready <= 1'b0;
+      if (seed != 0) state <= seed ^ (SALT * 32'h9E37_79B9);
+    end else begin
+      s_axis_tready <= (next_random() % 100) < ready_percent;
+
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (index >= expect_data.size()) begin
+          error_count++;
+          $error("%s: beat %0d not expected (tuser %h data %h)", NAME, index, s_axis_tuser,
+                 s_axis_tdata);
+        end else begin
+          logic [DATA_W-1:0] mask;
+          mask = EXACT ? '1 : keep_mask(expect_keep[index]);
+          if (s_axis_tuser !== expect_user[index] || s_axis_tlast !== expect_last[index] ||
+              s_axis_tkeep !== expect_keep[index] ||
+              (s_axis_tdata & mask) !== (expect_data[index] & mask)) begin
+            error_count++;
+            if (error_count <= 10)
+              $error(
+                  "%s: beat %0d got user %h last %b keep %h data %h, expected %h %b %h %h",
+                  NAME,
+                  index,
+                  s_axis_tuser,
+                  s_axis_tlast,
+                  s_axis_tkeep,
+                  s_axis_tdata,
+                  expect_user[index],
+                  expect_last[index],
+                  expect_keep[index],
+                  expect_data[index]
+              );
+          end
+        end
+        if (s_axis_tlast) last_cycle[int'(s_axis_tuser[15:0])] = cycle;
+        index <= index + 1;
+      end
+    end
+  end
+
+endmodule

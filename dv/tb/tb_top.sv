@@ -1,0 +1,969 @@
+// Top-level testbench on model vectors
+`include "pud_defs.vh"
+
+module tb_top;
+
+  localparam LLR_LANES = `PUD_LLR_LANES;
+  localparam UCI_LANES = `PUD_UCI_LANES;
+  localparam ENGINES = `PUD_ENGINES;
+  localparam Z_LANES = `PUD_Z_LANES;
+  localparam DESC_WORDS = 128;
+  localparam CLOCK_GHZ = 0.4;
+  localparam HARQ_MAX_OUTSTANDING = 32;
+
+  // Register map
+  localparam REG_ID = 12'h000;
+  localparam REG_BUILD = 12'h004;
+  localparam REG_CTRL = 12'h008;
+  localparam REG_STATUS = 12'h00C;
+  localparam REG_IRQ_STATUS = 12'h010;
+  localparam REG_IRQ_ENABLE = 12'h014;
+  localparam REG_RING_BASE_LO = 12'h018;
+  localparam REG_RING_BASE_HI = 12'h01C;
+  localparam REG_RING_SIZE = 12'h020;
+  localparam REG_RING_TAIL = 12'h024;
+  localparam REG_COMP_LEVEL = 12'h02C;
+  localparam REG_COMP_POP = 12'h030;
+  localparam REG_COMP_DATA0 = 12'h040;
+  localparam REG_STAT_JOBS = 12'h060;
+  localparam ID_VALUE = 32'h5055_4401;
+  localparam CTRL_ENABLE = 32'h1;
+  localparam IRQ_COMPLETION = 32'h1;
+  localparam IRQ_ERROR = 32'h2;
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Options
+  string vec_dir;
+  int seed = 1;
+  longint timeout = 2000000;
+  int ready_percent = 70;
+  int ack_ready_percent = -1;
+  int llr_gap_percent = 20;
+  int harq_latency_max = 400;
+  int harq_ready_percent = 70;
+  int desc_latency_max = 100;
+  int reset_beats = 0;
+  bit reset_on_reads = 1'b0;
+  real min_gbps = 0.0;
+  int max_ack_latency = -1;
+  int stall_job = -1;
+  longint max_stall = -1;
+
+  int errors = 0;
+  int reset_errors = 0;
+  int protocol_errors = 0;
+  bit reset_done = 1'b0;
+  bit llr_enable = 1'b0;
+  bit irq_seen = 1'b0;
+  bit harq_read_busy[2**`PUD_HARQ_ID_W];
+  int harq_reads_outstanding = 0;
+  int harq_reads_peak = 0;
+
+  // Registers
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [11:0] s_axil_awaddr;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [11:0] s_axil_araddr;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  // Descriptor reads
+  logic m_axi_desc_arvalid;
+  logic m_axi_desc_arready;
+  logic [`PUD_DESC_ID_W-1:0] m_axi_desc_arid;
+  logic [`PUD_ADDR_W-1:0] m_axi_desc_araddr;
+  logic [7:0] m_axi_desc_arlen;
+  logic [2:0] m_axi_desc_arsize;
+  logic [1:0] m_axi_desc_arburst;
+  logic m_axi_desc_rvalid;
+  logic m_axi_desc_rready;
+  logic [`PUD_DESC_ID_W-1:0] m_axi_desc_rid;
+  logic [`PUD_DESC_DATA_W-1:0] m_axi_desc_rdata;
+  logic [1:0] m_axi_desc_rresp;
+  logic m_axi_desc_rlast;
+
+  // LLR stream
+  logic s_axis_llr_tvalid;
+  logic s_axis_llr_tready;
+  logic [LLR_LANES*8-1:0] s_axis_llr_tdata;
+  logic [LLR_LANES-1:0] s_axis_llr_tkeep;
+  logic [`PUD_LLR_USER_W-1:0] s_axis_llr_tuser;
+  logic s_axis_llr_tlast;
+
+  // HARQ memory
+  logic m_axi_harq_awvalid;
+  logic m_axi_harq_awready;
+  logic [`PUD_HARQ_ID_W-1:0] m_axi_harq_awid;
+  logic [`PUD_ADDR_W-1:0] m_axi_harq_awaddr;
+  logic [7:0] m_axi_harq_awlen;
+  logic [2:0] m_axi_harq_awsize;
+  logic [1:0] m_axi_harq_awburst;
+  logic m_axi_harq_wvalid;
+  logic m_axi_harq_wready;
+  logic [`PUD_LINE_W-1:0] m_axi_harq_wdata;
+  logic [`PUD_LINE_W/8-1:0] m_axi_harq_wstrb;
+  logic m_axi_harq_wlast;
+  logic m_axi_harq_bvalid;
+  logic m_axi_harq_bready;
+  logic [`PUD_HARQ_ID_W-1:0] m_axi_harq_bid;
+  logic [1:0] m_axi_harq_bresp;
+  logic m_axi_harq_arvalid;
+  logic m_axi_harq_arready;
+  logic [`PUD_HARQ_ID_W-1:0] m_axi_harq_arid;
+  logic [`PUD_ADDR_W-1:0] m_axi_harq_araddr;
+  logic [7:0] m_axi_harq_arlen;
+  logic [2:0] m_axi_harq_arsize;
+  logic [1:0] m_axi_harq_arburst;
+  logic m_axi_harq_rvalid;
+  logic m_axi_harq_rready;
+  logic [`PUD_HARQ_ID_W-1:0] m_axi_harq_rid;
+  logic [`PUD_LINE_W-1:0] m_axi_harq_rdata;
+  logic [1:0] m_axi_harq_rresp;
+  logic m_axi_harq_rlast;
+
+  // Output streams
+  logic m_axis_ack_tvalid;
+  logic m_axis_ack_tready;
+  logic [UCI_LANES*8-1:0] m_axis_ack_tdata;
+  logic [UCI_LANES-1:0] m_axis_ack_tkeep;
+  logic [`PUD_UCI_USER_W-1:0] m_axis_ack_tuser;
+  logic m_axis_ack_tlast;
+  logic m_axis_csi1_tvalid;
+  logic m_axis_csi1_tready;
+  logic [UCI_LANES*8-1:0] m_axis_csi1_tdata;
+  logic [UCI_LANES-1:0] m_axis_csi1_tkeep;
+  logic [`PUD_UCI_USER_W-1:0] m_axis_csi1_tuser;
+  logic m_axis_csi1_tlast;
+  logic m_axis_csi2_tvalid;
+  logic m_axis_csi2_tready;
+  logic [UCI_LANES*8-1:0] m_axis_csi2_tdata;
+  logic [UCI_LANES-1:0] m_axis_csi2_tkeep;
+  logic [`PUD_UCI_USER_W-1:0] m_axis_csi2_tuser;
+  logic m_axis_csi2_tlast;
+  logic m_axis_tb_tvalid;
+  logic m_axis_tb_tready;
+  logic [63:0] m_axis_tb_tdata;
+  logic [7:0] m_axis_tb_tkeep;
+  logic [`PUD_TB_USER_W-1:0] m_axis_tb_tuser;
+  logic m_axis_tb_tlast;
+  logic irq;
+
+  pud_top u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awprot     (3'b000),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (4'hF),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arprot     (3'b000),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .m_axi_desc_arvalid(m_axi_desc_arvalid),
+      .m_axi_desc_arready(m_axi_desc_arready),
+      .m_axi_desc_arid   (m_axi_desc_arid),
+      .m_axi_desc_araddr (m_axi_desc_araddr),
+      .m_axi_desc_arlen  (m_axi_desc_arlen),
+      .m_axi_desc_arsize (m_axi_desc_arsize),
+      .m_axi_desc_arburst(m_axi_desc_arburst),
+      .m_axi_desc_rvalid (m_axi_desc_rvalid),
+      .m_axi_desc_rready (m_axi_desc_rready),
+      .m_axi_desc_rid    (m_axi_desc_rid),
+      .m_axi_desc_rdata  (m_axi_desc_rdata),
+      .m_axi_desc_rresp  (m_axi_desc_rresp),
+      .m_axi_desc_rlast  (m_axi_desc_rlast),
+      .s_axis_llr_tvalid (s_axis_llr_tvalid),
+      .s_axis_llr_tready (s_axis_llr_tready),
+      .s_axis_llr_tdata  (s_axis_llr_tdata),
+      .s_axis_llr_tkeep  (s_axis_llr_tkeep),
+      .s_axis_llr_tuser  (s_axis_llr_tuser),
+      .s_axis_llr_tlast  (s_axis_llr_tlast),
+      .m_axi_harq_awvalid(m_axi_harq_awvalid),
+      .m_axi_harq_awready(m_axi_harq_awready),
+      .m_axi_harq_awid   (m_axi_harq_awid),
+      .m_axi_harq_awaddr (m_axi_harq_awaddr),
+      .m_axi_harq_awlen  (m_axi_harq_awlen),
+      .m_axi_harq_awsize (m_axi_harq_awsize),
+      .m_axi_harq_awburst(m_axi_harq_awburst),
+      .m_axi_harq_wvalid (m_axi_harq_wvalid),
+      .m_axi_harq_wready (m_axi_harq_wready),
+      .m_axi_harq_wdata  (m_axi_harq_wdata),
+      .m_axi_harq_wstrb  (m_axi_harq_wstrb),
+      .m_axi_harq_wlast  (m_axi_harq_wlast),
+      .m_axi_harq_bvalid (m_axi_harq_bvalid),
+      .m_axi_harq_bready (m_axi_harq_bready),
+      .m_axi_harq_bid    (m_axi_harq_bid),
+      .m_axi_harq_bresp  (m_axi_harq_bresp),
+      .m_axi_harq_arvalid(m_axi_harq_arvalid),
+      .m_axi_harq_arready(m_axi_harq_arready),
+      .m_axi_harq_arid   (m_axi_harq_arid),
+      .m_axi_harq_araddr (m_axi_harq_araddr),
+      .m_axi_harq_arlen  (m_axi_harq_arlen),
+      .m_axi_harq_arsize (m_axi_harq_arsize),
+      .m_axi_harq_arburst(m_axi_harq_arburst),
+      .m_axi_harq_rvalid (m_axi_harq_rvalid),
+      .m_axi_harq_rready (m_axi_harq_rready),
+      .m_axi_harq_rid    (m_axi_harq_rid),
+      .m_axi_harq_rdata  (m_axi_harq_rdata),
+      .m_axi_harq_rresp  (m_axi_harq_rresp),
+      .m_axi_harq_rlast  (m_axi_harq_rlast),
+      .m_axis_ack_tvalid (m_axis_ack_tvalid),
+      .m_axis_ack_tready (m_axis_ack_tready),
+      .m_axis_ack_tdata  (m_axis_ack_tdata),
+      .m_axis_ack_tkeep  (m_axis_ack_tkeep),
+      .m_axis_ack_tuser  (m_axis_ack_tuser),
+      .m_axis_ack_tlast  (m_axis_ack_tlast),
+      .m_axis_csi1_tvalid(m_axis_csi1_tvalid),
+      .m_axis_csi1_tready(m_axis_csi1_tready),
+      .m_axis_csi1_tdata (m_axis_csi1_tdata),
+      .m_axis_csi1_tkeep (m_axis_csi1_tkeep),
+      .m_axis_csi1_tuser (m_axis_csi1_tuser),
+      .m_axis_csi1_tlast (m_axis_csi1_tlast),
+      .m_axis_csi2_tvalid(m_axis_csi2_tvalid),
+      .m_axis_csi2_tready(m_axis_csi2_tready),
+      .m_axis_csi2_tdata (m_axis_csi2_tdata),
+      .m_axis_csi2_tkeep (m_axis_csi2_tkeep),
+      .m_axis_csi2_tuser (m_axis_csi2_tuser),
+      .m_axis_csi2_tlast (m_axis_csi2_tlast),
+      .m_axis_tb_tvalid  (m_axis_tb_tvalid),
+      .m_axis_tb_tready  (m_axis_tb_tready),
+      .m_axis_tb_tdata   (m_axis_tb_tdata),
+      .m_axis_tb_tkeep   (m_axis_tb_tkeep),
+      .m_axis_tb_tuser   (m_axis_tb_tuser),
+      .m_axis_tb_tlast   (m_axis_tb_tlast),
+      .irq               (irq)
+  );
+
+  // Memories
+  int desc_late_r;
+  int desc_late_b;
+  int desc_strays_r;
+  int desc_strays_b;
+  int desc_quiet_w;
+  int harq_late_r;
+  int harq_late_b;
+  int harq_strays_r;
+  int harq_strays_b;
+  int harq_quiet_w;
+
+  pud_axi_mem #(
+      .ADDR_W(`PUD_ADDR_W),
+      .DATA_W(`PUD_DESC_DATA_W),
+      .ID_W  (`PUD_DESC_ID_W)
+  ) u_desc_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .min_latency  (1),
+      .max_latency  (desc_latency_max),
+      .ready_percent(harq_ready_percent),
+      .stray_r      (0),
+      .stray_b      (0),
+      .mark         (1'b0),
+      .s_awvalid    (1'b0),
+      .s_awready    (),
+      .s_awid       ('0),
+      .s_awaddr     ('0),
+      .s_awlen      ('0),
+      .s_wvalid     (1'b0),
+      .s_wready     (),
+      .s_wdata      ('0),
+      .s_wstrb      ('0),
+      .s_wlast      (1'b0),
+      .s_bvalid     (),
+      .s_bready     (1'b1),
+      .s_bid        (),
+      .s_bresp      (),
+      .s_arvalid    (m_axi_desc_arvalid),
+      .s_arready    (m_axi_desc_arready),
+      .s_arid       (m_axi_desc_arid),
+      .s_araddr     (m_axi_desc_araddr),
+      .s_arlen      (m_axi_desc_arlen),
+      .s_rvalid     (m_axi_desc_rvalid),
+      .s_rready     (m_axi_desc_rready),
+      .s_rid        (m_axi_desc_rid),
+      .s_rdata      (m_axi_desc_rdata),
+      .s_rresp      (m_axi_desc_rresp),
+      .s_rlast      (m_axi_desc_rlast),
+      .late_r       (desc_late_r),
+      .late_b       (desc_late_b),
+      .strays_r_sent(desc_strays_r),
+      .strays_b_sent(desc_strays_b),
+      .w_beats_quiet(desc_quiet_w)
+  );
+
+  pud_axi_mem #(
+      .ADDR_W(`PUD_ADDR_W),
+      .DATA_W(`PUD_LINE_W),
+      .ID_W  (`PUD_HARQ_ID_W)
+  ) u_harq_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .min_latency  (1),
+      .max_latency  (harq_latency_max),
+      .ready_percent(harq_ready_percent),
+      .stray_r      (0),
+      .stray_b      (0),
+      .mark         (1'b0),
+      .s_awvalid    (m_axi_harq_awvalid),
+      .s_awready    (m_axi_harq_awready),
+      .s_awid       (m_axi_harq_awid),
+      .s_awaddr     (m_axi_harq_awaddr),
+      .s_awlen      (m_axi_harq_awlen),
+      .s_wvalid     (m_axi_harq_wvalid),
+      .s_wready     (m_axi_harq_wready),
+      .s_wdata      (m_axi_harq_wdata),
+      .s_wstrb      (m_axi_harq_wstrb),
+      .s_wlast      (m_axi_harq_wlast),
+      .s_bvalid     (m_axi_harq_bvalid),
+      .s_bready     (m_axi_harq_bready),
+      .s_bid        (m_axi_harq_bid),
+      .s_bresp      (m_axi_harq_bresp),
+      .s_arvalid    (m_axi_harq_arvalid),
+      .s_arready    (m_axi_harq_arready),
+      .s_arid       (m_axi_harq_arid),
+      .s_araddr     (m_axi_harq_araddr),
+      .s_arlen      (m_axi_harq_arlen),
+      .s_rvalid     (m_axi_harq_rvalid),
+      .s_rready     (m_axi_harq_rready),
+      .s_rid        (m_axi_harq_rid),
+      .s_rdata      (m_axi_harq_rdata),
+      .s_rresp      (m_axi_harq_rresp),
+      .s_rlast      (m_axi_harq_rlast),
+      .late_r       (harq_late_r),
+      .late_b       (harq_late_b),
+      .strays_r_sent(harq_strays_r),
+      .strays_b_sent(harq_strays_b),
+      .w_beats_quiet(harq_quiet_w)
+  );
+
+  // Stimulus and checkers
+  logic llr_done;
+  logic ack_done;
+  logic csi1_done;
+  logic csi2_done;
+  logic tb_done;
+  int ack_errors;
+  int csi1_errors;
+  int csi2_errors;
+  int tb_errors;
+  int ack_beats;
+  int csi1_beats;
+  int csi2_beats;
+  int tb_beats;
+
+  tb_llr_source #(
+      .LANES(LLR_LANES),
+      .SALT (1)
+  ) u_llr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .seed         (seed),
+      .gap_percent  (llr_gap_percent),
+      .enable       (llr_enable),
+      .m_axis_tvalid(s_axis_llr_tvalid),
+      .m_axis_tready(s_axis_llr_tready),
+      .m_axis_tdata (s_axis_llr_tdata),
+      .m_axis_tkeep (s_axis_llr_tkeep),
+      .m_axis_tuser (s_axis_llr_tuser),
+      .m_axis_tlast (s_axis_llr_tlast),
+      .done         (llr_done)
+  );
+
+  tb_axis_sink #(
+      .DATA_W(UCI_LANES * 8),
+      .USER_W(`PUD_UCI_USER_W),
+      .NAME  ("m_axis_ack"),
+      .SALT  (2)
+  ) u_ack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .seed         (seed),
+      .ready_percent(ack_ready_percent >= 0 ? ack_ready_percent : ready_percent),
+      .s_axis_tvalid(m_axis_ack_tvalid),
+      .s_axis_tready(m_axis_ack_tready),
+      .s_axis_tdata (m_axis_ack_tdata),
+      .s_axis_tkeep (m_axis_ack_tkeep),
+      .s_axis_tuser (m_axis_ack_tuser),
+      .s_axis_tlast (m_axis_ack_tlast),
+      .errors       (ack_errors),
+      .beats        (ack_beats),
+      .done         (ack_done)
+  );
+
+  tb_axis_sink #(
+      .DATA_W(UCI_LANES * 8),
+      .USER_W(`PUD_UCI_USER_W),
+      .NAME  ("m_axis_csi1"),
+      .SALT  (3)
+  ) u_csi1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .seed         (seed),
+      .ready_percent(ready_percent),
+      .s_axis_tvalid(m_axis_csi1_tvalid),
+      .s_axis_tready(m_axis_csi1_tready),
+      .s_axis_tdata (m_axis_csi1_tdata),
+      .s_axis_tkeep (m_axis_csi1_tkeep),
+      .s_axis_tuser (m_axis_csi1_tuser),
+      .s_axis_tlast (m_axis_csi1_tlast),
+      .errors       (csi1_errors),
+      .beats        (csi1_beats),
+      .done         (csi1_done)
+  );
+
+  tb_axis_sink #(
+      .DATA_W(UCI_LANES * 8),
+      .USER_W(`PUD_UCI_USER_W),
+      .NAME  ("m_axis_csi2"),
+      .SALT  (4)
+  ) u_csi2 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .seed         (seed),
+      .ready_percent(ready_percent),
+      .s_axis_tvalid(m_axis_csi2_tvalid),
+      .s_axis_tready(m_axis_csi2_tready),
+      .s_axis_tdata (m_axis_csi2_tdata),
+      .s_axis_tkeep (m_axis_csi2_tkeep),
+      .s_axis_tuser (m_axis_csi2_tuser),
+      .s_axis_tlast (m_axis_csi2_tlast),
+      .errors       (csi2_errors),
+      .beats        (csi2_beats),
+      .done         (csi2_done)
+  );
+
+  tb_axis_sink #(
+      .DATA_W(64),
+      .USER_W(`PUD_TB_USER_W),
+      .NAME  ("m_axis_tb"),
+      .EXACT (1'b1),
+      .SALT  (5)
+  ) u_tb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .seed         (seed),
+      .ready_percent(ready_percent),
+      .s_axis_tvalid(m_axis_tb_tvalid),
+      .s_axis_tready(m_axis_tb_tready),
+      .s_axis_tdata (m_axis_tb_tdata),
+      .s_axis_tkeep (m_axis_tb_tkeep),
+      .s_axis_tuser (m_axis_tb_tuser),
+      .s_axis_tlast (m_axis_tb_tlast),
+      .errors       (tb_errors),
+      .beats        (tb_beats),
+      .done         (tb_done)
+  );
+
+  // Vectors
+  longint ring_base;
+  int ring_size;
+  int ring_tail;
+  int jobs;
+  int expect_tb;
+  logic [31:0] desc_words[$];
+  logic [31:0] comp_words[$];
+  logic [`PUD_ADDR_W-1:0] harq_before_addr[$];
+  logic [`PUD_LINE_W-1:0] harq_before_data[$];
+  logic [`PUD_ADDR_W-1:0] harq_after_addr[$];
+  logic [`PUD_LINE_W-1:0] harq_after_data[$];
+
+  function automatic string path(input string name);
+    return {vec_dir, "/", name};
+  endfunction
+
+  task automatic read_job();
+    int fd;
+    string line;
+    string key;
+    longint value;
+    fd = $fopen(path("job.txt"), "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path("job.txt"));
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line.getc(0) == "#") continue;
+      if ($sscanf(line, "%s %h", key, value) != 2) continue;
+      case (key)
+        "ring_base": ring_base = value;
+        "ring_size": ring_size = int'(value);
+        "ring_tail": ring_tail = int'(value);
+        "jobs": jobs = int'(value);
+        "expect_tb": expect_tb = int'(value);
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic read_words(input string name, inout logic [31:0] words[$]);
+    int fd;
+    logic [31:0] word;
+    words.delete();
+    fd = $fopen(path(name), "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h", word) == 1) words.push_back(word);
+    $fclose(fd);
+  endtask
+
+  task automatic read_lines(input string name, inout logic [`PUD_ADDR_W-1:0] addr[$],
+                            inout logic [`PUD_LINE_W-1:0] data[$]);
+    int fd;
+    logic [`PUD_ADDR_W-1:0] a;
+    logic [`PUD_LINE_W-1:0] d;
+    addr.delete();
+    data.delete();
+    fd = $fopen(path(name), "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h %h", a, d) == 2) begin
+      addr.push_back(a);
+      data.push_back(d);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_memories();
+    for (int i = 0; i < desc_words.size() / 2; i++)
+      u_desc_mem.poke(`PUD_ADDR_W'(ring_base + 8 * i), {desc_words[2*i+1], desc_words[2*i]});
+    for (int i = 0; i < harq_before_addr.size(); i++)
+      u_harq_mem.poke(harq_before_addr[i], harq_before_data[i]);
+  endtask
+
+  function automatic logic [31:0] desc_word(input int job, input int word);
+    return desc_words[job*DESC_WORDS+word];
+  endfunction
+
+  // Register access, called and returning at a falling edge
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_bready  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      if (s_axil_bvalid && s_axil_bready) begin
+        if (s_axil_bresp !== `PUD_AXI_RESP_OKAY) begin
+          errors++;
+          $error("register write %h: response %b", addr, s_axil_bresp);
+        end
+        if (!(aw_done && w_done)) begin
+          errors++;
+          $error("register write %h: B before AW and W", addr);
+        end
+        @(negedge clk);
+        s_axil_bready = 1'b0;
+        return;
+      end
+      @(negedge clk);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+    end
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data);
+    bit ar_done = 1'b0;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    s_axil_rready  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (s_axil_arvalid && s_axil_arready) ar_done = 1'b1;
+      if (s_axil_rvalid && s_axil_rready && ar_done) begin
+        data = s_axil_rdata;
+        if (s_axil_rresp !== `PUD_AXI_RESP_OKAY) begin
+          errors++;
+          $error("register read %h: response %b", addr, s_axil_rresp);
+        end
+        @(negedge clk);
+        s_axil_rready = 1'b0;
+        s_axil_arvalid = 1'b0;
+        return;
+      end
+      @(negedge clk);
+      if (ar_done) s_axil_arvalid = 1'b0;
+    end
+  endtask
+
+  task automatic expect_register(input logic [11:0] addr, input logic [31:0] mask,
+                                 input logic [31:0] value);
+    logic [31:0] data;
+    axil_read(addr, data);
+    if ((data & mask) !== (value & mask)) begin
+      errors++;
+      $error("register %h reads %h, expected %h under mask %h", addr, data, value, mask);
+    end
+  endtask
+
+  // Reset ends at a falling edge with a register read already offered, so
+  // the first cycle out of reset carries an access.
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    llr_enable = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_rready = 1'b0;
+    repeat (8) @(negedge clk);
+    load_memories();
+    rst_n = 1'b1;
+    expect_register(REG_ID, 32'hFFFF_FFFF, ID_VALUE);
+  endtask
+
+  task automatic configure();
+    logic [31:0] build;
+    build = ENGINES | (LLR_LANES << 8) | (Z_LANES << 16);
+    expect_register(REG_BUILD, 32'h01FF_1F0F, build);
+    expect_register(REG_COMP_LEVEL, 32'h1F, 0);
+    axil_write(REG_RING_BASE_LO, ring_base[31:0] & 32'hFFFF_FE00);
+    axil_write(REG_RING_BASE_HI, 32'(ring_base[39:32]));
+    axil_write(REG_RING_SIZE, ring_size);
+    axil_write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR);
+    axil_write(REG_CTRL, CTRL_ENABLE);
+    axil_write(REG_RING_TAIL, ring_tail);
+    llr_enable = 1'b1;
+  endtask
+
+  // Completion records in ring order; returns early at the reset point
+  task automatic collect_completions(output bit interrupted);
+    logic [31:0] level;
+    logic [31:0] word;
+    int records;
+    int taken = 0;
+    records = comp_words.size() / 4;
+    interrupted = 1'b0;
+    while (taken < records) begin
+      if (reset_beats > 0 && !reset_done && u_llr.transfer_cycle.size() >= reset_beats &&
+          (!reset_on_reads || harq_reads_outstanding > 0)) begin
+        interrupted = 1'b1;
+        return;
+      end
+      axil_read(REG_COMP_LEVEL, level);
+      if (level[4:0] == 0) begin
+        repeat (16) @(negedge clk);
+        continue;
+      end
+      for (int w = 0; w < 4; w++) begin
+        axil_read(REG_COMP_DATA0 + 12'(4 * w), word);
+        if (word !== comp_words[4*taken+w]) begin
+          errors++;
+          $error("completion %0d word %0d: got %h, expected %h", taken, w, word,
+                 comp_words[4*taken+w]);
+        end
+      end
+      axil_write(REG_COMP_POP, 1);
+      axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
+      taken++;
+    end
+  endtask
+
+  always @(posedge clk) if (rst_n && irq) irq_seen <= 1'b1;
+
+  // Nothing moves on a port while the block is in reset
+  always @(posedge clk) begin
+    if (!rst_n && (s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
+                   s_axil_rvalid || m_axi_desc_arvalid || m_axi_desc_rready ||
+                   s_axis_llr_tready || m_axi_harq_awvalid || m_axi_harq_wvalid ||
+                   m_axi_harq_bready || m_axi_harq_arvalid || m_axi_harq_rready ||
+                   m_axis_ack_tvalid || m_axis_csi1_tvalid || m_axis_csi2_tvalid ||
+                   m_axis_tb_tvalid)) begin
+      reset_errors++;
+      $error("cycle %0d: output asserted in reset (axil aw %b w %b b %b ar %b r %b, desc ar %b r %b, llr %b, harq aw %b w %b b %b ar %b r %b, ack %b csi1 %b csi2 %b tb %b)",
+             cycle, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
+             m_axi_desc_arvalid, m_axi_desc_rready, s_axis_llr_tready, m_axi_harq_awvalid,
+             m_axi_harq_wvalid, m_axi_harq_bready, m_axi_harq_arvalid, m_axi_harq_rready,
+             m_axis_ack_tvalid, m_axis_csi1_tvalid, m_axis_csi2_tvalid, m_axis_tb_tvalid);
+    end
+  end
+
+  // AXI master rules of the interface chapter
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (harq_read_busy[i]) harq_read_busy[i] <= 1'b0;
+      harq_reads_outstanding <= 0;
+    end else begin
+      int change;
+      change = 0;
+      if (m_axi_desc_arvalid && m_axi_desc_arready) begin
+        if (m_axi_desc_arid !== 0 || m_axi_desc_arsize !== 3'd3 ||
+            m_axi_desc_arburst !== `PUD_AXI_BURST_INCR || m_axi_desc_arlen !== 8'd63 ||
+            m_axi_desc_araddr[8:0] !== 0) begin
+          protocol_errors++;
+          $error("descriptor read id %h addr %h len %0d size %0d burst %b", m_axi_desc_arid,
+                 m_axi_desc_araddr, m_axi_desc_arlen, m_axi_desc_arsize, m_axi_desc_arburst);
+        end
+      end
+      if (m_axi_harq_arvalid && m_axi_harq_arready) begin
+        if (m_axi_harq_arsize !== 3'd5 || m_axi_harq_arburst !== `PUD_AXI_BURST_INCR ||
+            m_axi_harq_arlen > `PUD_HARQ_BURST - 1 || harq_read_busy[m_axi_harq_arid]) begin
+          protocol_errors++;
+          $error("HARQ read id %h addr %h len %0d size %0d burst %b (id busy %b)",
+                 m_axi_harq_arid, m_axi_harq_araddr, m_axi_harq_arlen, m_axi_harq_arsize,
+                 m_axi_harq_arburst, harq_read_busy[m_axi_harq_arid]);
+        end
+        harq_read_busy[m_axi_harq_arid] <= 1'b1;
+        change++;
+      end
+      if (m_axi_harq_rvalid && m_axi_harq_rready && m_axi_harq_rlast) begin
+        harq_read_busy[m_axi_harq_rid] <= 1'b0;
+        change--;
+      end
+      if (m_axi_harq_awvalid && m_axi_harq_awready &&
+          (m_axi_harq_awsize !== 3'd5 || m_axi_harq_awburst !== `PUD_AXI_BURST_INCR)) begin
+        protocol_errors++;
+        $error("HARQ write addr %h size %0d burst %b", m_axi_harq_awaddr, m_axi_harq_awsize,
+               m_axi_harq_awburst);
+      end
+      harq_reads_outstanding <= harq_reads_outstanding + change;
+      if (harq_reads_outstanding + change > harq_reads_peak)
+        harq_reads_peak <= harq_reads_outstanding + change;
+      if (harq_reads_outstanding + change > HARQ_MAX_OUTSTANDING) begin
+        protocol_errors++;
+        $error("%0d HARQ reads outstanding", harq_reads_outstanding + change);
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle == timeout) begin
+      $error("watchdog: %0d cycles; LLR beats sent %0d, beats ack %0d csi1 %0d csi2 %0d tb %0d",
+             cycle, u_llr.index, ack_beats, csi1_beats, csi2_beats, tb_beats);
+      report_and_finish(1'b1);
+    end
+  end
+
+  // Measurements
+  function automatic int last_ack_beat(input int job);
+    logic [31:0] w0, w1, w2;
+    int qm, nl, nsym, o_ack, llr_per_re, beats, last;
+    w1 = desc_word(job, 1);
+    w2 = desc_word(job, 2);
+    qm = w1[31:28];
+    nl = w2[2:0];
+    nsym = w2[11:8];
+    o_ack = desc_word(job, 8) & 32'h7FF;
+    llr_per_re = qm * nl;
+    beats = 0;
+    last = -1;
+    for (int s = 0; s < nsym; s++) begin
+      logic [31:0] w_re, w_rsv, w_ack;
+      int nre, ack_cnt, re;
+      w_re = desc_word(job, 16 + 5 * s);
+      w_rsv = desc_word(job, 17 + 5 * s);
+      w_ack = desc_word(job, 18 + 5 * s);
+      nre = w_re[11:0];
+      ack_cnt = w_ack[11:0];
+      if (ack_cnt > 0) begin
+        re = (ack_cnt - 1) * int'(w_ack[27:16]);
+        if (o_ack <= 2) re = re * int'(w_rsv[27:16]);
+        last = beats + ((re + 1) * llr_per_re - 1) / LLR_LANES;
+      end
+      beats += (nre * llr_per_re + LLR_LANES - 1) / LLR_LANES;
+    end
+    return last;
+  endfunction
+
+  task automatic report_measurements();
+    int first_tb_tag;
+    longint first_tb_cycle;
+    longint last_tb_cycle;
+    longint bits_after_first;
+    longint bits_all;
+    int tb_jobs;
+    tb_jobs = 0;
+    bits_after_first = 0;
+    bits_all = 0;
+
+    // Throughput of decoded information bits
+    for (int j = 0; j < jobs; j++) begin
+      int tag;
+      int a;
+      tag = desc_word(j, 0) & 32'hFFFF;
+      a = desc_word(j, 1) & 32'h1F_FFFF;
+      if (a == 0 || desc_word(j, 0) & (1 << 16) || !u_tb.last_cycle.exists(tag)) continue;
+      if (tb_jobs == 0) first_tb_cycle = u_tb.last_cycle[tag];
+      else bits_after_first += a;
+      bits_all += a;
+      last_tb_cycle = u_tb.last_cycle[tag];
+      tb_jobs++;
+    end
+    if (tb_jobs > 0 && u_llr.transfer_cycle.size() > 0) begin
+      real whole;
+      whole = real'(bits_all) / real'(last_tb_cycle - u_llr.transfer_cycle[0]);
+      $display("throughput: %0d TB bits in %0d cycles from the first LLR beat, %.3f bits/cycle, %.3f Gb/s",
+               bits_all, last_tb_cycle - u_llr.transfer_cycle[0], whole, whole * CLOCK_GHZ);
+    end
+    if (tb_jobs > 1) begin
+      real steady;
+      steady = real'(bits_after_first) / real'(last_tb_cycle - first_tb_cycle);
+      $display("throughput: %0d TB bits between the first and last TB, %.3f bits/cycle, %.3f Gb/s",
+               bits_after_first, steady, steady * CLOCK_GHZ);
+      if (min_gbps > 0.0 && steady * CLOCK_GHZ < min_gbps) begin
+        errors++;
+        $error("throughput %.3f Gb/s is below %.3f Gb/s", steady * CLOCK_GHZ, min_gbps);
+      end
+    end else if (min_gbps > 0.0) begin
+      errors++;
+      $error("throughput needs at least two TB packets, got %0d", tb_jobs);
+    end
+
+    // HARQ-ACK latency from the beat carrying the last HARQ-ACK RE
+    for (int j = 0; j < jobs; j++) begin
+      int beat;
+      int tag;
+      beat = last_ack_beat(j);
+      tag = desc_word(j, 0) & 32'hFFFF;
+      if (beat < 0 || j >= u_llr.job_first_beat.size()) continue;
+      beat += u_llr.job_first_beat[j];
+      if (beat >= u_llr.transfer_cycle.size() || !u_ack.last_cycle.exists(tag)) begin
+        if (max_ack_latency >= 0) begin
+          errors++;
+          $error("job %0d: no HARQ-ACK latency measured", j);
+        end
+        continue;
+      end
+      $display("job %0d: HARQ-ACK latency %0d cycles (beat %0d)", j,
+               u_ack.last_cycle[tag] - u_llr.transfer_cycle[beat], beat);
+      if (max_ack_latency >= 0 && u_ack.last_cycle[tag] - u_llr.transfer_cycle[beat] > max_ack_latency)
+      begin
+        errors++;
+        $error("job %0d: HARQ-ACK latency above %0d cycles", j, max_ack_latency);
+      end
+    end
+
+    // Input stalls per job
+    for (int j = 0; j < u_llr.job_stalls.size(); j++) begin
+      $display("job %0d: %0d LLR input stall cycles", j, u_llr.job_stalls[j]);
+      if (j == stall_job && max_stall >= 0 && u_llr.job_stalls[j] > max_stall) begin
+        errors++;
+        $error("job %0d: %0d stall cycles, limit %0d", j, u_llr.job_stalls[j], max_stall);
+      end
+    end
+    $display("HARQ reads outstanding at most: %0d", harq_reads_peak);
+  endtask
+
+  task automatic report_and_finish(input bit timed_out);
+    int total;
+    if (!timed_out) report_measurements();
+    total = errors + reset_errors + protocol_errors + ack_errors + csi1_errors + csi2_errors +
+        tb_errors;
+    $display("beats checked: ack %0d csi1 %0d csi2 %0d tb %0d, cycles %0d", ack_beats, csi1_beats,
+             csi2_beats, tb_beats, cycle);
+    if (timed_out || total != 0) $error("FAIL: %0d errors%s", total, timed_out ? ", timed out" : "");
+    else $display("PASS");
+    $finish;
+  endtask
+
+  // Main sequence
+  initial begin
+    bit interrupted;
+    if (!$value$plusargs("vec=%s", vec_dir)) $fatal(1, "+vec=DIR is required");
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("timeout=%d", timeout));
+    void'($value$plusargs("ready_pct=%d", ready_percent));
+    void'($value$plusargs("ack_ready_pct=%d", ack_ready_percent));
+    void'($value$plusargs("llr_gap_pct=%d", llr_gap_percent));
+    void'($value$plusargs("harq_latency=%d", harq_latency_max));
+    void'($value$plusargs("mem_ready_pct=%d", harq_ready_percent));
+    void'($value$plusargs("desc_latency=%d", desc_latency_max));
+    void'($value$plusargs("reset_after_beats=%d", reset_beats));
+    reset_on_reads = $test$plusargs("reset_on_harq_reads");
+    void'($value$plusargs("min_gbps=%f", min_gbps));
+    void'($value$plusargs("max_ack_latency=%d", max_ack_latency));
+    void'($value$plusargs("stall_job=%d", stall_job));
+    void'($value$plusargs("max_stall=%d", max_stall));
+
+    read_job();
+    read_words("desc.txt", desc_words);
+    read_words("comp.txt", comp_words);
+    read_lines("harq_before.txt", harq_before_addr, harq_before_data);
+    read_lines("harq_after.txt", harq_after_addr, harq_after_data);
+    if (desc_words.size() != jobs * DESC_WORDS) $fatal(1, "desc.txt holds %0d words", desc_words.size());
+    if (expect_tb == 0) begin
+      errors++;
+      $error("the vectors carry no expected TB or completion records");
+    end
+    u_llr.load(path(LLR_LANES == 16 ? "llr16.txt" : "llr8.txt"));
+    u_ack.load(path("ack.txt"));
+    u_csi1.load(path("csi1.txt"));
+    u_csi2.load(path("csi2.txt"));
+    u_tb.load(path("tb.txt"));
+    $display("%0d jobs from %s, seed %0d, %0d engines, %0d LLR lanes", jobs, vec_dir, seed, ENGINES,
+             LLR_LANES);
+
+    apply_reset();
+    configure();
+    collect_completions(interrupted);
+    if (interrupted) begin
+      $display("reset at cycle %0d after %0d LLR beats with %0d HARQ reads outstanding", cycle,
+               u_llr.transfer_cycle.size(), harq_reads_outstanding);
+      reset_done = 1'b1;
+      apply_reset();
+      configure();
+      collect_completions(interrupted);
+    end
+
+    if (reset_beats > 0 && !reset_done) begin
+      errors++;
+      $error("the run ended before the reset point");
+    end
+
+    // Drain and final state
+    while (!(llr_done && ack_done && csi1_done && csi2_done && tb_done)) @(negedge clk);
+    repeat (500) @(negedge clk);
+    expect_register(REG_STATUS, 32'h1, 32'h1);
+    expect_register(REG_STAT_JOBS, 32'hFFFF_FFFF, comp_words.size() / 4);
+    if (comp_words.size() > 0 && !irq_seen) begin
+      errors++;
+      $error("irq never rose");
+    end
+    for (int i = 0; i < harq_after_addr.size(); i++) begin
+      logic [`PUD_LINE_W-1:0] data;
+      data = u_harq_mem.peek(harq_after_addr[i]);
+      if (data !== harq_after_data[i]) begin
+        errors++;
+        if (errors < 10)
+          $error("HARQ line %h: got %h, expected %h", harq_after_addr[i], data, harq_after_data[i]);
+      end
+    end
+    report_and_finish(1'b0);
+  end
+
+endmodule

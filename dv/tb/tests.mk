@@ -1,0 +1,71 @@
+# Top-level tests on model vectors
+TB_TOP_F := $(BUILD_DIR)/tb/tb_top_$(BUILD).f
+TB_OPTS ?=
+
+# The simulator reads file lists relative to their own folder, so we join
+# the build's RTL list and the testbench list with absolute paths.
+$(TB_TOP_F): rtl/pud_$(BUILD).f dv/tb/tb_top.f
+	@mkdir -p $(dir $@)
+	sed -e 's#^+incdir+\([^/]\)#+incdir+$(CURDIR)/\1#' -e '/^[+-]/!s#^\([^/]\)#$(CURDIR)/\1#' $^ > $@
+
+# Model options, kept in variables because of their commas
+TB_BG1_Z384 := --bg 1 --zc 384
+TB_SMALL := --bg 2 --zc 52 --ack 4 --csi1 12 --csi2 20 --snr 10
+TB_RV_SEQUENCE := --bg 2 --zc 52 --jobs 4 --rv-seq 0,2,3,1 --snr 1 --ack 6
+TB_RV3_FILLER := --bg 1 --zc 384 --tbs 8048 --jobs 2 --rv-seq 0,3
+TB_QM_CHANGE := --bg 2 --zc 104 --jobs 2 --rv-seq 0,0 --qm-seq 2,4 --ack 5
+TB_SAME_PROCESS := --bg 1 --zc 288 --cbs 3 --jobs 3 --combine-seq 0,1,1 --rv-seq 0,2,3
+TB_RESET := $(TB_SMALL) --jobs 3 --combine-seq 0,1,1 --rv-seq 0,2,3
+TB_ACK_LATENCY := $(TB_BG1_Z384) --jobs 2 --rv-seq 0,2 --ack 36 --csi1 12
+TB_RETX_STALL := $(TB_BG1_Z384) --jobs 2 --rv-seq 0,2 --prb 48 --symbols 12
+TB_LOW_SNR_BG2 := --bg 2 --zc 52 --jobs 6 --combine-seq 0 --snr -0.2
+TB_LOW_SNR_BG1 := --bg 1 --zc 384 --jobs 2 --combine-seq 0 --snr -0.75
+TB_THROUGHPUT := $(TB_BG1_Z384) --cbs 2 --jobs 4 --combine-seq 0 --no-es-syn --no-es-crc
+
+# $(1) test name, $(2) model options, $(3) testbench options
+define top_test
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/$(1)
+	$(PYTHON) model/pusch.py $(2) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
+	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) $(3) $(TB_OPTS))
+endef
+
+$(eval $(call top_test,smoke,$(TB_SMALL),))
+$(eval $(call top_test,customer,--bg 1 --zc 384 --qm 8 --layers 4 --rv 2 --ack 4 --csi1 12 --csi2 40 --snr 9.5,))
+$(eval $(call top_test,bg1_z2,--bg 1 --zc 2 --ack 3 --csi1 8,))
+# BG2 cannot reach Zc = 2, since the TB CRC alone needs K' of 17 or more
+$(eval $(call top_test,bg2_z3,--bg 2 --zc 3 --ack 3,))
+$(eval $(call top_test,bg2_z384,--bg 2 --zc 384 --qm 4 --layers 2 --csi1 30,))
+$(eval $(call top_test,rv_sequence,$(TB_RV_SEQUENCE),))
+$(eval $(call top_test,rv3_filler,$(TB_RV3_FILLER),))
+$(eval $(call top_test,qm_change,$(TB_QM_CHANGE),))
+$(eval $(call top_test,same_process,$(TB_SAME_PROCESS),))
+$(eval $(call top_test,ack2_hop,--bg 2 --zc 52 --ack 2 --hops 2 --csi1 10,))
+$(eval $(call top_test,part1,--bg 2 --zc 72 --part1 --ack 8 --csi1 20 --csi2 60,))
+# Near the BLER knee, so blocks run to the limit or fail and every stale read
+# of the schedule shows in the decoded bits
+$(eval $(call top_test,low_snr_bg2,$(TB_LOW_SNR_BG2),))
+$(eval $(call top_test,low_snr_bg1,$(TB_LOW_SNR_BG1),))
+$(eval $(call top_test,reset,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads))
+
+# The targets. A polar HARQ-ACK of E = 1104 (N = 1024, T = 47) must leave
+# within 64 cycles while a retransmission reads HARQ, with its own stream
+# always ready. A retransmission at E = 12672, where the HARQ reads just keep
+# up with the stream, may stall the input 80 cycles (a tenth of its beats).
+$(eval $(call top_test,ack_latency,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
+$(eval $(call top_test,retx_stall,$(TB_RETX_STALL),+stall_job=1 +max_stall=80 +llr_gap_pct=0))
+
+# Decoded throughput of the large build, 8 full iterations at every row
+ifeq ($(BUILD),large)
+$(eval $(call top_test,throughput,$(TB_THROUGHPUT) --iter-limit 8,+min_gbps=2.0 +llr_gap_pct=0 +ready_pct=100))
+endif
+
+# Random start state of the whole design
+TESTS += top_random_init
+.PHONY: test-top_random_init
+test-top_random_init: $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_init
+	$(PYTHON) model/pusch.py $(TB_SMALL) --jobs 2 --seed $(SEED) --out $(BUILD_DIR)/tb/random_init/vec > $(BUILD_DIR)/tb/random_init/model.log 2>&1
+	$(call sim_test_random,top_random_init,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_init/vec) +seed=$(SEED) $(TB_OPTS),pud_top,$(SEED))
