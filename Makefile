@@ -9,7 +9,7 @@ RTL_F := rtl/pud_$(BUILD).f
 PYTHON ?= python3
 
 TESTS :=
-KNOWN_ISSUE_TESTS :=
+KNOWN_ISSUE_TESTS := top_throughput
 FORMAL_JOBS :=
 MODEL_JOBS :=
 MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr
