@@ -9,6 +9,7 @@ RTL_F := rtl/pud_$(BUILD).f
 PYTHON ?= python3
 
 TESTS :=
+TEST_PREP :=
 KNOWN_ISSUE_TESTS := top_throughput
 FORMAL_JOBS :=
 MODEL_JOBS :=
@@ -21,12 +22,21 @@ include $(sort $(wildcard dv/*/tests.mk))
 
 all: lint elab test
 
-# Each test area adds names to TESTS and a rule test-NAME that exits non-zero on failure
+# Each test area adds names to TESTS and a rule test-NAME that exits non-zero
+# on failure. Tests run side by side, each logging to its own file.
+TEST_JOBS ?= $(shell nproc)
+
 test:
 	@mkdir -p $(BUILD_DIR)/test
+	@rm -f $(BUILD_DIR)/test/*.result
+	@$(MAKE) --no-print-directory $(TEST_PREP) > $(BUILD_DIR)/test/prep.out 2>&1 || { cat $(BUILD_DIR)/test/prep.out; exit 1; }
+	@echo $(TESTS) | tr ' ' '\n' | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory BUILD=$(BUILD) SEED=$(SEED) test-{} > $(BUILD_DIR)/test/{}.out 2>&1; \
+	   echo $$? > $(BUILD_DIR)/test/{}.result'
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
-	  if $(MAKE) --no-print-directory test-$$t > $(BUILD_DIR)/test/$$t.out 2>&1; then \
+	  status=$$(cat $(BUILD_DIR)/test/$$t.result 2>/dev/null || echo 1); \
+	  if [ "$$status" = 0 ]; then \
 	    pass=$$((pass + 1)); echo "PASS $$t"; \
 	  elif echo " $(KNOWN_ISSUE_TESTS) " | grep -q " $$t "; then \
 	    known=$$((known + 1)); echo "KNOWN $$t (listed in doc/verification.rst)"; \

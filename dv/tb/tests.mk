@@ -4,6 +4,8 @@ TB_OPTS ?=
 
 # The simulator reads file lists relative to their own folder, so we join
 # the build's RTL list and the testbench list with absolute paths.
+TEST_PREP += $(TB_TOP_F)
+
 $(TB_TOP_F): rtl/pud_$(BUILD).f dv/tb/tb_top.f
 	@mkdir -p $(dir $@)
 	sed -e 's#^+incdir+\([^/]\)#+incdir+$(CURDIR)/\1#' -e '/^[+-]/!s#^\([^/]\)#$(CURDIR)/\1#' $^ > $@
