@@ -1,3 +1,8 @@
++incdir+rtl/include
+rtl/common/pud_ram_1r1w.v
+rtl/common/pud_ram_1rw.v
+rtl/common/pud_fifo.v
+rtl/common/pud_skid.v
 rtl/frontend/pud_fe_divider.v
 rtl/frontend/pud_fe_lifting.v
 rtl/frontend/pud_fe_uci.v

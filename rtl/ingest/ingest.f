@@ -1,3 +1,8 @@
++incdir+rtl/include
+rtl/common/pud_ram_1r1w.v
+rtl/common/pud_ram_1rw.v
+rtl/common/pud_fifo.v
+rtl/common/pud_skid.v
 rtl/ingest/pud_gold_jump.v
 rtl/ingest/pud_ingest_plan.v
 rtl/ingest/pud_ingest.v
