@@ -1,0 +1,39 @@
+# Layout of one Obihiro-PUSCH unit on ASAP7, chosen by PNR_UNIT
+PNR_UNIT ?= crc_deseg
+PNR_TOP ?= pud_$(PNR_UNIT)
+PNR_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SDC_FILE = $(PNR_SYN_DIR)/constraint.sdc
+
+# The reset net is sized during placement, so from the clock tree on it is timed
+export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timing.sdc
+
+# Memory macros
+PNR_MACROS = fakeregfile_128x64 fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(PNR_SYN_DIR)/macro_array.tcl
+export POST_PDN_TCL = $(PNR_SYN_DIR)/macro_keepout.tcl
+
+# Slow corner for the steps, both corners for repair and reports
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+
+ifeq ($(PNR_UNIT),ulsch_rr)
+# Register files are three quarters of the area, and sit in rows at the core edges
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+endif

@@ -1,0 +1,29 @@
+# Slack by corner and unrouted nets of the finished layout, with extracted wires
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} continue
+  if {[$net getITermCount] + [$net getBTermCount] < 2} continue
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    puts "unrouted [$net getName]"
+  }
+}
+puts "unrouted nets $unrouted"
+
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set wns [worst_slack $min_max -corner $corner]
+    set tns [total_negative_slack $min_max -corner $corner]
+    puts [format "slack %s %s worst %.1f total_negative %.1f" $corner $check $wns $tns]
+  }
+  report_checks -path_delay max -corner $corner -format full -digits 1
+  report_checks -path_delay min -corner $corner -format full -digits 1
+}
+
+# The reset is timed after the clock tree
+report_checks -from [get_ports rst_n] -path_delay min_max -format end -digits 1
