@@ -1,0 +1,135 @@
+# Layout runs of finished units: gatesyn, then laypnr under the OpenROAD flow scripts, then eqcheck
+PNR_UNITS ?= crc_deseg ulsch_rr
+PNR_CORES ?= $(shell nproc)
+PNR_CONFIG := $(CURDIR)/syn/config.mk
+PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_CELL_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeregfile_128x64.lib fakeram7_256x256.lib fakeram7_64x256.lib)
+PNR_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_EQ_BUDGET ?= 3600
+pnr_comma := ,
+pnr_space := $() $()
+
+# Per unit: top, sources and output folder
+pnr_top = pud_$(1)
+pnr_sources = -I rtl/include $(wildcard rtl/common/*.v) -f rtl/$(1)/$(1).f
+pnr_dir = $(abspath $(BUILD_DIR))/pnr/$(1)
+pnr_results = $(call pnr_dir,$(1))/flow/results/asap7/$(1)/base
+
+PNR_STAGES := synth layout eq gates report
+PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS)) $(foreach s,$(PNR_STAGES),$(addprefix pnr-$(s)-,$(PNR_UNITS)))
+.PHONY: pnr $(PNR_TARGETS)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@for u in $(PNR_UNITS); do cat $(call pnr_dir,$$u)/summary.txt; done
+
+# One unit, stage by stage; a failed stage is reported and fails the unit, but the later ones still run
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@status=0; \
+	for stage in synth layout eq gates; do \
+	  $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory pnr-$$stage-$* || { status=1; echo "FAIL pnr-$$stage-$*"; \
+	    case $$stage in synth|layout) break ;; esac; }; \
+	done; \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory pnr-report-$* || status=1; \
+	exit $$status
+
+# Synthesis at the slow corner, with the stages that guide the equivalence check
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@mkdir -p $(call pnr_dir,$*)/syn
+	gatesyn --top $(call pnr_top,$*) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+	  --sdc syn/constraint.sdc --same-polarity --reset rst_n --ignore-assertions \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --threads $(PNR_CORES) --stages $(call pnr_dir,$*)/syn/stages --stat $(call pnr_dir,$*)/syn/stat.txt \
+	  -o $(call pnr_dir,$*)/syn/$(call pnr_top,$*).v $(call pnr_sources,$*) \
+	  > $(call pnr_dir,$*)/syn/synth.log 2>&1; status=$$?; \
+	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(call pnr_dir,$*)/syn/synth.log; exit $$status
+
+# Place and route from the synthesized netlist; -o keeps the flow from synthesizing again
+$(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
+	@mkdir -p $(call pnr_results,$*)
+	cp -p $(call pnr_dir,$*)/syn/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
+	cp -p syn/constraint.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	cd $(call pnr_dir,$*)/flow && start=$$(date +%s); \
+	  env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$* WORK_HOME=$(call pnr_dir,$*)/flow \
+	    OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	    SYNTH_NETLIST_FILES=$(call pnr_dir,$*)/syn/$(call pnr_top,$*).v \
+	    -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc \
+	    finish > $(call pnr_dir,$*)/layout.log 2>&1; status=$$?; \
+	  echo "layout time (s): $$(( $$(date +%s) - start ))" > $(call pnr_dir,$*)/layout_time.txt; \
+	  tail -n 5 $(call pnr_dir,$*)/layout.log; exit $$status
+
+# Routed netlist against the RTL; inputs one folder below the working folder
+$(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
+	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
+	gatesyn ref --top $(call pnr_top,$*) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) --ignore-assertions \
+	  --findings $(call pnr_dir,$*)/eq/findings.txt -o $(call pnr_dir,$*)/eq/in/ref.v $(call pnr_sources,$*) \
+	  > $(call pnr_dir,$*)/eq/ref.log 2>&1 || { tail -n 20 $(call pnr_dir,$*)/eq/ref.log; exit 1; }
+	cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/eq/in/routed.v
+	cp -r $(call pnr_dir,$*)/syn/stages $(call pnr_dir,$*)/eq/in/stages
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(call pnr_top,$*)'"; \
+	  echo "verilog_design2_top: '$(call pnr_top,$*)'"; \
+	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(foreach l,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),'$(l)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
+	  echo "report_json: 'report.json'"; \
+	} > $(call pnr_dir,$*)/eq/job.yaml
+	cd $(call pnr_dir,$*)/eq && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
+	  echo "equivalence exit $$status" > result.txt; tail -n 5 eq.log; exit $$status
+
+# Unit test on the synthesized netlist, from unknown values, with the cell models and no timing
+pnr_gate_tb_crc_deseg := tb_crc_deseg
+pnr_gate_files_crc_deseg := dv/crc_deseg/tb_crc_deseg.sv
+pnr_gate_args_crc_deseg = +vec=$(CRC_DESEG_VEC)
+pnr_gate_vec_crc_deseg = $(CRC_DESEG_VEC)/sizes.hex
+pnr_gate_tb_ulsch_rr := tb_ulsch_rr
+pnr_gate_files_ulsch_rr := dv/models/fakeregfile_128x64.v dv/ulsch_rr/tb_ulsch_rr.sv
+pnr_gate_args_ulsch_rr = -GLLR_LANES=16 +vec=$(ULSCH_RR_VEC)
+pnr_gate_vec_ulsch_rr = $(ULSCH_RR_VEC)/sizes.hex
+
+.SECONDEXPANSION:
+$(addprefix pnr-gates-,$(PNR_UNITS)): pnr-gates-%: $$(pnr_gate_vec_$$*)
+	@mkdir -p $(call pnr_dir,$*)/gates
+	cd $(call pnr_dir,$*)/gates && poppy sim --top $(pnr_gate_tb_$*) --timescale 1ns/1ps --seed $(SEED) -nospecify +define+PUD_NETLIST \
+	  +incdir+$(CURDIR)/rtl/include $(addprefix -v ,$(wildcard $(PNR_CELL_MODELS)/*RVT*.v) $(PNR_CELL_MODELS)/empty.v) \
+	  $(call pnr_dir,$*)/syn/$(call pnr_top,$*).v $(CURDIR)/dv/checkers/pud_stream_chk.sv \
+	  $(wildcard $(CURDIR)/dv/gates/pud_$*_known.sv) $(addprefix $(CURDIR)/,$(pnr_gate_files_$*)) $(pnr_gate_args_$*) \
+	  > sim.log 2>&1; status=$$?; tail -n 5 sim.log; exit $$status
+	@test -f dv/gates/pud_$*_known.sv || { echo "no check of known outputs after reset for $*"; exit 1; }
+
+# Cells, macros, area, slack at both corners, routing faults, equivalence and run time
+$(addprefix pnr-report-,$(PNR_UNITS)): pnr-report-%:
+	@cd $(call pnr_dir,$*)/flow && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$* WORK_HOME=$(call pnr_dir,$*)/flow OPENROAD_EXE=$(PNR_EXE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=layout_report run > $(call pnr_dir,$*)/layout_report.log 2>&1 \
+	  || { tail -n 20 $(call pnr_dir,$*)/layout_report.log; exit 1; }
+	@$(PYTHON) -c 'import json, re, sys; \
+	  logs = "$(call pnr_dir,$*)/flow/logs/asap7/$*/base/"; \
+	  final = json.load(open(logs + "6_report.json")); route = json.load(open(logs + "5_2_route.json")); \
+	  report = open("$(call pnr_dir,$*)/layout_report.log").read(); \
+	  cells = final["finish__design__instance__count"] - final.get("finish__design__instance__count__class:fill_cell", 0) \
+	    - final.get("finish__design__instance__count__class:tap_cell", 0) - final["finish__design__instance__count__macros"]; \
+	  synthesized = re.search(r"^\s*(\d+)\s+[\d.]+ cells", open("$(call pnr_dir,$*)/syn/stat.txt").read(), re.M).group(1); \
+	  print("unit $*"); \
+	  print("synthesized cells", synthesized); \
+	  print("routed standard cells (no fill or tap)", cells); \
+	  print("macros", final["finish__design__instance__count__macros"]); \
+	  print("die area (um2) %.0f" % final["finish__design__die__area"]); \
+	  print("\n".join(re.findall(r"^slack .*$$", report, re.M))); \
+	  print(re.search(r"^unrouted nets \d+", report, re.M).group(0)); \
+	  print("router DRC violations", route["detailedroute__route__drc_errors"]); \
+	  print(open("$(call pnr_dir,$*)/eq/result.txt").read().strip()); \
+	  print(open("$(call pnr_dir,$*)/layout_time.txt").read().strip())' > $(call pnr_dir,$*)/summary.txt
+	@cat $(call pnr_dir,$*)/summary.txt
+	@$(PYTHON) -c 'import re, sys; text = open("$(call pnr_dir,$*)/summary.txt").read(); \
+	  bad = [l for l in text.splitlines() if re.match(r"slack .* worst -|unrouted nets [1-9]|router DRC violations [1-9]|equivalence exit [1-9]", l)]; \
+	  sys.exit(1 if bad else 0)'
