@@ -17,6 +17,7 @@ MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
+include tools/pnr.mk
 
 .PHONY: all ci lint elab test ber formal model coverage mutants synth pnr clean
 
