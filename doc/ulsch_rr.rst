@@ -124,15 +124,17 @@ Structure
 ---------
 
 Input groups pass through a register slice, and the intake then writes the
-LLRs of a block into one half of a ping-pong transposition buffer. A half
-holds one symbol group, that is ``16 Qm`` LLRs stored in stream order, and a
-new block always starts a new half. An input group is rotated into place and
-written with lane enables, and it may spill into the other half. When fewer
-than 16 slots of the half remain, the intake waits for the other half to be
-free, whether or not the group spills, which keeps the ready path short. A group
-that holds the end of one block and the start of the next takes two cycles.
+LLRs of a block into a ring of three transposition halves. A half holds one
+symbol group, that is ``16 Qm`` LLRs stored in stream order, and a new block
+always starts a new half. An input group is rotated into place and written
+with lane enables, and it may spill into the next half of the ring. When
+fewer than 16 slots of the half remain, the intake waits for the next half to
+be free, whether or not the group spills, which keeps the ready path short. A
+group that holds the end of one block and the start of the next takes two
+cycles. When that group also spills, the short last half of the block goes
+into the next half and the new block starts in the one after it.
 
-The drain reads a full half one row per cycle. Lane ``j`` of row ``i`` is
+The drain reads full halves in ring order, one row per cycle. Lane ``j`` of row ``i`` is
 LLR ``j Qm + i`` of the half, so each row comes out as a run of up to 16
 consecutive e indices and lands on consecutive non-filler positions. In the
 first group of a block the row starts are formed one after another from K0NF
@@ -162,14 +164,48 @@ Throughput
 ----------
 
 Filling a half takes Qm input cycles at 16 LLRs per cycle, and draining it
-takes Qm cycles, so intake and drain keep pace. Extra cycles come from a
-group that holds a block boundary (one per block), a split run (at most one
-per row for each pass through the circular buffer), a short last group
-(one half per block), and one cycle per job at the drain to load the job's
-parameters. The job setup (an 18-cycle remainder) overlaps the previous job.
-The readout needs NLINES cycles per block, which is at most half of the fill
-time at the code rates the 2.0 Gb/s target uses (792 lines against 1584
-input cycles at BG1, Zc = 384, rate 1/3).
+takes Qm cycles. Once a block length puts the input groups out of line with
+the halves (E not a multiple of 16), most halves end with a group that
+spills into the next half. The next half was drained while the previous one
+filled, so the spill finds it free and the intake never waits in steady
+state. We need the third half for this. With two halves the spill needed
+the half that the drain was still reading, and at Qm = 2 the intake lost one
+cycle in every three.
+
+Intake and drain run at the same rate, so every extra drain cycle ends up as
+an input stall cycle. The extra cycles per block are:
+
+* one for the group that holds the block boundary,
+* one for every split run (at most one per row for each pass through the
+  circular buffer),
+* ``Qm - ceil(Qm s / 16)`` for a short last group of ``s = EROW mod 16``
+  symbols, because its half takes fewer input cycles than drain cycles,
+* one per job at the drain to load the job parameters.
+
+Some of these overlap, so the figures below are lower than the sum. A job
+that finds the unit idle also stalls its input for 20 cycles at the start
+while the job setup (an 18-cycle remainder) runs. Behind another job the
+setup overlaps the previous job.
+
+The rate tests run one job of five BG1, Zc = 384, rate 1/3 blocks at full
+rate with no output backpressure, and count the stall cycles after the first
+block.
+
+====  =====  ==============  ============================  =====================
+Qm    E      EROW mod 16     stall cycles per block        limit in the test
+====  =====  ==============  ============================  =====================
+1     25428  4               0.75                          1
+2     25428  10              1.75                          2
+4     25428  5               3.25                          4
+6     25428  14              0.75                          1
+8     25432  11              2.00                          2
+====  =====  ==============  ============================  =====================
+
+Against 1589 input cycles per block, the worst of these costs 0.2% of the
+input rate. In the small build a half takes ``2 Qm`` input cycles, so the
+drain stays ahead and only the boundary group costs a cycle. The readout needs NLINES cycles per block, which is at most half
+of the fill time at the code rates the 2.0 Gb/s target uses (792 lines
+against 1584 input cycles at BG1, Zc = 384, rate 1/3).
 
 Quiesce and reset
 -----------------
@@ -177,8 +213,8 @@ Quiesce and reset
 Quiesce does not change the data path. The unit completes every job whose
 record it has taken once the demultiplexer has delivered the job's LLRs,
 which the ingest guarantees by filling an aborted job with erasures.
-``idle`` is high when no job record is held, both transposition halves and
-both code-block buffers are free, the update pipeline is empty and no line is
+``idle`` is high when no job record is held, the three transposition halves
+and both code-block buffers are free, the update pipeline is empty and no line is
 waiting at the output.
 
 While ``rst_n`` is low, ``s_job_ready``, ``s_llr_ready`` and ``m_cbl_valid``
@@ -213,19 +249,28 @@ and backpressure, then again after a reset in mid-traffic with a job record
 and LLRs offered in the first cycle after it (and random quiesce pulses), and
 then at full rate. Inputs of -128 appear in the saturating jobs.
 
-======================================  =====================================  ==================================
-test or run                             command                                result
-======================================  =====================================  ==================================
-large build, seed 7                     ``make test-ulsch_rr_large``           pass
-small build, seed 7                     ``make test-ulsch_rr_small``           pass
-both builds, seeds 1, 2, 3, 11, 29      ``make test-ulsch_rr_large SEED=n``    pass
-full-rate job, large build              (last phase)                           3168 input cycles, 4 stall cycles
-full-rate job, small build              (last phase)                           6336 input cycles, 1 stall cycle
-unit synthesis, slow corner, 2.5 ns     ``make synth`` with ``SYNTH_TOP``      met, 149 ps worst slack
-======================================  =====================================  ==================================
+The rate tests (``make test-ulsch_rr_rate_qm2`` and likewise for Qm = 1, 4,
+6 and 8) use their own single-job vectors from the same reference, described
+under Throughput, and check every line as well as the stall count. Their
+LLRs stay within 40, so every one of their blocks is also compared with
+py3gpp.
 
-The synthesized unit has about 36,000 cells and 7,800 registers besides the
-64 register-file macros of the four line RAMs. A run from a random register
+====================================  ========================================  =====================================
+test or run                           command                                   result
+====================================  ========================================  =====================================
+large build, seed 7                   ``make test-ulsch_rr_large``              pass
+small build, seed 7                   ``make test-ulsch_rr_small``              pass
+both builds, seeds 1, 2, 3, 11, 29    ``make test-ulsch_rr_large SEED=n``       pass
+full-rate job, large build            (last phase)                              3169 input cycles, 1 stall cycle
+full-rate job, small build            (last phase)                              6337 input cycles, 1 stall cycle
+rate, Qm = 1, 2, 4, 6, 8              ``make test-ulsch_rr_rate_qm2`` etc.      pass, figures under Throughput
+top level, QPSK, 2 engines            ``make test-top_throughput``              2.118 Gb/s between first and last TB
+unit synthesis, slow corner           ``make synth`` with ``SYNTH_TOP``         met at 2.5 ns, 180 ps worst slack
+====================================  ========================================  =====================================
+
+The synthesized unit has about 41,800 cells and 8,800 registers besides the
+64 register-file macros of the four line RAMs. The third transposition half
+accounts for about 1,000 of those registers. A run from a random register
 state (seed 7) passed when started by hand, but it has no make target yet.
 Line and branch coverage and a routed layout have not been run for this
 unit.

@@ -28,8 +28,11 @@ module pud_ulsch_rr_chk #(
     input wire       end_block,
     input wire       last_block,
     input wire       straddle,
-    input wire [1:0] half_full,
-    input wire       cur_half,
+    input wire [2:0] half_full,
+    input wire [1:0] cur_half,
+    input wire [1:0] next_half,
+    input wire [1:0] drain_half,
+    input wire [2:0] drain_select,
 
     // Drain
     input wire                  op_valid,
@@ -93,8 +96,12 @@ module pud_ulsch_rr_chk #(
 
   // Transposition halves
   a_write_free_half :
-  assert property (fire |-> !half_full[cur_half] && (!straddle || !half_full[~cur_half]))
+  assert property (fire |-> !half_full[cur_half] && (!straddle || !half_full[next_half]))
   else $error("pud_ulsch_rr: write into a full half");
+
+  a_drain_select :
+  assert property (drain_half < 3 && drain_select == 3'b001 << drain_half)
+  else $error("pud_ulsch_rr: drain half select out of step");
 
   // Runs stay inside the non-filler buffer
   a_run_inside :
@@ -162,6 +169,9 @@ bind pud_ulsch_rr pud_ulsch_rr_chk #(
     .straddle         (u_tbuf.straddle),
     .half_full        (u_tbuf.full_reg),
     .cur_half         (u_tbuf.cur_half_reg),
+    .next_half        (u_tbuf.next_half),
+    .drain_half       (u_drain.half_reg),
+    .drain_select     (u_drain.half_select_reg),
     .op_valid         (op_valid),
     .op_buffer        (op_buffer),
     .op_start         (op_start),

@@ -31,9 +31,13 @@ module tb_ulsch_rr;
   reg                             quiesce;
   wire                            idle;
 
-  pud_ulsch_rr #(
+  pud_ulsch_rr
+`ifndef PUD_NETLIST
+  #(
       .LLR_LANES(LLR_LANES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_job_valid  (s_job_valid),
@@ -77,6 +81,11 @@ module tb_ulsch_rr;
   bit                       timed;
   integer                   timed_cycles;
   integer                   timed_stalls;
+  integer                   rate_limit;
+  integer                   rate_accepted;
+  integer                   rate_start_stalls;
+  integer                   rate_cycles;
+  integer                   rate_stalls;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -171,6 +180,13 @@ module tb_ulsch_rr;
         timed_cycles++;
         if (s_llr_valid && !s_llr_ready) timed_stalls++;
       end
+      if (s_llr_valid && rate_accepted >= jobs[0][`PUD_LJOB_E0]) begin
+        rate_cycles++;
+        if (!s_llr_ready) rate_stalls++;
+      end else if (s_llr_valid && !s_llr_ready) begin
+        rate_start_stalls++;
+      end
+      if (s_llr_valid && s_llr_ready) rate_accepted += int'(s_llr_cnt);
       if (stop_when_done && line_index == num_lines && idle && !s_llr_valid && !s_job_valid) begin
         return;
       end
@@ -217,7 +233,31 @@ module tb_ulsch_rr;
     timed = 1'b0;
     timed_cycles = 0;
     timed_stalls = 0;
+    rate_accepted = 0;
+    rate_start_stalls = 0;
+    rate_cycles = 0;
+    rate_stalls = 0;
     restart_traffic();
+
+    // Rate check: one job at full rate, counted after its first block
+    if ($value$plusargs("rate_limit=%d", rate_limit)) begin
+      integer blocks;
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      valid_percent = 100;
+      ready_percent = 100;
+      full_groups = 100;
+      run_all("rate");
+      blocks = int'(jobs[0][`PUD_LJOB_C]) - 1;
+      $display("rate: Qm %0d, %0d stall cycles in the first block, then %0d in %0d cycles of %0d blocks",
+               jobs[0][`PUD_LJOB_QM], rate_start_stalls, rate_stalls, rate_cycles, blocks);
+      $display("rate: %0.2f stall cycles per block, %0d allowed", real'(rate_stalls) / blocks,
+               rate_limit);
+      check(blocks > 0 && rate_stalls <= rate_limit * blocks, "input stalls above the limit");
+      if (errors == 0) $display("tb_ulsch_rr LLR_LANES=%0d: rate clean", LLR_LANES);
+      else $error("tb_ulsch_rr: %0d errors", errors);
+      $finish;
+    end
 
     // Ports stay quiet in reset even with traffic offered
     repeat (2) @(posedge clk);

@@ -235,15 +235,28 @@ def build_cases(rng):
     return cases
 
 
+def rate_cases(qm):
+    """One job of five BG1, Zc = 384, rate 1/3 blocks at one modulation order.
+
+    E is a little above NF_LEN, so every row wraps once, and E mod 16 is not 0,
+    so input groups fall across the halves after the first block.
+    """
+    params = code_params(1, 384, 8448, 0)
+    e = qm * -(-25428 // qm)
+    job = make_job(0, params, qm, 5, e, e, 5)
+    return [(job, 40)]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--rate-qm", type=int, choices=(1, 2, 4, 6, 8))
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    cases = build_cases(rng)
+    cases = rate_cases(args.rate_qm) if args.rate_qm else build_cases(rng)
     all_llrs = []
     all_lines = []
     records = []
@@ -282,7 +295,7 @@ def main():
                 raise SystemExit("py3gpp nrRateRecoverLDPC differs for A = 8048")
             public_checked += 1
         offset += job["c_e0"] * job["e0"] + (job["c"] - job["c_e0"]) * job["e1"]
-    if public_checked != 2:
+    if public_checked != 2 and not args.rate_qm:
         raise SystemExit("expected two A = 8048 QPSK jobs for the public recovery check")
 
     # Rate matching by py3gpp against the model at full circular buffers

@@ -1,6 +1,6 @@
 // UL-SCH rate recovery
 //
-// We undo the Qm-row bit interleave with a ping-pong transposition buffer and
+// We undo the Qm-row bit interleave with a three-half transposition buffer and
 // accumulate every row run into the non-filler circular buffer of its code
 // block. Two code-block buffers alternate, so one is read out to the HARQ
 // manager while the next block fills the other. The job setup only forms
@@ -55,6 +55,7 @@ module pud_ulsch_rr #(
   localparam STEP_W = 5;
   localparam JOB_W = 12 + 2 * `PUD_C_W + 2 * `PUD_E_W;
   localparam PARAM_W = 4 + 4 * NCB_W + `PUD_NLINES_W;
+  localparam HALVES = 3;
 
   // Job setup
   reg setup_busy_reg;
@@ -210,24 +211,25 @@ module pud_ulsch_rr #(
   assign s_llr_ready = rst_n && skid_ready;
 
   // Intake and transposition
-  wire [              1:0] half_full;
-  wire [          2*5-1:0] half_nsym;
-  wire [              1:0] half_block_first;
-  wire [              1:0] half_block_last;
-  wire [              1:0] half_esel;
-  wire [              1:0] half_job_first;
-  wire                     rd_half;
+  wire [       HALVES-1:0] half_full;
+  wire [     HALVES*5-1:0] half_nsym;
+  wire [       HALVES-1:0] half_block_first;
+  wire [       HALVES-1:0] half_block_last;
+  wire [       HALVES-1:0] half_esel;
+  wire [       HALVES-1:0] half_job_first;
+  wire [              1:0] rd_half;
   wire [              4:0] rd_mode;
   wire [              2:0] rd_row;
   wire [16*`PUD_LLR_W-1:0] rd_values;
   wire                     release_valid;
-  wire                     release_half;
+  wire [              1:0] release_half;
   wire                     tbuf_busy;
 
   pud_ulsch_rr_tbuf #(
       .LLR_LANES(LLR_LANES),
       .CNT_W    (CNT_W),
-      .JOB_W    (JOB_W)
+      .JOB_W    (JOB_W),
+      .HALVES   (HALVES)
   ) u_tbuf (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -267,7 +269,8 @@ module pud_ulsch_rr #(
   wire                     drain_busy;
 
   pud_ulsch_rr_drain #(
-      .PARAM_W(PARAM_W)
+      .PARAM_W(PARAM_W),
+      .HALVES (HALVES)
   ) u_drain (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -7,7 +7,8 @@
 `include "pud_defs.vh"
 
 module pud_ulsch_rr_drain #(
-    parameter PARAM_W = 4 + 4 * `PUD_NCB_W + `PUD_NLINES_W
+    parameter PARAM_W = 4 + 4 * `PUD_NCB_W + `PUD_NLINES_W,
+    parameter HALVES  = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,18 +19,18 @@ module pud_ulsch_rr_drain #(
     input  wire [PARAM_W-1:0] param_data,
 
     // Transposition halves
-    input  wire [              1:0] half_full,
-    input  wire [          2*5-1:0] half_nsym,
-    input  wire [              1:0] half_block_first,
-    input  wire [              1:0] half_block_last,
-    input  wire [              1:0] half_esel,
-    input  wire [              1:0] half_job_first,
-    output wire                     rd_half,
+    input  wire [       HALVES-1:0] half_full,
+    input  wire [     HALVES*5-1:0] half_nsym,
+    input  wire [       HALVES-1:0] half_block_first,
+    input  wire [       HALVES-1:0] half_block_last,
+    input  wire [       HALVES-1:0] half_esel,
+    input  wire [       HALVES-1:0] half_job_first,
+    output wire [              1:0] rd_half,
     output wire [              4:0] rd_mode,
     output wire [              2:0] rd_row,
     input  wire [16*`PUD_LLR_W-1:0] rd_values,
     output wire                     release_valid,
-    output wire                     release_half,
+    output wire [              1:0] release_half,
 
     // Code-block buffer release from the readout
     input wire free_valid,
@@ -67,7 +68,8 @@ module pud_ulsch_rr_drain #(
   reg [NCB_W-1:0] rem1_reg;
   reg loaded_reg;
 
-  reg half_reg;
+  reg [1:0] half_reg;
+  reg [HALVES-1:0] half_select_reg;
   reg [2:0] row_reg;
   reg row_first_reg;
   reg row_last_reg;
@@ -79,25 +81,49 @@ module pud_ulsch_rr_drain #(
   reg buffer_reg;
   reg [1:0] buffer_busy_reg;
 
-  // Current half
-  wire full = half_full[half_reg];
-  wire [4:0] nsym = half_nsym[half_reg*5+:5];
-  wire block_first = half_block_first[half_reg];
-  wire block_last = half_block_last[half_reg];
-  wire esel = half_esel[half_reg];
-  wire job_first = half_job_first[half_reg];
+  // Current half, selected one-hot because nsym and block_first start the
+  // pointer update path and an encoded select costs a decode level there
+  reg full;
+  reg [4:0] nsym;
+  reg block_first;
+  reg block_last;
+  reg esel;
+  reg job_first;
+  integer half;
+  always @* begin
+    full = 1'b0;
+    nsym = 5'd0;
+    block_first = 1'b0;
+    block_last = 1'b0;
+    esel = 1'b0;
+    job_first = 1'b0;
+    for (half = 0; half < HALVES; half = half + 1) begin
+      full = full | (half_select_reg[half] & half_full[half]);
+      nsym = nsym | ({5{half_select_reg[half]}} & half_nsym[half*5+:5]);
+      block_first = block_first | (half_select_reg[half] & half_block_first[half]);
+      block_last = block_last | (half_select_reg[half] & half_block_last[half]);
+      esel = esel | (half_select_reg[half] & half_esel[half]);
+      job_first = job_first | (half_select_reg[half] & half_job_first[half]);
+    end
+  end
 
   // Run start and its wrap
   wire [NCB_W-1:0] start = !block_first ? pointer_reg[0] : row_first_reg ? k0nf_reg : row_start_reg;
   wire [NCB_W:0] run_end = {1'b0, start} + {{NCB_W - 4{1'b0}}, nsym};
   wire wrap = run_end > {1'b0, nf_len_reg};
-  wire [NCB_W-1:0] next_pointer = (run_end >= {1'b0, nf_len_reg}) ?
-      run_end[NCB_W-1:0] - nf_len_reg : run_end[NCB_W-1:0];
+
+  // The wrapped sums are formed from start in parallel with the plain ones,
+  // with the NF_LEN subtraction moved ahead of the start mux, to keep one
+  // adder between the half select and the pointer registers
+  wire [NCB_W+1:0] nsym_less_len = {{NCB_W - 3{1'b0}}, nsym} - {2'b00, nf_len_reg};
+  wire [NCB_W+1:0] run_over = {2'b00, start} + nsym_less_len;
+  wire [NCB_W-1:0] next_pointer = run_over[NCB_W+1] ? run_end[NCB_W-1:0] : run_over[NCB_W-1:0];
   wire [4:0] first_count = nf_len_reg[4:0] - start[4:0];
   wire [NCB_W-1:0] row_step = esel ? rem1_reg : rem0_reg;
-  wire [NCB_W:0] next_start_sum = {1'b0, start} + {1'b0, row_step};
-  wire [NCB_W-1:0] next_start = (next_start_sum >= {1'b0, nf_len_reg}) ?
-      next_start_sum[NCB_W-1:0] - nf_len_reg : next_start_sum[NCB_W-1:0];
+  wire [NCB_W-1:0] next_start_sum = start + row_step;
+  wire [NCB_W+1:0] step_less_len = {2'b00, row_step} - {2'b00, nf_len_reg};
+  wire [NCB_W+1:0] step_over = {2'b00, start} + step_less_len;
+  wire [NCB_W-1:0] next_start = step_over[NCB_W+1] ? next_start_sum : step_over[NCB_W-1:0];
 
   wire [7:0] insert = {
     mode_reg[4], 1'b0, mode_reg[3], 1'b0, mode_reg[2], 1'b0, mode_reg[1], mode_reg[0]
@@ -133,7 +159,8 @@ module pud_ulsch_rr_drain #(
       rem0_reg <= {NCB_W{1'b0}};
       rem1_reg <= {NCB_W{1'b0}};
       loaded_reg <= 1'b0;
-      half_reg <= 1'b0;
+      half_reg <= 2'd0;
+      half_select_reg <= {{(HALVES - 1) {1'b0}}, 1'b1};
       row_reg <= 3'd0;
       row_first_reg <= 1'b1;
       row_last_reg <= 1'b0;
@@ -204,7 +231,8 @@ module pud_ulsch_rr_drain #(
           row_last_reg <= {1'b0, row_next} == qm_reg - 4'd1;
         end
         if (half_done) begin
-          half_reg   <= ~half_reg;
+          half_reg <= (half_reg == HALVES - 1) ? 2'd0 : half_reg + 2'd1;
+          half_select_reg <= {half_select_reg[HALVES-2:0], half_select_reg[HALVES-1]};
           loaded_reg <= 1'b0;
           if (block_last) buffer_reg <= ~buffer_reg;
         end

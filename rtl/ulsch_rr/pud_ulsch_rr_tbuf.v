@@ -1,15 +1,18 @@
-// UL-SCH intake and ping-pong transposition buffer
+// UL-SCH intake and transposition buffer
 //
 // Input groups are cut at block boundaries and written, rotated into place,
-// into a half that holds one group of 16 modulation symbols in stream order.
-// A half closes when it is full or its block ends, and the drain then reads
-// it back one row at a time with a stride of Qm.
+// into a ring of three halves that each hold one group of 16 modulation
+// symbols in stream order. A half closes when it is full or its block ends,
+// and the drain then reads it back one row at a time with a stride of Qm.
+// The third half lets the intake spill into the next half while the drain is
+// still reading the previous one.
 `include "pud_defs.vh"
 
 module pud_ulsch_rr_tbuf #(
     parameter LLR_LANES = 16,
     parameter CNT_W = $clog2(LLR_LANES + 1),
-    parameter JOB_W = 12 + 2 * `PUD_C_W + 2 * `PUD_E_W
+    parameter JOB_W = 12 + 2 * `PUD_C_W + 2 * `PUD_E_W,
+    parameter HALVES = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,27 +29,27 @@ module pud_ulsch_rr_tbuf #(
     input  wire [               CNT_W-1:0] s_llr_cnt,
 
     // Half status and metadata
-    output wire [    1:0] half_full,
-    output wire [2*5-1:0] half_nsym,
-    output wire [    1:0] half_block_first,
-    output wire [    1:0] half_block_last,
-    output wire [    1:0] half_esel,
-    output wire [    1:0] half_job_first,
+    output wire [  HALVES-1:0] half_full,
+    output wire [HALVES*5-1:0] half_nsym,
+    output wire [  HALVES-1:0] half_block_first,
+    output wire [  HALVES-1:0] half_block_last,
+    output wire [  HALVES-1:0] half_esel,
+    output wire [  HALVES-1:0] half_job_first,
 
     // Row read and release
-    input  wire                     rd_half,
+    input  wire [              1:0] rd_half,
     input  wire [              4:0] rd_mode,
     input  wire [              2:0] rd_row,
     output wire [16*`PUD_LLR_W-1:0] rd_values,
     input  wire                     release_valid,
-    input  wire                     release_half,
+    input  wire [              1:0] release_half,
 
     output wire busy
 );
 
   localparam LANES = 16;
-  localparam SLOTS = 256;
   localparam HALF_SLOTS = 128;
+  localparam SLOTS = HALVES * HALF_SLOTS;
 
   // Job fields
   wire [3:0] job_qm = job_data[3:0];
@@ -70,16 +73,16 @@ module pud_ulsch_rr_tbuf #(
   reg esel_reg;
   reg first_half_reg;
   reg job_first_reg;
-  reg cur_half_reg;
+  reg [1:0] cur_half_reg;
   reg [7:0] offset_reg;
   reg [CNT_W-1:0] lane_offset_reg;
 
-  reg [1:0] full_reg;
-  reg [4:0] nsym_reg[0:1];
-  reg [1:0] block_first_reg;
-  reg [1:0] block_last_reg;
-  reg [1:0] meta_esel_reg;
-  reg [1:0] job_first_meta_reg;
+  reg [HALVES-1:0] full_reg;
+  reg [4:0] nsym_reg[0:HALVES-1];
+  reg [HALVES-1:0] block_first_reg;
+  reg [HALVES-1:0] block_last_reg;
+  reg [HALVES-1:0] meta_esel_reg;
+  reg [HALVES-1:0] job_first_meta_reg;
 
   reg [`PUD_LLR_W-1:0] store_reg[0:SLOTS-1];
 
@@ -91,16 +94,17 @@ module pud_ulsch_rr_tbuf #(
   wire [7:0] offset_sum = offset_reg + take;
   wire straddle = offset_sum > half_size;
   wire exact = offset_sum == half_size;
-  wire other_half = ~cur_half_reg;
+  wire [1:0] next_half = (cur_half_reg == HALVES - 1) ? 2'd0 : cur_half_reg + 2'd1;
+  wire [1:0] after_next_half = (next_half == HALVES - 1) ? 2'd0 : next_half + 2'd1;
   wire end_block = !take_all || ({{(`PUD_E_W - 8) {1'b0}}, available} == rem_reg);
   wire last_block = block_reg == c_reg - 1'b1;
   wire [4:0] nsym_last = esel_reg ? nlast1_reg : nlast0_reg;
 
   // Ready depends on registers and the group count only. Near the end of a
-  // half we ask for the other half as well, whether or not this piece spills.
+  // half we ask for the next half as well, whether or not this piece spills.
   wire near_end = (offset_reg + 8'd16) > half_size;
   wire fire = job_active_reg && s_llr_valid && !full_reg[cur_half_reg] &&
-      (!near_end || !full_reg[other_half]);
+      (!near_end || !full_reg[next_half]);
   wire load = !job_active_reg && job_valid;
 
   // Offsets after this cycle, so the rotation amount can be registered
@@ -114,7 +118,6 @@ module pud_ulsch_rr_tbuf #(
   assign busy = job_active_reg || (|full_reg);
 
   assign half_full = full_reg;
-  assign half_nsym = {nsym_reg[1], nsym_reg[0]};
   assign half_block_first = block_first_reg;
   assign half_block_last = block_last_reg;
   assign half_esel = meta_esel_reg;
@@ -130,14 +133,19 @@ module pud_ulsch_rr_tbuf #(
   wire [2:0] chunk_low = offset_reg[6:4];
   wire wrap_chunk = ({1'b0, chunk_low} + 4'd1) == qm_reg;
   wire [2:0] chunk_high = wrap_chunk ? 3'd0 : chunk_low + 3'd1;
-  wire half_high = wrap_chunk ? other_half : cur_half_reg;
+  wire [1:0] half_high = wrap_chunk ? next_half : cur_half_reg;
   wire [SLOTS-1:0] slot_write;
   wire [LANES-1:0] low_part = {LANES{1'b1}} << offset_reg[3:0];
 
   genvar lane;
   genvar slot;
   genvar column;
+  genvar meta;
   generate
+    for (meta = 0; meta < HALVES; meta = meta + 1) begin : g_meta
+      assign half_nsym[meta*5+:5] = nsym_reg[meta];
+    end
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       localparam [3:0] LANE = lane;
       wire [3:0] source = LANE - rotate_reg;
@@ -150,28 +158,32 @@ module pud_ulsch_rr_tbuf #(
       localparam HALF = slot / HALF_SLOTS;
       localparam CHUNK = (slot / LANES) % 8;
       assign slot_write[slot] = fire && lane_active[slot%LANES] && (low_part[slot%LANES] ?
-          ((cur_half_reg == HALF[0]) && (chunk_low == CHUNK[2:0])) :
-          ((half_high == HALF[0]) && (chunk_high == CHUNK[2:0])));
+          ((cur_half_reg == HALF[1:0]) && (chunk_low == CHUNK[2:0])) :
+          ((half_high == HALF[1:0]) && (chunk_high == CHUNK[2:0])));
     end
 
     // Row read with a stride of Qm, one small mux per order and half
     for (column = 0; column < LANES; column = column + 1) begin : g_column
-      wire [`PUD_LLR_W-1:0] half_value[0:1];
+      wire [`PUD_LLR_W-1:0] half_value[0:3];
       genvar half;
-      for (half = 0; half < 2; half = half + 1) begin : g_half
-        localparam [7:0] START_1 = half * HALF_SLOTS + column;
-        localparam [7:0] START_2 = half * HALF_SLOTS + 2 * column;
-        localparam [7:0] START_4 = half * HALF_SLOTS + 4 * column;
-        localparam [7:0] START_6 = half * HALF_SLOTS + 6 * column;
-        localparam [7:0] START_8 = half * HALF_SLOTS + 8 * column;
-        wire [`PUD_LLR_W-1:0] value_1 = store_reg[START_1];
-        wire [`PUD_LLR_W-1:0] value_2 = store_reg[START_2+{7'd0, rd_row[0]}];
-        wire [`PUD_LLR_W-1:0] value_4 = store_reg[START_4+{6'd0, rd_row[1:0]}];
-        wire [`PUD_LLR_W-1:0] value_6 = store_reg[START_6+{5'd0, rd_row}];
-        wire [`PUD_LLR_W-1:0] value_8 = store_reg[START_8+{5'd0, rd_row}];
-        assign half_value[half] = ({`PUD_LLR_W{rd_mode[0]}} & value_1) |
-            ({`PUD_LLR_W{rd_mode[1]}} & value_2) | ({`PUD_LLR_W{rd_mode[2]}} & value_4) |
-            ({`PUD_LLR_W{rd_mode[3]}} & value_6) | ({`PUD_LLR_W{rd_mode[4]}} & value_8);
+      for (half = 0; half < 4; half = half + 1) begin : g_half
+        if (half < HALVES) begin : g_used
+          localparam [8:0] START_1 = half * HALF_SLOTS + column;
+          localparam [8:0] START_2 = half * HALF_SLOTS + 2 * column;
+          localparam [8:0] START_4 = half * HALF_SLOTS + 4 * column;
+          localparam [8:0] START_6 = half * HALF_SLOTS + 6 * column;
+          localparam [8:0] START_8 = half * HALF_SLOTS + 8 * column;
+          wire [`PUD_LLR_W-1:0] value_1 = store_reg[START_1];
+          wire [`PUD_LLR_W-1:0] value_2 = store_reg[START_2+{8'd0, rd_row[0]}];
+          wire [`PUD_LLR_W-1:0] value_4 = store_reg[START_4+{7'd0, rd_row[1:0]}];
+          wire [`PUD_LLR_W-1:0] value_6 = store_reg[START_6+{6'd0, rd_row}];
+          wire [`PUD_LLR_W-1:0] value_8 = store_reg[START_8+{6'd0, rd_row}];
+          assign half_value[half] = ({`PUD_LLR_W{rd_mode[0]}} & value_1) |
+              ({`PUD_LLR_W{rd_mode[1]}} & value_2) | ({`PUD_LLR_W{rd_mode[2]}} & value_4) |
+              ({`PUD_LLR_W{rd_mode[3]}} & value_6) | ({`PUD_LLR_W{rd_mode[4]}} & value_8);
+        end else begin : g_unused
+          assign half_value[half] = {`PUD_LLR_W{1'b0}};
+        end
       end
       assign rd_values[column*`PUD_LLR_W+:`PUD_LLR_W] = half_value[rd_half];
     end
@@ -185,6 +197,7 @@ module pud_ulsch_rr_tbuf #(
   end
 
   // Intake state
+  integer half_index;
   always @(posedge clk) begin
     if (!rst_n) begin
       job_active_reg <= 1'b0;
@@ -200,17 +213,17 @@ module pud_ulsch_rr_tbuf #(
       esel_reg <= 1'b0;
       first_half_reg <= 1'b0;
       job_first_reg <= 1'b0;
-      cur_half_reg <= 1'b0;
+      cur_half_reg <= 2'd0;
       offset_reg <= 8'd0;
       lane_offset_reg <= {CNT_W{1'b0}};
       rotate_reg <= 4'd0;
-      full_reg <= 2'b00;
-      nsym_reg[0] <= 5'd0;
-      nsym_reg[1] <= 5'd0;
-      block_first_reg <= 2'b00;
-      block_last_reg <= 2'b00;
-      meta_esel_reg <= 2'b00;
-      job_first_meta_reg <= 2'b00;
+      full_reg <= {HALVES{1'b0}};
+      for (half_index = 0; half_index < HALVES; half_index = half_index + 1)
+      nsym_reg[half_index] <= 5'd0;
+      block_first_reg <= {HALVES{1'b0}};
+      block_last_reg <= {HALVES{1'b0}};
+      meta_esel_reg <= {HALVES{1'b0}};
+      job_first_meta_reg <= {HALVES{1'b0}};
     end else begin
       if (release_valid) full_reg[release_half] <= 1'b0;
       rotate_reg <= offset_next[3:0] - lane_offset_next[3:0];
@@ -254,15 +267,16 @@ module pud_ulsch_rr_tbuf #(
           job_first_meta_reg[cur_half_reg] <= job_first_reg;
           job_first_reg <= 1'b0;
           if (end_block) begin
-            full_reg[other_half] <= 1'b1;
-            nsym_reg[other_half] <= nsym_last;
-            block_first_reg[other_half] <= 1'b0;
-            block_last_reg[other_half] <= 1'b1;
-            meta_esel_reg[other_half] <= esel_reg;
-            job_first_meta_reg[other_half] <= 1'b0;
+            full_reg[next_half] <= 1'b1;
+            nsym_reg[next_half] <= nsym_last;
+            block_first_reg[next_half] <= 1'b0;
+            block_last_reg[next_half] <= 1'b1;
+            meta_esel_reg[next_half] <= esel_reg;
+            job_first_meta_reg[next_half] <= 1'b0;
+            cur_half_reg <= after_next_half;
             first_half_reg <= 1'b1;
           end else begin
-            cur_half_reg   <= other_half;
+            cur_half_reg   <= next_half;
             first_half_reg <= 1'b0;
           end
         end else if (exact || end_block) begin
@@ -273,7 +287,7 @@ module pud_ulsch_rr_tbuf #(
           meta_esel_reg[cur_half_reg] <= esel_reg;
           job_first_meta_reg[cur_half_reg] <= job_first_reg;
           job_first_reg <= 1'b0;
-          cur_half_reg <= other_half;
+          cur_half_reg <= next_half;
           first_half_reg <= end_block;
         end
       end
