@@ -30,7 +30,11 @@ def run_one(row, work, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return "line gone"
+        # The line may have moved; follow it while its text is unique
+        places = [k for k, text in enumerate(lines) if text.strip() == old]
+        if len(places) != 1:
+            return "line gone"
+        index = places[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
