@@ -13,7 +13,7 @@ TEST_PREP :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
 MODEL_JOBS :=
-MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr
+MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr common
 
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
