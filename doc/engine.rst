@@ -157,21 +157,29 @@ at BG2.
 
 The layer order comes from a search that anneals it against the stale reads
 of an iteration with every row active (``--search BG STEPS``, or
-``--search BG STEPS ROWS,ROWS,..`` to weigh the stale fractions at several
-row counts), and the result is kept in ``LAYER_ORDER``. Within each layer the reads go in the order in
-which their columns become fresh, and the writes in the order in which later
-layers read their columns. The idle slots are then placed one at a time where
-each lowers most the sum of the stale fractions at 46, 30, 20 and 10 rows
-(BG1) or 42, 30, 18 and 10 rows (BG2), and they are kept in ``IDLE_SLOTS``
-(``--idles BG`` searches them again). ``python3 model/ldpc_schedule.py
---summary`` prints the layer order, the idle count and the stale reads per
-iteration with every row active.
+``--search BG STEPS ROWS,ROWS,.. SEED`` to weigh the stale fractions at several
+row counts), and the result is kept in ``LAYER_ORDER``. Within each layer the
+reads go in the order in which their columns become fresh, and the writes in
+the order in which later layers read their columns. The idle slots are then
+placed one at a time where each lowers most the sum of the stale fractions at
+46, 30, 20 and 10 rows (BG1) or 42, 30, 18, 18, 18 and 10 rows (BG2), and
+they are kept in ``IDLE_SLOTS`` (``--idles BG`` searches them again). The
+search stops early when no single slot helps, so a graph can use fewer than 12.
+
+We weigh 18 rows heavily at BG2 because that is where an rv 0 block of
+K' = 416 at Zc = 52 and rate 1/3 ends, and stale reads there cost most of the
+fixed-point loss against the 0.2 dB limit. The BG2 order comes from
+``--search 2 20000 18,18,42 13``. It gives up a few stale reads at 42 rows
+for many fewer at 18 and below.
+
+``python3 model/ldpc_schedule.py --summary`` prints the layer order, the idle
+count and the stale reads per iteration with every row active.
 
 ==========  ==========  ====================================
 graph       idle slots  stale reads per iteration at rows
 ==========  ==========  ====================================
 BG1         8           104 (46), 107 (30), 97 (20), 63 (10)
-BG2         10          74 (42), 67 (30), 59 (18), 37 (10)
+BG2         9           79 (42), 64 (30), 48 (18), 33 (10)
 ==========  ==========  ====================================
 
 Timing

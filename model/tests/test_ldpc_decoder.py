@@ -253,3 +253,13 @@ def test_channel_load_layout():
     assert np.all(image[kp:k] == ldpc.APP_MAX)
     assert np.array_equal(image[k : 2 * zc + ncb], values[kp - 2 * zc :])
     assert np.all(image[2 * zc + ncb :] == 0)
+
+
+def test_ber_set_up():
+    assert ber.single_block_kp(1, 384) == 8448
+    assert ber.single_block_kp(2, 52) == 416
+    assert ber.reached_rows(1, 384, 8448, 25344) == 46
+    assert ber.reached_rows(2, 52, 416, 1248) == 18
+    points = [-1.0, -0.5, 0.0]
+    assert ber.snr_at_target(points, [0.5, 0.1, 0.01]) == pytest.approx(-0.5)
+    assert ber.snr_at_target(points, [0.9, 0.5, 0.2]) is None

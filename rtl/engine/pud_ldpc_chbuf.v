@@ -8,23 +8,23 @@ module pud_ldpc_chbuf #(
     parameter Z_LANES = 384,
     parameter ZC_W = 9
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Block parameters, valid with start
-    input  wire                 start,
-    input  wire [     ZC_W-1:0] zc,
-    input  wire [         13:0] kp,
-    input  wire [         13:0] f,
-    input  wire [         14:0] nf_len,
-    output wire                 busy,
-    output wire                 done,
+    input  wire            start,
+    input  wire [ZC_W-1:0] zc,
+    input  wire [    13:0] kp,
+    input  wire [    13:0] f,
+    input  wire [    14:0] nf_len,
+    output wire            busy,
+    output wire            done,
 
     // Lines
-    input  wire                 s_ld_valid,
-    output wire                 s_ld_ready,
-    input  wire [        255:0] s_ld_data,
-    input  wire                 s_ld_last,
+    input  wire         s_ld_valid,
+    output wire         s_ld_ready,
+    input  wire [255:0] s_ld_data,
+    input  wire         s_ld_last,
 
     // Filled buffer
     output wire                 full,
@@ -67,10 +67,10 @@ module pud_ldpc_chbuf #(
   reg [13:0] skip;
   always @* begin
     take = {9'd0, line_left};
-    if (room < take) take = room;
+    if ({{(15 - ZC_W) {1'b0}}, room} < take) take = {{(15 - ZC_W) {1'b0}}, room};
     if (to_end < take) take = to_end;
     if (gap_left_reg != 0 && to_gap < take) take = to_gap;
-    skip = (gap_left_reg < room) ? gap_left_reg : room;
+    skip = (gap_left_reg < {{(14 - ZC_W) {1'b0}}, room}) ? gap_left_reg : {{(14 - ZC_W) {1'b0}}, room};
   end
 
   wire work = (state_reg == S_FILL) && line_valid_reg;
@@ -78,7 +78,7 @@ module pud_ldpc_chbuf #(
   wire do_take = work && !at_end && !at_gap;
   wire [ZC_W-1:0] step = do_skip ? skip[ZC_W-1:0] : (do_take ? take[ZC_W-1:0] : {ZC_W{1'b0}});
   wire [ZC_W:0] lane_next = lane_reg + step;
-  wire col_full = (lane_next == zc_reg);
+  wire col_full = (lane_next == {1'b0, zc_reg});
   wire line_used = work && (at_end || (do_take && ((index_reg + take[5:0] == 6'd32) ||
                                                   (take == to_end))));
   wire block_end = line_used && line_last_reg;
@@ -104,13 +104,21 @@ module pud_ldpc_chbuf #(
       .m_valid(fifo_m_valid),
       .m_ready(line_pop),
       .m_data (fifo_m_data),
+      // verilator lint_off PINCONNECTEMPTY
       .level  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Placement, one cycle behind the step
   wire flush = block_end && !col_full && (lane_next != 0);
-  reg place_valid_reg;
-  reg write_reg;
+  reg  place_valid_reg;
+  reg  write_reg;
+
+  // Column clear, one copy per group of lanes
+  // The clear reaches every accumulator flop, so it is built as several
+  // registers rather than one net from write_reg.
+  localparam CLEAR_COPIES = 8;
+  reg [CLEAR_COPIES-1:0] acc_clear_reg;
   reg [6:0] write_col_reg;
   reg [5:0] place_index_reg;
   reg [ZC_W-1:0] place_lane_reg;
@@ -121,9 +129,11 @@ module pud_ldpc_chbuf #(
     if (!rst_n) begin
       place_valid_reg <= 1'b0;
       write_reg       <= 1'b0;
+      acc_clear_reg   <= {CLEAR_COPIES{1'b0}};
     end else begin
       place_valid_reg <= do_take;
       write_reg       <= (work && col_full) || flush;
+      acc_clear_reg   <= {CLEAR_COPIES{(work && col_full) || flush}};
     end
     write_col_reg   <= col_reg;
     place_index_reg <= index_reg;
@@ -132,7 +142,9 @@ module pud_ldpc_chbuf #(
     place_line_reg  <= line_reg;
   end
 
-  wire [VEC_W-1:0] line_wide = {{(VEC_W - 256) {1'b0}}, place_line_reg >> {place_index_reg, 3'b000}};
+  wire [VEC_W-1:0] line_wide = {
+    {(VEC_W - 256) {1'b0}}, place_line_reg >> {place_index_reg, 3'b000}
+  };
   wire [VEC_W-1:0] placed = line_wide << {place_lane_reg, 3'b000};
   reg [VEC_W-1:0] acc_placed;
   integer lane;
@@ -224,12 +236,12 @@ module pud_ldpc_chbuf #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      acc_reg <= {VEC_W{1'b0}};
-    end else if (write_reg) begin
-      acc_reg <= {VEC_W{1'b0}};
-    end else begin
-      acc_reg <= acc_placed;
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      if (!rst_n || acc_clear_reg[lane%CLEAR_COPIES]) begin
+        acc_reg[lane*8+:8] <= 8'd0;
+      end else begin
+        acc_reg[lane*8+:8] <= acc_placed[lane*8+:8];
+      end
     end
   end
 

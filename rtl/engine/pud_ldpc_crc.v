@@ -62,7 +62,9 @@ module pud_ldpc_crc #(
   // Column fold, one parity tree per polynomial and remainder bit
   function [Z_LANES-1:0] fold_mask;
     input [1:0] sel;
+    // verilator lint_off UNUSEDSIGNAL
     input integer bit_index;
+    // verilator lint_on UNUSEDSIGNAL
     reg [23:0] power;
     integer l;
     begin

@@ -3,7 +3,7 @@
 // A block is loaded from the channel buffer into the APP memory, and then a
 // read stream and a write stream run one circulant per cycle without a stall.
 // The read stream rotates each column, feeds the row's min finder and queues
-// the edge. Eight cycles after a layer's last read its writes start, each
+// the edge. Eleven cycles after a layer's last read its writes start, each
 // re-reading its column, adding the rotated-back message difference and
 // writing the sum. Every in-flight write is forwarded into both streams, so a
 // write is seen by every read issued after it.
@@ -12,33 +12,33 @@
 module pud_ldpc_engine #(
     parameter Z_LANES = `PUD_Z_LANES
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Block commands
-    input  wire                      s_cmd_valid,
-    output wire                      s_cmd_ready,
-    input  wire [   `PUD_ECMD_W-1:0] s_cmd_data,
+    input  wire                   s_cmd_valid,
+    output wire                   s_cmd_ready,
+    input  wire [`PUD_ECMD_W-1:0] s_cmd_data,
 
     // Channel lines
-    input  wire                      s_ld_valid,
-    output wire                      s_ld_ready,
-    input  wire [   `PUD_LINE_W-1:0] s_ld_data,
-    input  wire                      s_ld_last,
+    input  wire                   s_ld_valid,
+    output wire                   s_ld_ready,
+    input  wire [`PUD_LINE_W-1:0] s_ld_data,
+    input  wire                   s_ld_last,
 
     // Decoded blocks
-    output wire                      m_dec_valid,
-    input  wire                      m_dec_ready,
-    output wire [    `PUD_DEC_W-1:0] m_dec_data,
-    output wire                      m_dec_last,
-    output wire [   `PUD_DHDR_W-1:0] m_dec_hdr,
+    output wire                   m_dec_valid,
+    input  wire                   m_dec_ready,
+    output wire [ `PUD_DEC_W-1:0] m_dec_data,
+    output wire                   m_dec_last,
+    output wire [`PUD_DHDR_W-1:0] m_dec_hdr,
 
     // Control and statistics
-    input  wire                      quiesce,
-    output wire                      idle,
-    output wire                      stat_valid,
-    output wire [   `PUD_ITER_W-1:0] stat_iters,
-    output wire [              15:0] stat_cycles
+    input  wire                   quiesce,
+    output wire                   idle,
+    output wire                   stat_valid,
+    output wire [`PUD_ITER_W-1:0] stat_iters,
+    output wire [           15:0] stat_cycles
 );
 
   localparam ZC_W = $clog2(Z_LANES + 1);
@@ -77,7 +77,9 @@ module pud_ldpc_engine #(
       .m_valid(cmd_valid),
       .m_ready(cmd_pop),
       .m_data (cmd_head),
+      // verilator lint_off PINCONNECTEMPTY
       .level  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   assign s_cmd_ready = s_cmd_ready_raw && !quiesce;
@@ -127,7 +129,10 @@ module pud_ldpc_engine #(
 
   // Block state
   reg [1:0] state_reg;
+  // F and NF_LEN of the held command are only used by the channel buffer
+  // verilator lint_off UNUSEDSIGNAL
   reg [`PUD_ECMD_W-1:0] cmd_reg;
+  // verilator lint_on UNUSEDSIGNAL
   reg [6:0] load_count_reg;
   reg [6:0] columns_reg;
 
@@ -138,17 +143,35 @@ module pud_ldpc_engine #(
   wire [5:0] rows = cmd_reg[`PUD_ECMD_ROWS];
   wire [5:0] iter_limit = cmd_reg[`PUD_ECMD_ITER_LIMIT];
   wire [3:0] offset = cmd_reg[`PUD_ECMD_OFFSET];
-  wire [1:0] crc_sel = (cmd_reg[`PUD_ECMD_C] > 8'd1) ? `PUD_CRC_24B : cmd_reg[`PUD_ECMD_CRC_SEL];
   wire [6:0] ncols = (bg == `PUD_BG1) ? 7'd68 : 7'd52;
   wire [5:0] nlayers = (bg == `PUD_BG1) ? 6'd46 : 6'd42;
   wire [4:0] kb = (bg == `PUD_BG1) ? 5'd22 : 5'd10;
+  // verilator lint_off UNUSEDSIGNAL
   wire [14:0] k_full = kb * zc;
+  // verilator lint_on UNUSEDSIGNAL
 
   reg [3:0] zc_odd_reg;
   reg [3:0] zc_tz_reg;
 
   wire start_load = (state_reg == S_IDLE) && chbuf_full;
-  wire load_done = (state_reg == S_LOAD) && (load_count_reg == ncols + 7'd2);
+
+  // Load end and hard-decision clear, decoded a cycle early
+  // Both fan out widely (the decode control and every hard-decision flop), so
+  // they come from their own registers and not from the load count.
+  reg load_done_reg;
+  reg hard_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_done_reg  <= 1'b0;
+      hard_clear_reg <= 1'b0;
+    end else begin
+      load_done_reg  <= (state_reg == S_LOAD) && (load_count_reg == ncols + 7'd1);
+      hard_clear_reg <= start_load;
+    end
+  end
+
+  wire load_done = load_done_reg;
   assign chbuf_release = load_done;
 
   // Zc = odd x 2^tz
@@ -205,34 +228,73 @@ module pud_ldpc_engine #(
   // Load
   // Column c is read at count c, formed at c + 1 and written at c + 2.
   reg load_col_valid_reg;
+  reg load_write_reg;
   reg [6:0] load_col_reg;
   reg [14:0] load_base_reg;
   reg [14:0] load_base_d_reg;
   reg [APP_VEC-1:0] load_value;
 
-  assign chbuf_rd_en = (state_reg == S_LOAD) && (load_count_reg < ncols);
-  assign chbuf_rd_addr = load_count_reg;
+  // Channel buffer address
+  // A copy of the load count drives the buffer address alone, because its
+  // read mux loads that net far more than the load control can afford.
+  reg [6:0] load_addr_reg;
+  reg load_read_reg;
+
+  always @(posedge clk) begin
+    if (start_load) load_addr_reg <= 7'd0;
+    else if (state_reg == S_LOAD) load_addr_reg <= load_addr_reg + 7'd1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_read_reg <= 1'b0;
+    end else begin
+      load_read_reg <= start_load || ((state_reg == S_LOAD) && (load_count_reg < ncols - 7'd1));
+    end
+  end
+
+  assign chbuf_rd_en   = load_read_reg;
+  assign chbuf_rd_addr = load_addr_reg;
 
   // Filler lanes of this column lie in [filler_low, filler_high)
   reg [ZC_W-1:0] filler_low;
   reg [ZC_W-1:0] filler_high;
+  reg [14:0] load_next_base_reg;
+
+  // Per-lane load selects
+  // The selects are registered a cycle ahead of the channel data so that
+  // neither the command fields nor the column count fan out into the write mux.
+  reg [Z_LANES-1:0] load_live_reg;
+  reg [Z_LANES-1:0] load_filler_reg;
+  reg load_punct_reg;
+  reg load_beyond_reg;
 
   always @(posedge clk) begin
-    filler_low  <= hd_limit(load_base_reg, kp, zc);
-    filler_high <= hd_limit(load_base_reg, k_full[13:0], zc);
+    if (start_load) load_next_base_reg <= {{(15 - ZC_W) {1'b0}}, loaded_cmd_reg[`PUD_ECMD_ZC]};
+    else if (state_reg == S_LOAD)
+      load_next_base_reg <= load_next_base_reg + {{(15 - ZC_W) {1'b0}}, zc};
+    filler_low      <= hd_limit(load_next_base_reg, kp, zc);
+    filler_high     <= hd_limit(load_next_base_reg, k_full[13:0], zc);
+    load_punct_reg  <= load_count_reg < 7'd2;
+    load_beyond_reg <= load_count_reg >= columns_reg;
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      load_live_reg[lane]   <= lane < zc;
+      load_filler_reg[lane] <= lane >= filler_low && lane < filler_high;
+    end
   end
 
   always @* begin
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      if (lane >= zc || load_col_reg < 7'd2) begin
+      if (!load_live_reg[lane] || load_punct_reg) begin
         load_value[lane*APP_W+:APP_W] = {APP_W{1'b0}};
-      end else if (lane >= filler_low && lane < filler_high) begin
+      end else if (load_filler_reg[lane]) begin
         load_value[lane*APP_W+:APP_W] = APP_MAX;
-      end else if (load_col_reg >= columns_reg) begin
+      end else if (load_beyond_reg) begin
         load_value[lane*APP_W+:APP_W] = {APP_W{1'b0}};
       end else begin
-        load_value[lane*APP_W+:APP_W] = {{(APP_W - 8) {chbuf_rd_data[lane*8+7]}},
-                                         chbuf_rd_data[lane*8+:8]};
+        load_value[lane*APP_W+:APP_W] = {
+          {(APP_W - 8) {chbuf_rd_data[lane*8+7]}}, chbuf_rd_data[lane*8+:8]
+        };
       end
     end
   end
@@ -246,13 +308,12 @@ module pud_ldpc_engine #(
     input [ZC_W-1:0] zc_value;
     begin
       if (base >= {1'b0, kp_value}) hd_limit = {ZC_W{1'b0}};
-      else if ({1'b0, kp_value} - base >= zc_value) hd_limit = zc_value;
-      else hd_limit = kp_value - base[13:0];
+      else if ({1'b0, kp_value} - base >= {{(15 - ZC_W) {1'b0}}, zc_value}) hd_limit = zc_value;
+      else hd_limit = kp_value[ZC_W-1:0] - base[ZC_W-1:0];
     end
   endfunction
 
   // Active layers
-  reg [5:0] act_pos_reg[0:45];
   reg [5:0] act_row_reg[0:45];
   reg [8:0] act_entry_reg[0:45];
   reg [4:0] act_count_reg[0:45];
@@ -262,24 +323,27 @@ module pud_ldpc_engine #(
   wire [5:0] layer_rom_row;
   wire [8:0] layer_rom_entry;
   wire [4:0] layer_rom_count;
+  // The layer ROM also gives the first edge index, which the load does not need
+  // verilator lint_off UNUSEDSIGNAL
   wire [8:0] layer_rom_edge;
+  // verilator lint_on UNUSEDSIGNAL
   wire [4:0] layer_rom_degree;
 
-  reg list_valid_reg;
-  reg [5:0] list_pos_reg;
+  reg list_take_reg;
+  reg [45:0] act_slot_reg;
   reg [5:0] list_row_reg;
   reg [8:0] list_entry_reg;
   reg [4:0] list_count_reg;
   reg [4:0] list_degree_reg;
 
   pud_bg_layer_rom u_layer_rom (
-      .bg    (bg),
-      .addr  (load_count_reg[5:0]),
-      .row   (layer_rom_row),
-      .entry (layer_rom_entry),
-      .count (layer_rom_count),
+      .bg        (bg),
+      .addr      (load_count_reg[5:0]),
+      .row       (layer_rom_row),
+      .entry     (layer_rom_entry),
+      .count     (layer_rom_count),
       .edge_index(layer_rom_edge),
-      .degree(layer_rom_degree)
+      .degree    (layer_rom_degree)
   );
 
   // CRC check
@@ -291,16 +355,16 @@ module pud_ldpc_engine #(
   pud_ldpc_crc #(
       .Z_LANES(Z_LANES)
   ) u_crc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .init     (start_load),
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(start_load),
       .crc_sel  ((loaded_cmd_reg[`PUD_ECMD_C] > 8'd1) ? `PUD_CRC_24B :
                  loaded_cmd_reg[`PUD_ECMD_CRC_SEL]),
-      .zc       (loaded_cmd_reg[`PUD_ECMD_ZC]),
-      .start    (crc_start),
+      .zc(loaded_cmd_reg[`PUD_ECMD_ZC]),
+      .start(crc_start),
       .col_valid(crc_col_valid),
-      .col_data (crc_col_data),
-      .pass     (crc_pass)
+      .col_data(crc_col_data),
+      .pass(crc_pass)
   );
 
   // Decode control
@@ -351,7 +415,7 @@ module pud_ldpc_engine #(
       end
       fb_valid_reg <= fa_run_reg;
     end
-    fb_addr_reg            <= act_entry_reg[fa_ai_reg] + fa_e_reg;
+    fb_addr_reg            <= act_entry_reg[fa_ai_reg] + {4'd0, fa_e_reg};
     fb_row_reg             <= act_row_reg[fa_ai_reg];
     fb_degree_reg          <= act_degree_reg[fa_ai_reg];
     fb_iter_reg            <= fa_iter_reg;
@@ -429,11 +493,11 @@ module pud_ldpc_engine #(
   wire [8:0] shift_rem;
 
   pud_ldpc_rem u_rem (
-      .clk (clk),
-      .v   (fc_v_reg),
-      .odd (zc_odd_reg),
-      .tz  (zc_tz_reg),
-      .rem (shift_rem)
+      .clk(clk),
+      .v  (fc_v_reg),
+      .odd(zc_odd_reg),
+      .tz (zc_tz_reg),
+      .rem(shift_rem)
   );
 
   // Read pipeline control, ctl_reg[d] is slot r + d
@@ -462,7 +526,7 @@ module pud_ldpc_engine #(
   reg [APP_VEC-1:0] s3_sum_reg;
 
   // r + 0: APP read
-  assign app_a_rd_en = ctl_reg[0][C_VALID];
+  assign app_a_rd_en   = ctl_reg[0][C_VALID];
   assign app_a_rd_addr = ctl_reg[0][C_COL+:7];
 
   // r + 1: forwarding and forward rotation
@@ -551,8 +615,8 @@ module pud_ldpc_engine #(
 
   always @(posedge clk) begin
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      r4_old_msg_reg[lane*8+:8] <= message(r3_old_row[lane*ROW_W+:ROW_W], r3_pos,
-                                           r3_old_sign[lane]);
+      r4_old_msg_reg[lane*8+:8] <=
+          message(r3_old_row[lane*ROW_W+:ROW_W], r3_pos, r3_old_sign[lane]);
     end
     old_sign_reg[4] <= r3_old_sign;
     old_sign_reg[5] <= old_sign_reg[4];
@@ -657,8 +721,9 @@ module pud_ldpc_engine #(
 
   reg [5:0] rq_base_reg;
   wire [5:0] queue_wr_addr = rq_base_reg + ctl_reg[6][C_WSLOT+:5];
-  wire [QUEUE_W-1:0] queue_wr_data = {ctl_reg[6][C_POS+:5], shift_inv_reg[6], ctl_reg[6][C_COL+:7],
-                                      old_sign_reg[6], r6_sign_reg};
+  wire [QUEUE_W-1:0] queue_wr_data = {
+    ctl_reg[6][C_POS+:5], shift_inv_reg[6], ctl_reg[6][C_COL+:7], old_sign_reg[6], r6_sign_reg
+  };
   wire queue_rd_en;
   wire [5:0] queue_rd_addr;
   wire [QUEUE_W-1:0] queue_rd_data;
@@ -696,7 +761,7 @@ module pud_ldpc_engine #(
     end
   end
 
-  assign check_wr_en = r7_final;
+  assign check_wr_en   = r7_final;
   assign check_wr_addr = ctl_reg[7][C_ROW+:6];
   assign check_wr_data = new_row;
 
@@ -825,12 +890,12 @@ module pud_ldpc_engine #(
   );
 
   // w: re-read
-  assign app_b_rd_en = w_valid_reg[1];
+  assign app_b_rd_en   = w_valid_reg[1];
   assign app_b_rd_addr = w_col_reg[2];
 
   // Windows of the syndrome check, by iteration parity
-  reg [1:0] window_open_reg;
-  reg [1:0] flip_reg;
+  reg  [1:0] window_open_reg;
+  reg  [1:0] flip_reg;
   wire [1:0] window_opening;
   assign window_opening[0] = r0[C_ITER_START] && !r0[C_PAR];
   assign window_opening[1] = r0[C_ITER_START] && r0[C_PAR];
@@ -951,15 +1016,16 @@ module pud_ldpc_engine #(
 
   reg [Z_LANES-1:0] load_hard;
   always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) load_hard[lane] = app_wr_data[lane*APP_W+APP_W-1];
+    for (lane = 0; lane < Z_LANES; lane = lane + 1)
+    load_hard[lane] = app_wr_data[lane*APP_W+APP_W-1];
   end
 
   always @(posedge clk) begin
     if (app_wr_en && app_wr_addr < {2'd0, kb}) begin
       hard_reg[app_wr_addr*Z_LANES+:Z_LANES] <= (state_reg == S_LOAD ? load_hard : s2_hard) &
-                                                lane_mask(hd_limit_reg[app_wr_addr]);
+                                                lane_mask(hd_limit_reg[app_wr_addr[4:0]]);
     end
-    if (state_reg == S_LOAD && load_count_reg == 7'd0) hard_reg <= 0;
+    if (hard_clear_reg) hard_reg <= 0;
   end
 
   always @(posedge clk) begin
@@ -1057,14 +1123,7 @@ module pud_ldpc_engine #(
         end
         S_LOAD: begin
           load_count_reg <= load_count_reg + 7'd1;
-          if (list_valid_reg && list_row_reg < rows) begin
-            act_pos_reg[act_total_reg]    <= list_pos_reg;
-            act_row_reg[act_total_reg]    <= list_row_reg;
-            act_entry_reg[act_total_reg]  <= list_entry_reg;
-            act_count_reg[act_total_reg]  <= list_count_reg;
-            act_degree_reg[act_total_reg] <= list_degree_reg;
-            act_total_reg                 <= act_total_reg + 6'd1;
-          end
+          if (list_take_reg) act_total_reg <= act_total_reg + 6'd1;
           if (load_done) begin
             state_reg    <= S_DECODE;
             decoding_reg <= 1'b1;
@@ -1073,10 +1132,10 @@ module pud_ldpc_engine #(
         S_DECODE: begin
           if (stop) begin
             stop_code_reg  <= stop_syn ? `PUD_STOP_SYNDROME : (stop_crc ? `PUD_STOP_CRC : `PUD_STOP_LIMIT);
-            iters_reg      <= syn_iter_reg + 6'd1;
+            iters_reg <= syn_iter_reg + 6'd1;
             stat_valid_reg <= 1'b1;
-            decoding_reg   <= 1'b0;
-            state_reg      <= S_OUTPUT;
+            decoding_reg <= 1'b0;
+            state_reg <= S_OUTPUT;
           end
         end
         S_OUTPUT: begin
@@ -1092,23 +1151,46 @@ module pud_ldpc_engine #(
 
   // Layer ROM rows, one cycle ahead of the active list
   always @(posedge clk) begin
-    list_valid_reg  <= (state_reg == S_LOAD) && (load_count_reg < {1'b0, nlayers});
-    list_pos_reg    <= load_count_reg[5:0];
-    list_row_reg    <= layer_rom_row;
-    list_entry_reg  <= layer_rom_entry;
-    list_count_reg  <= layer_rom_count;
+    list_take_reg   <= (state_reg == S_LOAD) && (load_count_reg < {1'b0, nlayers}) &&
+                       (layer_rom_row < rows);
+    list_row_reg <= layer_rom_row;
+    list_entry_reg <= layer_rom_entry;
+    list_count_reg <= layer_rom_count;
     list_degree_reg <= layer_rom_degree;
+  end
+
+  // Active list fill
+  // A one-hot slot pointer gives every entry a two-input enable, which keeps
+  // the layer ROM and the load count out of the entry write decode.
+  always @(posedge clk) begin
+    if (!rst_n || start_load) begin
+      act_slot_reg <= {{45{1'b0}}, 1'b1};
+    end else if (list_take_reg) begin
+      act_slot_reg <= {act_slot_reg[44:0], 1'b0};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < 46; lane = lane + 1) begin
+      if (list_take_reg && act_slot_reg[lane]) begin
+        act_row_reg[lane]    <= list_row_reg;
+        act_entry_reg[lane]  <= list_entry_reg;
+        act_count_reg[lane]  <= list_count_reg;
+        act_degree_reg[lane] <= list_degree_reg;
+      end
+    end
   end
 
   // Load datapath
   always @(posedge clk) begin
     load_col_valid_reg <= (state_reg == S_LOAD) && (load_count_reg < ncols);
+    load_write_reg     <= (state_reg == S_LOAD) && (load_count_reg < ncols);
     load_col_reg       <= load_count_reg;
     if (state_reg == S_IDLE) load_base_reg <= 15'd0;
-    else if (state_reg == S_LOAD) load_base_reg <= load_base_reg + zc;
+    else if (state_reg == S_LOAD) load_base_reg <= load_base_reg + {{(15 - ZC_W) {1'b0}}, zc};
     load_base_d_reg <= load_base_reg;
     if (load_col_valid_reg && load_col_reg < 7'd22) begin
-      hd_limit_reg[load_col_reg] <= hd_limit(load_base_d_reg, kp, zc);
+      hd_limit_reg[load_col_reg[4:0]] <= hd_limit(load_base_d_reg, kp, zc);
     end
   end
 
@@ -1120,8 +1202,8 @@ module pud_ldpc_engine #(
     end else begin
       app_wr_en <= (load_col_valid_reg && state_reg == S_LOAD) || s2_valid_next;
     end
-    app_wr_addr <= load_col_valid_reg && state_reg == S_LOAD ? load_col_reg : s1_col;
-    app_wr_data <= load_col_valid_reg && state_reg == S_LOAD ? load_value : s1_sum;
+    app_wr_addr <= load_write_reg ? load_col_reg : s1_col;
+    app_wr_data <= load_write_reg ? load_value : s1_sum;
   end
 
 

@@ -9,19 +9,19 @@ module pud_ldpc_out #(
     parameter Z_LANES = 384,
     parameter ZC_W = 9
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       load,
-    input  wire [     22*Z_LANES-1:0] load_bits,
-    input  wire [           ZC_W-1:0] load_zc,
-    input  wire [               13:0] load_kp,
-    input  wire [    `PUD_DHDR_W-1:0] load_hdr,
-    output wire                       busy,
-    output wire                       m_dec_valid,
-    input  wire                       m_dec_ready,
-    output wire [      `PUD_DEC_W-1:0] m_dec_data,
-    output wire                       m_dec_last,
-    output wire [    `PUD_DHDR_W-1:0] m_dec_hdr
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   load,
+    input  wire [ 22*Z_LANES-1:0] load_bits,
+    input  wire [       ZC_W-1:0] load_zc,
+    input  wire [           13:0] load_kp,
+    input  wire [`PUD_DHDR_W-1:0] load_hdr,
+    output wire                   busy,
+    output wire                   m_dec_valid,
+    input  wire                   m_dec_ready,
+    output wire [ `PUD_DEC_W-1:0] m_dec_data,
+    output wire                   m_dec_last,
+    output wire [`PUD_DHDR_W-1:0] m_dec_hdr
 );
 
   localparam QUEUE_W = Z_LANES + 64;
@@ -61,7 +61,7 @@ module pud_ldpc_out #(
         queue_reg    <= queue_reg | column_wide;
         level_reg    <= level_reg + zc_reg;
         col_reg      <= col_reg + 5'd1;
-        appended_reg <= appended_reg + zc_reg;
+        appended_reg <= appended_reg + {{(15 - ZC_W) {1'b0}}, zc_reg};
       end else if (beat_take) begin
         queue_reg <= queue_reg >> 64;
         level_reg <= (level_reg > 64) ? level_reg - 10'd64 : {(ZC_W + 1) {1'b0}};
