@@ -24,7 +24,7 @@ module pud_uci_pick #(
 
   localparam RANK_W = $clog2(GROUP + 1);
   localparam SLOT_W = (GROUP > 1) ? $clog2(GROUP) : 1;
-  localparam [RE_W-1:0] GROUP_RE = GROUP;
+  localparam [RE_W-1:0] GROUP_RE = GROUP[RE_W-1:0];
 
   reg     [        RE_W-1:0] gap_reg;
   reg     [        RE_W-1:0] left_reg;
