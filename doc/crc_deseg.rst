@@ -124,8 +124,11 @@ the header. A job whose first beat reaches the pack stage (one cycle after it
 is taken) while ``quiesce`` is high gets a packet that is only such a status
 beat, with all counts 0. The remaining beats of an aborted job are taken and
 dropped up to the last beat of its block ``C - 1``, even if ``quiesce`` falls
-before then. A packet whose job has already delivered all of its blocks
-finishes normally.
+before then. Dropping also ends at the first beat of block 0 of any job,
+because the scheduler throws away the blocks of an aborted job that were not
+yet given to an engine, so block ``C - 1`` may never come. That beat is
+handled as the start of a new job. A packet whose job has already delivered
+all of its blocks finishes normally.
 
 ``idle`` is high when no packet is open, no beat or word is held in the
 pipeline and the output queue is empty. Dropping the tail of an aborted job

@@ -368,6 +368,10 @@ expect bit  set when
 3 TB        accepted, A > 0 and PART1 clear
 ==========  ====================================
 
+The register file also waits for the HARQ manager's report of every job with
+a TB. That part is not in the front end's mask, because it is expected
+exactly when bit 3 is, so the top level adds it as bit 4.
+
 Reset and quiesce
 -----------------
 

@@ -32,21 +32,23 @@ port                    dir   meaning
 ``s_cbl_*``             in    NLINES lines per block in line order, ``touched`` and ``last``
 ``m_ld_*``              out   NLINES combined lines per block in line order, ``last``
 ``m_axi_harq_*``        mstr  AXI4, 40-bit address, 256-bit data, 5-bit ID
-``err_valid``           out   one-cycle pulse, one per block that saw an AXI error
-``err_slot``            out   job slot of that block, valid with ``err_valid``
-``err_flags``           out   ``PUD_ERR_HARQ_AXI`` set, every other bit 0
+``err_valid``           out   one-cycle pulse per job, when its LAST_CB block retires
+``err_slot``            out   job slot, valid with ``err_valid``
+``err_flags``           out   HARQ_AXI if any block of the job saw an error, ABORT after a quiesce
 ``stray_valid``         out   one-cycle pulse per dropped stray R or B beat
+``axi_err``             out   count (0 to 2) of R beats and B responses with an error this cycle
 ``quiesce``             in    level, stops new requests
 ``idle``                out   level, see below
 ======================  ====  ==================================================================
 
-Of the block record we use ADDR, NLINES, COMBINE and SLOT. The CB index and
-LAST_CB fields are ignored. NLINES must be 1 to 792. The prefetch of a block
-starts when its record is taken, so the front end sends records as early as
-it can. Lines pass a two-entry input register, and they wait there until the
-record of their block has been taken. ``s_cbl_last`` must be set on line
-NLINES - 1 of each block. The unit counts lines itself, and a bound checker
-compares the flag with that count.
+Of the block record we use ADDR, NLINES, COMBINE, SLOT and LAST_CB. The CB
+index is ignored, and LAST_CB must be set on the last block of every job.
+NLINES must be 1 to 792. The prefetch of a block starts when its record is
+taken, so the front end sends records as early as it can. Lines pass a
+two-entry input register, and they wait there until the record of their block
+has been taken. ``s_cbl_last`` must be set on line NLINES - 1 of each block.
+The unit counts lines itself, and a bound checker compares the flag with that
+count.
 
 Memory layout
 -------------
@@ -174,11 +176,18 @@ Errors and strays
 
 An R beat with an error response (``rresp[1]`` set) is taken as a line of
 zeros and marks its block. A B response with an error marks the block whose
-burst it completes. When a marked block leaves the table, ``err_valid`` is
-high for one cycle with the block's SLOT in ``err_slot``. A block gives at
-most one event, and events come in block order. Note that this is after the
-block's lines have gone to ``m_ld``, and it can be after the engine has
-finished the block. A failed read never stops the combine.
+burst it completes. Every such R beat and B response also counts once on
+``axi_err``, one cycle after it arrives for a B response and two for an R
+beat. A stray beat counts only as a stray.
+
+We report every job once, when its LAST_CB block leaves the table:
+``err_valid`` is high for one cycle with the job's SLOT in ``err_slot``, and
+``err_flags`` has HARQ_AXI when any block of the job was marked. Reports come
+in job order. A report sent once ``quiesce`` has been high since the last
+reset also has ABORT, because the job's writes may have been cut. The register file waits for this report before it writes the
+job's completion record. This matters because the report comes after the
+last B response, which can be long after the engine has finished the block
+and the TB packet has left. A failed read never stops the combine.
 
 An R beat whose ID has no open burst, and a B response whose ID is not 0 or
 that arrives with no written burst waiting, is accepted, dropped and counted
@@ -194,21 +203,31 @@ While ``quiesce`` is high:
 
 * no new AR or AW is raised, and one already raised stays until it is
   accepted, as AXI requires,
-* the combine takes no new line (up to two more can enter the input register
-  and stay there), and lines already in the pipeline (at most 6) still leave
-  on ``m_ld``,
+* the combine keeps taking lines, so the rate recovery and everything in
+  front of it can empty, and every combined line still goes to ``m_ld``,
+* a burst whose AR was raised before the quiesce combines with its old lines
+  as usual, and a burst of a COMBINE block whose AR was never raised
+  combines with old values of 0 (its reorder slot is not used),
+* every burst command that reaches the head of the write issue without an AW
+  is dropped with its lines, as if no line of it were touched,
 * bursts whose AW was raised finish their W beats, and every beat that enters
   the W output register while ``quiesce`` is high has all strobes off (up to
   two beats registered before it keep theirs),
 * R and B responses are taken until nothing is open.
 
+We tell the two kinds of burst apart by the reorder slot at the combine's
+read ID. Slots are allocated and used in rotation, so the bursts whose AR
+was raised and not yet combined are exactly the busy slots from that ID on.
+An AR raised in the cycle before ``quiesce`` rises already shows as busy.
+
 ``idle`` is high when no AR or AW is waiting, no read burst is open, no W beat
-is owed and no B response is owed, and either ``quiesce`` is high or the unit
-holds no block at all. A block cut by a quiesce leaves its region partly
-written, so its HARQ contents are undefined, and its job completes with the
-ABORT flag. Clearing ``quiesce`` without a reset resumes where the unit
-stopped, but the lines written with strobes off are lost, so the unit must be
-reset after a quiesce before it takes new jobs.
+is owed and no B response is owed, and the unit holds no block at all. Under
+quiesce this happens once the lines of every block taken have passed. A
+block cut by a quiesce leaves its region partly written, so its HARQ
+contents are undefined, and its job completes with the ABORT flag. The read
+issue stops while the combine goes on, so after a quiesce the unit must be
+reset before it takes new block records. Clearing ``quiesce`` without a
+reset is not supported.
 
 A reset clears every table, queue and counter. During reset every ``valid``
 and ``ready`` output of the unit is low. After reset the read IDs start again
@@ -282,7 +301,8 @@ takes each read at AR acceptance and returns it after a random latency of up
 to 400 cycles, with beats of different IDs interleaved. A write burst lands in
 memory only when its B response is sent, and B responses of different IDs may
 pass each other. Every channel has random ready. Every test checks each
-``m_ld`` line, the final memory, the error events and the stray count, and
+``m_ld`` line, the final memory, every job report with its flags, the number
+of error beats on ``axi_err`` and the stray count, and
 offers a block record in the first cycle after reset. The bound checker
 ``pud_harq_chk`` runs in every test.
 
@@ -292,7 +312,7 @@ test                    case
 ``harq_r1``             new then combine, combine then combine, combine then new, C of 1 and 3
 ``harq_random``         80 random blocks on six regions, latency up to 400
 ``harq_ooo``            the same with short latency and no backpressure, so bursts overtake
-``harq_error``          error responses on R and B
+``harq_error``          error responses on R and B, job reports of jobs with 1 to 3 blocks
 ``harq_stray``          40 stray R beats and 20 stray B responses
 ``harq_reset_keep``     reset with reads open, memory not reset, late beats counted as strays
 ``harq_reset_mem``      reset with reads open, memory reset too

@@ -350,8 +350,10 @@ the job with the HARQ_AXI flag, and a failed read is taken as zeros.
 Completion records
 ------------------
 
-When every output of a job has left the block, a 4-word record is written to
-the completion FIFO, in ring order. The FIFO holds 16 records. While it is
+When every output of a job has left the block and, for a job with UL-SCH,
+the last write response of its HARQ write-back has arrived, a 4-word record
+is written to the completion FIFO, in ring order. A record therefore always
+holds every HARQ_AXI error of its job. The FIFO holds 16 records. While it is
 full no further job completes, and the outputs of later jobs wait, so no
 record is lost. Software reads COMP_DATA0 to COMP_DATA3 and then writes
 COMP_POP. A read of COMP_DATA while COMP_POP is written in the same cycle
@@ -386,12 +388,24 @@ Quiesce and reset
 -----------------
 
 AXI has no abort, so software quiesces the block before a reset. Setting
-CTRL.QUIESCE stops descriptor fetches and new HARQ requests. Write bursts
-whose address was accepted finish with every strobe off. R and B responses
-are drained until nothing is outstanding. Open output packets close at once
-with ``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
-error flag. STATUS.QUIESCED is then set. Clearing CTRL.QUIESCE resumes normal
-operation, and jobs fetched afterwards run normally.
+CTRL.QUIESCE stops descriptor fetches and new HARQ requests (AR and AW).
+Jobs already fetched still move through the block, so that every queue
+empties. Their LLRs are taken, UCI packets that have not started are
+dropped, and code blocks not yet given to an engine are dropped. The HARQ
+manager still takes every line. A burst whose read was issued combines as
+usual, and one whose read was not issued combines with old values of 0.
+Nothing more is written to the HARQ buffer. Write bursts whose address was
+accepted finish with every strobe off, and R and B responses are drained
+until nothing is outstanding. Open output packets close at once with
+``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
+error flag. STATUS.QUIESCED is then set.
+
+After a quiesce the block must be reset before it runs jobs again. Clearing
+CTRL.QUIESCE without a reset does not resume normal operation, because units
+keep the state of the aborted jobs (the HARQ prefetch, for example, no
+longer matches the combine), and the outcome of later jobs is undefined. The
+HARQ regions of the aborted jobs hold undefined values, so software starts
+each of their processes again with a new transmission.
 
 A reset of the block alone is safe after a quiesce. Without one it is allowed
 only when the interconnect and the stream partners are reset together with

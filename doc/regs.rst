@@ -36,9 +36,10 @@ port                                         dir  meaning
 ``slot_free_valid``, ``slot_free_slot``      out  a completion record was written for that slot
 ``job_*``                                    in   job report of the front end
 ``desc_stray``, ``desc_axi_err``             in   stray or error R beat on the descriptor master
-``ingest_err_*``, ``harq_err_*``             in   error flags of a job, one-cycle event
+``ingest_err_*``                             in   error flags of a job, one-cycle event
+``harq_done_*``                              in   HARQ report of a job (slot and flags), one-cycle event
 ``frame_drop``                               in   one LLR beat dropped outside a job
-``harq_stray``, ``harq_axi_err``             in   count (0 to 2) of stray or error beats this cycle
+``harq_stray``, ``harq_axi_err``             in   count (0 to 2) of stray beats, or of R and B error beats, this cycle
 ``uci_done_valid[i]``, ``uci_done_slot``     in   packet done on UCI instance i (ACK, CSI1, CSI2)
 ``tb_valid``, ``tb_slot``, ``tb_status``     in   TB status word of a job
 ``blk_valid``, ``blk_iters``, ``blk_early``  in   one code block retired
@@ -51,10 +52,18 @@ Completion assembly
 
 The front end reports every job once its parameters are known, with the slot,
 the TAG, PART1, its own error flags and a mask of the parts to wait for
-(bit 0 ACK, 1 CSI1, 2 CSI2, 3 TB). We keep, per slot, the flags collected so
-far, the parts that have reported and the TB status word. Error events only
-OR flags into the slot, so they may come at any time before the record is
-written.
+(bit 0 ACK, 1 CSI1, 2 CSI2, 3 TB, 4 HARQ). The HARQ part is the HARQ manager's
+report of the job, sent when the job's last code block has retired, that is
+after the last B response of its write-back. The top level sets bit 4 equal to
+bit 3, because every job with a TB sends its blocks through the HARQ manager.
+We keep, per slot, the flags collected so far, the parts that have reported
+and the TB status word. Error events only OR flags into the slot, so they may
+come at any time between the job report and the record.
+
+A slot is in flight from its job report until its record is written. Events
+for a slot that is not in flight (before the report, after the record, or in
+the cycle the record is written) are dropped, so a late event never reaches
+the next job that uses the slot. ``pud_regs_chk`` flags every such event.
 
 Slots are used in order, so the oldest job is always the slot after the last
 one written. That job is written to the FIFO when every part in its mask has
@@ -75,11 +84,15 @@ TB_CRC_OK      CRC_OK of the TB status
 C to ITER_SUM  from the TB status, 0 without one
 =============  ===============================================================
 
-Events that arrive for a slot after its record was written are lost. The
-units must therefore report a job's error flags no later than the last part
-that the record waits for. For the ingest this means the FRAME flag of a job
-goes out before its last LLR leaves the ingest, and for the HARQ manager
-that HARQ_AXI goes out before the TB status of the job can be produced.
+The units must report a job's error flags no later than the last part that
+the record waits for. For the ingest this means the FRAME flag of a job goes
+out before its last LLR leaves the ingest. The HARQ manager carries HARQ_AXI
+in its own report, so the record of a combining job whose write response
+comes back long after the TB packet still has the flag. For example, a job
+with C = 1 whose R beat returned SLVERR and whose decode stopped after one
+iteration sends its TB status some 400 cycles before the B response of its
+write-back. Its record waits for that B response and is written with
+HARQ_AXI.
 
 Statistics
 ----------
@@ -98,7 +111,7 @@ STAT_ITERS       ``blk_iters`` per ``blk_valid``
 STAT_EARLY_STOP  1 per ``blk_valid`` with ``blk_early``
 STAT_FRAME_ERR   1 per record with FRAME, plus 1 per ``frame_drop``
 STAT_DESC_ERR    1 per record with DESC
-STAT_AXI_ERR     ``desc_axi_err`` plus ``harq_axi_err``
+STAT_AXI_ERR     ``desc_axi_err`` plus ``harq_axi_err``, one per R beat or B response with an error
 STAT_STRAY       ``desc_stray`` plus ``harq_stray``
 ===============  ==================================================
 
@@ -146,7 +159,9 @@ locks of the ring registers, the RING_TAIL range check and the RING_HEAD
 wrap. It drives job reports and events out of order to check ring-order
 completion, the record fields, every error source, the FIFO at 16 records
 with a record entering while one is popped, a COMP_DATA read in the cycle of
-a pop, a pop of an empty FIFO, RW1C against a same-cycle event, saturation,
+a pop, a pop of an empty FIFO, a record that waits for a HARQ report arriving after
+its TB status, events for a slot with no job in flight that must not reach
+the job reported in that slot next, RW1C against a same-cycle event, saturation,
 STAT_CLEAR against a same-cycle increment, a quiesce that forces two records
 with ABORT, and a reset in the middle of a write. ``pud_regs_chk`` checks the
 AXI4-Lite response rules, the interrupt level, the FIFO bound and that slots
@@ -159,5 +174,8 @@ the HARQ-ACK packet and a quiesce with nothing in flight.
 zeros, so the all-zero transport block must decode with a passing CRC: one
 block at BG2 with Zc = 20, then two blocks at BG1 with Zc = 208, first as a
 new transmission and then combining at rv 2 against HARQ reads that return
-zeros. It checks the TB packets, their status words, the completion records
-and STAT_BLOCKS.
+zeros. The combining job gets one SLVERR read beat and write responses 3000
+cycles late, so its TB packet leaves well before its HARQ report. Its record
+must come after the last write response and carry HARQ_AXI, and STAT_AXI_ERR
+must read 1. The test checks the TB packets, their status words, the
+completion records and STAT_BLOCKS.

@@ -346,13 +346,15 @@ The class stream runs at ``LLR_LANES`` per cycle, except for these bubbles:
 Quiesce, reset and idle
 -----------------------
 
-While ``quiesce`` is high the unit takes no new job record. A packet that has
-already sent a beat ends with its next beat, which has ``tlast`` and the abort
-bit set (a beat that ends the packet anyway keeps the abort bit clear). Its
-remaining beats and every packet that has not started are dropped. Every job
-that was taken still gets its done pulse, in order. The class stream of a
-job that was taken is still consumed up to its last group, so the
-neighbours must still deliver it (erasures will do).
+While ``quiesce`` is high the unit keeps taking job records, because the
+ingest still runs every queued job (as erasures) and its LLRs must go
+somewhere. A packet that has already sent a beat ends with its next beat,
+which has ``tlast`` and the abort bit set (a beat that ends the packet anyway
+keeps the abort bit clear). Its remaining beats and every packet that has
+not started are dropped, including the packets of records taken during the
+quiesce. Every job that was taken still gets its done pulse, in order. The
+class stream of a job that was taken is still consumed up to its last group,
+so the neighbours must still deliver it (erasures will do).
 
 ``idle`` is high when no job record is held, no job is open, no packet or
 done pulse is pending and every internal pipeline is empty.
@@ -383,7 +385,7 @@ uci_rr_mixed        a mix of every mode with 50% input gaps and 60% backpressure
 uci_rr_random       120 random jobs over the whole parameter range
 uci_rr_latency      the latency table above, with no gaps and no backpressure, fails above 58 cycles
 uci_rr_reset        reset in the middle of a packet, then the whole vector set again from the first cycle
-uci_rr_quiesce      quiesce with a packet open, the aborted beat, done pulses, idle, then the jobs after the release
+uci_rr_quiesce      quiesce with a packet open, two records taken under quiesce, the aborted beat, done pulses, idle, then the jobs after the release
 uci_rr_lanes8       the small build's 8 input lanes
 ==================  =============================================================================
 

@@ -337,10 +337,15 @@ module pud_harq_chk #(
         automatic int found = -1;
         automatic logic [LINE_W-1:0] old_line = '0;
         if (pending[0].combine) begin
+          automatic logic [ADDR_W-1:0] burst = pending[0].addr & ~ADDR_W'(BURST_LINES * LINE_BYTES - 1);
           foreach (returned[i]) if (found < 0 && returned[i].addr == pending[0].addr) found = i;
-          if (found < 0) break;
-          old_line = returned[found].data;
-          returned.delete(found);
+          // Under quiesce a burst that was never requested combines with 0
+          if (found < 0 && !(quiesce && !reads_open.exists(burst) && !(arvalid && araddr == burst)))
+            break;
+          if (found >= 0) begin
+            old_line = returned[found].data;
+            returned.delete(found);
+          end
         end
         expected.push_back(combine_line(old_line, pending[0].data));
         expected_last.push_back(pending[0].last);

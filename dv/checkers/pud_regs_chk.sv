@@ -2,26 +2,36 @@
 `include "pud_defs.vh"
 
 module pud_regs_chk (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   s_axil_awvalid,
-    input wire                   s_axil_awready,
-    input wire                   s_axil_wvalid,
-    input wire                   s_axil_wready,
-    input wire                   s_axil_bvalid,
-    input wire                   s_axil_bready,
-    input wire                   s_axil_arvalid,
-    input wire                   s_axil_arready,
-    input wire                   s_axil_rvalid,
-    input wire                   s_axil_rready,
-    input wire [           31:0] s_axil_rdata,
-    input wire                   slot_free_valid,
-    input wire [`PUD_SLOT_W-1:0] slot_free_slot,
-    input wire [            3:0] irq_status_reg,
-    input wire [            3:0] irq_enable_reg,
-    input wire [            4:0] in_flight_reg,
-    input wire [            4:0] comp_level,
-    input wire                   irq
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     s_axil_awvalid,
+    input wire                     s_axil_awready,
+    input wire                     s_axil_wvalid,
+    input wire                     s_axil_wready,
+    input wire                     s_axil_bvalid,
+    input wire                     s_axil_bready,
+    input wire                     s_axil_arvalid,
+    input wire                     s_axil_arready,
+    input wire                     s_axil_rvalid,
+    input wire                     s_axil_rready,
+    input wire [             31:0] s_axil_rdata,
+    input wire                     slot_free_valid,
+    input wire [  `PUD_SLOT_W-1:0] slot_free_slot,
+    input wire                     job_valid,
+    input wire [  `PUD_SLOT_W-1:0] job_slot,
+    input wire                     ingest_err_valid,
+    input wire [  `PUD_SLOT_W-1:0] ingest_err_slot,
+    input wire                     harq_done_valid,
+    input wire [  `PUD_SLOT_W-1:0] harq_done_slot,
+    input wire [              2:0] uci_done_valid,
+    input wire [3*`PUD_SLOT_W-1:0] uci_done_slot,
+    input wire                     tb_valid,
+    input wire [  `PUD_SLOT_W-1:0] tb_slot,
+    input wire [              3:0] irq_status_reg,
+    input wire [              3:0] irq_enable_reg,
+    input wire [              4:0] in_flight_reg,
+    input wire [              4:0] comp_level,
+    input wire                     irq
 );
 
   a_no_ready_in_reset :
@@ -67,27 +77,68 @@ module pud_regs_chk (
   c_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) comp_level == 5'd16);
 
+  // Slots in flight, from job report to record
+  reg [`PUD_SLOTS-1:0] in_flight_slots_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_slots_reg <= {`PUD_SLOTS{1'b0}};
+    end else begin
+      if (slot_free_valid) in_flight_slots_reg[slot_free_slot] <= 1'b0;
+      if (job_valid) in_flight_slots_reg[job_slot] <= 1'b1;
+    end
+  end
+
+  function automatic logic live(input logic [`PUD_SLOT_W-1:0] slot);
+    live = in_flight_slots_reg[slot] && !(slot_free_valid && slot_free_slot == slot);
+  endfunction
+
+  // A unit test that sends stale events on purpose sets this
+  bit   stale_allowed = 1'b0;
+
+  logic stale_event;
+  always_comb begin
+    stale_event = (ingest_err_valid && !live(ingest_err_slot)) ||
+        (harq_done_valid && !live(harq_done_slot)) || (tb_valid && !live(tb_slot));
+    for (int i = 0; i < 3; i++) begin
+      if (uci_done_valid[i] && !live(uci_done_slot[i*`PUD_SLOT_W+:`PUD_SLOT_W])) stale_event = 1'b1;
+    end
+  end
+
+  a_event_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_event |-> stale_allowed)
+  else $error("regs: event for a slot with no job in flight");
+
 endmodule
 
 bind pud_regs pud_regs_chk u_regs_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rdata   (s_axil_rdata),
-    .slot_free_valid(slot_free_valid),
-    .slot_free_slot (slot_free_slot),
-    .irq_status_reg (irq_status_reg),
-    .irq_enable_reg (irq_enable_reg),
-    .in_flight_reg  (in_flight_reg),
-    .comp_level     (comp_level),
-    .irq            (irq)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .s_axil_rdata    (s_axil_rdata),
+    .slot_free_valid (slot_free_valid),
+    .slot_free_slot  (slot_free_slot),
+    .job_valid       (job_valid),
+    .job_slot        (job_slot),
+    .ingest_err_valid(ingest_err_valid),
+    .ingest_err_slot (ingest_err_slot),
+    .harq_done_valid (harq_done_valid),
+    .harq_done_slot  (harq_done_slot),
+    .uci_done_valid  (uci_done_valid),
+    .uci_done_slot   (uci_done_slot),
+    .tb_valid        (tb_valid),
+    .tb_slot         (tb_slot),
+    .irq_status_reg  (irq_status_reg),
+    .irq_enable_reg  (irq_enable_reg),
+    .in_flight_reg   (in_flight_reg),
+    .comp_level      (comp_level),
+    .irq             (irq)
 );

@@ -75,9 +75,8 @@ module pud_uci_rr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_llr_valid |-> llr_in_range)
   else $error("uci_rr: LLR of -128 on the class stream");
 
-  a_no_job_in_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) quiesce |-> !s_job_ready)
-  else $error("uci_rr: job record taken during quiesce");
+  c_job_in_quiesce :
+  cover property (@(posedge clk) disable iff (!rst_n) quiesce && s_job_valid && s_job_ready);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !m_axis_tvalid)

@@ -49,8 +49,8 @@ class Scenario:
             if a not in self.mem_init:
                 self.mem_init[a] = pack(self.random_line())
 
-    def add_block(self, addr, nlines, combine, slot, touch_prob=0.7):
-        self.blocks.append((addr, nlines, combine, slot))
+    def add_block(self, addr, nlines, combine, slot, touch_prob=0.7, last=1):
+        self.blocks.append((addr, nlines, combine, slot, last))
         for line in range(nlines):
             touched = 1 if (not combine or self.rng.random() < touch_prob) else 0
             values = self.random_line() if touched else [0] * LINE_LLRS
@@ -61,9 +61,11 @@ class Scenario:
         """Apply the blocks in ring order; returns expected outputs."""
         mem = dict(self.mem_init)
         ld = []
-        errors = []
+        reports = []
+        error_beats = 0
+        job_failed = False
         cursor = 0
-        for addr, nlines, combine, slot in self.blocks:
+        for addr, nlines, combine, slot, last in self.blocks:
             failed = False
             for burst in range(0, nlines, 16):
                 burst_lines = range(burst, min(burst + 16, nlines))
@@ -76,6 +78,7 @@ class Scenario:
                         if a in self.read_errors:
                             old = [0] * LINE_LLRS
                             failed = True
+                            error_beats += 1
                         else:
                             old = unpack(mem.get(a, 0))
                     else:
@@ -88,10 +91,14 @@ class Scenario:
                 if written and any(addr + LINE_BYTES * l in self.write_errors
                                    for l in burst_lines):
                     failed = True
-            if failed:
-                errors.append(slot)
+                    error_beats += 1
+            # one report per job, when its last block retires
+            job_failed = job_failed or failed
+            if last:
+                reports.append((slot, int(job_failed)))
+                job_failed = False
             cursor += nlines
-        return ld, mem, errors
+        return ld, mem, reports, error_beats
 
 
 def region(ue, process, block):
@@ -107,7 +114,7 @@ def build(test, rng):
                                             (1, 1), (0, 1)]):
             for r in range(c):
                 sc.add_block(region(0, 3, r), rng.choice([17, 40, 33]) if r else 40,
-                             combine, job % 16)
+                             combine, job % 16, last=int(r == c - 1))
         # the same pattern with block 0 only and full lines, new after combine
         for job, combine in enumerate([1, 0, 1, 1]):
             sc.add_block(region(1, 5, 0), 24, combine, (job + 8) % 16, touch_prob=0.3)
@@ -120,7 +127,7 @@ def build(test, rng):
             combine = rng.random() < 0.7
             for r in range(c):
                 sc.add_block(region(ue, process, r), rng.randint(1, 70), int(combine),
-                             job % 16)
+                             job % 16, last=int(r == c - 1))
         if test == "error":
             addrs = sorted(sc.mem_init)
             for a in rng.sample(addrs, 12):
@@ -142,10 +149,10 @@ def build(test, rng):
 
 
 def write_scenario(sc, prefix):
-    ld, mem, errors = sc.run()
+    ld, mem, reports, error_beats = sc.run()
     with open(prefix + "blocks.txt", "w") as f:
-        for addr, nlines, combine, slot in sc.blocks:
-            f.write(f"{addr:x} {nlines:x} {combine:x} {slot:x}\n")
+        for addr, nlines, combine, slot, last in sc.blocks:
+            f.write(f"{addr:x} {nlines:x} {combine:x} {slot:x} {last:x}\n")
     with open(prefix + "cbl.txt", "w") as f:
         for touched, word in sc.lines:
             f.write(f"{touched:x} {word:064x}\n")
@@ -158,9 +165,11 @@ def write_scenario(sc, prefix):
     with open(prefix + "mem_exp.txt", "w") as f:
         for a in sorted(mem):
             f.write(f"{a:x} {mem[a]:064x}\n")
-    with open(prefix + "err_exp.txt", "w") as f:
-        for slot in errors:
-            f.write(f"{slot:x}\n")
+    with open(prefix + "done_exp.txt", "w") as f:
+        for slot, failed in reports:
+            f.write(f"{slot:x} {failed:x}\n")
+    with open(prefix + "axi_err_exp.txt", "w") as f:
+        f.write(f"{error_beats:x}\n")
     with open(prefix + "rderr.txt", "w") as f:
         for a in sorted(sc.read_errors):
             f.write(f"{a:x}\n")

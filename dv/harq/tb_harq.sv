@@ -33,6 +33,7 @@ module tb_harq;
   logic [`PUD_SLOT_W-1:0] err_slot;
   logic [`PUD_ERR_W-1:0] err_flags;
   logic stray_valid;
+  logic [1:0] axi_err;
   logic idle;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
@@ -93,6 +94,7 @@ module tb_harq;
       .err_slot          (err_slot),
       .err_flags         (err_flags),
       .stray_valid       (stray_valid),
+      .axi_err           (axi_err),
       .quiesce           (quiesce),
       .idle              (idle)
   );
@@ -155,11 +157,14 @@ module tb_harq;
   int blk_nlines[$];
   bit blk_combine[$];
   int blk_slot[$];
+  bit blk_last[$];
   bit cbl_touched[$];
   logic [LINE_W-1:0] cbl_data[$];
   bit ld_last[$];
   logic [LINE_W-1:0] ld_data[$];
-  int err_exp[$];
+  int done_exp_slot[$];
+  bit done_exp_error[$];
+  int axi_err_exp;
   logic [ADDR_W-1:0] exp_addr[$];
   logic [LINE_W-1:0] exp_data[$];
 
@@ -177,29 +182,32 @@ module tb_harq;
 
   task automatic load(string prefix, bit preload);
     int fd;
-    logic [63:0] a, n, c, s;
+    logic [63:0] a, n, c, s, l;
     logic [ADDR_W-1:0] addr;
     logic [LINE_W-1:0] word;
     blk_addr.delete();
     blk_nlines.delete();
     blk_combine.delete();
     blk_slot.delete();
+    blk_last.delete();
     cbl_touched.delete();
     cbl_data.delete();
     ld_last.delete();
     ld_data.delete();
-    err_exp.delete();
+    done_exp_slot.delete();
+    done_exp_error.delete();
     exp_addr.delete();
     exp_data.delete();
     fd = $fopen({dir, "/", prefix, "blocks.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/%sblocks.txt", dir, prefix);
     while ($fscanf(
-        fd, "%h %h %h %h\n", a, n, c, s
-    ) == 4) begin
+        fd, "%h %h %h %h %h\n", a, n, c, s, l
+    ) == 5) begin
       blk_addr.push_back(a[ADDR_W-1:0]);
       blk_nlines.push_back(int'(n));
       blk_combine.push_back(c[0]);
       blk_slot.push_back(int'(s));
+      blk_last.push_back(l[0]);
     end
     $fclose(fd);
     fd = $fopen({dir, "/", prefix, "cbl.txt"}, "r");
@@ -218,8 +226,17 @@ module tb_harq;
       ld_data.push_back(word);
     end
     $fclose(fd);
-    fd = $fopen({dir, "/", prefix, "err_exp.txt"}, "r");
-    while ($fscanf(fd, "%h\n", s) == 1) err_exp.push_back(int'(s));
+    fd = $fopen({dir, "/", prefix, "done_exp.txt"}, "r");
+    while ($fscanf(
+        fd, "%h %h\n", s, c
+    ) == 2) begin
+      done_exp_slot.push_back(int'(s));
+      done_exp_error.push_back(c[0]);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/", prefix, "axi_err_exp.txt"}, "r");
+    if ($fscanf(fd, "%h\n", n) != 1) $fatal(1, "cannot read %s/%saxi_err_exp.txt", dir, prefix);
+    axi_err_exp = int'(n);
     $fclose(fd);
     fd = $fopen({dir, "/", prefix, "mem_exp.txt"}, "r");
     while ($fscanf(
@@ -255,6 +272,7 @@ module tb_harq;
       s_blk_data[`PUD_HBLK_NLINES] = `PUD_NLINES_W'(blk_nlines[blk_index]);
       s_blk_data[`PUD_HBLK_COMBINE] = blk_combine[blk_index];
       s_blk_data[`PUD_HBLK_SLOT] = `PUD_SLOT_W'(blk_slot[blk_index]);
+      s_blk_data[`PUD_HBLK_LAST_CB] = blk_last[blk_index];
     end
   end
 
@@ -339,7 +357,8 @@ module tb_harq;
       if (ld_index >= ld_data.size()) begin
         $error("extra line on m_ld");
         errors++;
-      end else if (m_ld_data !== ld_data[ld_index] || m_ld_last !== ld_last[ld_index]) begin
+      end else if (m_ld_last !== ld_last[ld_index] ||
+                   (!quiesce && m_ld_data !== ld_data[ld_index])) begin
         $error("m_ld line %0d: got %h last %b, expected %h last %b", ld_index, m_ld_data,
                m_ld_last, ld_data[ld_index], ld_last[ld_index]);
         errors++;
@@ -348,23 +367,41 @@ module tb_harq;
     end
   end
 
-  // Error and stray events
+  // Job reports, error beats and strays; a job that retires once quiesce was
+  // seen reports ABORT
   int err_index;
+  int axi_err_seen;
   int strays_seen;
+  bit quiesce_seen;
+  logic [`PUD_ERR_W-1:0] report_flags;
+
+  always_comb begin
+    report_flags = '0;
+    if (err_index < done_exp_slot.size() && done_exp_error[err_index])
+      report_flags[`PUD_ERR_HARQ_AXI] = 1'b1;
+    if (quiesce_seen) report_flags[`PUD_ERR_ABORT] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) quiesce_seen <= 1'b0;
+    else if (quiesce) quiesce_seen <= 1'b1;
+  end
 
   always @(posedge clk) begin
     if (restart) begin
-      err_index   <= 0;
-      strays_seen <= 0;
+      err_index    <= 0;
+      axi_err_seen <= 0;
+      strays_seen  <= 0;
     end else if (rst_n) begin
       if (err_valid) begin
-        if (err_index >= err_exp.size() || int'(err_slot) != err_exp[err_index] ||
-            err_flags != (1 << `PUD_ERR_HARQ_AXI)) begin
-          $error("unexpected error event for slot %0d", err_slot);
+        if (err_index >= done_exp_slot.size() || int'(err_slot) != done_exp_slot[err_index] ||
+            err_flags != report_flags) begin
+          $error("job report %0d: slot %0d flags %h", err_index, err_slot, err_flags);
           errors++;
         end
         err_index <= err_index + 1;
       end
+      axi_err_seen <= axi_err_seen + int'(axi_err);
       if (stray_valid) strays_seen <= strays_seen + 1;
     end
   end
@@ -429,8 +466,12 @@ module tb_harq;
         errors++;
       end
     end
-    if (err_index != err_exp.size()) begin
-      $error("%0d error events, expected %0d", err_index, err_exp.size());
+    if (err_index != done_exp_slot.size()) begin
+      $error("%0d job reports, expected %0d", err_index, done_exp_slot.size());
+      errors++;
+    end
+    if (axi_err_seen != axi_err_exp) begin
+      $error("%0d AXI error beats counted, expected %0d", axi_err_seen, axi_err_exp);
       errors++;
     end
     if (count_strays && strays_seen != strays_r_sent + strays_b_sent + late_r + late_b) begin
@@ -438,8 +479,8 @@ module tb_harq;
              strays_r_sent + strays_b_sent, late_r + late_b);
       errors++;
     end
-    $display("lines %0d, blocks %0d, error events %0d, strays %0d, late responses %0d", ld_index,
-             blk_addr.size(), err_index, strays_seen, late_r + late_b);
+    $display("lines %0d, blocks %0d, job reports %0d, error beats %0d, strays %0d, late responses %0d",
+             ld_index, blk_addr.size(), err_index, axi_err_seen, strays_seen, late_r + late_b);
   endtask
 
   initial begin

@@ -41,16 +41,16 @@ module tb_regs;
   reg  [15:0] job_tag;
   reg         job_part1;
   reg  [ 7:0] job_flags;
-  reg  [ 3:0] job_expect;
+  reg  [ 4:0] job_expect;
   reg         desc_stray = 1'b0;
   reg         desc_axi_err = 1'b0;
   reg         ingest_err_valid = 1'b0;
   reg  [ 3:0] ingest_err_slot;
   reg  [ 7:0] ingest_err_flags;
   reg         frame_drop = 1'b0;
-  reg         harq_err_valid = 1'b0;
-  reg  [ 3:0] harq_err_slot;
-  reg  [ 7:0] harq_err_flags;
+  reg         harq_done_valid = 1'b0;
+  reg  [ 3:0] harq_done_slot;
+  reg  [ 7:0] harq_done_flags;
   reg  [ 1:0] harq_stray = 2'd0;
   reg  [ 1:0] harq_axi_err = 2'd0;
   reg  [ 2:0] uci_done_valid = 3'd0;
@@ -85,8 +85,8 @@ module tb_regs;
       .desc_stray(desc_stray), .desc_axi_err(desc_axi_err),
       .ingest_err_valid(ingest_err_valid), .ingest_err_slot(ingest_err_slot),
       .ingest_err_flags(ingest_err_flags), .frame_drop(frame_drop),
-      .harq_err_valid(harq_err_valid), .harq_err_slot(harq_err_slot),
-      .harq_err_flags(harq_err_flags), .harq_stray(harq_stray), .harq_axi_err(harq_axi_err),
+      .harq_done_valid(harq_done_valid), .harq_done_slot(harq_done_slot),
+      .harq_done_flags(harq_done_flags), .harq_stray(harq_stray), .harq_axi_err(harq_axi_err),
       .uci_done_valid(uci_done_valid), .uci_done_slot(uci_done_slot), .tb_valid(tb_valid),
       .tb_slot(tb_slot), .tb_status(tb_status), .blk_valid(blk_valid), .blk_iters(blk_iters),
       .blk_early(blk_early), .unit_idle(unit_idle), .irq(irq)
@@ -161,7 +161,7 @@ module tb_regs;
 
   // Events are single-cycle pulses driven between clock edges
   task automatic report_job(input [3:0] slot, input [15:0] tag, input part1, input [7:0] flags,
-                            input [3:0] expect_mask);
+                            input [4:0] expect_mask);
     if (!prefetched) begin
       @(negedge clk);
       fetch_issued = 1'b1;
@@ -192,6 +192,24 @@ module tb_regs;
     uci_done_slot[4*instance_index+:4] = slot;
     @(negedge clk);
     uci_done_valid = 3'd0;
+  endtask
+
+  task automatic harq_done(input [3:0] slot, input [7:0] flags);
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = slot;
+    harq_done_flags = flags;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+  endtask
+
+  task automatic ingest_error(input [3:0] slot, input [7:0] flags);
+    @(negedge clk);
+    ingest_err_valid = 1'b1;
+    ingest_err_slot = slot;
+    ingest_err_flags = flags;
+    @(negedge clk);
+    ingest_err_valid = 1'b0;
   endtask
 
   task automatic tb_done(input [3:0] slot, input [63:0] status);
@@ -363,21 +381,16 @@ module tb_regs;
     axil_write(IRQ_STATUS, 32'h1);
     expect_reg(IRQ_STATUS, 32'h0, "RW1C clear");
 
-    // Error flags from every source, and TB ABORT
-    report_job(4'd8, 16'h3333, 1'b0, 8'd0, 4'b1000);
-    @(negedge clk);
-    ingest_err_valid = 1'b1;
-    ingest_err_slot = 4'd8;
-    ingest_err_flags = 8'h02;
-    harq_err_valid = 1'b1;
-    harq_err_slot = 4'd8;
-    harq_err_flags = 8'h04;
-    @(negedge clk);
-    ingest_err_valid = 1'b0;
-    harq_err_valid = 1'b0;
+    // Error flags from every source, and TB ABORT; the TB status comes first and
+    // the record waits for the late HARQ report
+    report_job(4'd8, 16'h3333, 1'b0, 8'd0, 5'b11000);
+    ingest_error(4'd8, 8'h02);
     status = 64'd0;
     status[1] = 1'b1;
     tb_done(4'd8, status);
+    repeat (20) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "record waits for the HARQ report");
+    harq_done(4'd8, 8'h04);
     report_job(4'd9, 16'h4444, 1'b0, 8'h01, 4'b0000);
     report_job(4'd10, 16'h5555, 1'b0, 8'h08, 4'b0000);
     repeat (3) @(posedge clk);
@@ -392,6 +405,28 @@ module tb_regs;
     expect_reg(STAT_CRC_FAIL, 32'd1, "STAT_CRC_FAIL");
     expect_reg(STAT_DESC, 32'd1, "STAT_DESC_ERR");
     expect_reg(STAT_FRAME, 32'd1, "STAT_FRAME_ERR");
+
+    // Events for a slot with no job in flight are dropped
+    dut.u_regs_chk.stale_allowed = 1'b1;
+    harq_done(4'd11, 8'h04);
+    ingest_error(4'd11, 8'h02);
+    uci_done(0, 4'd11);
+    status = 64'd0;
+    status[0] = 1'b1;
+    tb_done(4'd11, status);
+    @(negedge clk);
+    dut.u_regs_chk.stale_allowed = 1'b0;
+    report_job(4'd11, 16'h8888, 1'b0, 8'd0, 5'b10001);
+    repeat (5) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "stale ACK and HARQ events do not count");
+    uci_done(0, 4'd11);
+    repeat (5) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "record still waits for its HARQ report");
+    harq_done(4'd11, 8'd0);
+    repeat (2) @(posedge clk);
+    expect_reg(LEVEL, 32'd1, "record after its own HARQ report");
+    expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'h00, 16'h8888}, 32'd0, 32'd0, "stale flags dropped");
+    axil_write(POP, 32'h1);
 
     // An event and a clearing write in one cycle leave the bit set
     fork
@@ -452,7 +487,7 @@ module tb_regs;
     for (k = 0; k < 9; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "after STAT_CLEAR");
 
     // With the FIFO full the 17th job waits for a pop
-    for (k = 0; k < 17; k = k + 1) report_job(4'(11 + k), 16'(16'h100 + k), 1'b0, 8'd0, 4'd0);
+    for (k = 0; k < 17; k = k + 1) report_job(4'(12 + k), 16'(16'h100 + k), 1'b0, 8'd0, 4'd0);
     repeat (3) @(posedge clk);
     expect_reg(LEVEL, 32'd16, "FIFO full");
     expect_reg(STAT_JOBS, 32'd16, "16 records written");
@@ -486,8 +521,8 @@ module tb_regs;
     expect_reg(LEVEL, 32'd0, "FIFO drained");
 
     // Quiesce with two jobs whose parts never arrive
-    report_job(4'd12, 16'h6666, 1'b0, 8'd0, 4'b0001);
-    report_job(4'd13, 16'h7777, 1'b0, 8'd0, 4'b1000);
+    report_job(4'd13, 16'h6666, 1'b0, 8'd0, 5'b00001);
+    report_job(4'd14, 16'h7777, 1'b0, 8'd0, 5'b11000);
     unit_idle = 3'b101;
     axil_write(IRQ_STATUS, 32'hF);
     axil_write(CTRL, 32'h2);

@@ -64,6 +64,7 @@ module tb_regs_top;
   reg harq_rvalid = 1'b0;
   reg [4:0] harq_rid;
   reg harq_rlast;
+  reg [1:0] harq_rresp = 2'b00;
 
   pud_top dut (
       .clk(clk), .rst_n(rst_n),
@@ -90,7 +91,7 @@ module tb_regs_top;
       .m_axi_harq_arid(harq_arid), .m_axi_harq_araddr(harq_araddr), .m_axi_harq_arlen(harq_arlen),
       .m_axi_harq_arsize(harq_arsize), .m_axi_harq_arburst(harq_arburst),
       .m_axi_harq_rvalid(harq_rvalid), .m_axi_harq_rready(harq_rready), .m_axi_harq_rid(harq_rid),
-      .m_axi_harq_rdata(256'd0), .m_axi_harq_rresp(2'b00), .m_axi_harq_rlast(harq_rlast),
+      .m_axi_harq_rdata(256'd0), .m_axi_harq_rresp(harq_rresp), .m_axi_harq_rlast(harq_rlast),
       .m_axis_ack_tvalid(uci_tvalid[0]), .m_axis_ack_tready(1'b1),
       .m_axis_ack_tdata(uci_tdata[0+:256]), .m_axis_ack_tkeep(uci_tkeep[0+:32]),
       .m_axis_ack_tuser(uci_tuser[0+:18]), .m_axis_ack_tlast(uci_tlast[0]),
@@ -105,25 +106,40 @@ module tb_regs_top;
       .irq(irq)
   );
 
-  // HARQ writes are taken at once and answered in order
+  // HARQ writes are taken at once and answered in order, b_delay cycles after
+  // their last W beat
   reg [4:0] b_ids[$];
+  longint b_due[$];
+  longint cycle = 0;
+  integer b_delay = 0;
+  longint last_b_cycle = 0;
   always @(posedge clk) begin
+    cycle <= cycle + 1;
     if (!rst_n) begin
       b_ids.delete();
+      b_due.delete();
       harq_bvalid <= 1'b0;
     end else begin
       if (harq_awvalid) b_ids.push_back(harq_awid);
-      if (harq_bvalid && harq_bready) harq_bvalid <= 1'b0;
-      if ((!harq_bvalid || harq_bready) && harq_wvalid && harq_wlast && b_ids.size() > 0) begin
+      if (harq_wvalid && harq_wlast) b_due.push_back(cycle + b_delay);
+      if (harq_bvalid && harq_bready) begin
+        harq_bvalid  <= 1'b0;
+        last_b_cycle <= cycle;
+      end
+      if ((!harq_bvalid || harq_bready) && b_due.size() > 0 && b_due[0] <= cycle &&
+          b_ids.size() > 0) begin
         harq_bvalid <= 1'b1;
         harq_bid <= b_ids.pop_front();
+        void'(b_due.pop_front());
       end
     end
   end
 
-  // HARQ reads return zeros, one burst after another
+  // HARQ reads return zeros, one burst after another; the first beat after
+  // r_fail is set returns SLVERR
   reg [12:0] r_bursts[$];
   integer r_beat = 0;
+  reg r_fail = 1'b0;
   always @(posedge clk) begin
     if (!rst_n) begin
       r_bursts.delete();
@@ -140,9 +156,14 @@ module tb_regs_top;
       end
       if (!harq_rvalid || harq_rready) begin
         harq_rvalid <= r_bursts.size() > 0;
+        harq_rresp  <= 2'b00;
         if (r_bursts.size() > 0) begin
           harq_rid <= r_bursts[0][4:0];
           harq_rlast <= r_beat == r_bursts[0][12:5];
+          if (r_fail) begin
+            harq_rresp <= 2'b10;
+            r_fail = 1'b0;
+          end
         end
       end
     end
@@ -222,6 +243,11 @@ module tb_regs_top;
   reg tb_nonzero = 1'b0;
   reg [15:0] tb_tag = 16'h0033;
   reg ulsch_job = 1'b0;
+  longint tb_last_cycle = 0;
+  longint record_cycle = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_regs.comp_written) record_cycle <= cycle;
+  end
   reg [255:0] ack_data;
   reg [17:0] ack_user;
   always @(posedge clk) begin
@@ -232,7 +258,10 @@ module tb_regs_top;
     end
     if (rst_n && tb_tvalid) begin
       tb_beats = tb_beats + 1;
-      if (tb_tlast) tb_status = tb_tdata;
+      if (tb_tlast) begin
+        tb_status = tb_tdata;
+        tb_last_cycle = cycle;
+      end
       else if (tb_tdata !== 64'd0) tb_nonzero = 1'b1;
       if (tb_tuser[15:0] !== tb_tag) tb_nonzero = 1'b1;
     end
@@ -386,10 +415,16 @@ module tb_regs_top;
       end
       expect_reg(12'h064, 32'd1, "STAT_BLOCKS");
 
-      // Two blocks, new and then combining at rv 2, 8000 LLRs each
+      // Two blocks, new and then combining at rv 2, 8000 LLRs each. The combining
+      // job gets one SLVERR read beat and write responses 3000 cycles late, so
+      // its TB leaves before its HARQ report and the record must wait for it.
       for (j = 0; j < 2; j = j + 1) begin
         tb_beats = 0;
         tb_tag = (j == 0) ? 16'h0044 : 16'h0055;
+        if (j == 1) begin
+          b_delay = 3000;
+          r_fail  = 1'b1;
+        end
         axil_write(12'h024, 32'(4 + j));
         for (k = 0; k < 8000; k = k + LLR_LANES) begin
           send_beat({LLR_LANES{8'd100}}, {LLR_LANES{1'b1}}, {1'b0, k == 0} | {k == 0, 1'b0},
@@ -401,7 +436,13 @@ module tb_regs_top;
           axil_read(12'h02C, data);
           timeout = timeout + 1;
         end
-        expect_reg(12'h040, {5'd0, 1'b1, 1'b1, 8'h00, tb_tag}, "two-block record");
+        expect_reg(12'h040, {5'd0, 1'b1, 1'b1, (j == 1) ? 8'h04 : 8'h00, tb_tag},
+                   "two-block record");
+        if (j == 1 && !(tb_last_cycle < last_b_cycle && last_b_cycle < record_cycle)) begin
+          $error("TB at %0d, last B at %0d, record at %0d: the record must follow the late B",
+                 tb_last_cycle, last_b_cycle, record_cycle);
+          errors = errors + 1;
+        end
         axil_read(12'h044, data);
         if (data[7:0] !== 8'd2 || data[15:8] !== 8'd0) begin
           $error("two-block record word 1 %h", data);
@@ -415,6 +456,8 @@ module tb_regs_top;
         end
       end
       expect_reg(12'h064, 32'd5, "STAT_BLOCKS after the two-block jobs");
+      expect_reg(12'h07C, 32'd1, "STAT_AXI_ERR counts the one failed beat");
+      b_delay = 0;
     end
 
     // Quiesce with nothing in flight completes at once

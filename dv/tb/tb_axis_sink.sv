@@ -36,6 +36,11 @@ module tb_axis_sink #(
   int                index;
   int                error_count = 0;
 
+  // Set by the testbench while a quiesce may cut packets short
+  bit                relaxed = 1'b0;
+  bit                packet_open = 1'b0;
+  int                aborted = 0;
+
   function automatic int unsigned next_random();
     state = state ^ (state << 13);
     state = state ^ (state >> 17);
@@ -82,12 +87,25 @@ module tb_axis_sink #(
   always @(posedge clk) begin
     if (!rst_n) begin
       index <= 0;
+      packet_open <= 1'b0;
       s_axis_tready <= 1'b0;
       if (seed != 0) state <= seed ^ (SALT * 32'h9E37_79B9);
     end else begin
       s_axis_tready <= (next_random() % 100) < ready_percent;
 
-      if (s_axis_tvalid && s_axis_tready) begin
+      if (s_axis_tvalid && s_axis_tready && relaxed) begin
+        // A packet cut short must close with ABORT (tuser bit 17)
+        if (s_axis_tlast && s_axis_tuser[17]) aborted++;
+        if (s_axis_tlast && !s_axis_tuser[17] &&
+            (index >= expect_data.size() || !expect_last[index] ||
+             s_axis_tuser !== expect_user[index] || s_axis_tdata !== expect_data[index])) begin
+          error_count++;
+          $error("%s: beat %0d closes a packet early without ABORT (tuser %h)", NAME, index,
+                 s_axis_tuser);
+        end
+        packet_open <= !s_axis_tlast;
+        index <= index + 1;
+      end else if (s_axis_tvalid && s_axis_tready) begin
         if (index >= expect_data.size()) begin
           error_count++;
           $error("%s: beat %0d not expected (tuser %h data %h)", NAME, index, s_axis_tuser,
@@ -116,6 +134,7 @@ module tb_axis_sink #(
           end
         end
         if (s_axis_tlast) last_cycle[int'(s_axis_tuser[15:0])] = cycle;
+        packet_open <= !s_axis_tlast;
         index <= index + 1;
       end
     end

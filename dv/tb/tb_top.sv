@@ -28,6 +28,9 @@ module tb_top;
   localparam REG_STAT_JOBS = 12'h060;
   localparam ID_VALUE = 32'h5055_4401;
   localparam CTRL_ENABLE = 32'h1;
+  localparam CTRL_QUIESCE = 32'h2;
+  localparam STATUS_QUIESCED = 32'h2;
+  localparam COMP_ABORT = 32'h1 << (16 + `PUD_ERR_ABORT);
   localparam IRQ_COMPLETION = 32'h1;
   localparam IRQ_ERROR = 32'h2;
 
@@ -50,6 +53,8 @@ module tb_top;
   int desc_latency_max = 100;
   int reset_beats = 0;
   bit reset_on_reads = 1'b0;
+  bit quiesce_first = 1'b0;
+  longint quiesce_limit = 200000;
   real min_gbps = 0.0;
   int max_ack_latency = -1;
   int stall_job = -1;
@@ -59,6 +64,7 @@ module tb_top;
   int reset_errors = 0;
   int protocol_errors = 0;
   bit reset_done = 1'b0;
+  int comp_taken = 0;
   bit llr_enable = 1'b0;
   bit irq_seen = 1'b0;
   bit harq_read_busy[2**`PUD_HARQ_ID_W];
@@ -671,6 +677,7 @@ module tb_top;
       if (reset_beats > 0 && !reset_done && u_llr.transfer_cycle.size() >= reset_beats &&
           (!reset_on_reads || harq_reads_outstanding > 0)) begin
         interrupted = 1'b1;
+        comp_taken  = taken;
         return;
       end
       axil_read(REG_COMP_LEVEL, level);
@@ -879,6 +886,79 @@ module tb_top;
     $display("HARQ reads outstanding at most: %0d", harq_reads_peak);
   endtask
 
+  // Quiesce at the reset point. Jobs in flight must complete with ABORT or
+  // exactly as the model says, and open packets must close with ABORT.
+  task automatic quiesce_block();
+    logic [31:0] status;
+    logic [31:0] level;
+    logic [31:0] word[4];
+    longint start;
+    int aborted_jobs = 0;
+    int aborted_packets;
+    start = cycle;
+    status = '0;
+    u_ack.relaxed = 1'b1;
+    u_csi1.relaxed = 1'b1;
+    u_csi2.relaxed = 1'b1;
+    u_tb.relaxed = 1'b1;
+    axil_write(REG_CTRL, CTRL_ENABLE | CTRL_QUIESCE);
+    // The forced records are written just before QUIESCED rises, so the
+    // FIFO is emptied once more after it.
+    do begin
+      axil_read(REG_STATUS, status);
+      axil_read(REG_COMP_LEVEL, level);
+      while (level[4:0] != 0) begin
+        for (int w = 0; w < 4; w++) axil_read(REG_COMP_DATA0 + 12'(4 * w), word[w]);
+        axil_write(REG_COMP_POP, 1);
+        if (word[0] & COMP_ABORT) begin
+          aborted_jobs++;
+        end else if (4 * comp_taken + 3 >= comp_words.size() ||
+                     {word[0], word[1], word[2], word[3]} !== {comp_words[4*comp_taken],
+                      comp_words[4*comp_taken+1], comp_words[4*comp_taken+2],
+                      comp_words[4*comp_taken+3]}) begin
+          errors++;
+          $error("completion %0d under quiesce is neither aborted nor as expected: %h %h %h %h",
+                 comp_taken, word[0], word[1], word[2], word[3]);
+        end
+        comp_taken++;
+        axil_read(REG_COMP_LEVEL, level);
+      end
+    end while (!(status & STATUS_QUIESCED) && cycle - start < quiesce_limit);
+
+    if (!(status & STATUS_QUIESCED)) begin
+      errors++;
+      $error("STATUS.QUIESCED not set %0d cycles after the quiesce (STATUS %h)", quiesce_limit,
+             status);
+      return;
+    end
+    repeat (64) @(negedge clk);
+    axil_read(REG_COMP_LEVEL, level);
+    if (level[4:0] != 0) begin
+      errors++;
+      $error("%0d completion records arrived after STATUS.QUIESCED", level[4:0]);
+    end
+    if (harq_reads_outstanding != 0 || m_axi_harq_arvalid || m_axi_harq_awvalid ||
+        m_axi_harq_wvalid) begin
+      errors++;
+      $error("HARQ memory traffic after STATUS.QUIESCED");
+    end
+    if (u_ack.packet_open || u_csi1.packet_open || u_csi2.packet_open || u_tb.packet_open) begin
+      errors++;
+      $error("an output packet is still open after STATUS.QUIESCED");
+    end
+    if (aborted_jobs == 0) begin
+      errors++;
+      $error("no job completed with ABORT");
+    end
+    aborted_packets = u_ack.aborted + u_csi1.aborted + u_csi2.aborted + u_tb.aborted;
+    $display("quiesced %0d cycles after the request: %0d jobs and %0d packets aborted",
+             cycle - start, aborted_jobs, aborted_packets);
+    u_ack.relaxed = 1'b0;
+    u_csi1.relaxed = 1'b0;
+    u_csi2.relaxed = 1'b0;
+    u_tb.relaxed = 1'b0;
+  endtask
+
   task automatic report_and_finish(input bit timed_out);
     int total;
     if (!timed_out) report_measurements();
@@ -905,6 +985,8 @@ module tb_top;
     void'($value$plusargs("desc_latency=%d", desc_latency_max));
     void'($value$plusargs("reset_after_beats=%d", reset_beats));
     reset_on_reads = $test$plusargs("reset_on_harq_reads");
+    quiesce_first = $test$plusargs("quiesce");
+    void'($value$plusargs("quiesce_limit=%d", quiesce_limit));
     void'($value$plusargs("min_gbps=%f", min_gbps));
     void'($value$plusargs("max_ack_latency=%d", max_ack_latency));
     void'($value$plusargs("stall_job=%d", stall_job));
@@ -932,8 +1014,10 @@ module tb_top;
     configure();
     collect_completions(interrupted);
     if (interrupted) begin
-      $display("reset at cycle %0d after %0d LLR beats with %0d HARQ reads outstanding", cycle,
-               u_llr.transfer_cycle.size(), harq_reads_outstanding);
+      $display("%s at cycle %0d after %0d LLR beats with %0d HARQ reads outstanding",
+               quiesce_first ? "quiesce" : "reset", cycle, u_llr.transfer_cycle.size(),
+               harq_reads_outstanding);
+      if (quiesce_first) quiesce_block();
       reset_done = 1'b1;
       apply_reset();
       configure();

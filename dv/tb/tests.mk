@@ -52,6 +52,11 @@ $(eval $(call top_test,low_snr_bg2,$(TB_LOW_SNR_BG2),))
 $(eval $(call top_test,low_snr_bg1,$(TB_LOW_SNR_BG1),))
 $(eval $(call top_test,reset,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads))
 
+# Quiesce in mid-traffic, wait for STATUS.QUIESCED, then reset and run the
+# jobs again. The UCI-only variant quiesces while only UCI packets are open.
+$(eval $(call top_test,quiesce,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000))
+$(eval $(call top_test,quiesce_uci,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 6,+reset_after_beats=20 +quiesce +quiesce_limit=200000))
+
 # The targets. A polar HARQ-ACK of E = 1104 (N = 1024, T = 47) must leave
 # within 64 cycles while a retransmission reads HARQ, with its own stream
 # always ready. A retransmission at E = 12672, where the HARQ reads just keep

@@ -92,6 +92,8 @@ module tb_uci_rr;
   integer resets_done = 0;
   integer packet_beats = 0;
   reg quiesce_closed = 1'b0;
+  // Records taken under quiesce, which lose their packets
+  integer quiesce_jobs = 0;
   reg resumed = 1'b0;
   integer quiet_cycles = 0;
 
@@ -158,7 +160,8 @@ module tb_uci_rr;
       word = groups[group_index];
       // An offer stays until it is taken
       if (!s_job_valid || s_job_ready || !rst_n) begin
-        s_job_valid <= (job_index < job_count) && !chance(gap_pct);
+        s_job_valid <= (job_index < job_count) && !chance(gap_pct) &&
+            !(quiesce && quiesce_jobs >= 2);
         s_job_data  <= jobs[job_index];
       end
       if (!s_llr_valid || s_llr_ready || !rst_n) begin
@@ -207,7 +210,10 @@ module tb_uci_rr;
       end
     end else if (rst_n) begin
       // Inputs
-      if (s_job_valid && s_job_ready) job_index = job_index + 1;
+      if (s_job_valid && s_job_ready) begin
+        job_index = job_index + 1;
+        if (quiesce) quiesce_jobs = quiesce_jobs + 1;
+      end
       if (s_llr_valid && s_llr_ready) begin
         if (group_last) in_last_cycle[group_job] = cycle;
         group_index = group_index + 1;
@@ -278,7 +284,12 @@ module tb_uci_rr;
           $error("no packet was closed by the quiesce");
           errors = errors + 1;
         end
-        $display("quiesce: %0d jobs taken and done, resuming", job_index);
+        if (quiesce_jobs == 0) begin
+          $error("no job record was taken under quiesce");
+          errors = errors + 1;
+        end
+        $display("quiesce: %0d jobs taken and done (%0d under quiesce), resuming", job_index,
+                 quiesce_jobs);
         while (beat_index < beat_count && int'(beats[beat_index][BEAT_W-1-:8]) < job_index)
         beat_index = beat_index + 1;
         quiesce_closed = 1'b0;

@@ -210,10 +210,12 @@ module pud_crc_deseg (
   wire [SUM_W:0] sum_next = {1'b0, sum_base} + {{(SUM_W + 1 - ITER_W) {1'b0}}, hdr_iters};
 
   // Pack stage actions
+  // The scheduler throws away blocks of an aborted job that were not yet
+  // dispatched, so the drop also ends on the first beat of the next job.
   wire abort_open = quiesce && open_reg;
-  wire beat_drop = in_valid_reg && drop_reg;
-  wire beat_abort = in_valid_reg && !drop_reg && job_start && quiesce;
-  wire beat_pack = in_valid_reg && !drop_reg && !(job_start && quiesce);
+  wire beat_drop = in_valid_reg && drop_reg && !job_start;
+  wire beat_abort = in_valid_reg && job_start && quiesce;
+  wire beat_pack = in_valid_reg && !beat_drop && !beat_abort;
   wire pack_busy = flush_reg || abort_open;
 
   assign in_take = pack_advance && !pack_busy && in_valid_reg;
@@ -293,6 +295,7 @@ module pud_crc_deseg (
               fill_reg <= fill_sum[6:0];
             end
 
+            if (job_start) drop_reg <= 1'b0;
             if (job_end) begin
               flush_reg <= 1'b1;
               open_reg  <= 1'b0;

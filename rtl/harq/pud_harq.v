@@ -5,7 +5,9 @@
 // reorder buffer, once no older block on the same HARQ region still has
 // writes open. The combine adds old and new values with saturation, hands
 // every line to the engines and passes the lines to write back to the write
-// issue, whose last B response of a block retires it from the table.
+// issue, whose last B response of a block retires it from the table. The
+// retirement of a job's LAST_CB block reports the job, with HARQ_AXI when any
+// of its blocks saw an error response.
 `include "pud_defs.vh"
 
 module pud_harq #(
@@ -78,6 +80,7 @@ module pud_harq #(
     output wire [`PUD_SLOT_W-1:0] err_slot,
     output wire [ `PUD_ERR_W-1:0] err_flags,
     output wire                   stray_valid,
+    output wire [            1:0] axi_err,
     input  wire                   quiesce,
     output wire                   idle
 );
@@ -86,8 +89,9 @@ module pud_harq #(
   localparam LINE_W = LINE_LLRS * 8;
   localparam LINE_BYTES_W = $clog2(LINE_LLRS);
   localparam [`PUD_ERR_W-1:0] AXI_ERROR = 1 << `PUD_ERR_HARQ_AXI;
+  localparam [`PUD_ERR_W-1:0] ABORT = 1 << `PUD_ERR_ABORT;
 
-  // Block record fields; the block index and last flag are not needed here
+  // Block record fields; the block index is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`PUD_HBLK_W-1:0] blk_record = s_blk_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -95,6 +99,7 @@ module pud_harq #(
   wire [`PUD_NLINES_W-1:0] blk_nlines_full = blk_record[`PUD_HBLK_NLINES];
   wire [NLINES_W-1:0] blk_nlines = blk_nlines_full[NLINES_W-1:0];
   wire blk_combine = blk_record[`PUD_HBLK_COMBINE];
+  wire blk_last = blk_record[`PUD_HBLK_LAST_CB];
   wire [`PUD_SLOT_W-1:0] blk_slot = blk_record[`PUD_HBLK_SLOT];
 
   wire rd_valid;
@@ -287,6 +292,7 @@ module pud_harq #(
       .line_id       (line_id),
       .line_beat     (line_beat),
       .line_ready    (line_ready),
+      .line_slot_busy(slot_busy[line_id]),
       .line_error    (line_error),
       .line_read     (line_read),
       .line_data     (line_data),
@@ -361,11 +367,52 @@ module pud_harq #(
       .pending       (wr_pending)
   );
 
+  // Last-block flags, in table order
+  wire last_ready_unused;
+  wire last_valid_unused;
+  wire [BLOCK_W:0] last_level_unused;
+  wire head_last;
+
+  pud_fifo #(
+      .WIDTH(1),
+      .DEPTH(BLOCKS)
+  ) u_last_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_blk_valid && s_blk_ready),
+      .s_ready(last_ready_unused),
+      .s_data (blk_last),
+      .m_valid(last_valid_unused),
+      .m_ready(retire),
+      .m_data (head_last),
+      .level  (last_level_unused)
+  );
+
+  // Error beats
+  reg  r_error_reg;
+  wire r_error = r_error_reg && !r_stray;
+  wire b_error = m_axi_harq_bvalid && m_axi_harq_bready && !b_stray && m_axi_harq_bresp[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) r_error_reg <= 1'b0;
+    else r_error_reg <= m_axi_harq_rvalid && m_axi_harq_rready && m_axi_harq_rresp[1];
+  end
+
   // Events and idle
   reg err_valid_reg;
   reg [`PUD_SLOT_W-1:0] err_slot_reg;
+  reg [`PUD_ERR_W-1:0] err_flags_reg;
+  reg job_error_reg;
+  reg quiesced_reg;
   reg stray_valid_reg;
+  reg [1:0] axi_err_reg;
   reg idle_reg;
+
+  wire job_error = job_error_reg || retire_error;
+
+  // A block that retires once quiesce has been seen may have lost writes, and
+  // only a reset makes the buffer usable again, so its job report has ABORT.
+  wire job_abort = quiesced_reg || quiesce;
 
   wire axi_quiet = !ar_busy && !reads_open && !wr_busy;
   wire drained = table_empty && !cmb_busy && !wr_pending && !m_ld_valid;
@@ -373,23 +420,34 @@ module pud_harq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg   <= 1'b0;
+      job_error_reg   <= 1'b0;
+      quiesced_reg    <= 1'b0;
       stray_valid_reg <= 1'b0;
+      axi_err_reg     <= 2'd0;
       idle_reg        <= 1'b0;
     end else begin
-      err_valid_reg   <= retire && retire_error;
+      err_valid_reg <= retire && head_last;
+      if (retire) job_error_reg <= job_error && !head_last;
+      quiesced_reg    <= job_abort;
       stray_valid_reg <= r_stray || b_stray;
-      idle_reg        <= axi_quiet && (quiesce || drained);
+      axi_err_reg     <= {1'b0, r_error} + {1'b0, b_error};
+      idle_reg        <= axi_quiet && drained;
     end
   end
 
   always @(posedge clk) begin
-    if (retire) err_slot_reg <= head_slot;
+    if (retire) begin
+      err_slot_reg <= head_slot;
+      err_flags_reg <= (job_error ? AXI_ERROR : {`PUD_ERR_W{1'b0}}) |
+          (job_abort ? ABORT : {`PUD_ERR_W{1'b0}});
+    end
   end
 
   assign err_valid = err_valid_reg;
   assign err_slot = err_slot_reg;
-  assign err_flags = AXI_ERROR;
+  assign err_flags = err_flags_reg;
   assign stray_valid = stray_valid_reg;
+  assign axi_err = axi_err_reg;
   assign idle = idle_reg;
 
 endmodule

@@ -41,6 +41,7 @@ module pud_harq_cmb #(
     output wire [       ID_W-1:0] line_id,
     output wire [    BURST_W-1:0] line_beat,
     input  wire                   line_ready,
+    input  wire                   line_slot_busy,
     input  wire                   line_error,
     output wire                   line_read,
     input  wire [LINE_LLRS*8-1:0] line_data,
@@ -117,16 +118,19 @@ module pud_harq_cmb #(
   wire wl_room = (wl_credit_reg != {WQ_LEVEL_W{1'b0}});
   wire cmd_room = (cmd_credit_reg != {CMD_LEVEL_W{1'b0}});
 
-  wire old_ready = !cmb_combine || line_ready;
-  wire fire = rst_n && s_cbl_valid && cmb_valid && !quiesce && old_ready && ld_room && wl_room
-      && cmd_room;
+  // A quiesce stops the prefetch, so a burst whose AR was never raised has no
+  // slot and is combined with old = 0. Issued bursts are exactly the busy
+  // slots from id_reg on, because slots are allocated and used in rotation.
+  wire burst_read = cmb_combine && (line_slot_busy || !quiesce);
+  wire old_ready = !burst_read || line_ready;
+  wire fire = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_room && wl_room && cmd_room;
 
   assign s_cbl_ready = fire;
   assign cmb_advance = fire && block_last;
   assign line_id = id_reg;
   assign line_beat = beat;
-  assign line_read = fire && cmb_combine;
-  assign free = fire && cmb_combine && burst_end;
+  assign line_read = fire && burst_read;
+  assign free = fire && burst_read && burst_end;
   assign busy = c1_valid_reg || c2_valid_reg || (line_reg != {NLINES_W{1'b0}});
 
   wire ld_free = m_ld_valid && m_ld_ready;
@@ -174,10 +178,10 @@ module pud_harq_cmb #(
     if (fire) begin
       c1_new_reg        <= s_cbl_data;
       c1_strobe_reg     <= s_cbl_touched || !cmb_combine;
-      c1_combine_reg    <= cmb_combine;
+      c1_combine_reg    <= burst_read;
       c1_block_last_reg <= block_last;
       c1_burst_end_reg  <= burst_end;
-      c1_error_reg      <= cmb_combine && line_error;
+      c1_error_reg      <= burst_read && line_error;
       c1_addr_reg       <= cmb_addr + burst_offset;
       c1_beats_reg      <= {1'b0, beat} + 1'b1;
     end

@@ -123,6 +123,9 @@ module pud_harq_wr #(
       .level  (cmd_level_unused)
   );
 
+  // Under quiesce every burst without an AW is dropped like an untouched one
+  wire burst_drop = head_drop || quiesce;
+
   // Per-burst W bookkeeping
   wire wcmd_ready;
   wire [CMD_LEVEL_W-1:0] wcmd_level_unused;
@@ -139,7 +142,7 @@ module pud_harq_wr #(
       .rst_n  (rst_n),
       .s_valid(cmd_pop),
       .s_ready(wcmd_ready),
-      .s_data ({head_beats, head_drop}),
+      .s_data ({head_beats, burst_drop}),
       .m_valid(wcmd_valid),
       .m_ready(wcmd_pop),
       .m_data ({wcmd_beats, wcmd_drop}),
@@ -163,7 +166,7 @@ module pud_harq_wr #(
       .rst_n  (rst_n),
       .s_valid(cmd_pop),
       .s_ready(comp_ready),
-      .s_data ({!head_drop, head_block_last, head_error}),
+      .s_data ({!burst_drop, head_block_last, head_error}),
       .m_valid(comp_valid),
       .m_ready(comp_pop),
       .m_data ({comp_needs_b, comp_block_last, comp_error}),
@@ -176,8 +179,8 @@ module pud_harq_wr #(
   reg [BURST_W-1:0] awlen_reg;
 
   wire aw_free = !awvalid_reg || m_axi_awready;
-  wire aw_load = cmd_valid && !head_drop && !quiesce && aw_free && wcmd_ready && comp_ready;
-  wire drop_pass = cmd_valid && head_drop && wcmd_ready && comp_ready;
+  wire aw_load = cmd_valid && !burst_drop && aw_free && wcmd_ready && comp_ready;
+  wire drop_pass = cmd_valid && burst_drop && wcmd_ready && comp_ready;
   assign cmd_pop = aw_load || drop_pass;
   assign cmd_free = cmd_pop;
 

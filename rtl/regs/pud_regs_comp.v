@@ -1,9 +1,10 @@
 // Completion assembly and the completion record FIFO
 //
-// Each job slot collects its error flags, UCI done events and TB status as
-// they arrive. The oldest job is written to the FIFO once every part that its
-// job report asked for has come in, or, while quiescing with every unit idle,
-// at once with the ABORT flag.
+// Each job slot collects its error flags, UCI done events, HARQ report and TB
+// status as they arrive. The oldest job is written to the FIFO once every part
+// that its job report asked for has come in, or, while quiescing with every
+// unit idle, at once with the ABORT flag. Events for a slot with no job in
+// flight are dropped.
 `include "pud_defs.vh"
 
 module pud_regs_comp (
@@ -16,15 +17,15 @@ module pud_regs_comp (
     input wire [ `PUD_TAG_W-1:0] job_tag,
     input wire                   job_part1,
     input wire [ `PUD_ERR_W-1:0] job_flags,
-    input wire [            3:0] job_expect,
+    input wire [            4:0] job_expect,
 
     // Unit events
     input wire                     ingest_err_valid,
     input wire [  `PUD_SLOT_W-1:0] ingest_err_slot,
     input wire [   `PUD_ERR_W-1:0] ingest_err_flags,
-    input wire                     harq_err_valid,
-    input wire [  `PUD_SLOT_W-1:0] harq_err_slot,
-    input wire [   `PUD_ERR_W-1:0] harq_err_flags,
+    input wire                     harq_done_valid,
+    input wire [  `PUD_SLOT_W-1:0] harq_done_slot,
+    input wire [   `PUD_ERR_W-1:0] harq_done_flags,
     input wire [              2:0] uci_done_valid,
     input wire [3*`PUD_SLOT_W-1:0] uci_done_slot,
     input wire                     tb_valid,
@@ -51,13 +52,14 @@ module pud_regs_comp (
   localparam FIFO_DEPTH = 16;
   localparam RECORD_W = 96;
   localparam [`PUD_ERR_W-1:0] RECORD_FLAGS = 8'h1f;
+  localparam PARTS = 5;
   localparam EXPECT_TB = 3;
 
   reg [SLOTS-1:0] known_reg;
   reg [`PUD_TAG_W-1:0] tag_reg[0:SLOTS-1];
   reg [SLOTS-1:0] part1_reg;
-  reg [3:0] expect_reg[0:SLOTS-1];
-  reg [3:0] got_reg[0:SLOTS-1];
+  reg [PARTS-1:0] expect_reg[0:SLOTS-1];
+  reg [PARTS-1:0] got_reg[0:SLOTS-1];
   reg [`PUD_ERR_W-1:0] flags_reg[0:SLOTS-1];
   reg [`PUD_TBST_W-1:0] status_reg[0:SLOTS-1];
   reg [`PUD_SLOT_W-1:0] head_reg;
@@ -102,23 +104,27 @@ module pud_regs_comp (
       known_reg <= {SLOTS{1'b0}};
       head_reg  <= {`PUD_SLOT_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        got_reg[slot]   <= 4'd0;
+        got_reg[slot]   <= {PARTS{1'b0}};
         flags_reg[slot] <= {`PUD_ERR_W{1'b0}};
       end
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (write && head == slot[`PUD_SLOT_W-1:0]) begin
           known_reg[slot] <= 1'b0;
-          got_reg[slot]   <= 4'd0;
+          got_reg[slot]   <= {PARTS{1'b0}};
           flags_reg[slot] <= {`PUD_ERR_W{1'b0}};
-        end else begin
-          if (job_valid && job_slot == slot[`PUD_SLOT_W-1:0]) known_reg[slot] <= 1'b1;
+        end else if (job_valid && job_slot == slot[`PUD_SLOT_W-1:0]) begin
+          known_reg[slot] <= 1'b1;
+          flags_reg[slot] <= job_flags;
+          got_reg[slot]   <= {PARTS{1'b0}};
+        end else if (known_reg[slot]) begin
           flags_reg[slot] <= flags_reg[slot] |
-              ((job_valid && job_slot == slot[`PUD_SLOT_W-1:0]) ? job_flags : 8'd0) |
               ((ingest_err_valid && ingest_err_slot == slot[`PUD_SLOT_W-1:0]) ?
                ingest_err_flags : 8'd0) |
-              ((harq_err_valid && harq_err_slot == slot[`PUD_SLOT_W-1:0]) ? harq_err_flags : 8'd0);
+              ((harq_done_valid && harq_done_slot == slot[`PUD_SLOT_W-1:0]) ?
+               harq_done_flags : 8'd0);
           got_reg[slot] <= got_reg[slot] | {
+              harq_done_valid && harq_done_slot == slot[`PUD_SLOT_W-1:0],
               tb_valid && tb_slot == slot[`PUD_SLOT_W-1:0],
               uci_done_valid[2] && uci_done_slot[3*`PUD_SLOT_W-1:2*`PUD_SLOT_W] == slot[`PUD_SLOT_W-1:0],
               uci_done_valid[1] && uci_done_slot[2*`PUD_SLOT_W-1:`PUD_SLOT_W] == slot[`PUD_SLOT_W-1:0],
@@ -135,7 +141,7 @@ module pud_regs_comp (
       part1_reg[job_slot]  <= job_part1;
       expect_reg[job_slot] <= job_expect;
     end
-    if (tb_valid) status_reg[tb_slot] <= tb_status;
+    if (tb_valid && known_reg[tb_slot]) status_reg[tb_slot] <= tb_status;
   end
 
   // Record FIFO, word 3 is always 0

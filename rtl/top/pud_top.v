@@ -490,6 +490,7 @@ module pud_top #(
   wire [`PUD_SLOT_W-1:0] harq_err_slot;
   wire [ `PUD_ERR_W-1:0] harq_err_flags;
   wire                   harq_stray;
+  wire [            1:0] harq_axi_err;
 
   pud_harq u_harq (
       .clk               (clk),
@@ -539,6 +540,7 @@ module pud_top #(
       .err_slot          (harq_err_slot),
       .err_flags         (harq_err_flags),
       .stray_valid       (harq_stray),
+      .axi_err           (harq_axi_err),
       .quiesce           (quiesce),
       .idle              (unit_idle[7])
   );
@@ -664,6 +666,11 @@ module pud_top #(
   );
 
   // Registers, statistics and interrupts
+
+  // Every job with a TB also sends its blocks through the HARQ manager, so the
+  // HARQ part (bit 4) is expected exactly when the TB part (bit 3) is.
+  wire [4:0] regs_expect = {job_expect[3], job_expect};
+
   pud_regs #(
       .ENGINES  (ENGINES),
       .LLR_LANES(LLR_LANES),
@@ -704,18 +711,18 @@ module pud_top #(
       .job_tag         (job_tag),
       .job_part1       (job_part1),
       .job_flags       (job_flags),
-      .job_expect      (job_expect),
+      .job_expect      (regs_expect),
       .desc_stray      (desc_stray),
       .desc_axi_err    (desc_axi_err),
       .ingest_err_valid(ingest_err_valid),
       .ingest_err_slot (ingest_err_slot),
       .ingest_err_flags(ingest_err_flags),
       .frame_drop      (frame_drop),
-      .harq_err_valid  (harq_err_valid),
-      .harq_err_slot   (harq_err_slot),
-      .harq_err_flags  (harq_err_flags),
+      .harq_done_valid (harq_err_valid),
+      .harq_done_slot  (harq_err_slot),
+      .harq_done_flags (harq_err_flags),
       .harq_stray      ({1'b0, harq_stray}),
-      .harq_axi_err    ({1'b0, harq_err_valid && harq_err_flags[`PUD_ERR_HARQ_AXI]}),
+      .harq_axi_err    (harq_axi_err),
       .uci_done_valid  (uci_done_valid),
       .uci_done_slot   (uci_done_slot),
       .tb_valid        (tb_valid),

@@ -59,7 +59,10 @@ module pud_uci_rr #(
   // verilator lint_on UNUSEDSIGNAL
   wire                   job_in_ready;
 
-  assign s_job_ready = job_in_ready && !quiesce;
+  // Records keep coming in under quiesce, because the ingest still sends
+  // their LLRs. Their packets are dropped at the output like any packet that
+  // has not started.
+  assign s_job_ready = job_in_ready;
 
   pud_fifo #(
       .WIDTH(`PUD_UJOB_W),
@@ -67,7 +70,7 @@ module pud_uci_rr #(
   ) u_jobs (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_job_valid && !quiesce),
+      .s_valid(s_job_valid),
       .s_ready(job_in_ready),
       .s_data (s_job_data),
       .m_valid(job_valid),
