@@ -90,7 +90,7 @@ def main():
         TABLE.write_text(HEADER)
     rows = TABLE.read_text().splitlines()[1:]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     added = []
     for kind, wanted in (("control", args.control), ("data", args.data)):
         for place in shuffle(candidates(files, kind), args.seed):
