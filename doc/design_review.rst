@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second reading of the plan and
 the requirements added cases S1 to S3. Each row gives the failing case, its
 severity, the fix the design carries, and the test or run that covers it. The
-verification chapter lists which of these tests run today.
+verification chapter lists which of these tests run today. A review of the
+RTL against the specification added cases Q1 to Q4.
 
 .. list-table::
    :header-rows: 1
@@ -148,3 +149,40 @@ verification chapter lists which of these tests run today.
        REs, as 38.212, 6.2.7 does. The descriptor definition says so.
      - Demultiplexer test of the 120-RE case; the model's multiplexer
        produces the plan from the standard procedure.
+   * - Q1
+     - Quiesce is set after 200 LLR beats with five HARQ reads open. The
+       HARQ combine stops taking UL-SCH lines, so UL-SCH rate recovery cannot
+       empty its buffers, the units in front of it back up, and an engine
+       holding half a block waits for lines. STATUS.QUIESCED never rises.
+     - high
+     - Under quiesce the HARQ manager stops only new AR and AW. It keeps
+       taking lines, combines a burst with its read when the read was issued
+       and with zeros otherwise, and writes nothing more.
+     - ``top_quiesce``; ``harq_quiesce``.
+   * - Q2
+     - Six UCI-only jobs are queued and quiesce is set after 20 beats. UCI
+       rate recovery refuses new job records, the ingest still sends the
+       queued jobs as erasures, and their LLRs stall the demultiplexer.
+     - high
+     - UCI rate recovery keeps taking records under quiesce, drops packets
+       that have not started, and still pulses done for every job.
+     - ``top_quiesce_uci``; ``uci_rr_quiesce``.
+   * - Q3
+     - A job with C = 3 is aborted after block 0. The scheduler drops the
+       blocks that were not dispatched, so CRC and desegmentation never sees
+       block 2 and drops every later job.
+     - high
+     - The drop after an aborted packet also ends on block 0 of the next
+       job. A reset is required after a quiesce, and the interface chapter
+       says so.
+     - ``top_quiesce``; ``crc_deseg``.
+   * - Q4
+     - A combining job with C = 1 gets one read error, and its write
+       response comes 400 cycles after the TB. The completion record is
+       written without the HARQ error flag, and the late flag lands on the
+       job that reuses the slot 16 jobs later.
+     - high
+     - The HARQ manager sends one report per job after its last B response,
+       the completion record waits for it, and events for a slot with no
+       job in flight are dropped and asserted against.
+     - ``regs_top_ulsch``; ``regs``; ``harq_error``.

@@ -89,7 +89,7 @@ offset  name             access  fields
 0x070   STAT_EARLY_STOP  RO      code blocks that stopped on a clean syndrome or a passing CRC
 0x074   STAT_FRAME_ERR   RO      jobs with a framing error, plus beats dropped between jobs
 0x078   STAT_DESC_ERR    RO      jobs rejected for a descriptor error
-0x07C   STAT_AXI_ERR     RO      AXI error responses on either master
+0x07C   STAT_AXI_ERR     RO      R beats and B responses with an error response, on either master
 0x080   STAT_STRAY       RO      R and B beats that matched nothing outstanding
 ======  ===============  ======  ===========================================================
 

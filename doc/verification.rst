@@ -1,0 +1,140 @@
+Verification
+============
+
+The block is verified against one transaction-level model, ``model/``, which
+was written from this specification by engineers who did not read the RTL.
+py3gpp is the independent implementation of the standard's functions, and the
+model is compared with it wherever no saturation occurs. Every expected value
+in a test comes from the model, from py3gpp, or from a unit reference script
+written from the unit's chapter. None comes from the RTL.
+
+Every handshake, FIFO and invariant carries a concurrent assertion in a bound
+checker under ``dv/checkers/``, and every simulation runs with them. Tests run
+on fixed seeds (``SEED``, default 7) with random backpressure on every output,
+and each unit has at least one test that starts from a random register state.
+
+Checks
+------
+
+=================  ==========================================================================
+make target        what it runs
+=================  ==========================================================================
+``lint``           Verilator ``-Wall`` and slang on both builds, waivers in ``rtl/lint.vlt``
+``elab``           synthesis read of both builds, refusing latches, loops, undriven and multiply driven nets
+``test``           every unit and top-level test below, side by side
+``formal``         the SymbiYosys proofs below
+``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
+``model``          the Murphi models of the HARQ ordering (outside CI)
+``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
+``ci``             lint, elab, formal, mutants and test, with one closing count
+=================  ==========================================================================
+
+Unit tests
+----------
+
+===============================  ================================================================
+tests                            scope
+===============================  ================================================================
+``common``                       FIFO, skid buffer and both RAM wrappers (flop and macro form) against references, reset in traffic
+``ingest``, ``ingest_small``     every framing case, descrambling against py3gpp's PRBS, leftover beats after reset and after an early ``tlast``, quiesce
+``ingest_rate``, ``_small``      back-to-back jobs of one-beat symbols with no stall at any symbol start (R11)
+``ingest_random``                the ingest from a random register state
+``uci_demux``, ``_small``        routing of every class, 1- and 2-bit HARQ-ACK on reserved REs, the 120-RE case (S3), two hops, part-1 pass (R6), UCI-only jobs
+``uci_demux_random``             the demultiplexer from a random register state
+``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, and the latency of the dense case (S1, R4)
+``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
+``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
+``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
+``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
+``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
+``engine_rom``                   the committed base-graph ROM equals a fresh generation
+``shift``                        every shift for 12 lifting sizes at 384 lanes
+``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
+``regs``                         every register, RW1C, the meeting cases of the interface chapter, FIFO full, quiesce
+``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
+``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs
+``model``                        the model against py3gpp, and the model's decoders
+===============================  ================================================================
+
+Top-level tests
+---------------
+
+The top-level testbench (``dv/tb/``) reads the vectors that ``model/pusch.py``
+writes, programs the ring through AXI4-Lite, serves descriptors and the HARQ
+buffer from an AXI memory model with random latency up to 400 cycles and
+out-of-order read returns, drives the LLR stream, and compares every output
+stream, every completion record and the final HARQ image with the model bit
+for bit. A cycle watchdog ends a hung run as a failure.
+
+===========================  ======================================================================
+test                         case
+===========================  ======================================================================
+``top_smoke``                BG2 Zc = 52 with all three UCI classes
+``top_customer``             the requirements' example command
+``top_bg1_z2``, ``top_bg2_z3``, ``top_bg2_z384``  smallest and largest lifting sizes (BG2 cannot reach Zc = 2 on PUSCH)
+``top_rv_sequence``          four combined transmissions with rv 0, 2, 3, 1 (R7)
+``top_rv3_filler``           rv 3 wrapping through the filler bits
+``top_qm_change``            a retransmission at a different modulation order
+``top_same_process``         three jobs on one HARQ process, new then combine (R1)
+``top_ack2_hop``             a 2-bit HARQ-ACK puncturing data on a hop boundary
+``top_part1``                a part-1 pass
+``top_low_snr_bg1``, ``_bg2``  blocks near the BLER knee, where stale reads show in the decoded bits
+``top_reset``                reset while HARQ reads are outstanding, with the memory reset too (R8)
+``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun
+``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
+``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
+``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
+``top_throughput``           large build, BG1 Zc = 384, every row, 8 full iterations, limit 2.0 Gb/s
+``top_random_init``          the whole design from a random register state
+``regs_top``, ``_ulsch``     the register-level view of a job mix, including a rejected descriptor
+===========================  ======================================================================
+
+Proofs
+------
+
+==================  ========================================================  =================
+job                 property                                                  depth
+==================  ========================================================  =================
+``shift``           the shift network equals rotation modulo Zc, 8 and 16 lanes  k-induction, unbounded
+``uci_demux``       the demultiplexer conserves LLRs, 4 lanes                 bounded, 20 and 18 steps
+``harq``            the HARQ manager loses, duplicates and reorders no combine  bounded, 20 steps
+``cb_sched``        blocks retire in order within their iteration budget plus 7 cycles, two abstract engines  unbounded (PDR)
+==================  ========================================================  =================
+
+Each property is also a concurrent assertion in the unit's bound checker and
+runs in every simulation.
+
+Mutants
+-------
+
+``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
+the first operator of a fixed list that applies. A unit's rows join CI once
+its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
+with their reasons, and ``dv/mutants/known.tsv`` the survivors that still need
+a test.
+
+Known issues
+------------
+
+Each line is a test that fails, a target that is missed, or a weakness found
+by a probe or by review. None of the failing tests fail CI, because each is
+named in ``KNOWN_ISSUE_TESTS`` or ``dv/mutants/known.tsv``.
+
+=====================================================  ==================================================================================
+item                                                   reason
+=====================================================  ==================================================================================
+fixed-point loss at BG2 Zc = 52 (``make ber``)         Met by 4 mdB only: 0.196 dB against the 0.2 dB target with 18 active rows at rv 0, which is within the run-to-run spread of 1,000 blocks. Stale reads of the layered schedule at small row counts cost 0.167 dB of it. A shorter read-to-write loop (9 cycles instead of 11) would cut the stale reads from 48 to 44 per iteration.
+UCI rate recovery area and timing                      One ``pud_uci_rr`` synthesizes to about 460,000 cells, three quarters of them the segment buffers, which sit in flops because each bank is under the macro threshold. Alone at the slow corner it misses 2.5 ns by 163 ps on the triangle column-length loop before layout buffering.
+engine timing before layout                            ``pud_ldpc_engine`` meets 2.5 ns by synthesis's layout estimate (20 ps spare). The unbuffered netlist misses by 335 ps, on the APP row address through the write forwarding and on the channel buffer's fill-step arithmetic, which needs its step split over two cycles.
+engine size                                            ``pud_ldpc_engine.v`` is past the 600-line split rule, and ``pud_bg_rom.v`` holds three modules.
+mutant M05                                             Listed in ``dv/mutants/known.tsv``: an aborted TB's status counts are checked only as upper bounds.
+mutant M18                                             Listed in ``dv/mutants/known.tsv``: the HARQ quiesce test never quiesces while a write-back waits for its first line.
+cover points never hit                                 ``c_all_slots_busy`` (front end), ``c_quiesce_with_reads`` (HARQ) and ``c_abort`` (UCI rate recovery).
+coverage outside CI                                    ``make coverage`` builds every bench in Verilator and takes longer than the CI budget allows today, so CI does not run it yet.
+routed ``pud_ulsch_rr`` equivalence                    One layout run of the unit was proved equal to its RTL and a clean rerun was not (a difference at ``s_llr_ready``), although the routed netlist passes the unit test. Unresolved.
+full-size layout                                       Only ``pud_crc_deseg`` and ``pud_ulsch_rr`` have been placed and routed. The other units and the top have been synthesized only.
+front end descriptor rate                              One descriptor is fetched and derived at a time, about 240 cycles a job, which stalls the LLR input on very short jobs.
+reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
+BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
+=====================================================  ==================================================================================
