@@ -53,11 +53,11 @@ module tb_crc_deseg;
   );
 
   // Vectors
-  logic   [`PUD_DHDR_W-1:0] headers          [0:MAX_BLOCKS-1];
-  logic   [           64:0] beats            [ 0:MAX_BEATS-1];
-  logic   [      OUT_W-1:0] packets          [   0:MAX_OUT-1];
-  logic   [           31:0] sizes            [           0:3];
-  integer                   packet_start     [  0:MAX_BLOCKS];
+  logic   [`PUD_DHDR_W-1:0] headers           [0:MAX_BLOCKS-1];
+  logic   [           64:0] beats             [ 0:MAX_BEATS-1];
+  logic   [      OUT_W-1:0] packets           [   0:MAX_OUT-1];
+  logic   [           31:0] sizes             [           0:3];
+  integer                   packet_start      [  0:MAX_BLOCKS];
   integer                   num_jobs;
   integer                   num_blocks;
   integer                   num_beats;
@@ -72,6 +72,11 @@ module tb_crc_deseg;
   integer                   packet_index;
   integer                   packets_seen;
   integer                   aborted_packets;
+  integer                   empty_aborts;
+  integer                   offered_job;
+  bit                       offered_job_start;
+  integer                   packet_beats;
+  bit                       empty_abort       [  0:MAX_BLOCKS];
   integer                   valid_percent;
   integer                   ready_percent;
   bit                       hold_input;
@@ -79,8 +84,8 @@ module tb_crc_deseg;
   bit                       allow_abort;
   integer                   done_expected;
   integer                   done_seen;
-  logic   [`PUD_SLOT_W-1:0] done_slot_queue  [             $];
-  logic   [`PUD_TBST_W-1:0] done_status_queue[             $];
+  logic   [`PUD_SLOT_W-1:0] done_slot_queue   [             $];
+  logic   [`PUD_TBST_W-1:0] done_status_queue [             $];
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -96,14 +101,26 @@ module tb_crc_deseg;
     packet_index = 0;
     packets_seen = 0;
     aborted_packets = 0;
+    empty_aborts = 0;
+    offered_job = -1;
+    offered_job_start = 1'b0;
+    packet_beats = 0;
+    foreach (empty_abort[job]) empty_abort[job] = 1'b0;
     s_dec_valid <= 1'b0;
     done_slot_queue.delete();
     done_status_queue.delete();
   endtask
 
   task automatic drive_input();
+    // A job whose first beat is taken under quiesce owes an abort beat with all counts 0
+    if (rst_n && s_dec_valid && s_dec_ready && offered_job_start && quiesce)
+      empty_abort[offered_job] = 1'b1;
+
     if (s_dec_valid && !s_dec_ready) return;
     if (beat_index < num_beats && !hold_input && ($urandom % 100) < valid_percent) begin
+      offered_job_start = headers[block_index][`PUD_DHDR_CB] == 0 &&
+          (beat_index == 0 || beats[beat_index-1][64]);
+      if (offered_job_start) offered_job++;
       s_dec_valid <= 1'b1;
       s_dec_data  <= beats[beat_index][63:0];
       s_dec_last  <= beats[beat_index][64];
@@ -123,6 +140,7 @@ module tb_crc_deseg;
     logic [OUT_W-1:0] expect_beat;
     logic [`PUD_TBST_W-1:0] status;
     logic [`PUD_TBST_W-1:0] full_status;
+    logic [`PUD_TBST_W-1:0] empty_status;
     if (!rst_n) return;
     if (tb_done_valid && checking) begin
       check(done_slot_queue.size() > 0, "completion without a status beat");
@@ -169,6 +187,20 @@ module tb_crc_deseg;
             status[`PUD_TBST_FAILED_CBS] <= full_status[`PUD_TBST_FAILED_CBS],
           "abort failed count");
       check(status[63:56] == 0 && status[31:30] == 0 && status[7:2] == 0, "abort status zero bits");
+
+      // Job started under quiesce: the whole word is known
+      if (empty_abort[packet_index]) begin
+        empty_status = '0;
+        empty_status[`PUD_TBST_ABORT] = 1'b1;
+        empty_status[`PUD_TBST_C] = headers[packet_start[packet_index]][`PUD_DHDR_C];
+        check(packet_beats == 0, "data beats before the abort of a job started under quiesce");
+        check(
+            status === empty_status, $sformatf(
+            "abort status of a job started under quiesce: got %h expected %h", status, empty_status
+            ));
+        empty_aborts++;
+      end
+      packet_beats = 0;
       out_index++;
       packet_index++;
       aborted_packets++;
@@ -182,7 +214,10 @@ module tb_crc_deseg;
           ));
     end
     out_index++;
+    packet_beats++;
     if (m_axis_tb_tlast) begin
+      check(!empty_abort[packet_index], "job started under quiesce was not aborted");
+      packet_beats = 0;
       packet_index++;
       packets_seen++;
     end
@@ -209,8 +244,8 @@ module tb_crc_deseg;
     check(idle, $sformatf("%s: not idle at the end", phase));
     repeat (2) step();
     check(done_slot_queue.size() == 0, $sformatf("%s: completions missing", phase));
-    $display("%s: %0d packets (%0d aborted) by cycle %0d", phase, packets_seen, aborted_packets,
-             cycle);
+    $display("%s: %0d packets (%0d aborted, %0d of them empty) by cycle %0d", phase, packets_seen,
+             aborted_packets, empty_aborts, cycle);
   endtask
 
   initial begin
@@ -285,6 +320,40 @@ module tb_crc_deseg;
     rst_n <= 1'b1;
     drive_input();
     run_all("after reset");
+
+    // Reset under quiesce, first job offered in the first cycle after it
+    allow_abort = 1'b1;
+    hold_input  = 1'b1;
+    quiesce <= 1'b1;
+    rst_n   <= 1'b0;
+    @(posedge clk);
+    cycle++;
+    restart_traffic();
+    @(posedge clk);
+    cycle++;
+    rst_n <= 1'b1;
+    hold_input = 1'b0;
+    drive_input();
+    begin
+      integer waited;
+      waited = 0;
+      while (!empty_abort[0] && waited < 200) begin
+        step();
+        waited++;
+      end
+      hold_input = 1'b1;
+      while (!(idle && !s_dec_valid) && waited < 400) begin
+        step();
+        waited++;
+      end
+      check(empty_abort[0], "first job after reset was not taken under quiesce");
+    end
+    repeat (5) step();
+    quiesce <= 1'b0;
+    hold_input = 1'b0;
+    run_all("quiesce from reset");
+    check(empty_aborts > 0, "no job was aborted before its first block");
+    allow_abort = 1'b0;
 
     // Phase 3: quiesce windows with the decoder held off
     restart_traffic();

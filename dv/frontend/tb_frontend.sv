@@ -282,6 +282,7 @@ module tb_frontend;
   // Ring head and slot release in job order once a job's records are all taken
   integer next_free;
   integer free_slot;
+  bit hold_free = 1'b0;
   function automatic bit job_drained(input integer job);
     integer s;
     integer k;
@@ -298,11 +299,26 @@ module tb_frontend;
     slot_free_valid <= 1'b0;
     if (rst_n) begin
       if (fetch_issued) ring_head <= (ring_head == njobs) ? 16'd0 : ring_head + 16'd1;
-      if (next_free < njobs && job_drained(next_free) && ($urandom % 4) == 0) begin
+      if (!hold_free && next_free < njobs && job_drained(next_free) && ($urandom % 4) == 0) begin
         slot_free_valid <= 1'b1;
         slot_free_slot  <= free_slot[3:0];
         next_free       <= next_free + 1;
         free_slot       <= free_slot + 1;
+      end
+    end
+  end
+
+  // Slot occupancy as seen at the ports
+  integer slots_held = 0;
+  integer full_cycles = 0;
+  always @(posedge clk) begin
+    if (!rst_n) slots_held <= 0;
+    else begin
+      slots_held <= slots_held + fetch_issued - slot_free_valid;
+      if (slots_held == `PUD_SLOTS) full_cycles <= full_cycles + 1;
+      if (fetch_issued && !slot_free_valid && slots_held >= `PUD_SLOTS) begin
+        $error("fetch issued with every job slot busy");
+        errors = errors + 1;
       end
     end
   end
@@ -367,10 +383,13 @@ module tb_frontend;
     @(negedge clk);
     rst_n = 1'b1;
 
+    // Slots are held after the reset until the queue has been full for a while
+    hold_free = 1'b1;
     timeout = 0;
     while (next_free < njobs && timeout < 600000) begin
       @(posedge clk);
       timeout = timeout + 1;
+      if (hold_free && (full_cycles >= 200 || timeout >= 40000)) hold_free = 1'b0;
       ready_percent = (timeout % 15000 < 3000) ? 5 : 80;
       // Fetches pause while quiescing or disabled, and the bound checker flags any that start
       quiesce <= (timeout % 7000) >= 6000;
@@ -400,6 +419,11 @@ module tb_frontend;
     end
     if (!fe_idle) begin
       $error("front end not idle at the end");
+      errors = errors + 1;
+    end
+    $display("all %0d job slots busy for %0d cycles", `PUD_SLOTS, full_cycles);
+    if (full_cycles == 0) begin
+      $error("the job slots were never all busy");
       errors = errors + 1;
     end
     if (errors == 0) $display("PASS tb_frontend: %0d jobs, %0d cycles", njobs, cycle);

@@ -134,10 +134,18 @@ def build(test, rng):
                 sc.read_errors.add(a)
             for a in rng.sample(addrs, 8):
                 sc.write_errors.add(a)
-    elif test in ("reset", "reset_mem", "quiesce"):
+    elif test in ("reset", "reset_mem", "quiesce", "quiesce_read"):
         pre = Scenario(rng)
         for job in range(6):
             pre.add_block(region(2, job % 3, 0), rng.randint(20, 60), 1, job)
+        for job in range(12):
+            sc.add_block(region(0, rng.randint(0, 1), 0), rng.randint(1, 50),
+                         int(rng.random() < 0.7), job)
+    elif test == "quiesce_write":
+        # new transmissions only, so the first write-back waits on its lines alone
+        pre = Scenario(rng)
+        for job in range(4):
+            pre.add_block(region(2, job % 3, 0), rng.randint(20, 60), 0, job)
         for job in range(12):
             sc.add_block(region(0, rng.randint(0, 1), 0), rng.randint(1, 50),
                          int(rng.random() < 0.7), job)

@@ -555,11 +555,95 @@ module tb_harq;
       end
       reset_dut(1'b0);
       quiesce <= 1'b0;
+    end else if (mode == "quiesce_write") begin
+      load("pre_", 1'b1);
+      release_reset();
+      waited = 0;
+
+      // Quiesce once an AW is taken and before its first W beat is offered
+      while (!(awvalid && awready && !wvalid) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) begin
+        $error("no AW taken ahead of its W beats");
+        errors++;
+      end
+      quiesce <= 1'b1;
+      waited = 0;
+      while (!wvalid && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+        if (idle) begin
+          $error("idle while a write burst waits for its first line");
+          errors++;
+          break;
+        end
+      end
+      $display("quiesce_write: first W beat %0d cycles after quiesce", waited);
+      waited = 0;
+      while (!idle && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!idle) begin
+        $error("idle not reached under quiesce");
+        errors++;
+      end
+      wait_cycles(200);
+      if (arvalid || awvalid || wvalid || u_dut.u_rob.outstanding) begin
+        $error("AXI not quiet while idle");
+        errors++;
+      end
+      reset_dut(1'b0);
+      quiesce <= 1'b0;
+    end else if (mode == "quiesce_read") begin
+      int ar_held;
+      load("pre_", 1'b1);
+      release_reset();
+      waited = 0;
+
+      // Quiesce while an AR waits for arready
+      while (!(arvalid && !arready) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) begin
+        $error("no AR held by backpressure");
+        errors++;
+      end
+      quiesce <= 1'b1;
+      @(posedge clk);
+      waited = 0;
+      ar_held = 0;
+      while (!idle && waited < 20000) begin
+        if (quiesce && arvalid) ar_held++;
+        @(posedge clk);
+        waited++;
+      end
+      if (!idle) begin
+        $error("idle not reached under quiesce");
+        errors++;
+      end
+      $display("quiesce_read: AR held %0d cycles under quiesce, idle %0d cycles after quiesce",
+               ar_held, waited);
+      if (ar_held == 0) begin
+        $error("no AR waiting under quiesce");
+        errors++;
+      end
+      wait_cycles(200);
+      if (arvalid || awvalid || wvalid || u_dut.u_rob.outstanding) begin
+        $error("AXI not quiet while idle");
+        errors++;
+      end
+      reset_dut(1'b0);
+      quiesce <= 1'b0;
     end else begin
       reset_dut(1'b1);
     end
 
-    load("", mode != "reset_keep" && mode != "reset_mem" && mode != "quiesce");
+    load("", mode != "reset_keep" && mode != "reset_mem" && mode != "quiesce" &&
+         mode != "quiesce_write" && mode != "quiesce_read");
     if (mode != "normal" && mode != "perf") begin
       // main-phase memory was not preloaded above
       int fd;

@@ -4,7 +4,8 @@ HARQ_BUILD := $(BUILD_DIR)/harq
 
 # name, scenario, mode and memory settings
 HARQ_TESTS := harq_r1 harq_random harq_ooo harq_error harq_stray harq_reset_keep \
-	harq_reset_mem harq_quiesce harq_backpressure harq_perf
+	harq_reset_mem harq_quiesce harq_quiesce_write \
+	harq_quiesce_read harq_backpressure harq_perf
 TESTS += $(HARQ_TESTS)
 
 harq_r1_ARGS := r1 normal +lat_min=1 +lat_max=400
@@ -15,6 +16,8 @@ harq_stray_ARGS := stray normal +lat_min=1 +lat_max=300 +stray_r=40 +stray_b=20
 harq_reset_keep_ARGS := reset reset_keep +lat_min=100 +lat_max=400
 harq_reset_mem_ARGS := reset reset_mem +lat_min=100 +lat_max=400
 harq_quiesce_ARGS := quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq_quiesce_write_ARGS := quiesce_write quiesce_write +lat_min=50 +lat_max=400 +cbl_valid=3
+harq_quiesce_read_ARGS := quiesce_read quiesce_read +lat_min=50 +lat_max=400 +ready=20
 harq_backpressure_ARGS := backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
 harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
