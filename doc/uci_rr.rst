@@ -241,10 +241,17 @@ a group to span more than four columns, and such a group takes a second
 cycle.
 
 The ingest keeps in registers the bounds of the current and the next four
-columns, that is the number of LLRs from its position to the end of each, so
-the loop from one chunk to the next holds only the comparisons, the choice
-of the take and one subtraction. A chunk also stops at the end of a segment,
-and at a group boundary when the other buffer is still being flushed.
+columns, that is the number of LLRs from its position to the end of each,
+and a window with the lengths of the four columns after those. The window
+shifts by the number of columns a chunk completes, and the lengths that
+enter it are formed from the registered distances to the last column and to
+column cE, so no column length is computed inside the loop from one chunk
+to the next. Every new bound is formed in parallel for each source of the
+take (the lanes left, the rest of the segment, the column limit) and each
+number of completed columns, and only then selected. A take cut by the
+column limit always completes exactly the limited number of columns, and a
+bound checker asserts this. A chunk also stops at the end of a segment, and
+at a group boundary when the other buffer is still being flushed.
 
 A row is complete once its last LLR in the group has been written. Rows
 complete from the bottom of the triangle upwards, so the flush walks the rows
@@ -399,12 +406,13 @@ the default seed and at seeds 1 to 5, and Verilator builds and runs the same
 testbench. Verilator's ``-Wall`` lint and slang are clean for 16 and 8 input
 lanes, with every waiver commented in the source.
 
-The unit alone was synthesized at the slow corner. It takes about 460,000
-cells, 116,000 of them flops, and 65,900 µm². The flop banks of the segment
+The unit alone was synthesized at the slow corner. It takes about 461,000
+cells, 116,000 of them flops, and 66,000 µm². The flop banks of the segment
 buffer are about three quarters of that, because every entry holds a 16-bit
 exact sum and there are two copies of two buffers. The synthesis estimate of
-the layout meets the 2.5 ns clock with about 20 ps to spare, and the netlist
-before layout buffering misses it by about 20 ps on the chunk loop of the
-triangle ingest (from the column bounds through the take to the next row
-and bounds). Place and route, equivalence checking and the top-level tests
+the layout meets the 2.5 ns clock with about 20 ps to spare. The netlist
+before layout buffering misses it by 4 ps on the chunk loop of the triangle
+ingest (from the lane count of the input slice and the buffer state through
+the take to the next bounds). The top-level smoke, HARQ-ACK latency and
+quiesce tests pass with this unit. Place and route and equivalence checking
 have not been run on this unit yet.

@@ -60,13 +60,24 @@ bind pud_uci_rr pud_stream_chk #(
 bind pud_uci_rr_tri pud_uci_rr_tri_chk #(
     .LLR_LANES(LLR_LANES)
 ) u_tri_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .wr_lane (wr_lane_reg),
-    .wr_row  (wr_row_reg),
-    .wr_col  (wr_col_reg),
-    .wr_buf  (wr_buf_reg),
-    .buf_busy(buf_busy_reg)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .wr_lane    (wr_lane_reg),
+    .wr_row     (wr_row_reg),
+    .wr_col     (wr_col_reg),
+    .wr_buf     (wr_buf_reg),
+    .buf_busy   (buf_busy_reg),
+    .running    (running),
+    .t          (t_reg),
+    .ie         (ie_reg),
+    .ce         (ce_reg),
+    .col        (col_reg),
+    .window     ({window_reg[8], window_reg[7], window_reg[6], window_reg[5]}),
+    .chunk      (do_chunk),
+    .avail_first(avail_first),
+    .rest_first (rest_first),
+    .cols_done  (cols_done),
+    .limit_cols (limit_cols)
 );
 
 bind pud_uci_rr_flush pud_uci_rr_flush_chk u_flush_chk (

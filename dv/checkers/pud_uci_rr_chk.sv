@@ -106,11 +106,62 @@ module pud_uci_rr_tri_chk #(
     input wire                 clk,
     input wire                 rst_n,
     input wire [LLR_LANES-1:0] wr_lane,
-    input wire [          6:0] wr_row  [0:LLR_LANES-1],
-    input wire [          3:0] wr_col  [0:LLR_LANES-1],
-    input wire                 wr_buf  [0:LLR_LANES-1],
-    input wire [          1:0] buf_busy
+    input wire [          6:0] wr_row     [0:LLR_LANES-1],
+    input wire [          3:0] wr_col     [0:LLR_LANES-1],
+    input wire                 wr_buf     [0:LLR_LANES-1],
+    input wire [          1:0] buf_busy,
+    input wire                 running,
+    input wire [          7:0] t,
+    input wire [          7:0] ie,
+    input wire [          7:0] ce,
+    input wire [          7:0] col,
+    input wire [         31:0] window,
+    input wire                 chunk,
+    input wire                 avail_first,
+    input wire                 rest_first,
+    input wire [          2:0] cols_done,
+    input wire [          2:0] limit_cols
 );
+
+  // Column lengths of the triangle, from its shape
+  function [7:0] length;
+    input [8:0] column;
+    input [7:0] last;
+    input [7:0] height;
+    input [7:0] tall;
+    reg [7:0] rest;
+    begin
+      rest = last - column[7:0];
+      if (column >= {1'b0, last}) length = 8'd0;
+      else length = ((rest < height) ? rest : height) + {7'd0, column <= {1'b0, tall}};
+    end
+  endfunction
+
+  // Registered lengths of columns col + 5 to col + 8
+  reg [31:0] window_expect;
+
+  always @(*) begin
+    window_expect = {
+      length({1'b0, col} + 9'd8, t, ie, ce),
+      length({1'b0, col} + 9'd7, t, ie, ce),
+      length({1'b0, col} + 9'd6, t, ie, ce),
+      length({1'b0, col} + 9'd5, t, ie, ce)
+    };
+  end
+
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> window == window_expect)
+  else $error("uci_rr: column length window out of step at column %0d", col);
+
+  // A take cut by the column limit completes exactly the limited columns
+  wire limit_cut = chunk && !avail_first && !rest_first;
+
+  a_limit_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) limit_cut |-> cols_done == limit_cols)
+  else $error("uci_rr: take cut at %0d columns completes %0d", limit_cols, cols_done);
+
+  c_limit_short :
+  cover property (@(posedge clk) disable iff (!rst_n) limit_cut && limit_cols != 3'd4);
 
   // Staging writes of one cycle never share a bank, and land in a claimed buffer
   reg [5:0] bank_a;

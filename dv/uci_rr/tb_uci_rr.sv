@@ -96,6 +96,7 @@ module tb_uci_rr;
   integer quiesce_jobs = 0;
   reg resumed = 1'b0;
   integer quiet_cycles = 0;
+  integer aborted_packets = 0;
 
   initial begin
     if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = "build/uci_rr/vec_mixed";
@@ -133,6 +134,14 @@ module tb_uci_rr;
   wire [CNT_W-1:0] group_cnt = group_word[LLR_LANES*9+CNT_W-1-:CNT_W];
   wire [LLR_LANES-1:0] group_scr = group_word[LLR_LANES*9-1-:LLR_LANES];
   wire [LLR_LANES*8-1:0] group_data = group_word[LLR_LANES*8-1:0];
+
+  // Beats from index up to the end of its packet
+  function automatic integer beats_left(input integer index);
+    integer count;
+    count = 0;
+    while (index + count < beat_count && !beats[index+count][BEAT_W-10]) count = count + 1;
+    beats_left = count + 1;
+  endfunction
 
   // Beat fields
   wire [BEAT_W-1:0] beat_word = beats[beat_index];
@@ -235,6 +244,7 @@ module tb_uci_rr;
           end
           if (m_axis_tlast) begin
             quiesce_closed = 1'b1;
+            if (m_axis_tuser[17]) aborted_packets = aborted_packets + 1;
             if (m_axis_tuser[17] !== !beat_last) begin
               $error("abort flag %b on the closing beat, natural end %b", m_axis_tuser[17],
                      beat_last);
@@ -263,7 +273,9 @@ module tb_uci_rr;
           packet_beats = m_axis_tlast ? 0 : packet_beats + 1;
           beat_index   = beat_index + 1;
           if (mode == "reset" && resets_done == 0 && packet_beats == 2) reset_pending = 1'b1;
-          if (mode == "quiesce" && !resumed && packet_beats == 2) quiesce <= 1'b1;
+          // Quiesce well ahead of the packet end, so the slice cannot close it naturally
+          if (mode == "quiesce" && !resumed && packet_beats >= 2 && beats_left(beat_index) >= 4)
+            quiesce <= 1'b1;
         end
       end
 
@@ -336,6 +348,13 @@ module tb_uci_rr;
       if (mode == "quiesce" && !resumed) begin
         $error("no quiesce was applied");
         errors = errors + 1;
+      end
+      if (mode == "quiesce") begin
+        $display("aborted packets: %0d", aborted_packets);
+        if (aborted_packets == 0) begin
+          $error("no packet ended with the abort flag");
+          errors = errors + 1;
+        end
       end
       if (worst_latency > 0) $display("worst latency %0d cycles", worst_latency);
       if (errors == 0) $display("PASS tb_uci_rr %s", vec_dir);

@@ -150,7 +150,7 @@ module pud_uci_rr_tri #(
   // without an adder on the column index
   reg [8:0] to_t_reg;
   reg [8:0] to_ce_reg;
-  reg [7:0] ahead[1:8];
+  reg [7:0] ahead[5:12];
   integer ahead_index;
 
   function [7:0] ahead_len;
@@ -168,7 +168,7 @@ module pud_uci_rr_tri #(
   endfunction
 
   always @(*) begin
-    for (ahead_index = 1; ahead_index <= 8; ahead_index = ahead_index + 1) begin
+    for (ahead_index = 5; ahead_index <= 12; ahead_index = ahead_index + 1) begin
       ahead[ahead_index] = ahead_len(to_t_reg, to_ce_reg, ahead_index[3:0], ie_reg);
     end
   end
@@ -207,8 +207,19 @@ module pud_uci_rr_tri #(
   wire stall = (need_open && buf_busy_reg[cur_buf]) || (seg_first && !m_seg_ready);
   wire [9:0] avail_ten = {{(10 - CNT_W) {1'b0}}, avail};
   wire [9:0] seg_ten = {5'd0, seg_low_reg};
-  wire avail_first = (avail_ten <= seg_ten) && (avail_ten <= col_limit);
-  wire rest_first = (seg_ten <= col_limit);
+  // Compare against every bound and select by the limit afterwards, so the
+  // buffer state that sets the limit runs beside the comparators
+  wire [4:1] avail_within = {
+    avail_ten <= bound4, avail_ten <= bound3, avail_ten <= bound2, avail_ten <= bound1
+  };
+  wire [4:1] rest_within = {
+    seg_ten <= bound4, seg_ten <= bound3, seg_ten <= bound2, seg_ten <= bound1
+  };
+  wire [4:1] limit_pick = {
+    limit_cols == 3'd4, limit_cols == 3'd3, limit_cols == 3'd2, limit_cols == 3'd1
+  };
+  wire avail_first = (avail_ten <= seg_ten) && |(avail_within & limit_pick);
+  wire rest_first = |(rest_within & limit_pick);
   // verilator lint_off UNUSEDSIGNAL
   // Never above the lanes left in the group
   wire [9:0] take_min = avail_first ? avail_ten : rest_first ? seg_ten : col_limit;
@@ -251,27 +262,68 @@ module pud_uci_rr_tri #(
   wire [7:0] col_after = col_reg + {5'd0, cols_done};
   // Bounds after the chunk: bound j of the next chunk is reach(k + j - 1) less
   // the take, k being the columns completed and reach(m) the lanes from the
-  // current position to the end of column col + m. The reaches past the
-  // fifth column are formed from the column lengths while the take settles.
+  // current position to the end of column col + m. The lengths of columns
+  // col + 5 to col + 8 are kept in a registered window that shifts by k, so
+  // the column lengths are formed outside the loop.
+  reg [7:0] window_reg[5:8];
+  reg [7:0] base_window_reg[5:8];
+  reg [7:0] window_after[5:8];
   reg [9:0] reach[0:8];
   reg [9:0] bound_after[1:5];
   integer bound_index;
   integer advance;
 
   always @(*) begin
+    for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
+      window_after[bound_index] = ahead[bound_index];
+      for (advance = 1; advance <= 4; advance = advance + 1) begin
+        if (cols_done == advance[2:0]) window_after[bound_index] = ahead[advance+bound_index];
+      end
+    end
+  end
+
+  // Each bound is formed for every advance and every source of the take in
+  // parallel, and only then selected, to keep the late lane count and the
+  // column limit off the subtractor inputs. A take cut by the column limit
+  // always completes exactly limit_cols columns, so that case is formed per
+  // limit from the registered bounds.
+  reg [9:0] less_avail[0:24];
+  reg [9:0] less_rest[0:24];
+  reg [9:0] less_limit[0:19];
+  reg [9:0] limit_after[1:5];
+  integer limit;
+
+  always @(*) begin
     for (bound_index = 0; bound_index <= 4; bound_index = bound_index + 1) begin
       reach[bound_index] = bound_reg[bound_index+1];
     end
-    reach[5] = bound_reg[5] + {2'd0, ahead[5]};
-    reach[6] = bound_reg[5] + ({2'd0, ahead[5]} + {2'd0, ahead[6]});
-    reach[7] = reach[6] + {2'd0, ahead[7]};
-    reach[8] = reach[6] + ({2'd0, ahead[7]} + {2'd0, ahead[8]});
+    reach[5] = bound_reg[5] + {2'd0, window_reg[5]};
+    reach[6] = bound_reg[5] + ({2'd0, window_reg[5]} + {2'd0, window_reg[6]});
+    reach[7] = reach[6] + {2'd0, window_reg[7]};
+    reach[8] = reach[6] + ({2'd0, window_reg[7]} + {2'd0, window_reg[8]});
+
     for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
-      bound_after[bound_index] = reach[bound_index-1];
-      for (advance = 1; advance <= 4; advance = advance + 1) begin
-        if (cols_done == advance[2:0]) bound_after[bound_index] = reach[advance+bound_index-1];
+      for (advance = 0; advance <= 4; advance = advance + 1) begin
+        less_avail[bound_index*5+advance-5] = reach[advance+bound_index-1] - avail_ten;
+        less_rest[bound_index*5+advance-5]  = reach[advance+bound_index-1] - seg_ten;
       end
-      bound_after[bound_index] = bound_after[bound_index] - take_wide;
+      for (limit = 1; limit <= 4; limit = limit + 1) begin
+        less_limit[limit*5+bound_index-6] = reach[limit+bound_index-1] - bound_reg[limit];
+      end
+    end
+
+    for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
+      limit_after[bound_index] = less_limit[bound_index+14];
+      for (limit = 1; limit <= 3; limit = limit + 1) begin
+        if (limit_cols == limit[2:0]) limit_after[bound_index] = less_limit[limit*5+bound_index-6];
+      end
+      bound_after[bound_index] = limit_after[bound_index];
+      for (advance = 0; advance <= 4; advance = advance + 1) begin
+        if (cols_done == advance[2:0]) begin
+          if (avail_first) bound_after[bound_index] = less_avail[bound_index*5+advance-5];
+          else if (rest_first) bound_after[bound_index] = less_rest[bound_index*5+advance-5];
+        end
+      end
     end
   end
 
@@ -363,12 +415,12 @@ module pud_uci_rr_tri #(
 
   // Bounds at the start of a segment, formed at setup
   wire [13:0] seg_rest_after = seg_rest_reg - {{(14 - CNT_W) {1'b0}}, take};
-  reg [7:0] first_len_reg[0:4];
+  reg [7:0] first_len_reg[0:8];
   reg [9:0] first_bound[1:5];
 
   always @(posedge clk) begin
     if (setup_reg == 3'd2) begin
-      for (bound_index = 0; bound_index <= 4; bound_index = bound_index + 1) begin
+      for (bound_index = 0; bound_index <= 8; bound_index = bound_index + 1) begin
         first_len_reg[bound_index] <= col_len(bound_index[8:0], t_reg, ie_reg, ce_reg);
       end
     end
@@ -387,6 +439,10 @@ module pud_uci_rr_tri #(
         base_bound_reg[bound_index] <= first_bound[bound_index];
         bound_reg[bound_index] <= first_bound[bound_index];
       end
+      for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
+        base_window_reg[bound_index] <= first_len_reg[bound_index];
+        window_reg[bound_index] <= first_len_reg[bound_index];
+      end
       seg_rest_reg <= e_reg;
       seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
       to_t_reg <= {1'b0, t_reg};
@@ -397,6 +453,10 @@ module pud_uci_rr_tri #(
       for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
         bound_reg[bound_index] <= seg_done_now ? base_bound_reg[bound_index] :
             bound_after[bound_index];
+      end
+      for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
+        window_reg[bound_index] <= seg_done_now ? base_window_reg[bound_index] :
+            window_after[bound_index];
       end
       seg_rest_reg <= seg_done_now ? e_reg : seg_rest_after;
       if (seg_done_now) seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
