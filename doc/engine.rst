@@ -218,6 +218,12 @@ cycles of the difference and the inverse shift network up to the re-read,
 whose data meets the rotated difference one cycle later. A read that comes 12 slots or more after a
 layer's last read sees that layer's first write.
 
+The APP memory is held twice, one copy for the reads and one for the
+re-reads, and both copies take every write. Both copies are read in every
+cycle and the words of idle slots are dropped, because a gated read enable
+drives every tile of a copy and misses the clock before layout buffering.
+This does not change the visibility rule above.
+
 Early stop and output
 ---------------------
 

@@ -43,11 +43,11 @@ module pud_ldpc_chbuf #(
   reg [1:0] state_reg;
   reg [6:0] col_reg;
   reg [ZC_W-1:0] lane_reg;
-  reg [14:0] pos_reg;
+  reg [ZC_W-1:0] room_reg;
+  reg [14:0] to_end_reg;
+  reg [14:0] to_gap_reg;
   reg [13:0] gap_left_reg;
-  reg [14:0] gap_pos_reg;
   reg [ZC_W-1:0] zc_reg;
-  reg [14:0] nf_len_reg;
   reg [255:0] line_reg;
   reg line_valid_reg;
   reg line_last_reg;
@@ -56,12 +56,15 @@ module pud_ldpc_chbuf #(
   reg [6:0] columns_reg;
 
   // Step of this cycle
-  wire at_end = (pos_reg >= nf_len_reg);
-  wire at_gap = (gap_left_reg != 0) && (pos_reg == gap_pos_reg);
-  wire [ZC_W-1:0] room = zc_reg - lane_reg;
+  // The distances to the column end, the block end and the gap are kept as
+  // registers next to lane_reg, so the step does not start with
+  // a subtract.
+  wire at_end = (to_end_reg == 15'd0);
+  wire at_gap = (gap_left_reg != 0) && (to_gap_reg == 15'd0);
+  wire [ZC_W-1:0] room = room_reg;
   wire [5:0] line_left = 6'd32 - index_reg;
-  wire [14:0] to_end = nf_len_reg - pos_reg;
-  wire [14:0] to_gap = gap_pos_reg - pos_reg;
+  wire [14:0] to_end = to_end_reg;
+  wire [14:0] to_gap = to_gap_reg;
 
   reg [14:0] take;
   reg [13:0] skip;
@@ -78,8 +81,8 @@ module pud_ldpc_chbuf #(
   wire do_take = work && !at_end && !at_gap;
   wire [ZC_W-1:0] step = do_skip ? skip[ZC_W-1:0] : (do_take ? take[ZC_W-1:0] : {ZC_W{1'b0}});
   wire [ZC_W:0] lane_next = lane_reg + step;
-  wire col_full = (lane_next == {1'b0, zc_reg});
-  wire line_used = work && (at_end || (do_take && ((index_reg + take[5:0] == 6'd32) ||
+  wire col_full = (step == room);
+  wire line_used = work && (at_end || (do_take && ((take == {9'd0, line_left}) ||
                                                   (take == to_end))));
   wire block_end = line_used && line_last_reg;
 
@@ -185,7 +188,9 @@ module pud_ldpc_chbuf #(
       columns_reg    <= 7'd0;
       col_reg        <= 7'd0;
       lane_reg       <= {ZC_W{1'b0}};
-      pos_reg        <= 15'd0;
+      room_reg       <= {ZC_W{1'b0}};
+      to_end_reg     <= 15'd0;
+      to_gap_reg     <= 15'd0;
       gap_left_reg   <= 14'd0;
       index_reg      <= 6'd0;
     end else begin
@@ -195,25 +200,28 @@ module pud_ldpc_chbuf #(
             state_reg    <= S_FILL;
             col_reg      <= 7'd2;
             lane_reg     <= {ZC_W{1'b0}};
-            pos_reg      <= 15'd0;
+            room_reg     <= zc;
+            to_end_reg   <= nf_len;
+            to_gap_reg   <= {1'b0, kp} - {5'd0, zc, 1'b0};
             gap_left_reg <= f;
-            gap_pos_reg  <= {1'b0, kp} - {5'd0, zc, 1'b0};
             zc_reg       <= zc;
-            nf_len_reg   <= nf_len;
             index_reg    <= 6'd0;
           end
         end
         S_FILL: begin
           if (do_skip) gap_left_reg <= gap_left_reg - skip;
           if (do_take) begin
-            pos_reg   <= pos_reg + take;
-            index_reg <= index_reg + take[5:0];
+            to_end_reg <= to_end_reg - take;
+            to_gap_reg <= to_gap_reg - take;
+            index_reg  <= index_reg + take[5:0];
           end
           if (col_full) begin
             lane_reg <= {ZC_W{1'b0}};
+            room_reg <= zc_reg;
             col_reg  <= col_reg + 7'd1;
           end else begin
             lane_reg <= lane_next[ZC_W-1:0];
+            room_reg <= room_reg - step;
           end
           if (line_pop) begin
             line_valid_reg <= 1'b1;

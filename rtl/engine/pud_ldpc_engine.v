@@ -526,7 +526,10 @@ module pud_ldpc_engine #(
   reg [APP_VEC-1:0] s3_sum_reg;
 
   // r + 0: APP read
-  assign app_a_rd_en   = ctl_reg[0][C_VALID];
+  // Both APP copies are read every cycle. A gated read enable fans out to
+  // every tile of the copy and misses the clock before buffering, and the
+  // words of idle slots are never used.
+  assign app_a_rd_en   = 1'b1;
   assign app_a_rd_addr = ctl_reg[0][C_COL+:7];
 
   // r + 1: forwarding and forward rotation
@@ -890,7 +893,7 @@ module pud_ldpc_engine #(
   );
 
   // w: re-read
-  assign app_b_rd_en   = w_valid_reg[1];
+  assign app_b_rd_en   = 1'b1;
   assign app_b_rd_addr = w_col_reg[2];
 
   // Windows of the syndrome check, by iteration parity
