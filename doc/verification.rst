@@ -125,7 +125,7 @@ item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met by 4 mdB only: 0.196 dB against the 0.2 dB target with 18 active rows at rv 0, which is within the run-to-run spread of 1,000 blocks. Stale reads of the layered schedule at small row counts cost 0.167 dB of it. A shorter read-to-write loop (9 cycles instead of 11) would cut the stale reads from 48 to 44 per iteration.
 UCI rate recovery area and timing                      One ``pud_uci_rr`` synthesizes to about 461,000 cells, three quarters of them the segment buffers, which sit in flops because each bank is under the macro threshold. Alone at the slow corner it misses 2.5 ns by 4 ps (``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``), from the input slice's lane count to the triangle bounds. Two attempts have been made.
-engine timing before layout                            ``pud_ldpc_engine`` meets 2.5 ns by synthesis's layout estimate (20 ps spare). The unbuffered netlist misses by 335 ps, on the APP row address through the write forwarding and on the channel buffer's fill-step arithmetic, which needs its step split over two cycles.
+engine timing before layout                            ``pud_ldpc_engine`` meets 2.5 ns by synthesis's layout estimate (81 ps spare), but the unbuffered netlist misses by 211 ps on register fanout (the APP read address to 61 loads, the channel buffer's accumulator clear). Synthesis merges the duplicated registers that would split it, so a keep setting is needed. Three attempts have been made.
 engine size                                            ``pud_ldpc_engine.v`` is past the 600-line split rule, and ``pud_bg_rom.v`` holds three modules.
 mutant M18                                             Listed in ``dv/mutants/known.tsv``. It looks equivalent at the unit boundary, because a write-back command is pushed with the last line of its burst, but no proof has been run, and ``harq_quiesce_write`` does not kill it.
 coverage outside CI                                    ``make coverage`` builds every bench in Verilator and takes longer than the CI budget allows today, so CI does not run it yet.

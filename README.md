@@ -79,7 +79,7 @@ Slow-corner synthesis of each unit alone at 2.5 ns, before layout
 
 | unit | cells | worst setup slack |
 |---|---|---|
-| `pud_ldpc_engine` (one engine) | about 502,000 | -335 ps unbuffered, +20 ps by synthesis's layout estimate |
+| `pud_ldpc_engine` (one engine) | about 502,000 | -211 ps unbuffered, +81 ps by synthesis's layout estimate |
 | `pud_uci_rr` (one of three) | 460,983 | -4 ps |
 | `pud_uci_demux` | 46,692 | +130 ps |
 | `pud_ulsch_rr` | 41,784 | +180 ps |
