@@ -104,7 +104,7 @@ corners. Only two units have been through it so far:
 ## Status
 
 All units are built and run end to end in both builds under the top-level
-testbench, bit for bit against the model. `make test` runs 69 unit and
+testbench, bit for bit against the model. `make test` runs 71 unit and
 top-level tests, `make formal` four proofs, and `make mutants` 30 one-line
 faults. What is missed or not yet run is listed under "Known issues" in
 `doc/verification.rst`: among them the UCI rate recovery's area and timing,
