@@ -66,6 +66,7 @@ elab:
 
 # CI runs every check, counts each one, and ends with the totals of all of them
 CI_CHECKS := lint elab formal mutants
+CI_BUILDS := large small
 
 ci:
 	@mkdir -p $(BUILD_DIR)
@@ -77,11 +78,13 @@ ci:
 	    fail=$$((fail + 1)); echo "FAIL $$c"; tail -n 30 $(BUILD_DIR)/ci-$$c.log; \
 	  fi; \
 	done; \
-	$(MAKE) --no-print-directory test BUILD=$(BUILD) SEED=$(SEED) | tee $(BUILD_DIR)/ci-test.log; \
-	tp=$$(tail -n 1 $(BUILD_DIR)/ci-test.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
-	tf=$$(tail -n 1 $(BUILD_DIR)/ci-test.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
-	if [ -z "$$tp" ]; then tp=0; tf=1; fi; \
-	pass=$$((pass + tp)); fail=$$((fail + tf)); \
+	for b in $(CI_BUILDS); do \
+	  $(MAKE) --no-print-directory test BUILD=$$b BUILD_DIR=$(BUILD_DIR)/ci-$$b SEED=$(SEED) | tee $(BUILD_DIR)/ci-test-$$b.log; \
+	  tp=$$(tail -n 1 $(BUILD_DIR)/ci-test-$$b.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
+	  tf=$$(tail -n 1 $(BUILD_DIR)/ci-test-$$b.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
+	  if [ -z "$$tp" ]; then tp=0; tf=1; fi; \
+	  pass=$$((pass + tp)); fail=$$((fail + tf)); \
+	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 

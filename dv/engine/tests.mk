@@ -24,7 +24,10 @@ test-engine_r2:
 	@mkdir -p $(ENGINE_BUILD)/r2
 	$(PYTHON) model/ldpc_schedule.py --variant r2 $(ENGINE_BUILD)/r2/pud_bg_rom.v
 	$(PYTHON) dv/engine/gen_vectors.py --suite r2 --schedule r2 --seed $(SEED) --out $(ENGINE_BUILD)/r2/r2.vec
-	$(call sim_test,engine_r2,dv/engine/tb_engine_r2.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/r2/r2.vec) +expect_r2)
+	sed -e 's|^\.\./\.\./build/engine/r2/|$(abspath $(ENGINE_BUILD))/r2/|' -e 's|^\.\./\.\./|$(CURDIR)/|' \
+	  -e 's|^\.\./|$(CURDIR)/dv/|' -e 's|^\([a-z_]*\.sv\)$$|$(CURDIR)/dv/engine/\1|' \
+	  -e 's|^+incdir+\.\./\.\./|+incdir+$(CURDIR)/|' dv/engine/tb_engine_r2.f > $(ENGINE_BUILD)/r2/tb_engine_r2.f
+	$(call sim_test,engine_r2,$(ENGINE_BUILD)/r2/tb_engine_r2.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/r2/r2.vec) +expect_r2)
 
 test-shift:
 	$(call sim_test,shift,dv/engine/tb_shift.f,tb_shift,)
