@@ -26,7 +26,7 @@ make target        what it runs
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
-``ci``             lint, elab, formal, mutants and test, with one closing count
+``ci``             lint, elab, formal, mutants, and test on both builds, with one closing count
 =================  ==========================================================================
 
 Unit tests
@@ -71,14 +71,17 @@ test                         case
 ===========================  ======================================================================
 ``top_smoke``                BG2 Zc = 52 with all three UCI classes
 ``top_customer``             the requirements' example command
-``top_bg1_z2``, ``top_bg2_z3``, ``top_bg2_z384``  smallest and largest lifting sizes (BG2 cannot reach Zc = 2 on PUSCH)
+``top_bg1_z2``               smallest BG1 lifting size
+``top_bg2_z3``               smallest BG2 lifting size that PUSCH reaches (BG2 cannot segment to Zc = 2)
+``top_bg2_z384``             largest BG2 lifting size
 ``top_rv_sequence``          four combined transmissions with rv 0, 2, 3, 1 (R7)
 ``top_rv3_filler``           rv 3 wrapping through the filler bits
 ``top_qm_change``            a retransmission at a different modulation order
 ``top_same_process``         three jobs on one HARQ process, new then combine (R1)
 ``top_ack2_hop``             a 2-bit HARQ-ACK puncturing data on a hop boundary
 ``top_part1``                a part-1 pass
-``top_low_snr_bg1``, ``_bg2``  blocks near the BLER knee, where stale reads show in the decoded bits
+``top_low_snr_bg1``          blocks near the BLER knee, where stale reads show in the decoded bits
+``top_low_snr_bg2``          the same at BG2
 ``top_reset``                reset while HARQ reads are outstanding, with the memory reset too (R8)
 ``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
@@ -86,20 +89,32 @@ test                         case
 ``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
 ``top_throughput``           large build, BG1 Zc = 384, every row, 8 full iterations, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
-``regs_top``, ``_ulsch``     the register-level view of a job mix, including a rejected descriptor
+``regs_top``                 the register-level view of a job mix, including a rejected descriptor
+``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
 ===========================  ======================================================================
 
 Proofs
 ------
 
-==================  ========================================================  =================
-job                 property                                                  depth
-==================  ========================================================  =================
-``shift``           the shift network equals rotation modulo Zc, 8 and 16 lanes  k-induction, unbounded
-``uci_demux``       the demultiplexer conserves LLRs, 4 lanes                 bounded, 20 and 18 steps
-``harq``            the HARQ manager loses, duplicates and reorders no combine  bounded, 20 steps
-``cb_sched``        blocks retire in order within their iteration budget plus 7 cycles, two abstract engines  unbounded (PDR)
-==================  ========================================================  =================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 60 26
+
+   * - job
+     - property
+     - depth
+   * - ``shift``
+     - the shift network equals rotation modulo Zc, at 8 and 16 lanes
+     - k-induction, unbounded
+   * - ``uci_demux``
+     - the demultiplexer conserves LLRs, at 4 lanes
+     - bounded, 20 and 18 steps
+   * - ``harq``
+     - the HARQ manager loses, duplicates and reorders no combine, with quiesce held low
+     - bounded, 20 steps
+   * - ``cb_sched``
+     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
+     - unbounded (PDR)
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
