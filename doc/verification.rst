@@ -143,7 +143,7 @@ UCI rate recovery area and timing                      One ``pud_uci_rr`` synthe
 engine timing before layout                            ``pud_ldpc_engine`` meets 2.5 ns by synthesis's layout estimate (81 ps spare), but the unbuffered netlist misses by 211 ps on register fanout (the APP read address to 61 loads, the channel buffer's accumulator clear). Synthesis merges the duplicated registers that would split it, so a keep setting is needed. Three attempts have been made.
 engine size                                            ``pud_ldpc_engine.v`` is past the 600-line split rule, and ``pud_bg_rom.v`` holds three modules.
 mutant M18                                             Listed in ``dv/mutants/known.tsv``. It looks equivalent at the unit boundary, because a write-back command is pushed with the last line of its burst, but no proof has been run, and ``harq_quiesce_write`` does not kill it.
-coverage outside CI                                    ``make coverage`` builds every bench in Verilator and takes longer than the CI budget allows today, so CI does not run it yet.
+coverage outside CI                                    ``make coverage`` takes about 15 minutes, and CI does not run it yet. Its last run, on the tree before the last engine timing change, gave 99.6% of lines and 99.3% of branches, and 24 of 25 cover points. ``c_quiesce_with_reads`` was missed because ``harq_quiesce_read``, which hits it, had not yet been added to the coverage table.
 routed ``pud_ulsch_rr`` equivalence                    One layout run of the unit was proved equal to its RTL and a clean rerun was not (a difference at ``s_llr_ready``), although the routed netlist passes the unit test. Unresolved.
 full-size layout                                       Only ``pud_crc_deseg`` and ``pud_ulsch_rr`` have been placed and routed. The other units and the top have been synthesized only.
 front end descriptor rate                              One descriptor is fetched and derived at a time, about 240 cycles a job, which stalls the LLR input on very short jobs.

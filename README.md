@@ -73,6 +73,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | input stall of a retransmission at E = 12672 | none stated | 1 cycle | `make test-top_retx_stall` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.096 dB, 1000 blocks per point | `make ber BG=1 ZC=384` |
 | fixed-point loss at 10% BLER, BG2 Zc=52 rate 1/3 | 0.2 dB | 0.196 dB, 1000 blocks per point | `make ber BG=2 ZC=52` |
+| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.6% lines, 99.3% branches, 24 of 25 points, on the tree before the last engine timing change | `make coverage` |
 
 Slow-corner synthesis of each unit alone at 2.5 ns, before layout
 (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
