@@ -49,8 +49,9 @@ make synth BUILD=large
 make model
 ```
 
-`make ci` runs lint, the design read, the proofs and every test, and ends with
-a line of passed and failed checks. `.ci/run` installs what it needs and calls
+`make ci` runs lint, the design read, the proofs, the mutants and every test
+on both builds, and ends with a line of passed and failed checks (145 checks
+in about 22 minutes on 8 cores). `.ci/run` installs what it needs and calls
 `make ci`. The tools that run each step are listed in `tools/README.rst`.
 
 ## Documents
