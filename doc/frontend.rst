@@ -3,12 +3,18 @@ Job front end
 
 ``pud_frontend`` reads descriptors off the ring, checks them, derives every
 code parameter of the job and hands each consumer its records in ring order.
-It works on one descriptor at a time. A fetch is one 64-beat burst, the
-symbol records are checked as their beats arrive, and a sequential calculator
-with one shift-subtract divider derives the parameters in about 250 cycles.
-The records then go into small per-consumer queues, and the next fetch can
-start at once, so a job costs a few hundred cycles of front-end time against
-thousands of cycles in the rest of the chain.
+A fetch is one 64-beat burst, and there is one fetch outstanding for every
+job slot that is free and every descriptor that the ring holds, up to 16.
+While the bursts stream in, the header words of each descriptor go to a
+per-slot header RAM and its symbol records are checked and written to a
+per-slot plan RAM. A calculator then takes the fetched jobs one by one in
+ring order, reads the header back and derives the parameters in at most 81
+cycles. The records go into small per-consumer queues.
+
+The descriptor bursts set the pace. At one R beat per cycle a descriptor
+takes 64 cycles, and the calculator keeps up with that, so a run of short
+jobs is served at one job every 64 cycles once enough reads are outstanding
+to cover the memory latency (seven at 400 cycles).
 
 Ports
 -----
@@ -45,15 +51,31 @@ A fetch is issued when all of these hold:
 * CTRL.ENABLE is set and CTRL.QUIESCE is clear,
 * RING_HEAD differs from RING_TAIL,
 * the next slot in order is free,
-* no earlier descriptor is still being fetched or derived.
+* no read address is waiting for ``arready``, and none was accepted in the
+  previous cycle (RING_HEAD moves one cycle after the address is accepted).
 
-The read is one INCR burst at ``RING_BASE + 512 RING_HEAD`` with ID 0, 64 beats
-of 64 bits (``arlen`` 63, ``arsize`` 3). ``pud_regs`` advances RING_HEAD when
-the address is accepted. ``rready`` is high whenever the block is out of
-reset. R beats that arrive while no fetch is outstanding (for example after a
-reset) are dropped and reported as strays. Every beat with an error response
-is reported as one AXI error, and the job of that fetch is rejected with the
-DESC_AXI flag.
+Earlier fetches may still be outstanding, and earlier jobs may still be
+waiting for the calculator. The read is one INCR burst at
+``RING_BASE + 512 RING_HEAD`` with ID 0, 64 beats of 64 bits (``arlen`` 63,
+``arsize`` 3). ``pud_regs`` advances RING_HEAD when the address is accepted,
+so a new read can be issued every other cycle. Because every read uses
+ID 0, the interconnect returns the bursts whole and in the order they were
+issued, and the front end gives each burst to the oldest outstanding fetch,
+that is to the next slot in order. A burst ends on ``rlast`` or on its 64th
+beat, whichever comes first.
+
+``rready`` is high whenever the block is out of reset. R beats that arrive
+while no fetch is outstanding (for example after a reset) are dropped and
+reported as strays. Every beat with an error response is reported as one AXI
+error, and the job of that fetch is rejected with the DESC_AXI flag. Other
+fetches are not affected.
+
+The header words (beats 0 to 7) are written to the header RAM at
+``8 slot + beat``, 128 words of 64 bits, and the symbol records to the plan
+RAM at ``16 slot + symbol``. When a burst ends, a summary of its plan checks
+(the class sums, the LLR total, the plan failure and AXI error flags and the
+slot) enters a pending queue of 16 entries. An entry stands for a busy slot,
+so the queue can never overflow.
 
 Descriptor checks
 -----------------
@@ -253,6 +275,32 @@ For example, a 71-bit HARQ-ACK with G = 1104 gives L_UCI = 11, C_UCI = 1,
 K = 82, E_UCI = 1104, e = 11, n1 = 10, n2 = 10, N = 1024, repetition and
 T = 47.
 
+Calculator
+----------
+
+The calculator pops the oldest pending summary, reads the job's eight header
+beats from the header RAM and works through the rules below in a fixed
+order. It has two restoring dividers that produce one quotient bit per cycle,
+and each division runs only as many steps as its quotient can have bits:
+
+==============================  =========  ================
+division                        divider    steps
+==============================  =========  ================
+C, only when B > Kcb            main       10 (C <= 550)
+K' = B' / C, only when C > 1    main       14 (K' <= 8448)
+ceil(K' / Kb)                   main       10
+G / (NL QM) / C                 split      16
+k0 / Zc, only when rv > 0       main       6 (below m)
+last column of E0 and of E1     both       7 (below 128)
+==============================  =========  ================
+
+The split divider starts as soon as C is known and runs beside the main
+chain. Its dividend is the plan's UL-SCH RE sum, which equals G / (NL QM)
+for every job that passes the plan totals check. The three UCI units start
+once the header is loaded and finish within 15 cycles. From the pop to its
+records, a job without UL-SCH or a rejected one takes 24 cycles, a one-block
+job 44 (rv 0) or 53 (rv above 0), and a segmented job up to 81.
+
 Records
 -------
 
@@ -334,7 +382,9 @@ Record order and queues
 
 Each consumer has its own queue, so a stalled consumer holds back the others
 only once its own queue is full. All records of one job enter their queues
-in the same cycle, after the calculator is done.
+in the same cycle, after the calculator is done. A stalled consumer holds the
+calculator in turn, and fetches go on into free slots until the pending
+queue holds every busy slot.
 
 ======  ===========================  ================================
 record  queue                        consumer
@@ -375,13 +425,15 @@ exactly when bit 3 is, so the top level adds it as bit 4.
 Reset and quiesce
 -----------------
 
-Reset clears every slot, queue and counter. A burst that was outstanding at
-reset is not tracked any more, so its late beats are counted as strays.
-While QUIESCE is set no fetch starts, but a fetch already issued completes and
-its job is derived and queued like any other. Records already queued keep
-being offered, so every consumer must keep taking records while it
-quiesces. The front end reports idle when no fetch is outstanding, the
-calculator is free and every queue is empty.
+Reset clears every slot, queue and counter. The bursts that were
+outstanding at reset are not tracked any more, so their late beats are
+counted as strays. While QUIESCE is set no fetch starts (an address already
+presented stays valid until it is accepted, as AXI requires), but every fetch
+already issued completes and its job is derived and queued like any other.
+Records already queued keep being offered, so every consumer must keep taking
+records while it quiesces. The front end reports idle when no fetch is
+outstanding, no job is pending, the calculator is free and every queue is
+empty.
 
 Verification
 ------------
@@ -403,6 +455,25 @@ stream with random backpressure (including long stretches at 5 to 10 percent
 ready), toggles ENABLE and QUIESCE, injects stray beats while no fetch is
 outstanding, resets the block together with the memory while a descriptor
 streams in, and offers the next fetch in the first cycle after each reset.
-Every field of every record and job report is compared. ``pud_frontend_chk``
-checks the stream rules on every output, that a fetch starts only when it is
-allowed and into a free slot, and that jobs are reported in slot order.
+Every field of every record and job report is compared, and every read
+address must be ``RING_BASE + 512 RING_HEAD``. With the random latency and
+gaps several reads are outstanding most of the time, also at the reset.
+
+``make test-frontend_rate`` runs the same testbench on 64 short descriptors
+(one PRB, and UCI-only jobs of one to four symbols) with three rejected
+(wrong MAGIC, plan totals off by one RE, ITER_LIMIT 0) and two fetched with an
+error response. The memory returns each burst exactly 400 cycles after its
+address and streams its beats back to back, ``arready`` is always high and
+every consumer is always ready. A slot is freed as soon as the job's records
+have been taken. The test measures the cycles per job between the job
+reports of jobs 8 and 47 and fails above 128. It then sets QUIESCE with at
+least four reads outstanding, checks that no read starts, that every
+outstanding read completes and its job is reported, and that the front end
+goes idle, and then clears QUIESCE and runs the rest of the ring.
+
+``pud_frontend_chk`` checks the stream rules on every output, that a fetch
+starts only when it is allowed and into a free slot, that no more reads are
+outstanding than there are job slots (counted from the AR and R ports), that
+an R beat is a stray exactly when no read is outstanding, that the pending
+queue has room for every finished burst, and that jobs are reported in slot
+order.

@@ -103,10 +103,15 @@ The ring holds RING_SIZE descriptors of 512 bytes, descriptor ``i`` at
 descriptors and then writes RING_TAIL. While CTRL.ENABLE is set and
 QUIESCE is clear, the block fetches descriptor RING_HEAD whenever RING_HEAD
 differs from RING_TAIL and one of its 16 job slots is free. Each fetch is one
-64-beat burst. RING_HEAD advances, wrapping to 0 at RING_SIZE, when the fetch
-has been issued, so software may reuse a descriptor's memory once RING_HEAD
-has passed it and the last beat has been read (that is, once the job's
-completion record exists, or at any time after RING_HEAD has moved on by two).
+64-beat burst with ID 0. RING_HEAD advances, wrapping to 0 at RING_SIZE, when
+the fetch has been issued, and the next fetch may be issued before the
+earlier ones have returned, so up to 16 descriptor reads can be outstanding
+(one per busy slot). Because they share ID 0, the interconnect must return
+them in the order they were issued, and the block takes each burst as the
+descriptor of its oldest outstanding read. Software may reuse a descriptor's
+memory once the job's completion record exists, or once RING_HEAD has moved
+on by 17, because a read is issued only into a slot that an earlier
+completion record has freed.
 
 RING_BASE_LO, RING_BASE_HI and RING_SIZE can be written only while
 CTRL.ENABLE is clear and STATUS.IDLE is set. Writes at other times are
@@ -420,11 +425,11 @@ Where requests meet
 ===============================================  ================================================================
 meeting                                          outcome
 ===============================================  ================================================================
-RING_TAIL written while a fetch is in progress   the fetch completes; the new tail is used for the next decision
+RING_TAIL written while fetches are outstanding  they complete; the new tail is used for the next decision
 COMP_POP with an empty FIFO                      ignored
 a record enters the FIFO while COMP_POP pops     both happen; COMP_LEVEL is unchanged
 STAT_CLEAR while a counter increments            the counter reads 0 afterwards
-CTRL.ENABLE cleared during a fetch               the fetch completes and the job runs; no further fetch
+CTRL.ENABLE cleared during fetches               they complete and their jobs run; no further fetch
 two jobs on one HARQ region                      ring order, as stated under HARQ soft buffer
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 ===============================================  ================================================================

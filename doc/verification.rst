@@ -50,6 +50,7 @@ tests                            scope
 ``engine_rom``                   the committed base-graph ROM equals a fresh generation
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
+``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, FIFO full, quiesce
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
 ``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs

@@ -18,6 +18,10 @@ module pud_frontend_chk (
     input wire [    `PUD_ADDR_W-1:0]   m_axi_desc_araddr,
     input wire                         m_axi_desc_rvalid,
     input wire                         m_axi_desc_rready,
+    input wire                         m_axi_desc_rlast,
+    input wire                         desc_stray,
+    input wire                         summary_valid,
+    input wire                         summary_ready,
     input wire                         m_ijob_valid,
     input wire                         m_ijob_ready,
     input wire [    `PUD_IJOB_W-1:0]   m_ijob_data,
@@ -90,6 +94,33 @@ module pud_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> slot_busy_reg[slot_free_slot])
   else $error("frontend: free of a slot that is not busy");
 
+  // Reads outstanding, counted from the ports. Bursts return whole and in order on ID 0.
+  reg [`PUD_SLOT_W+1:0] reads_reg;
+  wire r_last_fire = m_axi_desc_rvalid && m_axi_desc_rready && m_axi_desc_rlast;
+  always @(posedge clk) begin
+    if (!rst_n) reads_reg <= '0;
+    else reads_reg <= reads_reg + (fetch_issued ? 1 : 0) - ((r_last_fire && reads_reg != 0) ? 1 : 0);
+  end
+
+  a_reads_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_reg <= `PUD_SLOTS)
+  else $error("frontend: more descriptor reads outstanding than job slots");
+
+  a_stray_when_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_desc_rvalid && m_axi_desc_rready |-> desc_stray == (reads_reg == 0))
+  else $error("frontend: R beat taken as a stray with a read outstanding, or the reverse");
+
+  a_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_valid |-> summary_ready)
+  else $error("frontend: fetched job lost, the pending queue was full");
+
+  c_four_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) reads_reg >= 4);
+
+  c_quiesce_with_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) quiesce && reads_reg >= 4);
+
   a_rready_out_of_reset :
   assert property (@(posedge clk) rst_n |-> m_axi_desc_rready)
   else $error("frontend: R channel stalled");
@@ -131,6 +162,10 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .m_axi_desc_araddr (m_axi_desc_araddr),
     .m_axi_desc_rvalid (m_axi_desc_rvalid),
     .m_axi_desc_rready (m_axi_desc_rready),
+    .m_axi_desc_rlast  (m_axi_desc_rlast),
+    .desc_stray        (desc_stray),
+    .summary_valid     (summary_valid),
+    .summary_ready     (summary_ready),
     .m_ijob_valid      (m_ijob_valid),
     .m_ijob_ready      (m_ijob_ready),
     .m_ijob_data       (m_ijob_data),

@@ -28,12 +28,15 @@ def count(rng, size, limit):
     return rng.randint(0, min(size, limit))
 
 
-def make_plan(rng, nsym, o, big=False):
+def make_plan(rng, nsym, o, big=False, prb=False):
     """Symbol records whose counts fit their sets; classes with O = 0 stay empty."""
     ack_small = o[0] <= 2
     syms = []
     for s in range(14):
-        nre = rng.randint(1, 3300 if big else 400)
+        if prb:
+            nre = rng.choice([6, 12])
+        else:
+            nre = rng.randint(1, 3300 if big else 400)
         rsv = ack = c1 = c2 = 0
         if ack_small:
             rsv = count(rng, nre, 60)
@@ -155,7 +158,8 @@ def make_desc(rng, tag, **force):
     d.update(force)
     if "NREF" not in force and rng.random() < 0.3:
         d["NREF"] = rng.randint(1, 32767)
-    d["SYM"] = make_plan(rng, d["NSYM"], d["O"], big=force.get("BIG", False))
+    d["SYM"] = make_plan(rng, d["NSYM"], d["O"], big=force.get("BIG", False),
+                         prb=force.get("PRB", False))
     lpr = d["NL"] * d["QM"]
     t = totals(d["SYM"], d["NSYM"], d["O"][0], lpr)
     d["G"] = t[:3]
@@ -270,6 +274,26 @@ def reject_descs(rng):
     return out
 
 
+def short_descs(rng, count):
+    """One-PRB jobs and UCI-only jobs, with a few rejected ones among them."""
+    out = []
+    for j in range(count):
+        tag = 0x2000 + j
+        if j % 3 == 2:
+            d = make_desc(rng, tag, A=0, PART1=0, PRB=True, NSYM=rng.randint(1, 4),
+                          O=[rng.randint(1, 2), rng.choice([0, 5]), 0])
+        else:
+            bg = rng.randint(0, 1)
+            d = make_desc(rng, tag, BG=bg, A=random_a(rng, bg, "small"), PART1=0, PRB=True,
+                          O=[rng.choice([0, 1, 2]), 0, 0])
+        out.append(d)
+    # Rejected by the header, by the plan totals and by the symbol checks
+    out[11]["MAGIC"] = 0x5A
+    out[23]["G_ULSCH"] += out[23]["NL"] * out[23]["QM"]
+    out[37]["ITER_LIMIT"] = 0
+    return out
+
+
 def cross_check(d, up):
     """Segmentation and rate matching against py3gpp."""
     from py3gpp.nrDLSCHInfo import getCBSInfo
@@ -301,22 +325,30 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--seed", type=int, default=7)
     ap.add_argument("--jobs", type=int, default=160)
+    ap.add_argument("--short", action="store_true",
+                    help="one-PRB and UCI-only jobs in ring order, without a reset")
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    descs = edge_descs(rng) + reject_descs(rng)
-    while len(descs) < args.jobs:
-        descs.append(make_desc(rng, len(descs)))
-    rng.shuffle(descs)
-    njobs = len(descs)
+    if args.short:
+        descs = short_descs(rng, args.jobs)
+        njobs = len(descs)
+        axi_err = {17: rng.randint(0, 63), njobs - 10: rng.randint(0, 63)}
+        reset_job = njobs
+    else:
+        descs = edge_descs(rng) + reject_descs(rng)
+        while len(descs) < args.jobs:
+            descs.append(make_desc(rng, len(descs)))
+        rng.shuffle(descs)
+        njobs = len(descs)
 
-    # Jobs fetched with an error response, and the job fetched when reset hits
-    axi_err = {j: rng.randint(0, 63) for j in rng.sample(range(4, njobs), 3)}
-    reset_job = njobs // 2
-    while reset_job in axi_err:
-        reset_job += 1
+        # Jobs fetched with an error response, and the job fetched when reset hits
+        axi_err = {j: rng.randint(0, 63) for j in rng.sample(range(4, njobs), 3)}
+        reset_job = njobs // 2
+        while reset_job in axi_err:
+            reset_job += 1
 
     streams = ["ijob", "srec", "ujob0", "ujob1", "ujob2", "ljob", "hblk", "ecmd"]
     files = {s: open(os.path.join(args.out, "exp_%s.hex" % s), "w") for s in streams}
@@ -347,6 +379,8 @@ def main():
         f.write("%d %d\n" % (njobs, reset_job))
     print("jobs %d, reset at %d, py3gpp cross-checked %d, reasons %s" %
           (njobs, reset_job, checked, sorted(reasons_seen)))
+    if args.short and len(reasons_seen) < 3:
+        sys.exit("short jobs: expected three rejection reasons, got %s" % sorted(reasons_seen))
 
 
 if __name__ == "__main__":

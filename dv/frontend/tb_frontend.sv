@@ -1,4 +1,4 @@
-// Front end against the Python reference records
+// Front end against the Python reference records, in a random run or a rate run
 `include "pud_defs.vh"
 
 module tb_frontend;
@@ -15,6 +15,13 @@ module tb_frontend;
   string  vec_dir;
   integer errors = 0;
   integer cycle = 0;
+
+  // Rate run: fixed read latency, R beats back to back, consumers always ready
+  bit     rate_mode = 1'b0;
+  integer rate_jobs = 48;
+  integer rate_skip = 8;
+  integer latency = 400;
+  integer cycles_per_job_max = 128;
 
   // Ring control
   reg         enable;
@@ -142,6 +149,7 @@ module tb_frontend;
   integer             consumed    [STREAMS];
   integer             cum_needed  [STREAMS];
   integer             reports_seen = 0;
+  integer             report_cycle[MAX_JOBS];
   integer             strays = 0;
   integer             exp_strays = 0;
   integer             axi_errs = 0;
@@ -166,6 +174,10 @@ module tb_frontend;
     integer s;
     logic [REC_W-1:0] tmp[$];
     if (!$value$plusargs("vec=%s", vec_dir)) vec_dir = "build/fe/vec";
+    if ($test$plusargs("rate")) rate_mode = 1'b1;
+    void'($value$plusargs("rate_jobs=%d", rate_jobs));
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("cycles_per_job_max=%d", cycles_per_job_max));
     for (s = 0; s < STREAMS; s = s + 1) begin
       load_hex({vec_dir, "/exp_", files[s], ".hex"}, expected[s]);
     end
@@ -190,8 +202,11 @@ module tb_frontend;
     $fclose(fd);
   end
 
-  // Descriptor memory with random latency, gaps and one error beat per marked job
+  // Descriptor memory with random latency, gaps and one error beat per marked job.
+  // In a rate run every burst starts exactly its latency after its address.
   integer burst_job  [$];
+  integer burst_due  [$];
+  integer ars_seen = 0;
   reg     memory_reset = 1'b0;
   integer stray_beats = 0;
   integer beat_count;
@@ -200,7 +215,7 @@ module tb_frontend;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    arready <= ($urandom % 100) < 60;
+    arready <= rate_mode || (($urandom % 100) < 60);
     if (arvalid && arready && rst_n) begin
       if (arlen != 8'd63 || arsize != 3'd3 || arburst != 2'b01 || arid != 4'd0) begin
         $error("bad AR attributes");
@@ -210,18 +225,26 @@ module tb_frontend;
         $error("misaligned descriptor address %h", araddr);
         errors = errors + 1;
       end
+      if (araddr != RING_BASE + {15'd0, ring_head, 9'd0}) begin
+        $error("descriptor read %0d at %h, not at RING_HEAD %0d", ars_seen, araddr, ring_head);
+        errors = errors + 1;
+      end
+      ars_seen = ars_seen + 1;
       burst_job.push_back(int'((araddr - RING_BASE) / 512));
+      burst_due.push_back(cycle + latency);
     end
     if (rvalid && rready) begin
       beat_count = beat_count + 1;
       if (rlast) begin
         void'(burst_job.pop_front());
+        void'(burst_due.pop_front());
         beat_count = 0;
       end
     end
     if (memory_reset) begin
       // The interconnect is reset together with the block
       burst_job.delete();
+      burst_due.delete();
       beat_count = 0;
       rvalid <= 1'b0;
     end else if (stray_beats > 0) begin
@@ -234,7 +257,7 @@ module tb_frontend;
         if (stray_beats == 0) rvalid <= 1'b0;
       end
     end else if (!rvalid || rready) begin
-      if (burst_job.size() > 0 && ($urandom % 100) < 70) begin
+      if (burst_job.size() > 0 && (rate_mode ? (cycle >= burst_due[0] - 1) : ($urandom % 100) < 70)) begin
         rvalid <= 1'b1;
         rdata  <= memory[burst_job[0]*64+beat_count];
         rresp  <= (err_beat[burst_job[0]] == beat_count) ? 2'b10 : 2'b00;
@@ -273,6 +296,7 @@ module tb_frontend;
         errors = errors + 1;
       end
       if (exp_report.size() > 0) void'(exp_report.pop_front());
+      if (reports_seen < MAX_JOBS) report_cycle[reports_seen] = cycle;
       reports_seen = reports_seen + 1;
     end
     if (rst_n && desc_stray) strays = strays + 1;
@@ -299,7 +323,8 @@ module tb_frontend;
     slot_free_valid <= 1'b0;
     if (rst_n) begin
       if (fetch_issued) ring_head <= (ring_head == njobs) ? 16'd0 : ring_head + 16'd1;
-      if (!hold_free && next_free < njobs && job_drained(next_free) && ($urandom % 4) == 0) begin
+      if (!hold_free && next_free < njobs && job_drained(next_free) &&
+          (rate_mode || ($urandom % 4) == 0)) begin
         slot_free_valid <= 1'b1;
         slot_free_slot  <= free_slot[3:0];
         next_free       <= next_free + 1;
@@ -322,6 +347,78 @@ module tb_frontend;
       end
     end
   end
+
+  // Rate run: a stretch of short jobs, then a quiesce with reads outstanding
+  integer ars_at_quiesce;
+  integer first_report;
+  integer last_report;
+  real    cycles_per_job;
+
+  task automatic run_rate();
+    integer timeout;
+    ready_percent = 100;
+    ring_tail = rate_jobs[15:0];
+    // The first fetch is offered in the first cycle out of reset
+    rst_n = 1'b1;
+
+    timeout = 0;
+    while (next_free < rate_jobs && timeout < 200000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+    end
+    if (reports_seen < rate_jobs) begin
+      $error("rate run: %0d of %0d jobs reported", reports_seen, rate_jobs);
+      errors = errors + 1;
+    end else begin
+      first_report = report_cycle[rate_skip];
+      last_report = report_cycle[rate_jobs-1];
+      cycles_per_job = real'(last_report - first_report) / real'(rate_jobs - 1 - rate_skip);
+      $display("rate: %0d jobs at %0d cycles of read latency, %0.1f cycles per job (jobs %0d to %0d)",
+               rate_jobs - rate_skip, latency, cycles_per_job, rate_skip, rate_jobs - 1);
+      if (cycles_per_job > real'(cycles_per_job_max)) begin
+        $error("rate: %0.1f cycles per job, limit %0d", cycles_per_job, cycles_per_job_max);
+        errors = errors + 1;
+      end
+    end
+
+    // Quiesce with at least four reads outstanding
+    @(negedge clk);
+    ring_tail = njobs[15:0];
+    timeout = 0;
+    while (burst_job.size() < 4 && timeout < 10000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+    end
+    @(negedge clk);
+    $display("quiesce with %0d descriptor reads outstanding", burst_job.size());
+    if (burst_job.size() < 4) begin
+      $error("quiesce: fewer than four reads outstanding");
+      errors = errors + 1;
+    end
+    quiesce = 1'b1;
+    // A request already raised may still be accepted
+    ars_at_quiesce = ars_seen + (arvalid ? 1 : 0);
+    timeout = 0;
+    while (!(fe_idle && burst_job.size() == 0) && timeout < 20000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+    end
+    repeat (500) @(posedge clk);
+    if (!fe_idle || ars_seen != ars_at_quiesce || reports_seen != ars_seen) begin
+      $error("quiesce: idle %b, %0d reads (%0d allowed), %0d jobs reported", fe_idle, ars_seen,
+             ars_at_quiesce, reports_seen);
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    quiesce = 1'b0;
+
+    timeout = 0;
+    while (next_free < njobs && timeout < 200000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+    end
+    repeat (50) @(posedge clk);
+  endtask
 
   initial begin
     integer s;
@@ -346,58 +443,62 @@ module tb_frontend;
     end
     #1;
     repeat (5) @(posedge clk);
-    ring_tail = reset_job[15:0];
-    // The first fetch is offered in the first cycle out of reset
-    rst_n = 1'b1;
+    if (rate_mode) begin
+      run_rate();
+    end else begin
+      ring_tail = reset_job[15:0];
+      // The first fetch is offered in the first cycle out of reset
+      rst_n = 1'b1;
 
-    // Phase 1 with a stretch of heavy backpressure
-    timeout = 0;
-    while (next_free < reset_job && timeout < 400000) begin
-      @(posedge clk);
-      timeout = timeout + 1;
-      ready_percent = (timeout % 20000 < 6000) ? 10 : 70;
+      // Phase 1 with a stretch of heavy backpressure
+      timeout = 0;
+      while (next_free < reset_job && timeout < 400000) begin
+        @(posedge clk);
+        timeout = timeout + 1;
+        ready_percent = (timeout % 20000 < 6000) ? 10 : 70;
+      end
+      if (!fe_idle) begin
+        $error("front end not idle after phase 1");
+        errors = errors + 1;
+      end
+
+      // Responses that match no request are dropped and counted
+      @(negedge clk);
+      stray_beats = 5;
+      exp_strays = 5;
+      wait (stray_beats == 0);
+      repeat (5) @(posedge clk);
+
+      // Reset, with the memory, while the next descriptor streams in
+      @(negedge clk);
+      ring_tail = njobs[15:0];
+      wait (burst_job.size() > 0 && beat_count >= 20);
+      @(negedge clk);
+      rst_n = 1'b0;
+      memory_reset = 1'b1;
+      repeat (3) @(posedge clk);
+      memory_reset = 1'b0;
+      ring_head = reset_job[15:0];
+      free_slot = 0;
+      @(negedge clk);
+      rst_n = 1'b1;
+
+      // Slots are held after the reset until the queue has been full for a while
+      hold_free = 1'b1;
+      timeout = 0;
+      while (next_free < njobs && timeout < 600000) begin
+        @(posedge clk);
+        timeout = timeout + 1;
+        if (hold_free && (full_cycles >= 200 || timeout >= 40000)) hold_free = 1'b0;
+        ready_percent = (timeout % 15000 < 3000) ? 5 : 80;
+        // Fetches pause while quiescing or disabled, and the bound checker flags any that start
+        quiesce <= (timeout % 7000) >= 6000;
+        enable <= (timeout % 11000) < 10000;
+      end
+      quiesce <= 1'b0;
+      enable <= 1'b1;
+      repeat (50) @(posedge clk);
     end
-    if (!fe_idle) begin
-      $error("front end not idle after phase 1");
-      errors = errors + 1;
-    end
-
-    // Responses that match no request are dropped and counted
-    @(negedge clk);
-    stray_beats = 5;
-    exp_strays = 5;
-    wait (stray_beats == 0);
-    repeat (5) @(posedge clk);
-
-    // Reset, with the memory, while the next descriptor streams in
-    @(negedge clk);
-    ring_tail = njobs[15:0];
-    wait (burst_job.size() > 0 && beat_count >= 20);
-    @(negedge clk);
-    rst_n = 1'b0;
-    memory_reset = 1'b1;
-    repeat (3) @(posedge clk);
-    memory_reset = 1'b0;
-    ring_head = reset_job[15:0];
-    free_slot = 0;
-    @(negedge clk);
-    rst_n = 1'b1;
-
-    // Slots are held after the reset until the queue has been full for a while
-    hold_free = 1'b1;
-    timeout = 0;
-    while (next_free < njobs && timeout < 600000) begin
-      @(posedge clk);
-      timeout = timeout + 1;
-      if (hold_free && (full_cycles >= 200 || timeout >= 40000)) hold_free = 1'b0;
-      ready_percent = (timeout % 15000 < 3000) ? 5 : 80;
-      // Fetches pause while quiescing or disabled, and the bound checker flags any that start
-      quiesce <= (timeout % 7000) >= 6000;
-      enable <= (timeout % 11000) < 10000;
-    end
-    quiesce <= 1'b0;
-    enable <= 1'b1;
-    repeat (50) @(posedge clk);
 
     for (s = 0; s < STREAMS; s = s + 1) begin
       if (expected[s].size() != 0) begin
@@ -422,7 +523,7 @@ module tb_frontend;
       errors = errors + 1;
     end
     $display("all %0d job slots busy for %0d cycles", `PUD_SLOTS, full_cycles);
-    if (full_cycles == 0) begin
+    if (!rate_mode && full_cycles == 0) begin
       $error("the job slots were never all busy");
       errors = errors + 1;
     end

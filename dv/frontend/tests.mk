@@ -6,3 +6,13 @@ test-frontend:
 	@mkdir -p $(FE_VEC)
 	$(PYTHON) dv/frontend/gen_fe.py --seed $(SEED) --jobs 160 --out $(FE_VEC)
 	$(call sim_test,frontend,dv/frontend/tb_frontend.f,tb_frontend,+vec=$(abspath $(FE_VEC)))
+
+TESTS += frontend_rate
+
+FE_RATE_VEC := $(BUILD_DIR)/frontend_rate/vec
+
+test-frontend_rate:
+	@mkdir -p $(FE_RATE_VEC)
+	$(PYTHON) dv/frontend/gen_fe.py --seed $(SEED) --jobs 64 --short --out $(FE_RATE_VEC)
+	$(call sim_test,frontend_rate,dv/frontend/tb_frontend.f,tb_frontend,+vec=$(abspath $(FE_RATE_VEC)) \
+	  +rate +rate_jobs=48 +latency=400 +cycles_per_job_max=128)

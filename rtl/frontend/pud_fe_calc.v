@@ -1,26 +1,33 @@
 // Job parameter calculator
 //
-// We walk one descriptor through the segmentation, lifting size, circular
-// buffer and rate-matching rules with a single shift-subtract divider, while
-// three small units work out the UCI parameters in parallel. The results stay
-// in registers until every record of the job has been pushed into its queue.
+// We take the next fetched descriptor's summary, read its header from the
+// slot's header RAM and walk it through the segmentation, lifting size,
+// circular buffer and rate-matching rules. Two short dividers share the work,
+// each division running only as many steps as its quotient has bits, while
+// three small units work out the UCI parameters. The results stay in
+// registers until every record of the job has been pushed into its queue.
 `include "pud_defs.vh"
 
 module pud_fe_calc (
     input wire clk,
     input wire rst_n,
 
-    // Parsed descriptor from the fetch unit
-    input wire                   start,
-    input wire [          511:0] header,
-    input wire [`PUD_SLOT_W-1:0] slot,
-    input wire                   axi_error,
-    input wire                   plan_fail,
-    input wire [           15:0] sum_ack,
-    input wire [           15:0] sum_csi1,
-    input wire [           15:0] sum_csi2,
-    input wire [           15:0] sum_ulsch,
-    input wire [   `PUD_A_W-1:0] total_llr,
+    // Summary of the next fetched descriptor
+    input  wire                   start,
+    output wire                   start_ready,
+    input  wire [`PUD_SLOT_W-1:0] start_slot,
+    input  wire                   start_axi_error,
+    input  wire                   start_plan_fail,
+    input  wire [           15:0] start_ack,
+    input  wire [           15:0] start_csi1,
+    input  wire [           15:0] start_csi2,
+    input  wire [           15:0] start_ulsch,
+    input  wire [   `PUD_A_W-1:0] start_total_llr,
+
+    // Header RAM read port
+    output wire                        header_rd_en,
+    output wire [     `PUD_SLOT_W+2:0] header_rd_addr,
+    input  wire [`PUD_DESC_DATA_W-1:0] header_rd_data,
 
     // Records of the job, held while push_valid is high
     output wire                     busy,
@@ -42,6 +49,7 @@ module pud_fe_calc (
     output wire                     combine,
     output wire [     `PUD_C_W-1:0] code_blocks,
     output wire [              3:0] nsym,
+    output wire [  `PUD_SLOT_W-1:0] slot,
 
     // Job report
     output wire [`PUD_TAG_W-1:0] tag,
@@ -51,44 +59,94 @@ module pud_fe_calc (
 );
 
   localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_TOTALS = 5'd1;
-  localparam [4:0] ST_CHECK = 5'd2;
-  localparam [4:0] ST_SEG_WAIT = 5'd3;
-  localparam [4:0] ST_BPRIME = 5'd4;
-  localparam [4:0] ST_KP_WAIT = 5'd5;
-  localparam [4:0] ST_ZMIN_WAIT = 5'd6;
-  localparam [4:0] ST_LIFT = 5'd7;
-  localparam [4:0] ST_GEOM = 5'd8;
-  localparam [4:0] ST_NFLEN = 5'd9;
-  localparam [4:0] ST_GQ_WAIT = 5'd10;
-  localparam [4:0] ST_QD_WAIT = 5'd11;
-  localparam [4:0] ST_K0_WAIT = 5'd12;
-  localparam [4:0] ST_K0NF = 5'd13;
-  localparam [4:0] ST_ROWS0_WAIT = 5'd14;
-  localparam [4:0] ST_ROWS1_WAIT = 5'd15;
-  localparam [4:0] ST_ADDR = 5'd16;
-  localparam [4:0] ST_UCI_WAIT = 5'd17;
-  localparam [4:0] ST_PUSH = 5'd18;
-  localparam [4:0] ST_LIFT_WAIT = 5'd19;
-  localparam [4:0] ST_ROWS_START = 5'd20;
-  localparam [4:0] ST_TOTALS_ADD = 5'd21;
+  localparam [4:0] ST_LOAD = 5'd1;
+  localparam [4:0] ST_LOAD_LAST = 5'd2;
+  localparam [4:0] ST_TOTALS = 5'd3;
+  localparam [4:0] ST_TOTALS_ADD = 5'd4;
+  localparam [4:0] ST_CHECK = 5'd5;
+  localparam [4:0] ST_SEG_WAIT = 5'd6;
+  localparam [4:0] ST_BPRIME = 5'd7;
+  localparam [4:0] ST_KP_WAIT = 5'd8;
+  localparam [4:0] ST_ZMIN = 5'd9;
+  localparam [4:0] ST_ZMIN_WAIT = 5'd10;
+  localparam [4:0] ST_LIFT_WAIT = 5'd11;
+  localparam [4:0] ST_LIFT = 5'd12;
+  localparam [4:0] ST_GEOM = 5'd13;
+  localparam [4:0] ST_NFLEN = 5'd14;
+  localparam [4:0] ST_K0 = 5'd15;
+  localparam [4:0] ST_K0_WAIT = 5'd16;
+  localparam [4:0] ST_K0NF = 5'd17;
+  localparam [4:0] ST_ROWS_START = 5'd18;
+  localparam [4:0] ST_ROWS_WAIT = 5'd19;
+  localparam [4:0] ST_ADDR = 5'd20;
+  localparam [4:0] ST_UCI_WAIT = 5'd21;
+  localparam [4:0] ST_PUSH = 5'd22;
 
   localparam DIVIDEND_W = 22;
   localparam DIVISOR_W = 16;
+  localparam STEPS_W = 5;
   localparam [7:0] MAGIC = 8'hA5;
   localparam [10:0] O_MAX = 11'd1706;
   localparam [21:0] TB_CRC24_MIN = 22'd3825;
   localparam [`PUD_ROWS_W-1:0] ROWS_MIN = 6'd4;
+  localparam [2:0] LAST_HEADER_BEAT = 3'd7;
+
+  // Quotient widths: C up to 550, K' and Zc bounded by Kcb, k0 / Zc below m, column below 128
+  localparam [STEPS_W-1:0] STEPS_C = 5'd10;
+  localparam [STEPS_W-1:0] STEPS_KP = 5'd14;
+  localparam [STEPS_W-1:0] STEPS_ZMIN = 5'd10;
+  localparam [STEPS_W-1:0] STEPS_QD = 5'd16;
+  localparam [STEPS_W-1:0] STEPS_K0 = 5'd6;
+  localparam [STEPS_W-1:0] STEPS_COLUMN = 5'd7;
+
+  reg [            4:0] state_reg;
+
+  // Summary of the job
+  reg [`PUD_SLOT_W-1:0] slot_reg;
+  reg                   axi_error_reg;
+  reg                   plan_fail_reg;
+  reg [           15:0] sum_reg        [ 0:3];
+  reg [   `PUD_A_W-1:0] total_llr_reg;
+
+  // Header load, one 64-bit beat per cycle from the slot's header RAM
+  reg [           31:0] word           [0:15];
+  reg [            2:0] load_beat_reg;
+  reg                   load_valid_reg;
+  reg [            2:0] load_index_reg;
+
+  assign start_ready = state_reg == ST_IDLE;
+  assign header_rd_en = state_reg == ST_LOAD;
+  assign header_rd_addr = {slot_reg, load_beat_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_reg <= 1'b0;
+    end else begin
+      load_valid_reg <= header_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE) load_beat_reg <= 3'd0;
+    else if (header_rd_en) load_beat_reg <= load_beat_reg + 3'd1;
+    load_index_reg <= load_beat_reg;
+    if (load_valid_reg) begin
+      word[{load_index_reg, 1'b0}] <= header_rd_data[31:0];
+      word[{load_index_reg, 1'b1}] <= header_rd_data[63:32];
+    end
+    if (start && state_reg == ST_IDLE) begin
+      slot_reg      <= start_slot;
+      axi_error_reg <= start_axi_error;
+      plan_fail_reg <= start_plan_fail;
+      sum_reg[0]    <= start_ack;
+      sum_reg[1]    <= start_csi1;
+      sum_reg[2]    <= start_csi2;
+      sum_reg[3]    <= start_ulsch;
+      total_llr_reg <= start_total_llr;
+    end
+  end
 
   // Descriptor fields
-  wire [31:0] word[0:15];
-  genvar word_index;
-  generate
-    for (word_index = 0; word_index < 16; word_index = word_index + 1) begin : g_word
-      assign word[word_index] = header[32*word_index+:32];
-    end
-  endgenerate
-
   wire [           15:0] d_tag = word[0][15:0];
   wire                   d_part1 = word[0][16];
   wire                   d_bypass = word[0][17];
@@ -119,14 +177,13 @@ module pud_fe_calc (
   wire [   `PUD_E_W-1:0] d_g_ulsch = word[14][20:0];
 
   wire                   job_ulsch = (d_a != {`PUD_A_W{1'b0}}) && !d_part1;
-  // LLRs per RE are registered, since the header is stable long before the calculator starts
+  // LLRs per RE are registered, since NL and QM arrive early in the header load
   reg  [            5:0] lpr_reg;
   always @(posedge clk) lpr_reg <= {3'd0, d_nl} * {2'd0, d_qm};
 
-  reg  [            4:0] state_reg;
   reg                    fail_reg;
-  reg  [           21:0] total_reg        [0:3];
-  reg  [           18:0] partial_reg      [0:7];
+  reg  [           21:0] total_reg          [0:3];
+  reg  [           18:0] partial_reg        [0:7];
   reg  [           21:0] b_reg;
   reg  [           21:0] c_reg;
   reg  [   `PUD_K_W-1:0] kp_reg;
@@ -146,9 +203,12 @@ module pud_fe_calc (
   reg  [`PUD_ROWS_W-1:0] rows0_reg;
   reg  [`PUD_ROWS_W-1:0] rows1_reg;
   reg  [`PUD_ADDR_W-1:0] addr_reg;
+  reg                    split_wanted_reg;
+  reg                    split_seen_reg;
 
-  // Divider
+  // Main divider, on the chain from C to the row count of E0
   reg                    div_start;
+  reg  [    STEPS_W-1:0] div_steps;
   reg  [ DIVIDEND_W-1:0] div_dividend;
   reg  [  DIVISOR_W-1:0] div_divisor;
   wire                   div_done;
@@ -156,34 +216,77 @@ module pud_fe_calc (
   wire [  DIVISOR_W-1:0] div_remainder;
   wire                   unused_div_busy;
 
-  // Requests are registered before the divider to keep the operand muxes off its path
+  // Split divider, for the E split and the row count of E1
+  reg                    split_start;
+  reg  [ DIVIDEND_W-1:0] split_dividend;
+  reg  [  DIVISOR_W-1:0] split_divisor;
+  reg  [    STEPS_W-1:0] split_steps;
+  wire                   split_done;
+  wire [ DIVIDEND_W-1:0] split_quotient;
+  wire [  DIVISOR_W-1:0] split_remainder;
+  wire                   unused_split_busy;
+
+  // Requests are registered before the dividers to keep the operand muxes off their paths
   reg                    div_start_reg;
+  reg  [    STEPS_W-1:0] div_steps_reg;
   reg  [ DIVIDEND_W-1:0] div_dividend_reg;
   reg  [  DIVISOR_W-1:0] div_divisor_reg;
+  reg                    split_start_reg;
+  reg  [    STEPS_W-1:0] split_steps_reg;
+  reg  [ DIVIDEND_W-1:0] split_dividend_reg;
+  reg  [  DIVISOR_W-1:0] split_divisor_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) div_start_reg <= 1'b0;
-    else div_start_reg <= div_start;
+    if (!rst_n) begin
+      div_start_reg   <= 1'b0;
+      split_start_reg <= 1'b0;
+    end else begin
+      div_start_reg   <= div_start;
+      split_start_reg <= split_start;
+    end
   end
 
   always @(posedge clk) begin
-    div_dividend_reg <= div_dividend;
-    div_divisor_reg  <= div_divisor;
+    div_steps_reg      <= div_steps;
+    div_dividend_reg   <= div_dividend;
+    div_divisor_reg    <= div_divisor;
+    split_steps_reg    <= split_steps;
+    split_dividend_reg <= split_dividend;
+    split_divisor_reg  <= split_divisor;
   end
 
   pud_fe_divider #(
       .DIVIDEND_W(DIVIDEND_W),
-      .DIVISOR_W (DIVISOR_W)
+      .DIVISOR_W (DIVISOR_W),
+      .STEPS_W   (STEPS_W)
   ) u_divider (
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (div_start_reg),
+      .steps    (div_steps_reg),
       .dividend (div_dividend_reg),
       .divisor  (div_divisor_reg),
       .busy     (unused_div_busy),
       .done     (div_done),
       .quotient (div_quotient),
       .remainder(div_remainder)
+  );
+
+  pud_fe_divider #(
+      .DIVIDEND_W(DIVIDEND_W),
+      .DIVISOR_W (DIVISOR_W),
+      .STEPS_W   (STEPS_W)
+  ) u_split_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (split_start_reg),
+      .steps    (split_steps_reg),
+      .dividend (split_dividend_reg),
+      .divisor  (split_divisor_reg),
+      .busy     (unused_split_busy),
+      .done     (split_done),
+      .quotient (split_quotient),
+      .remainder(split_remainder)
   );
 
   // Lifting size
@@ -226,7 +329,7 @@ module pud_fe_calc (
       pud_fe_uci u_uci (
           .clk      (clk),
           .rst_n    (rst_n),
-          .start    (start && state_reg == ST_IDLE),
+          .start    (state_reg == ST_TOTALS),
           .obits    (uci_obits[uci_index]),
           .g        (uci_g[uci_index]),
           .done     (uci_done[uci_index]),
@@ -251,7 +354,7 @@ module pud_fe_calc (
       ((d_o_csi1 == 11'd0) == (d_g_csi1 == 21'd0)) && ((d_o_csi2 == 11'd0) == (d_g_csi2 == 21'd0));
   wire omax_ok = (d_o_ack <= O_MAX) && (d_o_csi1 <= O_MAX) && (d_o_csi2 <= O_MAX);
   wire basic_ok = (d_magic == MAGIC) && qm_ok && nl_ok && nsym_ok && (d_iter_limit != 6'd0) &&
-      !plan_fail && totals_ok && og_ok && omax_ok;
+      !plan_fail_reg && totals_ok && og_ok && omax_ok;
 
   // Graph constants
   wire [13:0] kcb = d_bg ? 14'd3840 : 14'd8448;
@@ -320,28 +423,37 @@ module pud_fe_calc (
   always @(posedge clk) process_offset_reg <= {32'd0, d_process} * {4'd0, d_stride};
 
   wire [`PUD_NCB_W-1:0] k0_now = {9'd0, div_quotient[5:0]} * {6'd0, zc_reg};
-  wire [21:0] bprime = (c_reg == 22'd1) ? b_reg : b_reg + (c_reg * 22'd24);
+  wire [21:0] bprime = b_reg + (c_reg * 22'd24);
+  wire single_block = c_reg == 22'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= ST_IDLE;
-      fail_reg     <= 1'b0;
-      uci_seen_reg <= 3'd0;
+      state_reg        <= ST_IDLE;
+      fail_reg         <= 1'b0;
+      uci_seen_reg     <= 3'd0;
+      split_wanted_reg <= 1'b0;
+      split_seen_reg   <= 1'b0;
     end else begin
       uci_seen_reg <= uci_seen_reg | uci_done;
+      if (split_start) split_wanted_reg <= 1'b1;
+      if (split_done && split_wanted_reg) split_seen_reg <= 1'b1;
       case (state_reg)
         ST_IDLE: begin
           if (start) begin
-            state_reg    <= ST_TOTALS;
-            fail_reg     <= 1'b0;
-            uci_seen_reg <= 3'd0;
+            state_reg        <= ST_LOAD;
+            fail_reg         <= 1'b0;
+            uci_seen_reg     <= 3'd0;
+            split_wanted_reg <= 1'b0;
+            split_seen_reg   <= 1'b0;
           end
         end
+        ST_LOAD: if (load_beat_reg == LAST_HEADER_BEAT) state_reg <= ST_LOAD_LAST;
+        ST_LOAD_LAST: state_reg <= ST_TOTALS;
         ST_TOTALS: state_reg <= ST_TOTALS_ADD;
         ST_TOTALS_ADD: state_reg <= ST_CHECK;
         ST_CHECK: begin
           if (!basic_ok) fail_reg <= 1'b1;
-          if (!basic_ok || axi_error || !job_ulsch) state_reg <= ST_UCI_WAIT;
+          if (!basic_ok || axi_error_reg || !job_ulsch) state_reg <= ST_UCI_WAIT;
           else if (b_reg > {8'd0, kcb}) state_reg <= ST_SEG_WAIT;
           else state_reg <= ST_BPRIME;
         end
@@ -350,6 +462,8 @@ module pud_fe_calc (
           if (c_reg > 22'd255) begin
             fail_reg  <= 1'b1;
             state_reg <= ST_UCI_WAIT;
+          end else if (single_block) begin
+            state_reg <= ST_ZMIN;
           end else begin
             state_reg <= ST_KP_WAIT;
           end
@@ -360,10 +474,11 @@ module pud_fe_calc (
               fail_reg  <= 1'b1;
               state_reg <= ST_UCI_WAIT;
             end else begin
-              state_reg <= ST_ZMIN_WAIT;
+              state_reg <= ST_ZMIN;
             end
           end
         end
+        ST_ZMIN: state_reg <= ST_ZMIN_WAIT;
         ST_ZMIN_WAIT: if (div_done) state_reg <= ST_LIFT_WAIT;
         ST_LIFT_WAIT: state_reg <= ST_LIFT;
         ST_LIFT: begin
@@ -375,14 +490,12 @@ module pud_fe_calc (
           end
         end
         ST_GEOM: state_reg <= ST_NFLEN;
-        ST_NFLEN: state_reg <= ST_GQ_WAIT;
-        ST_GQ_WAIT: if (div_done) state_reg <= ST_QD_WAIT;
-        ST_QD_WAIT: if (div_done) state_reg <= ST_K0_WAIT;
-        ST_K0_WAIT: if (div_done || d_rv == 2'd0) state_reg <= ST_K0NF;
+        ST_NFLEN: state_reg <= (d_rv == 2'd0) ? ST_K0NF : ST_K0;
+        ST_K0: state_reg <= ST_K0_WAIT;
+        ST_K0_WAIT: if (div_done) state_reg <= ST_K0NF;
         ST_K0NF: state_reg <= ST_ROWS_START;
-        ST_ROWS_START: state_reg <= ST_ROWS0_WAIT;
-        ST_ROWS0_WAIT: if (div_done) state_reg <= ST_ROWS1_WAIT;
-        ST_ROWS1_WAIT: if (div_done) state_reg <= ST_ADDR;
+        ST_ROWS_START: if (split_seen_reg) state_reg <= ST_ROWS_WAIT;
+        ST_ROWS_WAIT: if (div_done) state_reg <= ST_ADDR;
         ST_ADDR: state_reg <= ST_UCI_WAIT;
         ST_UCI_WAIT: begin
           if (&uci_seen_reg) begin
@@ -396,51 +509,63 @@ module pud_fe_calc (
     end
   end
 
-  // Datapath and divider requests
+  // Main divider requests
   always @(*) begin
     div_start    = 1'b0;
+    div_steps    = STEPS_C;
     div_dividend = {DIVIDEND_W{1'b0}};
     div_divisor  = {DIVISOR_W{1'b0}};
     case (state_reg)
       ST_CHECK: begin
-        div_start    = basic_ok && !axi_error && job_ulsch && (b_reg > {8'd0, kcb});
+        div_start    = basic_ok && !axi_error_reg && job_ulsch && (b_reg > {8'd0, kcb});
         div_dividend = b_reg + {8'd0, kcb} - 22'd25;
         div_divisor  = {2'd0, kcb} - 16'd24;
       end
       ST_BPRIME: begin
-        div_start    = c_reg <= 22'd255;
+        div_start    = (c_reg <= 22'd255) && !single_block;
+        div_steps    = STEPS_KP;
         div_dividend = bprime;
         div_divisor  = {8'd0, c_reg[7:0]};
       end
-      ST_KP_WAIT: begin
-        div_start    = div_done && (div_remainder == {DIVISOR_W{1'b0}});
-        div_dividend = div_quotient + {17'd0, kb_div} - 22'd1;
+      ST_ZMIN: begin
+        div_start    = 1'b1;
+        div_steps    = STEPS_ZMIN;
+        div_dividend = {8'd0, kp_reg} + {17'd0, kb_div} - 22'd1;
         div_divisor  = {11'd0, kb_div};
       end
-      ST_NFLEN: begin
+      ST_K0: begin
         div_start    = 1'b1;
-        div_dividend = {1'b0, d_g_ulsch};
-        div_divisor  = {10'd0, lpr_reg};
-      end
-      ST_GQ_WAIT: begin
-        div_start    = div_done;
-        div_dividend = div_quotient;
-        div_divisor  = {8'd0, c_reg[7:0]};
-      end
-      ST_QD_WAIT: begin
-        div_start    = div_done && (d_rv != 2'd0);
+        div_steps    = STEPS_K0;
         div_dividend = {1'b0, {15'd0, rv_m} * {6'd0, ncb_reg}};
         div_divisor  = n_full;
       end
       ST_ROWS_START: begin
-        div_start    = 1'b1;
+        div_start    = split_seen_reg;
+        div_steps    = STEPS_COLUMN;
         div_dividend = reach_end(e0_reg, k0nf_reg, nf_len_reg, ncb_reg, fs_reg, f_reg, two_zc);
         div_divisor  = {7'd0, zc_reg};
       end
-      ST_ROWS0_WAIT: begin
-        div_start    = div_done;
-        div_dividend = reach_end(e1_reg, k0nf_reg, nf_len_reg, ncb_reg, fs_reg, f_reg, two_zc);
-        div_divisor  = {7'd0, zc_reg};
+      default: ;
+    endcase
+  end
+
+  // Split divider requests. G / (NL QM) is the plan's UL-SCH RE sum, which the totals check ties to G.
+  always @(*) begin
+    split_start    = 1'b0;
+    split_steps    = STEPS_QD;
+    split_dividend = {DIVIDEND_W{1'b0}};
+    split_divisor  = {DIVISOR_W{1'b0}};
+    case (state_reg)
+      ST_BPRIME: begin
+        split_start    = c_reg <= 22'd255;
+        split_dividend = {6'd0, sum_reg[3]};
+        split_divisor  = {8'd0, c_reg[7:0]};
+      end
+      ST_ROWS_START: begin
+        split_start    = split_seen_reg;
+        split_steps    = STEPS_COLUMN;
+        split_dividend = reach_end(e1_reg, k0nf_reg, nf_len_reg, ncb_reg, fs_reg, f_reg, two_zc);
+        split_divisor  = {7'd0, zc_reg};
       end
       default: ;
     endcase
@@ -449,14 +574,14 @@ module pud_fe_calc (
   always @(posedge clk) begin
     case (state_reg)
       ST_TOTALS: begin
-        partial_reg[0] <= sum_ack * lpr_reg[2:0];
-        partial_reg[1] <= sum_csi1 * lpr_reg[2:0];
-        partial_reg[2] <= sum_csi2 * lpr_reg[2:0];
-        partial_reg[3] <= sum_ulsch * lpr_reg[2:0];
-        partial_reg[4] <= sum_ack * lpr_reg[5:3];
-        partial_reg[5] <= sum_csi1 * lpr_reg[5:3];
-        partial_reg[6] <= sum_csi2 * lpr_reg[5:3];
-        partial_reg[7] <= sum_ulsch * lpr_reg[5:3];
+        partial_reg[0] <= sum_reg[0] * lpr_reg[2:0];
+        partial_reg[1] <= sum_reg[1] * lpr_reg[2:0];
+        partial_reg[2] <= sum_reg[2] * lpr_reg[2:0];
+        partial_reg[3] <= sum_reg[3] * lpr_reg[2:0];
+        partial_reg[4] <= sum_reg[0] * lpr_reg[5:3];
+        partial_reg[5] <= sum_reg[1] * lpr_reg[5:3];
+        partial_reg[6] <= sum_reg[2] * lpr_reg[5:3];
+        partial_reg[7] <= sum_reg[3] * lpr_reg[5:3];
         b_reg          <= {1'b0, d_a} + ((d_a > TB_CRC24_MIN[20:0] - 21'd1) ? 22'd24 : 22'd16);
         c_reg          <= 22'd1;
       end
@@ -466,8 +591,9 @@ module pud_fe_calc (
         total_reg[2] <= {3'd0, partial_reg[2]} + {partial_reg[6], 3'd0};
         total_reg[3] <= {3'd0, partial_reg[3]} + {partial_reg[7], 3'd0};
       end
-      ST_SEG_WAIT: if (div_done) c_reg <= div_quotient;
-      ST_KP_WAIT: if (div_done) kp_reg <= div_quotient[`PUD_K_W-1:0];
+      ST_SEG_WAIT:  if (div_done) c_reg <= div_quotient;
+      ST_BPRIME:    kp_reg <= b_reg[`PUD_K_W-1:0];
+      ST_KP_WAIT:   if (div_done) kp_reg <= div_quotient[`PUD_K_W-1:0];
       ST_ZMIN_WAIT: if (div_done) zmin_reg <= div_quotient[10:0];
       ST_LIFT: begin
         zc_reg  <= lift_zc;
@@ -476,42 +602,43 @@ module pud_fe_calc (
       ST_GEOM: begin
         ncb_reg <= ((d_nref != {`PUD_NCB_W{1'b0}}) && ({1'b0, d_nref} < n_full)) ? d_nref :
                    n_full[`PUD_NCB_W-1:0];
-        fs_reg  <= {1'b0, kp_reg} - two_zc[`PUD_NCB_W-1:0];
-        f_reg   <= k_full - kp_reg;
+        fs_reg <= {1'b0, kp_reg} - two_zc[`PUD_NCB_W-1:0];
+        f_reg <= k_full - kp_reg;
       end
-      ST_NFLEN: nf_len_reg <= ncb_reg - fillers_below(ncb_reg, fs_reg, f_reg);
-      ST_QD_WAIT: begin
-        k0_reg <= {`PUD_NCB_W{1'b0}};
+      ST_NFLEN: begin
+        nf_len_reg <= ncb_reg - fillers_below(ncb_reg, fs_reg, f_reg);
+        k0_reg     <= {`PUD_NCB_W{1'b0}};
+      end
+      ST_K0_WAIT:   if (div_done) k0_reg <= k0_now;
+      ST_K0NF:      k0nf_reg <= k0_reg - fillers_below(k0_reg, fs_reg, f_reg);
+      ST_ROWS_WAIT: begin
         if (div_done) begin
-          e0_reg    <= div_quotient[`PUD_E_W-1:0] * {15'd0, lpr_reg};
-          e1_reg    <= (div_quotient[`PUD_E_W-1:0] + {20'd0, div_remainder != 16'd0}) * {15'd0, lpr_reg};
-          erow0_reg <= div_quotient[17:0] * {15'd0, d_nl};
-          erow1_reg <= (div_quotient[17:0] + {17'd0, div_remainder != 16'd0}) * {15'd0, d_nl};
-          c_e0_reg  <= c_reg[7:0] - div_remainder[7:0];
+          rows0_reg <= d_combine ? rows_max : (e0_reg == {`PUD_E_W{1'b0}}) ? ROWS_MIN : row_count(
+              div_quotient, columns_info, rows_max
+          );
+          rows1_reg <= d_combine ? rows_max : (e1_reg == {`PUD_E_W{1'b0}}) ? ROWS_MIN : row_count(
+              split_quotient, columns_info, rows_max
+          );
         end
       end
-      ST_K0_WAIT: if (div_done) k0_reg <= k0_now;
-      ST_K0NF: k0nf_reg <= k0_reg - fillers_below(k0_reg, fs_reg, f_reg);
-      ST_ROWS0_WAIT: begin
-        if (div_done) begin
-          rows0_reg <= d_combine ? rows_max : (e0_reg == {`PUD_E_W{1'b0}}) ? ROWS_MIN :
-                       row_count(div_quotient, columns_info, rows_max);
-        end
-      end
-      ST_ROWS1_WAIT: begin
-        if (div_done) begin
-          rows1_reg <= d_combine ? rows_max : (e1_reg == {`PUD_E_W{1'b0}}) ? ROWS_MIN :
-                       row_count(div_quotient, columns_info, rows_max);
-        end
-      end
-      ST_ADDR: addr_reg <= d_harq_base + {4'd0, process_offset_reg};
-      default: ;
+      ST_ADDR:      addr_reg <= d_harq_base + {4'd0, process_offset_reg};
+      default:      ;
     endcase
+
+    // E split, once per job while the main chain runs. A division left over
+    // from a rejected job is ignored, because only a request of this job sets split_wanted_reg.
+    if (split_done && split_wanted_reg && !split_seen_reg) begin
+      e0_reg <= split_quotient[`PUD_E_W-1:0] * {15'd0, lpr_reg};
+      e1_reg    <= (split_quotient[`PUD_E_W-1:0] + {20'd0, split_remainder != 16'd0}) * {15'd0, lpr_reg};
+      erow0_reg <= split_quotient[17:0] * {15'd0, d_nl};
+      erow1_reg <= (split_quotient[17:0] + {17'd0, split_remainder != 16'd0}) * {15'd0, d_nl};
+      c_e0_reg <= c_reg[7:0] - split_remainder[7:0];
+    end
   end
 
   // Records
-  wire accept = !fail_reg && !axi_error;
-  wire [`PUD_SLOT_W-1:0] rec_slot = slot;
+  wire accept = !fail_reg && !axi_error_reg;
+  wire [`PUD_SLOT_W-1:0] rec_slot = slot_reg;
 
   reg [`PUD_IJOB_W-1:0] ijob_rec;
   always @(*) begin
@@ -528,7 +655,7 @@ module pud_fe_calc (
       ijob_rec[`PUD_IJOB_NL]         = d_nl;
       ijob_rec[`PUD_IJOB_NSYM]       = d_nsym;
       ijob_rec[`PUD_IJOB_LLR_PER_RE] = lpr_reg;
-      ijob_rec[`PUD_IJOB_TOTAL_LLR]  = total_llr;
+      ijob_rec[`PUD_IJOB_TOTAL_LLR]  = total_llr_reg;
     end else begin
       ijob_rec[`PUD_IJOB_DRAIN] = 1'b1;
     end
@@ -597,7 +724,7 @@ module pud_fe_calc (
   reg [`PUD_ERR_W-1:0] flags;
   always @(*) begin
     flags = {`PUD_ERR_W{1'b0}};
-    if (axi_error) flags[`PUD_ERR_DESC_AXI] = 1'b1;
+    if (axi_error_reg) flags[`PUD_ERR_DESC_AXI] = 1'b1;
     else if (fail_reg) flags[`PUD_ERR_DESC] = 1'b1;
   end
 
@@ -619,6 +746,7 @@ module pud_fe_calc (
   assign combine = d_combine;
   assign code_blocks = c_reg[7:0];
   assign nsym = d_nsym;
+  assign slot = slot_reg;
   assign tag = d_tag;
   assign part1 = d_part1;
   assign err_flags = flags;

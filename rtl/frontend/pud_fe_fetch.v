@@ -1,9 +1,10 @@
 // Descriptor fetch and symbol plan checks
 //
-// We read one descriptor as a single 64-beat burst and keep its first 16
-// words for the calculator. Symbol records are assembled from the word stream
-// as they arrive, checked against their sets in a three-stage pipeline, summed
-// per class and written to the slot's plan RAM as finished symbol records.
+// We keep up to one descriptor read per job slot outstanding, all on ID 0, so
+// bursts return whole and in issue order and each belongs to the next slot in
+// turn. The first eight beats of a burst go to the slot's header RAM, symbol
+// records are assembled and checked in a two-stage pipeline and written to
+// the slot's plan RAM, and a summary of sums and flags follows each burst.
 `include "pud_defs.vh"
 
 module pud_fe_fetch (
@@ -13,10 +14,9 @@ module pud_fe_fetch (
     // Fetch request
     input  wire                   start,
     input  wire [`PUD_ADDR_W-1:0] start_addr,
-    input  wire [`PUD_SLOT_W-1:0] start_slot,
+    output wire                   can_start,
     output wire                   issued,
     output wire                   busy,
-    output wire                   done,
 
     // Descriptor read master
     output wire                        m_axi_desc_arvalid,
@@ -33,20 +33,26 @@ module pud_fe_fetch (
     input  wire [                 1:0] m_axi_desc_rresp,
     input  wire                        m_axi_desc_rlast,
 
-    // Parsed descriptor, stable from done until the next start
-    output wire [       511:0] header,
-    output wire                axi_error,
-    output wire                plan_fail,
-    output wire [        15:0] sum_ack,
-    output wire [        15:0] sum_csi1,
-    output wire [        15:0] sum_csi2,
-    output wire [        15:0] sum_ulsch,
-    output wire [`PUD_A_W-1:0] total_llr,
+    // Header RAM write port
+    output wire                        header_wr_en,
+    output wire [     `PUD_SLOT_W+2:0] header_wr_addr,
+    output wire [`PUD_DESC_DATA_W-1:0] header_wr_data,
 
     // Plan RAM write port
     output wire                   plan_wr_en,
     output wire [`PUD_SLOT_W+3:0] plan_wr_addr,
     output wire [`PUD_SREC_W-1:0] plan_wr_data,
+
+    // Summary of a finished burst
+    output wire                   summary_valid,
+    output wire [`PUD_SLOT_W-1:0] summary_slot,
+    output wire                   summary_axi_error,
+    output wire                   summary_plan_fail,
+    output wire [           15:0] summary_ack,
+    output wire [           15:0] summary_csi1,
+    output wire [           15:0] summary_csi2,
+    output wire [           15:0] summary_ulsch,
+    output wire [   `PUD_A_W-1:0] summary_total_llr,
 
     // Events
     output wire stray,
@@ -58,24 +64,25 @@ module pud_fe_fetch (
   localparam [2:0] BURST_SIZE = 3'd3;
   localparam [5:0] FIRST_PLAN_BEAT = 6'd8;
   localparam [5:0] LAST_PLAN_BEAT = 6'd42;
+  localparam [5:0] QM_BEAT = 6'd0;
+  localparam [5:0] NL_BEAT = 6'd1;
+  localparam [5:0] ACK_BEAT = 6'd4;
+  localparam [`PUD_SLOT_W:0] NO_READS = {(`PUD_SLOT_W + 1) {1'b0}};
 
   // Request and burst state
   reg                    arvalid_reg;
+  reg                    issued_reg;
   reg  [`PUD_ADDR_W-1:0] araddr_reg;
-  reg  [`PUD_SLOT_W-1:0] slot_reg;
-  reg                    outstanding_reg;
-  reg                    parsing_reg;
+  reg  [  `PUD_SLOT_W:0] outstanding_reg;
+  reg  [`PUD_SLOT_W-1:0] burst_slot_reg;
   reg  [            5:0] beat_reg;
-  reg                    done_reg;
   reg                    axi_error_reg;
-
-  reg  [           31:0] header_reg                                                         [0:15];
 
   wire                   ar_fire = arvalid_reg && m_axi_desc_arready;
   wire                   r_fire = m_axi_desc_rvalid && m_axi_desc_rready;
-  wire                   beat_ok = r_fire && outstanding_reg;
+  wire                   beat_ok = r_fire && (outstanding_reg != NO_READS);
 
-  // The ring master uses ID 0 only, so the returned ID carries nothing
+  // Every read uses ID 0, so the returned ID carries nothing
   wire                   unused_rid = ^{m_axi_desc_rid, m_axi_desc_rresp[0]};
   wire                   last_beat = beat_ok && (m_axi_desc_rlast || beat_reg == LAST_BEAT);
 
@@ -87,18 +94,68 @@ module pud_fe_fetch (
   assign m_axi_desc_arburst = `PUD_AXI_BURST_INCR;
   assign m_axi_desc_rready = rst_n;
 
+  // RING_HEAD moves the cycle after an issue, so the next request waits a cycle
+  assign can_start = !arvalid_reg && !issued_reg;
   assign issued = ar_fire;
-  assign done = done_reg;
-  assign axi_error = axi_error_reg;
-  assign stray = r_fire && !outstanding_reg;
+  assign stray = r_fire && (outstanding_reg == NO_READS);
   assign axi_err_beat = beat_ok && m_axi_desc_rresp[1];
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid_reg     <= 1'b0;
+      issued_reg      <= 1'b0;
+      outstanding_reg <= NO_READS;
+      burst_slot_reg  <= {`PUD_SLOT_W{1'b0}};
+      beat_reg        <= 6'd0;
+      axi_error_reg   <= 1'b0;
+    end else begin
+      issued_reg <= ar_fire;
+      if (start && can_start) arvalid_reg <= 1'b1;
+      if (ar_fire) begin
+        arvalid_reg <= 1'b0;
+      end
+
+      case ({
+        ar_fire, last_beat
+      })
+        2'b10:   outstanding_reg <= outstanding_reg + 1'b1;
+        2'b01:   outstanding_reg <= outstanding_reg - 1'b1;
+        default: ;
+      endcase
+
+      if (beat_ok) begin
+        beat_reg <= last_beat ? 6'd0 : beat_reg + 1'b1;
+        axi_error_reg <= !last_beat && (axi_error_reg || m_axi_desc_rresp[1]);
+        if (last_beat) burst_slot_reg <= burst_slot_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start && can_start) araddr_reg <= start_addr;
+  end
+
+  // Header words go to the slot's header RAM
+  assign header_wr_en   = beat_ok && (beat_reg < FIRST_PLAN_BEAT);
+  assign header_wr_addr = {burst_slot_reg, beat_reg[2:0]};
+  assign header_wr_data = m_axi_desc_rdata;
+
   // Job fields needed while the plan streams in
-  wire [2:0] nl = header_reg[2][2:0];
-  wire [3:0] qm = header_reg[1][31:28];
-  wire [3:0] nsym = header_reg[2][11:8];
-  wire ack_large = header_reg[8][10:0] > 11'd2;
+  reg [2:0] nl_reg;
+  reg [3:0] qm_reg;
+  reg [3:0] nsym_reg;
+  reg ack_large_reg;
   reg [5:0] lpr_reg;
+
+  always @(posedge clk) begin
+    if (beat_ok && beat_reg == QM_BEAT) qm_reg <= m_axi_desc_rdata[63:60];
+    if (beat_ok && beat_reg == NL_BEAT) begin
+      nl_reg   <= m_axi_desc_rdata[2:0];
+      nsym_reg <= m_axi_desc_rdata[11:8];
+    end
+    if (beat_ok && beat_reg == ACK_BEAT) ack_large_reg <= m_axi_desc_rdata[10:0] > 11'd2;
+    lpr_reg <= {3'd0, nl_reg} * {2'd0, qm_reg};
+  end
 
   // Symbol record assembly
   reg [2:0] sym_pos_reg;
@@ -112,10 +169,16 @@ module pud_fe_fetch (
   wire complete1 = sym_pos_reg == 3'd3;
 
   reg s1_valid_reg;
+  reg s1_end_reg;
+  reg s1_axi_error_reg;
+  reg [`PUD_SLOT_W-1:0] s1_slot_reg;
   reg [3:0] s1_sym_reg;
   reg [31:0] s1_word_reg[0:4];
 
   reg s2_valid_reg;
+  reg s2_end_reg;
+  reg s2_axi_error_reg;
+  reg [`PUD_SLOT_W-1:0] s2_slot_reg;
   reg [3:0] s2_sym_reg;
   reg [11:0] s2_cnt_reg[0:3];
   reg [11:0] s2_d_reg[0:3];
@@ -127,40 +190,16 @@ module pud_fe_fetch (
   reg s2_hop_reg;
   reg s2_dmrs_reg;
 
+  // The end of a burst travels with the records so the summary follows its last symbol
   always @(posedge clk) begin
     if (!rst_n) begin
-      arvalid_reg     <= 1'b0;
-      outstanding_reg <= 1'b0;
-      parsing_reg     <= 1'b0;
-      beat_reg        <= 6'd0;
-      done_reg        <= 1'b0;
-      axi_error_reg   <= 1'b0;
-      sym_pos_reg     <= 3'd0;
-      sym_idx_reg     <= 4'd0;
-      s1_valid_reg    <= 1'b0;
-    end else begin
-      done_reg     <= 1'b0;
+      sym_pos_reg  <= 3'd0;
+      sym_idx_reg  <= 4'd0;
       s1_valid_reg <= 1'b0;
-
-      if (start && !parsing_reg) begin
-        arvalid_reg   <= 1'b1;
-        parsing_reg   <= 1'b1;
-        beat_reg      <= 6'd0;
-        axi_error_reg <= 1'b0;
-        sym_pos_reg   <= 3'd0;
-        sym_idx_reg   <= 4'd0;
-      end
-
-      if (ar_fire) begin
-        arvalid_reg     <= 1'b0;
-        outstanding_reg <= 1'b1;
-      end
-
-      if (beat_ok) begin
-        beat_reg <= beat_reg + 1'b1;
-        if (m_axi_desc_rresp[1]) axi_error_reg <= 1'b1;
-        if (last_beat) outstanding_reg <= 1'b0;
-      end
+      s1_end_reg   <= 1'b0;
+    end else begin
+      s1_valid_reg <= 1'b0;
+      s1_end_reg   <= last_beat;
 
       // One record completes on at most one word of a beat
       if (plan_beat) begin
@@ -173,27 +212,20 @@ module pud_fe_fetch (
         end
         if (complete0 || complete1) begin
           sym_idx_reg  <= sym_idx_reg + 1'b1;
-          s1_valid_reg <= sym_idx_reg < nsym;
+          s1_valid_reg <= sym_idx_reg < nsym_reg;
         end
       end
 
-      if (parsing_reg && !outstanding_reg && !arvalid_reg && !s1_valid_reg && !s2_valid_reg) begin
-        parsing_reg <= 1'b0;
-        done_reg    <= 1'b1;
+      if (last_beat) begin
+        sym_pos_reg <= 3'd0;
+        sym_idx_reg <= 4'd0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (start && !parsing_reg) begin
-      araddr_reg <= start_addr;
-      slot_reg   <= start_slot;
-    end
-    if (beat_ok && beat_reg < FIRST_PLAN_BEAT) begin
-      header_reg[{beat_reg[2:0], 1'b0}] <= word0;
-      header_reg[{beat_reg[2:0], 1'b1}] <= word1;
-    end
-    lpr_reg <= {3'd0, nl} * {2'd0, qm};
+    s1_axi_error_reg <= axi_error_reg || axi_err_beat;
+    s1_slot_reg <= burst_slot_reg;
 
     if (plan_beat) begin
       if (complete0) begin
@@ -227,7 +259,7 @@ module pud_fe_fetch (
   wire [11:0] csi1_d = s1_word_reg[3][27:16];
   wire [11:0] csi2_cnt = s1_word_reg[4][11:0];
   wire [11:0] csi2_d = s1_word_reg[4][27:16];
-  wire [11:0] ackl = ack_large ? ack_cnt : 12'd0;
+  wire [11:0] ackl = ack_large_reg ? ack_cnt : 12'd0;
 
 
   function [23:0] spacing_product;
@@ -241,34 +273,38 @@ module pud_fe_fetch (
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
+      s2_end_reg   <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
+      s2_end_reg   <= s1_end_reg;
     end
   end
 
   always @(posedge clk) begin
-    s2_sym_reg     <= s1_sym_reg;
-    s2_cnt_reg[0]  <= rsv_cnt;
-    s2_cnt_reg[1]  <= ack_cnt;
-    s2_cnt_reg[2]  <= csi1_cnt;
-    s2_cnt_reg[3]  <= csi2_cnt;
-    s2_d_reg[0]    <= rsv_d;
-    s2_d_reg[1]    <= ack_d;
-    s2_d_reg[2]    <= csi1_d;
-    s2_d_reg[3]    <= csi2_d;
-    s2_prod_reg[0] <= spacing_product(rsv_cnt, rsv_d);
-    s2_prod_reg[1] <= spacing_product(ack_cnt, ack_d);
-    s2_prod_reg[2] <= spacing_product(csi1_cnt, csi1_d);
-    s2_prod_reg[3] <= spacing_product(csi2_cnt, csi2_d);
-    s2_size_reg[0] <= {2'b00, nre};
-    s2_size_reg[1] <= ack_large ? {2'b00, nre} : {2'b00, rsv_cnt};
-    s2_size_reg[2] <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
-    s2_size_reg[3] <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, ackl};
-    s2_ulsch_reg   <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, csi2_cnt} - {2'b00, ackl};
-    s2_nllr_reg    <= nre * lpr_reg;
-    s2_nre_reg     <= nre;
-    s2_hop_reg     <= s1_word_reg[0][12];
-    s2_dmrs_reg    <= s1_word_reg[0][13];
+    s2_axi_error_reg <= s1_axi_error_reg;
+    s2_slot_reg      <= s1_slot_reg;
+    s2_sym_reg       <= s1_sym_reg;
+    s2_cnt_reg[0]    <= rsv_cnt;
+    s2_cnt_reg[1]    <= ack_cnt;
+    s2_cnt_reg[2]    <= csi1_cnt;
+    s2_cnt_reg[3]    <= csi2_cnt;
+    s2_d_reg[0]      <= rsv_d;
+    s2_d_reg[1]      <= ack_d;
+    s2_d_reg[2]      <= csi1_d;
+    s2_d_reg[3]      <= csi2_d;
+    s2_prod_reg[0]   <= spacing_product(rsv_cnt, rsv_d);
+    s2_prod_reg[1]   <= spacing_product(ack_cnt, ack_d);
+    s2_prod_reg[2]   <= spacing_product(csi1_cnt, csi1_d);
+    s2_prod_reg[3]   <= spacing_product(csi2_cnt, csi2_d);
+    s2_size_reg[0]   <= {2'b00, nre};
+    s2_size_reg[1]   <= ack_large_reg ? {2'b00, nre} : {2'b00, rsv_cnt};
+    s2_size_reg[2]   <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
+    s2_size_reg[3]   <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, ackl};
+    s2_ulsch_reg     <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, csi2_cnt} - {2'b00, ackl};
+    s2_nllr_reg      <= nre * lpr_reg;
+    s2_nre_reg       <= nre;
+    s2_hop_reg       <= s1_word_reg[0][12];
+    s2_dmrs_reg      <= s1_word_reg[0][13];
   end
 
   // Set checks, class sums and the plan write
@@ -283,34 +319,48 @@ module pud_fe_fetch (
     end
   end
 
-  wire                rsv_fail = ack_large && (s2_cnt_reg[0] != 12'd0);
+  wire                rsv_fail = ack_large_reg && (s2_cnt_reg[0] != 12'd0);
 
   reg                 plan_fail_reg;
-  reg  [        15:0] sum_reg                                          [0:3];
+  reg  [        15:0] sum_reg                                              [0:3];
   reg  [`PUD_A_W-1:0] total_llr_reg;
 
+  reg                 plan_fail_next;
+  reg  [        15:0] sum_next                                             [0:3];
+  reg  [`PUD_A_W-1:0] total_llr_next;
+
+  always @(*) begin
+    plan_fail_next = plan_fail_reg;
+    sum_next[0]    = sum_reg[0];
+    sum_next[1]    = sum_reg[1];
+    sum_next[2]    = sum_reg[2];
+    sum_next[3]    = sum_reg[3];
+    total_llr_next = total_llr_reg;
+    if (s2_valid_reg) begin
+      if ((|class_fail) || rsv_fail) plan_fail_next = 1'b1;
+      sum_next[0]    = sum_reg[0] + {4'd0, s2_cnt_reg[1]};
+      sum_next[1]    = sum_reg[1] + {4'd0, s2_cnt_reg[2]};
+      sum_next[2]    = sum_reg[2] + {4'd0, s2_cnt_reg[3]};
+      sum_next[3]    = sum_reg[3] + {{2{s2_ulsch_reg[13]}}, s2_ulsch_reg};
+      total_llr_next = total_llr_reg + {4'd0, s2_nllr_reg};
+    end
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || s2_end_reg) begin
       plan_fail_reg <= 1'b0;
       sum_reg[0]    <= 16'd0;
       sum_reg[1]    <= 16'd0;
       sum_reg[2]    <= 16'd0;
       sum_reg[3]    <= 16'd0;
       total_llr_reg <= {`PUD_A_W{1'b0}};
-    end else if (start && !parsing_reg) begin
-      plan_fail_reg <= 1'b0;
-      sum_reg[0]    <= 16'd0;
-      sum_reg[1]    <= 16'd0;
-      sum_reg[2]    <= 16'd0;
-      sum_reg[3]    <= 16'd0;
-      total_llr_reg <= {`PUD_A_W{1'b0}};
-    end else if (s2_valid_reg) begin
-      if ((|class_fail) || rsv_fail) plan_fail_reg <= 1'b1;
-      sum_reg[0]    <= sum_reg[0] + {4'd0, s2_cnt_reg[1]};
-      sum_reg[1]    <= sum_reg[1] + {4'd0, s2_cnt_reg[2]};
-      sum_reg[2]    <= sum_reg[2] + {4'd0, s2_cnt_reg[3]};
-      sum_reg[3]    <= sum_reg[3] + {{2{s2_ulsch_reg[13]}}, s2_ulsch_reg};
-      total_llr_reg <= total_llr_reg + {4'd0, s2_nllr_reg};
+    end else begin
+      plan_fail_reg <= plan_fail_next;
+      sum_reg[0]    <= sum_next[0];
+      sum_reg[1]    <= sum_next[1];
+      sum_reg[2]    <= sum_next[2];
+      sum_reg[3]    <= sum_next[3];
+      total_llr_reg <= total_llr_next;
     end
   end
 
@@ -330,26 +380,24 @@ module pud_fe_fetch (
     srec[`PUD_SREC_CSI2_D]   = s2_d_reg[3];
     srec[`PUD_SREC_HOP]      = s2_hop_reg;
     srec[`PUD_SREC_DMRS]     = s2_dmrs_reg;
-    srec[`PUD_SREC_LAST]     = s2_sym_reg == nsym - 4'd1;
+    srec[`PUD_SREC_LAST]     = s2_sym_reg == nsym_reg - 4'd1;
   end
 
   assign plan_wr_en = s2_valid_reg;
-  assign plan_wr_addr = {slot_reg, s2_sym_reg};
+  assign plan_wr_addr = {s2_slot_reg, s2_sym_reg};
   assign plan_wr_data = srec;
 
-  assign busy = parsing_reg || done_reg;
-  assign plan_fail = plan_fail_reg;
-  assign sum_ack = sum_reg[0];
-  assign sum_csi1 = sum_reg[1];
-  assign sum_csi2 = sum_reg[2];
-  assign sum_ulsch = sum_reg[3];
-  assign total_llr = total_llr_reg;
+  assign summary_valid = s2_end_reg;
+  assign summary_slot = s2_slot_reg;
+  assign summary_axi_error = s2_axi_error_reg;
+  assign summary_plan_fail = plan_fail_next;
+  assign summary_ack = sum_next[0];
+  assign summary_csi1 = sum_next[1];
+  assign summary_csi2 = sum_next[2];
+  assign summary_ulsch = sum_next[3];
+  assign summary_total_llr = total_llr_next;
 
-  genvar word_index;
-  generate
-    for (word_index = 0; word_index < 16; word_index = word_index + 1) begin : g_header
-      assign header[32*word_index+:32] = header_reg[word_index];
-    end
-  endgenerate
+  assign busy = arvalid_reg || (outstanding_reg != NO_READS) || s1_valid_reg || s1_end_reg ||
+      s2_valid_reg || s2_end_reg;
 
 endmodule

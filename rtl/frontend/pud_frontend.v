@@ -1,9 +1,10 @@
 // Job front end
 //
-// We fetch one descriptor at a time from the ring into a free job slot, check
-// and derive it, and push every record of the job into per-consumer queues in
-// one cycle. Symbol plans stay in a per-slot RAM until their records have been
-// read out, and a slot comes back when its completion record is written.
+// We read descriptors off the ring into free job slots with several reads
+// outstanding, park each header and symbol plan in per-slot RAMs, and derive
+// one job while the next ones arrive. Every record of a job is pushed into
+// the per-consumer queues in one cycle, and a slot comes back when its
+// completion record is written.
 `include "pud_defs.vh"
 
 module pud_frontend (
@@ -79,59 +80,65 @@ module pud_frontend (
 
   localparam QUEUE_DEPTH = 4;
   localparam PLAN_DEPTH = `PUD_SLOTS * 16;
+  localparam HEADER_DEPTH = `PUD_SLOTS * 8;
+  localparam SUMMARY_W = `PUD_SLOT_W + 2 + 4 * 16 + `PUD_A_W;
 
   // Slots
   reg [`PUD_SLOTS-1:0] slot_busy_reg;
   reg [`PUD_SLOT_W-1:0] alloc_slot_reg;
-  reg [`PUD_SLOT_W-1:0] job_slot_reg;
 
+  wire fetch_can_start;
   wire fetch_busy;
-  wire fetch_done;
   wire calc_busy;
-  wire                    fetch_start = enable && !quiesce && (ring_head != ring_tail) &&
-      !slot_busy_reg[alloc_slot_reg] && !fetch_busy && !calc_busy;
+  wire                   fetch_start = enable && !quiesce && (ring_head != ring_tail) &&
+      !slot_busy_reg[alloc_slot_reg] && fetch_can_start;
   wire [`PUD_ADDR_W-1:0] fetch_addr = ring_base + {15'd0, ring_head, 9'd0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_busy_reg  <= {`PUD_SLOTS{1'b0}};
       alloc_slot_reg <= {`PUD_SLOT_W{1'b0}};
-      job_slot_reg   <= {`PUD_SLOT_W{1'b0}};
     end else begin
       if (slot_free_valid) slot_busy_reg[slot_free_slot] <= 1'b0;
       if (fetch_issued) begin
         slot_busy_reg[alloc_slot_reg] <= 1'b1;
         alloc_slot_reg <= alloc_slot_reg + 1'b1;
-        job_slot_reg <= alloc_slot_reg;
       end
     end
   end
 
   // Fetch and plan checks
-  wire [          511:0] header;
-  wire                   axi_error;
-  wire                   plan_fail;
-  wire [           15:0] sum_ack;
-  wire [           15:0] sum_csi1;
-  wire [           15:0] sum_csi2;
-  wire [           15:0] sum_ulsch;
-  wire [   `PUD_A_W-1:0] total_llr;
-  wire                   plan_wr_en;
-  wire [`PUD_SLOT_W+3:0] plan_wr_addr;
-  wire [`PUD_SREC_W-1:0] plan_wr_data;
-  wire                   plan_rd_en;
-  wire [`PUD_SLOT_W+3:0] plan_rd_addr;
-  wire [`PUD_SREC_W-1:0] plan_rd_data;
+  wire                        header_wr_en;
+  wire [     `PUD_SLOT_W+2:0] header_wr_addr;
+  wire [`PUD_DESC_DATA_W-1:0] header_wr_data;
+  wire                        header_rd_en;
+  wire [     `PUD_SLOT_W+2:0] header_rd_addr;
+  wire [`PUD_DESC_DATA_W-1:0] header_rd_data;
+  wire                        plan_wr_en;
+  wire [     `PUD_SLOT_W+3:0] plan_wr_addr;
+  wire [     `PUD_SREC_W-1:0] plan_wr_data;
+  wire                        plan_rd_en;
+  wire [     `PUD_SLOT_W+3:0] plan_rd_addr;
+  wire [     `PUD_SREC_W-1:0] plan_rd_data;
+
+  wire                        summary_valid;
+  wire [     `PUD_SLOT_W-1:0] summary_slot;
+  wire                        summary_axi_error;
+  wire                        summary_plan_fail;
+  wire [                15:0] summary_ack;
+  wire [                15:0] summary_csi1;
+  wire [                15:0] summary_csi2;
+  wire [                15:0] summary_ulsch;
+  wire [        `PUD_A_W-1:0] summary_total_llr;
 
   pud_fe_fetch u_fetch (
       .clk               (clk),
       .rst_n             (rst_n),
       .start             (fetch_start),
       .start_addr        (fetch_addr),
-      .start_slot        (alloc_slot_reg),
+      .can_start         (fetch_can_start),
       .issued            (fetch_issued),
       .busy              (fetch_busy),
-      .done              (fetch_done),
       .m_axi_desc_arvalid(m_axi_desc_arvalid),
       .m_axi_desc_arready(m_axi_desc_arready),
       .m_axi_desc_arid   (m_axi_desc_arid),
@@ -145,19 +152,36 @@ module pud_frontend (
       .m_axi_desc_rdata  (m_axi_desc_rdata),
       .m_axi_desc_rresp  (m_axi_desc_rresp),
       .m_axi_desc_rlast  (m_axi_desc_rlast),
-      .header            (header),
-      .axi_error         (axi_error),
-      .plan_fail         (plan_fail),
-      .sum_ack           (sum_ack),
-      .sum_csi1          (sum_csi1),
-      .sum_csi2          (sum_csi2),
-      .sum_ulsch         (sum_ulsch),
-      .total_llr         (total_llr),
+      .header_wr_en      (header_wr_en),
+      .header_wr_addr    (header_wr_addr),
+      .header_wr_data    (header_wr_data),
       .plan_wr_en        (plan_wr_en),
       .plan_wr_addr      (plan_wr_addr),
       .plan_wr_data      (plan_wr_data),
+      .summary_valid     (summary_valid),
+      .summary_slot      (summary_slot),
+      .summary_axi_error (summary_axi_error),
+      .summary_plan_fail (summary_plan_fail),
+      .summary_ack       (summary_ack),
+      .summary_csi1      (summary_csi1),
+      .summary_csi2      (summary_csi2),
+      .summary_ulsch     (summary_ulsch),
+      .summary_total_llr (summary_total_llr),
       .stray             (desc_stray),
       .axi_err_beat      (desc_axi_err)
+  );
+
+  pud_ram_1r1w #(
+      .DEPTH(HEADER_DEPTH),
+      .WIDTH(`PUD_DESC_DATA_W)
+  ) u_header (
+      .clk    (clk),
+      .wr_en  (header_wr_en),
+      .wr_addr(header_wr_addr),
+      .wr_data(header_wr_data),
+      .rd_en  (header_rd_en),
+      .rd_addr(header_rd_addr),
+      .rd_data(header_rd_data)
   );
 
   pud_ram_1r1w #(
@@ -172,6 +196,50 @@ module pud_frontend (
       .rd_addr(plan_rd_addr),
       .rd_data(plan_rd_data)
   );
+
+  // Fetched jobs waiting for the calculator, at most one per busy slot, so it never fills
+  wire                   summary_ready;
+  wire                   pending_valid;
+  wire                   pending_ready;
+  wire [  SUMMARY_W-1:0] pending_data;
+  wire [  `PUD_SLOT_W:0] unused_pending_level;
+  wire                   unused_summary_ready = summary_ready;
+
+  wire [`PUD_SLOT_W-1:0] pending_slot;
+  wire                   pending_axi_error;
+  wire                   pending_plan_fail;
+  wire [           15:0] pending_ack;
+  wire [           15:0] pending_csi1;
+  wire [           15:0] pending_csi2;
+  wire [           15:0] pending_ulsch;
+  wire [   `PUD_A_W-1:0] pending_total_llr;
+
+  pud_fifo #(
+      .WIDTH(SUMMARY_W),
+      .DEPTH(`PUD_SLOTS)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(summary_valid),
+      .s_ready(summary_ready),
+      .s_data({
+        summary_slot,
+        summary_axi_error,
+        summary_plan_fail,
+        summary_ack,
+        summary_csi1,
+        summary_csi2,
+        summary_ulsch,
+        summary_total_llr
+      }),
+      .m_valid(pending_valid),
+      .m_ready(pending_ready),
+      .m_data(pending_data),
+      .level(unused_pending_level)
+  );
+
+  assign {pending_slot, pending_axi_error, pending_plan_fail, pending_ack, pending_csi1,
+          pending_csi2, pending_ulsch, pending_total_llr} = pending_data;
 
   // Parameter calculator
   wire                     push_valid;
@@ -192,43 +260,48 @@ module pud_frontend (
   wire                     combine;
   wire [     `PUD_C_W-1:0] code_blocks;
   wire [              3:0] nsym;
+  wire [  `PUD_SLOT_W-1:0] calc_slot;
 
   pud_fe_calc u_calc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (fetch_done),
-      .header       (header),
-      .slot         (job_slot_reg),
-      .axi_error    (axi_error),
-      .plan_fail    (plan_fail),
-      .sum_ack      (sum_ack),
-      .sum_csi1     (sum_csi1),
-      .sum_csi2     (sum_csi2),
-      .sum_ulsch    (sum_ulsch),
-      .total_llr    (total_llr),
-      .busy         (calc_busy),
-      .push_valid   (push_valid),
-      .push_ready   (push_ready),
-      .accepted     (accepted),
-      .has_ulsch    (has_ulsch),
-      .ijob         (ijob),
-      .ujob_ack     (ujob_ack),
-      .ujob_csi1    (ujob_csi1),
-      .ujob_csi2    (ujob_csi2),
-      .ljob         (ljob),
-      .ecmd_template(ecmd_template),
-      .rows0        (rows0),
-      .rows1        (rows1),
-      .c_e0         (c_e0),
-      .harq_addr    (harq_addr),
-      .nlines       (nlines),
-      .combine      (combine),
-      .code_blocks  (code_blocks),
-      .nsym         (nsym),
-      .tag          (job_tag),
-      .part1        (job_part1),
-      .err_flags    (job_flags),
-      .expect_parts (job_expect)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (pending_valid),
+      .start_ready    (pending_ready),
+      .start_slot     (pending_slot),
+      .start_axi_error(pending_axi_error),
+      .start_plan_fail(pending_plan_fail),
+      .start_ack      (pending_ack),
+      .start_csi1     (pending_csi1),
+      .start_csi2     (pending_csi2),
+      .start_ulsch    (pending_ulsch),
+      .start_total_llr(pending_total_llr),
+      .header_rd_en   (header_rd_en),
+      .header_rd_addr (header_rd_addr),
+      .header_rd_data (header_rd_data),
+      .busy           (calc_busy),
+      .push_valid     (push_valid),
+      .push_ready     (push_ready),
+      .accepted       (accepted),
+      .has_ulsch      (has_ulsch),
+      .ijob           (ijob),
+      .ujob_ack       (ujob_ack),
+      .ujob_csi1      (ujob_csi1),
+      .ujob_csi2      (ujob_csi2),
+      .ljob           (ljob),
+      .ecmd_template  (ecmd_template),
+      .rows0          (rows0),
+      .rows1          (rows1),
+      .c_e0           (c_e0),
+      .harq_addr      (harq_addr),
+      .nlines         (nlines),
+      .combine        (combine),
+      .code_blocks    (code_blocks),
+      .nsym           (nsym),
+      .slot           (calc_slot),
+      .tag            (job_tag),
+      .part1          (job_part1),
+      .err_flags      (job_flags),
+      .expect_parts   (job_expect)
   );
 
   // Record queues
@@ -250,7 +323,7 @@ module pud_frontend (
   wire push_ulsch = push && has_ulsch;
 
   assign job_valid = push;
-  assign job_slot  = job_slot_reg;
+  assign job_slot  = calc_slot;
 
   wire [2:0] ijob_level;
   wire [2:0] ujob_ack_level;
@@ -344,7 +417,7 @@ module pud_frontend (
       .rst_n       (rst_n),
       .s_valid     (push_accepted),
       .s_ready     (srec_ready),
-      .s_slot      (job_slot_reg),
+      .s_slot      (calc_slot),
       .s_nsym      (nsym),
       .plan_rd_en  (plan_rd_en),
       .plan_rd_addr(plan_rd_addr),
@@ -362,7 +435,7 @@ module pud_frontend (
       .rst_n       (rst_n),
       .s_valid     (push_ulsch),
       .s_ready     (hblk_ready),
-      .s_slot      (job_slot_reg),
+      .s_slot      (calc_slot),
       .s_blocks    (code_blocks),
       .s_addr      (harq_addr),
       .s_nlines    (nlines),
@@ -390,7 +463,7 @@ module pud_frontend (
       .idle        (ecmd_idle)
   );
 
-  assign idle = !fetch_busy && !calc_busy && srec_idle && hblk_idle && ecmd_idle &&
+  assign idle = !fetch_busy && !pending_valid && !calc_busy && srec_idle && hblk_idle && ecmd_idle &&
       (ijob_level == 3'd0) && (ujob_ack_level == 3'd0) && (ujob_csi1_level == 3'd0) &&
       (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0);
 
