@@ -8,7 +8,7 @@ job slot that is free and every descriptor that the ring holds, up to 16.
 While the bursts stream in, the header words of each descriptor go to a
 per-slot header RAM and its symbol records are checked and written to a
 per-slot plan RAM. A calculator then takes the fetched jobs one by one in
-ring order, reads the header back and derives the parameters in at most 81
+ring order, reads the header back and derives the parameters in at most 80
 cycles. The records go into small per-consumer queues.
 
 The descriptor bursts set the pace. At one R beat per cycle a descriptor
@@ -72,10 +72,11 @@ fetches are not affected.
 
 The header words (beats 0 to 7) are written to the header RAM at
 ``8 slot + beat``, 128 words of 64 bits, and the symbol records to the plan
-RAM at ``16 slot + symbol``. When a burst ends, a summary of its plan checks
-(the class sums, the LLR total, the plan failure and AXI error flags and the
-slot) enters a pending queue of 16 entries. An entry stands for a busy slot,
-so the queue can never overflow.
+RAM at ``16 slot + symbol``. The class totals are compared with the G fields
+in the cycle after the burst's last record, and a summary of 43 bits (the
+slot, the AXI error flag, the outcome of the plan checks, the UL-SCH RE sum
+and TOTAL_LLR) enters a pending queue of 16 entries. An entry stands for a
+busy slot, so the queue can never overflow.
 
 Descriptor checks
 -----------------
@@ -133,7 +134,9 @@ below NSYM:
 * CSI part 2 total = LPR x sum of CSI2_CNT,
 * UL-SCH total = LPR x sum of (NRE - CSI1_CNT - CSI2_CNT - ackl).
 
-Each must equal G_ACK, G_CSI1, G_CSI2 and G_ULSCH. Note that the UL-SCH
+Each must equal G_ACK, G_CSI1, G_CSI2 and G_ULSCH. The front end forms the
+UL-SCH total as TOTAL_LLR minus the CSI part 1 and CSI part 2 totals and,
+when O_ACK is above 2, the HARQ-ACK total, which is the same sum. Note that the UL-SCH
 total counts the REs of a 1- or 2-bit HARQ-ACK, since the UL-SCH keeps those
 positions as zeros. The per-symbol LLR count is ``NLLR = NRE x LPR`` and the
 job's ``TOTAL_LLR`` is the sum of NLLR.
@@ -299,7 +302,7 @@ chain. Its dividend is the plan's UL-SCH RE sum, which equals G / (NL QM)
 for every job that passes the plan totals check. The three UCI units start
 once the header is loaded and finish within 15 cycles. From the pop to its
 records, a job without UL-SCH or a rejected one takes 24 cycles, a one-block
-job 44 (rv 0) or 53 (rv above 0), and a segmented job up to 81.
+job 43 (rv 0) or 52 (rv above 0), and a segmented job up to 80.
 
 Records
 -------

@@ -18,10 +18,7 @@ module pud_fe_calc (
     input  wire [`PUD_SLOT_W-1:0] start_slot,
     input  wire                   start_axi_error,
     input  wire                   start_plan_fail,
-    input  wire [           15:0] start_ack,
-    input  wire [           15:0] start_csi1,
-    input  wire [           15:0] start_csi2,
-    input  wire [           15:0] start_ulsch,
+    input  wire [           15:0] start_ulsch_res,
     input  wire [   `PUD_A_W-1:0] start_total_llr,
 
     // Header RAM read port
@@ -61,26 +58,25 @@ module pud_fe_calc (
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_LOAD = 5'd1;
   localparam [4:0] ST_LOAD_LAST = 5'd2;
-  localparam [4:0] ST_TOTALS = 5'd3;
-  localparam [4:0] ST_TOTALS_ADD = 5'd4;
-  localparam [4:0] ST_CHECK = 5'd5;
-  localparam [4:0] ST_SEG_WAIT = 5'd6;
-  localparam [4:0] ST_BPRIME = 5'd7;
-  localparam [4:0] ST_KP_WAIT = 5'd8;
-  localparam [4:0] ST_ZMIN = 5'd9;
-  localparam [4:0] ST_ZMIN_WAIT = 5'd10;
-  localparam [4:0] ST_LIFT_WAIT = 5'd11;
-  localparam [4:0] ST_LIFT = 5'd12;
-  localparam [4:0] ST_GEOM = 5'd13;
-  localparam [4:0] ST_NFLEN = 5'd14;
-  localparam [4:0] ST_K0 = 5'd15;
-  localparam [4:0] ST_K0_WAIT = 5'd16;
-  localparam [4:0] ST_K0NF = 5'd17;
-  localparam [4:0] ST_ROWS_START = 5'd18;
-  localparam [4:0] ST_ROWS_WAIT = 5'd19;
-  localparam [4:0] ST_ADDR = 5'd20;
-  localparam [4:0] ST_UCI_WAIT = 5'd21;
-  localparam [4:0] ST_PUSH = 5'd22;
+  localparam [4:0] ST_TB_SIZE = 5'd3;
+  localparam [4:0] ST_CHECK = 5'd4;
+  localparam [4:0] ST_SEG_WAIT = 5'd5;
+  localparam [4:0] ST_BPRIME = 5'd6;
+  localparam [4:0] ST_KP_WAIT = 5'd7;
+  localparam [4:0] ST_ZMIN = 5'd8;
+  localparam [4:0] ST_ZMIN_WAIT = 5'd9;
+  localparam [4:0] ST_LIFT_WAIT = 5'd10;
+  localparam [4:0] ST_LIFT = 5'd11;
+  localparam [4:0] ST_GEOM = 5'd12;
+  localparam [4:0] ST_NFLEN = 5'd13;
+  localparam [4:0] ST_K0 = 5'd14;
+  localparam [4:0] ST_K0_WAIT = 5'd15;
+  localparam [4:0] ST_K0NF = 5'd16;
+  localparam [4:0] ST_ROWS_START = 5'd17;
+  localparam [4:0] ST_ROWS_WAIT = 5'd18;
+  localparam [4:0] ST_ADDR = 5'd19;
+  localparam [4:0] ST_UCI_WAIT = 5'd20;
+  localparam [4:0] ST_PUSH = 5'd21;
 
   localparam DIVIDEND_W = 22;
   localparam DIVISOR_W = 16;
@@ -105,7 +101,7 @@ module pud_fe_calc (
   reg [`PUD_SLOT_W-1:0] slot_reg;
   reg                   axi_error_reg;
   reg                   plan_fail_reg;
-  reg [           15:0] sum_reg        [ 0:3];
+  reg [           15:0] ulsch_res_reg;
   reg [   `PUD_A_W-1:0] total_llr_reg;
 
   // Header load, one 64-bit beat per cycle from the slot's header RAM
@@ -138,10 +134,7 @@ module pud_fe_calc (
       slot_reg      <= start_slot;
       axi_error_reg <= start_axi_error;
       plan_fail_reg <= start_plan_fail;
-      sum_reg[0]    <= start_ack;
-      sum_reg[1]    <= start_csi1;
-      sum_reg[2]    <= start_csi2;
-      sum_reg[3]    <= start_ulsch;
+      ulsch_res_reg <= start_ulsch_res;
       total_llr_reg <= start_total_llr;
     end
   end
@@ -174,7 +167,6 @@ module pud_fe_calc (
   wire [   `PUD_E_W-1:0] d_g_csi1 = word[11][20:0];
   wire [           10:0] d_o_csi2 = word[12][10:0];
   wire [   `PUD_E_W-1:0] d_g_csi2 = word[13][20:0];
-  wire [   `PUD_E_W-1:0] d_g_ulsch = word[14][20:0];
 
   wire                   job_ulsch = (d_a != {`PUD_A_W{1'b0}}) && !d_part1;
   // LLRs per RE are registered, since NL and QM arrive early in the header load
@@ -182,8 +174,6 @@ module pud_fe_calc (
   always @(posedge clk) lpr_reg <= {3'd0, d_nl} * {2'd0, d_qm};
 
   reg                    fail_reg;
-  reg  [           21:0] total_reg          [0:3];
-  reg  [           18:0] partial_reg        [0:7];
   reg  [           21:0] b_reg;
   reg  [           21:0] c_reg;
   reg  [   `PUD_K_W-1:0] kp_reg;
@@ -329,7 +319,7 @@ module pud_fe_calc (
       pud_fe_uci u_uci (
           .clk      (clk),
           .rst_n    (rst_n),
-          .start    (state_reg == ST_TOTALS),
+          .start    (state_reg == ST_TB_SIZE),
           .obits    (uci_obits[uci_index]),
           .g        (uci_g[uci_index]),
           .done     (uci_done[uci_index]),
@@ -348,13 +338,11 @@ module pud_fe_calc (
   wire qm_ok = (d_qm == 4'd1) || (d_qm == 4'd2) || (d_qm == 4'd4) || (d_qm == 4'd6) || (d_qm == 4'd8);
   wire nl_ok = (d_nl != 3'd0) && (d_nl <= 3'd4);
   wire nsym_ok = (d_nsym != 4'd0) && (d_nsym <= 4'd14);
-  wire totals_ok = (total_reg[0] == {1'b0, d_g_ack}) && (total_reg[1] == {1'b0, d_g_csi1}) &&
-      (total_reg[2] == {1'b0, d_g_csi2}) && (total_reg[3] == {1'b0, d_g_ulsch});
   wire og_ok = ((d_o_ack == 11'd0) == (d_g_ack == 21'd0)) &&
       ((d_o_csi1 == 11'd0) == (d_g_csi1 == 21'd0)) && ((d_o_csi2 == 11'd0) == (d_g_csi2 == 21'd0));
   wire omax_ok = (d_o_ack <= O_MAX) && (d_o_csi1 <= O_MAX) && (d_o_csi2 <= O_MAX);
   wire basic_ok = (d_magic == MAGIC) && qm_ok && nl_ok && nsym_ok && (d_iter_limit != 6'd0) &&
-      !plan_fail_reg && totals_ok && og_ok && omax_ok;
+      !plan_fail_reg && og_ok && omax_ok;
 
   // Graph constants
   wire [13:0] kcb = d_bg ? 14'd3840 : 14'd8448;
@@ -448,9 +436,8 @@ module pud_fe_calc (
           end
         end
         ST_LOAD: if (load_beat_reg == LAST_HEADER_BEAT) state_reg <= ST_LOAD_LAST;
-        ST_LOAD_LAST: state_reg <= ST_TOTALS;
-        ST_TOTALS: state_reg <= ST_TOTALS_ADD;
-        ST_TOTALS_ADD: state_reg <= ST_CHECK;
+        ST_LOAD_LAST: state_reg <= ST_TB_SIZE;
+        ST_TB_SIZE: state_reg <= ST_CHECK;
         ST_CHECK: begin
           if (!basic_ok) fail_reg <= 1'b1;
           if (!basic_ok || axi_error_reg || !job_ulsch) state_reg <= ST_UCI_WAIT;
@@ -558,7 +545,7 @@ module pud_fe_calc (
     case (state_reg)
       ST_BPRIME: begin
         split_start    = c_reg <= 22'd255;
-        split_dividend = {6'd0, sum_reg[3]};
+        split_dividend = {6'd0, ulsch_res_reg};
         split_divisor  = {8'd0, c_reg[7:0]};
       end
       ST_ROWS_START: begin
@@ -573,23 +560,9 @@ module pud_fe_calc (
 
   always @(posedge clk) begin
     case (state_reg)
-      ST_TOTALS: begin
-        partial_reg[0] <= sum_reg[0] * lpr_reg[2:0];
-        partial_reg[1] <= sum_reg[1] * lpr_reg[2:0];
-        partial_reg[2] <= sum_reg[2] * lpr_reg[2:0];
-        partial_reg[3] <= sum_reg[3] * lpr_reg[2:0];
-        partial_reg[4] <= sum_reg[0] * lpr_reg[5:3];
-        partial_reg[5] <= sum_reg[1] * lpr_reg[5:3];
-        partial_reg[6] <= sum_reg[2] * lpr_reg[5:3];
-        partial_reg[7] <= sum_reg[3] * lpr_reg[5:3];
-        b_reg          <= {1'b0, d_a} + ((d_a > TB_CRC24_MIN[20:0] - 21'd1) ? 22'd24 : 22'd16);
-        c_reg          <= 22'd1;
-      end
-      ST_TOTALS_ADD: begin
-        total_reg[0] <= {3'd0, partial_reg[0]} + {partial_reg[4], 3'd0};
-        total_reg[1] <= {3'd0, partial_reg[1]} + {partial_reg[5], 3'd0};
-        total_reg[2] <= {3'd0, partial_reg[2]} + {partial_reg[6], 3'd0};
-        total_reg[3] <= {3'd0, partial_reg[3]} + {partial_reg[7], 3'd0};
+      ST_TB_SIZE: begin
+        b_reg <= {1'b0, d_a} + ((d_a > TB_CRC24_MIN[20:0] - 21'd1) ? 22'd24 : 22'd16);
+        c_reg <= 22'd1;
       end
       ST_SEG_WAIT:  if (div_done) c_reg <= div_quotient;
       ST_BPRIME:    kp_reg <= b_reg[`PUD_K_W-1:0];

@@ -4,7 +4,8 @@
 // bursts return whole and in issue order and each belongs to the next slot in
 // turn. The first eight beats of a burst go to the slot's header RAM, symbol
 // records are assembled and checked in a two-stage pipeline and written to
-// the slot's plan RAM, and a summary of sums and flags follows each burst.
+// the slot's plan RAM. The class totals are checked against the G fields as
+// the last symbol goes by, so each burst leaves a short summary behind.
 `include "pud_defs.vh"
 
 module pud_fe_fetch (
@@ -48,10 +49,7 @@ module pud_fe_fetch (
     output wire [`PUD_SLOT_W-1:0] summary_slot,
     output wire                   summary_axi_error,
     output wire                   summary_plan_fail,
-    output wire [           15:0] summary_ack,
-    output wire [           15:0] summary_csi1,
-    output wire [           15:0] summary_csi2,
-    output wire [           15:0] summary_ulsch,
+    output wire [           15:0] summary_ulsch_res,
     output wire [   `PUD_A_W-1:0] summary_total_llr,
 
     // Events
@@ -67,6 +65,10 @@ module pud_fe_fetch (
   localparam [5:0] QM_BEAT = 6'd0;
   localparam [5:0] NL_BEAT = 6'd1;
   localparam [5:0] ACK_BEAT = 6'd4;
+  localparam [5:0] G_CSI1_BEAT = 6'd5;
+  localparam [5:0] G_CSI2_BEAT = 6'd6;
+  localparam [5:0] G_ULSCH_BEAT = 6'd7;
+  localparam TOTAL_W = `PUD_E_W + 1;
   localparam [`PUD_SLOT_W:0] NO_READS = {(`PUD_SLOT_W + 1) {1'b0}};
 
   // Request and burst state
@@ -146,6 +148,7 @@ module pud_fe_fetch (
   reg [3:0] nsym_reg;
   reg ack_large_reg;
   reg [5:0] lpr_reg;
+  reg [`PUD_E_W-1:0] g_reg[0:3];
 
   always @(posedge clk) begin
     if (beat_ok && beat_reg == QM_BEAT) qm_reg <= m_axi_desc_rdata[63:60];
@@ -153,7 +156,13 @@ module pud_fe_fetch (
       nl_reg   <= m_axi_desc_rdata[2:0];
       nsym_reg <= m_axi_desc_rdata[11:8];
     end
-    if (beat_ok && beat_reg == ACK_BEAT) ack_large_reg <= m_axi_desc_rdata[10:0] > 11'd2;
+    if (beat_ok && beat_reg == ACK_BEAT) begin
+      ack_large_reg <= m_axi_desc_rdata[10:0] > 11'd2;
+      g_reg[0] <= m_axi_desc_rdata[52:32];
+    end
+    if (beat_ok && beat_reg == G_CSI1_BEAT) g_reg[1] <= m_axi_desc_rdata[52:32];
+    if (beat_ok && beat_reg == G_CSI2_BEAT) g_reg[2] <= m_axi_desc_rdata[52:32];
+    if (beat_ok && beat_reg == G_ULSCH_BEAT) g_reg[3] <= m_axi_desc_rdata[20:0];
     lpr_reg <= {3'd0, nl_reg} * {2'd0, qm_reg};
   end
 
@@ -185,6 +194,7 @@ module pud_fe_fetch (
   reg [23:0] s2_prod_reg[0:3];
   reg [13:0] s2_size_reg[0:3];
   reg [13:0] s2_ulsch_reg;
+  reg [TOTAL_W-1:0] s2_llr_reg[0:2];
   reg [16:0] s2_nllr_reg;
   reg [11:0] s2_nre_reg;
   reg s2_hop_reg;
@@ -282,29 +292,32 @@ module pud_fe_fetch (
 
   always @(posedge clk) begin
     s2_axi_error_reg <= s1_axi_error_reg;
-    s2_slot_reg      <= s1_slot_reg;
-    s2_sym_reg       <= s1_sym_reg;
-    s2_cnt_reg[0]    <= rsv_cnt;
-    s2_cnt_reg[1]    <= ack_cnt;
-    s2_cnt_reg[2]    <= csi1_cnt;
-    s2_cnt_reg[3]    <= csi2_cnt;
-    s2_d_reg[0]      <= rsv_d;
-    s2_d_reg[1]      <= ack_d;
-    s2_d_reg[2]      <= csi1_d;
-    s2_d_reg[3]      <= csi2_d;
-    s2_prod_reg[0]   <= spacing_product(rsv_cnt, rsv_d);
-    s2_prod_reg[1]   <= spacing_product(ack_cnt, ack_d);
-    s2_prod_reg[2]   <= spacing_product(csi1_cnt, csi1_d);
-    s2_prod_reg[3]   <= spacing_product(csi2_cnt, csi2_d);
-    s2_size_reg[0]   <= {2'b00, nre};
-    s2_size_reg[1]   <= ack_large_reg ? {2'b00, nre} : {2'b00, rsv_cnt};
-    s2_size_reg[2]   <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
-    s2_size_reg[3]   <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, ackl};
-    s2_ulsch_reg     <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, csi2_cnt} - {2'b00, ackl};
-    s2_nllr_reg      <= nre * lpr_reg;
-    s2_nre_reg       <= nre;
-    s2_hop_reg       <= s1_word_reg[0][12];
-    s2_dmrs_reg      <= s1_word_reg[0][13];
+    s2_slot_reg <= s1_slot_reg;
+    s2_sym_reg <= s1_sym_reg;
+    s2_cnt_reg[0] <= rsv_cnt;
+    s2_cnt_reg[1] <= ack_cnt;
+    s2_cnt_reg[2] <= csi1_cnt;
+    s2_cnt_reg[3] <= csi2_cnt;
+    s2_d_reg[0] <= rsv_d;
+    s2_d_reg[1] <= ack_d;
+    s2_d_reg[2] <= csi1_d;
+    s2_d_reg[3] <= csi2_d;
+    s2_prod_reg[0] <= spacing_product(rsv_cnt, rsv_d);
+    s2_prod_reg[1] <= spacing_product(ack_cnt, ack_d);
+    s2_prod_reg[2] <= spacing_product(csi1_cnt, csi1_d);
+    s2_prod_reg[3] <= spacing_product(csi2_cnt, csi2_d);
+    s2_size_reg[0] <= {2'b00, nre};
+    s2_size_reg[1] <= ack_large_reg ? {2'b00, nre} : {2'b00, rsv_cnt};
+    s2_size_reg[2] <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
+    s2_size_reg[3] <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, ackl};
+    s2_ulsch_reg <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, csi2_cnt} - {2'b00, ackl};
+    s2_llr_reg[0] <= {{(TOTAL_W - 12) {1'b0}}, ack_cnt} * {{(TOTAL_W - 6) {1'b0}}, lpr_reg};
+    s2_llr_reg[1] <= {{(TOTAL_W - 12) {1'b0}}, csi1_cnt} * {{(TOTAL_W - 6) {1'b0}}, lpr_reg};
+    s2_llr_reg[2] <= {{(TOTAL_W - 12) {1'b0}}, csi2_cnt} * {{(TOTAL_W - 6) {1'b0}}, lpr_reg};
+    s2_nllr_reg <= nre * lpr_reg;
+    s2_nre_reg <= nre;
+    s2_hop_reg <= s1_word_reg[0][12];
+    s2_dmrs_reg <= s1_word_reg[0][13];
   end
 
   // Set checks, class sums and the plan write
@@ -319,50 +332,58 @@ module pud_fe_fetch (
     end
   end
 
-  wire                rsv_fail = ack_large_reg && (s2_cnt_reg[0] != 12'd0);
+  wire                   rsv_fail = ack_large_reg && (s2_cnt_reg[0] != 12'd0);
 
-  reg                 plan_fail_reg;
-  reg  [        15:0] sum_reg                                              [0:3];
-  reg  [`PUD_A_W-1:0] total_llr_reg;
+  reg                    s3_end_reg;
+  reg                    s3_axi_error_reg;
+  reg  [`PUD_SLOT_W-1:0] s3_slot_reg;
 
-  reg                 plan_fail_next;
-  reg  [        15:0] sum_next                                             [0:3];
-  reg  [`PUD_A_W-1:0] total_llr_next;
-
-  always @(*) begin
-    plan_fail_next = plan_fail_reg;
-    sum_next[0]    = sum_reg[0];
-    sum_next[1]    = sum_reg[1];
-    sum_next[2]    = sum_reg[2];
-    sum_next[3]    = sum_reg[3];
-    total_llr_next = total_llr_reg;
-    if (s2_valid_reg) begin
-      if ((|class_fail) || rsv_fail) plan_fail_next = 1'b1;
-      sum_next[0]    = sum_reg[0] + {4'd0, s2_cnt_reg[1]};
-      sum_next[1]    = sum_reg[1] + {4'd0, s2_cnt_reg[2]};
-      sum_next[2]    = sum_reg[2] + {4'd0, s2_cnt_reg[3]};
-      sum_next[3]    = sum_reg[3] + {{2{s2_ulsch_reg[13]}}, s2_ulsch_reg};
-      total_llr_next = total_llr_reg + {4'd0, s2_nllr_reg};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_end_reg <= 1'b0;
+    end else begin
+      s3_end_reg <= s2_end_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (!rst_n || s2_end_reg) begin
+    s3_axi_error_reg <= s2_axi_error_reg;
+    s3_slot_reg      <= s2_slot_reg;
+  end
+
+  // Plan sums, ready one cycle after the burst's last record
+  reg                    plan_fail_reg;
+  reg     [ TOTAL_W-1:0] class_llr_reg [0:2];
+  reg     [        15:0] ulsch_res_reg;
+  reg     [`PUD_A_W-1:0] total_llr_reg;
+  integer                class_total;
+
+  always @(posedge clk) begin
+    if (!rst_n || s3_end_reg) begin
       plan_fail_reg <= 1'b0;
-      sum_reg[0]    <= 16'd0;
-      sum_reg[1]    <= 16'd0;
-      sum_reg[2]    <= 16'd0;
-      sum_reg[3]    <= 16'd0;
+      ulsch_res_reg <= 16'd0;
       total_llr_reg <= {`PUD_A_W{1'b0}};
-    end else begin
-      plan_fail_reg <= plan_fail_next;
-      sum_reg[0]    <= sum_next[0];
-      sum_reg[1]    <= sum_next[1];
-      sum_reg[2]    <= sum_next[2];
-      sum_reg[3]    <= sum_next[3];
-      total_llr_reg <= total_llr_next;
+      for (class_total = 0; class_total < 3; class_total = class_total + 1) begin
+        class_llr_reg[class_total] <= {TOTAL_W{1'b0}};
+      end
+    end else if (s2_valid_reg) begin
+      if ((|class_fail) || rsv_fail) plan_fail_reg <= 1'b1;
+      ulsch_res_reg <= ulsch_res_reg + {{2{s2_ulsch_reg[13]}}, s2_ulsch_reg};
+      total_llr_reg <= total_llr_reg + {4'd0, s2_nllr_reg};
+      for (class_total = 0; class_total < 3; class_total = class_total + 1) begin
+        class_llr_reg[class_total] <= class_llr_reg[class_total] + s2_llr_reg[class_total];
+      end
     end
   end
+
+  // Class totals against the G fields. The UL-SCH total is what the other
+  // classes leave of the job's LLRs, so no signed product is needed per symbol.
+  wire [TOTAL_W-1:0] ack_llr_taken = ack_large_reg ? class_llr_reg[0] : {TOTAL_W{1'b0}};
+  wire [TOTAL_W-1:0] ulsch_llr = {1'b0, total_llr_reg} - class_llr_reg[1] - class_llr_reg[2] -
+      ack_llr_taken;
+  wire totals_fail = (class_llr_reg[0] != {1'b0, g_reg[0]}) ||
+      (class_llr_reg[1] != {1'b0, g_reg[1]}) || (class_llr_reg[2] != {1'b0, g_reg[2]}) ||
+      (ulsch_llr != {1'b0, g_reg[3]});
 
   reg [`PUD_SREC_W-1:0] srec;
 
@@ -387,17 +408,14 @@ module pud_fe_fetch (
   assign plan_wr_addr = {s2_slot_reg, s2_sym_reg};
   assign plan_wr_data = srec;
 
-  assign summary_valid = s2_end_reg;
-  assign summary_slot = s2_slot_reg;
-  assign summary_axi_error = s2_axi_error_reg;
-  assign summary_plan_fail = plan_fail_next;
-  assign summary_ack = sum_next[0];
-  assign summary_csi1 = sum_next[1];
-  assign summary_csi2 = sum_next[2];
-  assign summary_ulsch = sum_next[3];
-  assign summary_total_llr = total_llr_next;
+  assign summary_valid = s3_end_reg;
+  assign summary_slot = s3_slot_reg;
+  assign summary_axi_error = s3_axi_error_reg;
+  assign summary_plan_fail = plan_fail_reg || totals_fail;
+  assign summary_ulsch_res = ulsch_res_reg;
+  assign summary_total_llr = total_llr_reg;
 
   assign busy = arvalid_reg || (outstanding_reg != NO_READS) || s1_valid_reg || s1_end_reg ||
-      s2_valid_reg || s2_end_reg;
+      s2_valid_reg || s2_end_reg || s3_end_reg;
 
 endmodule

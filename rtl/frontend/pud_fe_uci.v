@@ -67,7 +67,7 @@ module pud_fe_uci (
   wire [4:0] n2 = k_log2_reg + 5'd3;
   wire [4:0] n_min12 = (n1 < n2) ? n1 : n2;
   wire [4:0] n_capped = (n_min12 > N_MAX_LOG2) ? N_MAX_LOG2 : n_min12;
-  wire [4:0] n_final = (n_capped < N_MIN_LOG2) ? N_MIN_LOG2 : n_capped;
+  wire [3:0] n_final = (n_capped < N_MIN_LOG2) ? N_MIN_LOG2[3:0] : n_capped[3:0];
 
   // Binary search for the largest T0 with T0 (T0 + 1) < 2 E, then T = T0 + 1
   wire [7:0] tri_candidate = tri_reg | (8'd1 << tri_bit_reg);
@@ -106,20 +106,24 @@ module pud_fe_uci (
         k_log2_reg <= ceil_log2({9'd0, k_reg});
       end
       ST_LENGTH: begin
-        n_reg       <= n_final[3:0];
+        n_reg       <= n_final;
         tri_reg     <= 8'd0;
         tri_bit_reg <= 3'd7;
-        if (e_reg >= (21'd1 << n_final)) begin
-          rm_type_reg <= `PUD_RM_REPEAT;
-        end else if ({9'd0, k_reg, 4'd0} <= e_reg * 25'd7) begin
-          rm_type_reg <= `PUD_RM_PUNCTURE;
-        end else begin
-          rm_type_reg <= `PUD_RM_SHORTEN;
-        end
       end
       ST_TRIANGLE: begin
         if (tri_below) tri_reg <= tri_candidate;
         tri_bit_reg <= tri_bit_reg - 3'd1;
+
+        // The type waits a cycle for N, which sits at the end of a long path
+        if (tri_bit_reg == 3'd7) begin
+          if (e_reg >= (21'd1 << n_reg)) begin
+            rm_type_reg <= `PUD_RM_REPEAT;
+          end else if ({9'd0, k_reg, 4'd0} <= e_reg * 25'd7) begin
+            rm_type_reg <= `PUD_RM_PUNCTURE;
+          end else begin
+            rm_type_reg <= `PUD_RM_SHORTEN;
+          end
+        end
       end
       default: ;
     endcase

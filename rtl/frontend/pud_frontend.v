@@ -81,7 +81,7 @@ module pud_frontend (
   localparam QUEUE_DEPTH = 4;
   localparam PLAN_DEPTH = `PUD_SLOTS * 16;
   localparam HEADER_DEPTH = `PUD_SLOTS * 8;
-  localparam SUMMARY_W = `PUD_SLOT_W + 2 + 4 * 16 + `PUD_A_W;
+  localparam SUMMARY_W = `PUD_SLOT_W + 2 + 16 + `PUD_A_W;
 
   // Slots
   reg [`PUD_SLOTS-1:0] slot_busy_reg;
@@ -125,10 +125,7 @@ module pud_frontend (
   wire [     `PUD_SLOT_W-1:0] summary_slot;
   wire                        summary_axi_error;
   wire                        summary_plan_fail;
-  wire [                15:0] summary_ack;
-  wire [                15:0] summary_csi1;
-  wire [                15:0] summary_csi2;
-  wire [                15:0] summary_ulsch;
+  wire [                15:0] summary_ulsch_res;
   wire [        `PUD_A_W-1:0] summary_total_llr;
 
   pud_fe_fetch u_fetch (
@@ -162,10 +159,7 @@ module pud_frontend (
       .summary_slot      (summary_slot),
       .summary_axi_error (summary_axi_error),
       .summary_plan_fail (summary_plan_fail),
-      .summary_ack       (summary_ack),
-      .summary_csi1      (summary_csi1),
-      .summary_csi2      (summary_csi2),
-      .summary_ulsch     (summary_ulsch),
+      .summary_ulsch_res (summary_ulsch_res),
       .summary_total_llr (summary_total_llr),
       .stray             (desc_stray),
       .axi_err_beat      (desc_axi_err)
@@ -208,10 +202,7 @@ module pud_frontend (
   wire [`PUD_SLOT_W-1:0] pending_slot;
   wire                   pending_axi_error;
   wire                   pending_plan_fail;
-  wire [           15:0] pending_ack;
-  wire [           15:0] pending_csi1;
-  wire [           15:0] pending_csi2;
-  wire [           15:0] pending_ulsch;
+  wire [           15:0] pending_ulsch_res;
   wire [   `PUD_A_W-1:0] pending_total_llr;
 
   pud_fifo #(
@@ -223,14 +214,7 @@ module pud_frontend (
       .s_valid(summary_valid),
       .s_ready(summary_ready),
       .s_data({
-        summary_slot,
-        summary_axi_error,
-        summary_plan_fail,
-        summary_ack,
-        summary_csi1,
-        summary_csi2,
-        summary_ulsch,
-        summary_total_llr
+        summary_slot, summary_axi_error, summary_plan_fail, summary_ulsch_res, summary_total_llr
       }),
       .m_valid(pending_valid),
       .m_ready(pending_ready),
@@ -238,8 +222,8 @@ module pud_frontend (
       .level(unused_pending_level)
   );
 
-  assign {pending_slot, pending_axi_error, pending_plan_fail, pending_ack, pending_csi1,
-          pending_csi2, pending_ulsch, pending_total_llr} = pending_data;
+  assign {pending_slot, pending_axi_error, pending_plan_fail, pending_ulsch_res,
+          pending_total_llr} = pending_data;
 
   // Parameter calculator
   wire                     push_valid;
@@ -270,10 +254,7 @@ module pud_frontend (
       .start_slot     (pending_slot),
       .start_axi_error(pending_axi_error),
       .start_plan_fail(pending_plan_fail),
-      .start_ack      (pending_ack),
-      .start_csi1     (pending_csi1),
-      .start_csi2     (pending_csi2),
-      .start_ulsch    (pending_ulsch),
+      .start_ulsch_res(pending_ulsch_res),
       .start_total_llr(pending_total_llr),
       .header_rd_en   (header_rd_en),
       .header_rd_addr (header_rd_addr),
