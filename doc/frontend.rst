@@ -456,11 +456,13 @@ The testbench serves the ring from a memory with random latency and gaps,
 returns one error response in three chosen descriptors, takes every record
 stream with random backpressure (including long stretches at 5 to 10 percent
 ready), toggles ENABLE and QUIESCE, injects stray beats while no fetch is
-outstanding, resets the block together with the memory while a descriptor
-streams in, and offers the next fetch in the first cycle after each reset.
+outstanding, resets the block together with the memory while descriptors
+stream in, and offers the next fetch in the first cycle after each reset.
 Every field of every record and job report is compared, and every read
 address must be ``RING_BASE + 512 RING_HEAD``. With the random latency and
-gaps several reads are outstanding most of the time, also at the reset.
+gaps several reads are outstanding most of the time (up to 16), the reset
+comes with at least three outstanding, and QUIESCE is set with four or more
+outstanding in some of its stretches.
 
 ``make test-frontend_rate`` runs the same testbench on 64 short descriptors
 (one PRB, and UCI-only jobs of one to four symbols) with three rejected

@@ -118,7 +118,7 @@ module pud_frontend_chk (
   c_four_reads :
   cover property (@(posedge clk) disable iff (!rst_n) reads_reg >= 4);
 
-  c_quiesce_with_reads :
+  c_quiesce_with_desc_reads :
   cover property (@(posedge clk) disable iff (!rst_n) quiesce && reads_reg >= 4);
 
   a_rready_out_of_reset :

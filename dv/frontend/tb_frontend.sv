@@ -268,6 +268,15 @@ module tb_frontend;
     end
   end
 
+  // Cycle watchdog, far above the longest run
+  localparam WATCHDOG_CYCLES = 2000000;
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   // Record consumers
   always @(posedge clk) begin
     integer s;
@@ -469,11 +478,12 @@ module tb_frontend;
       wait (stray_beats == 0);
       repeat (5) @(posedge clk);
 
-      // Reset, with the memory, while the next descriptor streams in
+      // Reset, with the memory, once a few reads are outstanding and the oldest streams in
       @(negedge clk);
       ring_tail = njobs[15:0];
-      wait (burst_job.size() > 0 && beat_count >= 20);
+      wait (burst_job.size() >= 3 && beat_count >= 20);
       @(negedge clk);
+      $display("reset with %0d descriptor reads outstanding", burst_job.size());
       rst_n = 1'b0;
       memory_reset = 1'b1;
       repeat (3) @(posedge clk);
