@@ -22,6 +22,14 @@ module pud_frontend_chk (
     input wire                         desc_stray,
     input wire                         summary_valid,
     input wire                         summary_ready,
+    input wire                         main_start,
+    input wire [                  4:0] main_steps,
+    input wire [                 21:0] main_dividend,
+    input wire [                 15:0] main_divisor,
+    input wire                         split_start,
+    input wire [                  4:0] split_steps,
+    input wire [                 21:0] split_dividend,
+    input wire [                 15:0] split_divisor,
     input wire                         m_ijob_valid,
     input wire                         m_ijob_ready,
     input wire [    `PUD_IJOB_W-1:0]   m_ijob_data,
@@ -115,6 +123,18 @@ module pud_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n) summary_valid |-> summary_ready)
   else $error("frontend: fetched job lost, the pending queue was full");
 
+  // Each division runs only as many steps as its quotient has bits, so the
+  // dividend bits above them must already be below the divisor
+  a_main_quotient_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      main_start |-> main_steps != 0 && (main_dividend >> main_steps) < main_divisor)
+  else $error("frontend: main division started with a quotient wider than its steps");
+
+  a_split_quotient_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      split_start |-> split_steps != 0 && (split_dividend >> split_steps) < split_divisor)
+  else $error("frontend: split division started with a quotient wider than its steps");
+
   c_four_reads :
   cover property (@(posedge clk) disable iff (!rst_n) reads_reg >= 4);
 
@@ -166,6 +186,14 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .desc_stray        (desc_stray),
     .summary_valid     (summary_valid),
     .summary_ready     (summary_ready),
+    .main_start        (u_calc.div_start_reg),
+    .main_steps        (u_calc.div_steps_reg),
+    .main_dividend     (u_calc.div_dividend_reg),
+    .main_divisor      (u_calc.div_divisor_reg),
+    .split_start       (u_calc.split_start_reg),
+    .split_steps       (u_calc.split_steps_reg),
+    .split_dividend    (u_calc.split_dividend_reg),
+    .split_divisor     (u_calc.split_divisor_reg),
     .m_ijob_valid      (m_ijob_valid),
     .m_ijob_ready      (m_ijob_ready),
     .m_ijob_data       (m_ijob_data),

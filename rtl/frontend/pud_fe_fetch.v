@@ -4,8 +4,8 @@
 // bursts return whole and in issue order and each belongs to the next slot in
 // turn. The first eight beats of a burst go to the slot's header RAM, symbol
 // records are assembled and checked in a two-stage pipeline and written to
-// the slot's plan RAM. The class totals are checked against the G fields as
-// the last symbol goes by, so each burst leaves a short summary behind.
+// the slot's plan RAM. The class totals are checked against the G fields
+// once the last symbol has gone by, so each burst leaves a short summary.
 `include "pud_defs.vh"
 
 module pud_fe_fetch (
