@@ -475,6 +475,8 @@ reports of jobs 8 and 47 and fails above 128. It then sets QUIESCE with at
 least four reads outstanding, checks that no read starts, that every
 outstanding read completes and its job is reported, and that the front end
 goes idle, and then clears QUIESCE and runs the rest of the ring.
+``make test-frontend_random`` runs the same from a random register state of
+``pud_frontend``, RAMs included.
 
 ``pud_frontend_chk`` checks the stream rules on every output, that a fetch
 starts only when it is allowed and into a free slot, that no more reads are

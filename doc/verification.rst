@@ -51,6 +51,7 @@ tests                            scope
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
+``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, FIFO full, quiesce
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
 ``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs

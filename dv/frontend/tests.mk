@@ -16,3 +16,14 @@ test-frontend_rate:
 	$(PYTHON) dv/frontend/gen_fe.py --seed $(SEED) --jobs 64 --short --out $(FE_RATE_VEC)
 	$(call sim_test,frontend_rate,dv/frontend/tb_frontend.f,tb_frontend,+vec=$(abspath $(FE_RATE_VEC)) \
 	  +rate +rate_jobs=48 +latency=400 +cycles_per_job_max=128)
+
+# The rate run from a random register state of the front end
+TESTS += frontend_random
+
+FE_RANDOM_VEC := $(BUILD_DIR)/frontend_random/vec
+
+test-frontend_random:
+	@mkdir -p $(FE_RANDOM_VEC)
+	$(PYTHON) dv/frontend/gen_fe.py --seed $(SEED) --jobs 64 --short --out $(FE_RANDOM_VEC)
+	$(call sim_test_random,frontend_random,dv/frontend/tb_frontend.f,tb_frontend,+vec=$(abspath $(FE_RANDOM_VEC)) \
+	  +rate +rate_jobs=48 +latency=400 +cycles_per_job_max=128,pud_frontend,$(SEED))
