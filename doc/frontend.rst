@@ -445,7 +445,9 @@ Verification
 ``dv/frontend/gen_fe.py``. The generator builds about 160 descriptors per
 seed: the smallest and largest lifting sizes of both graphs (BG2 cannot go
 below Zc = 3, because A = 1 already needs K' = 17), A at the CRC and
-segmentation boundaries, every rv with and without COMBINE, every QM and NL,
+segmentation boundaries, B on both sides of each Kb threshold of BG2, a
+segmented job with fewer UL-SCH REs than code blocks and one with none (E of
+0), every rv with and without COMBINE, every QM and NL,
 NREF below, at and above N, UCI payloads at every mode and segmentation
 boundary, and one descriptor for each rejection rule. Its reference
 (``dv/frontend/fe_ref.py``) is written from this chapter and 38.212, and it

@@ -192,6 +192,20 @@ def edge_descs(rng):
         tag += 1
     out.append(make_desc(rng, tag, A=0, O=[71, 20, 0], PART1=0))
     tag += 1
+    # BG2 Kb at each B threshold (192, 560, 640)
+    for a in [176, 177, 544, 545, 624, 625]:
+        out.append(make_desc(rng, tag, BG=1, A=a, RV=rng.randint(0, 3), PART1=0))
+        tag += 1
+    # Fewer UL-SCH REs than code blocks (E0 = 0), and no UL-SCH REs at all (E0 = E1 = 0)
+    for o_csi1, csi1_cnt in [(0, 0), (20, 12)]:
+        d = make_desc(rng, tag, BG=0, A=60000, NSYM=1, COMBINE=0, PART1=0, O=[0, o_csi1, 0])
+        s0 = d["SYM"][0]
+        s0.update(NRE=12 if csi1_cnt else 6, RSV_CNT=0, ACK_CNT=0, CSI1_CNT=csi1_cnt, CSI1_D=1,
+                  CSI2_CNT=0)
+        t = totals(d["SYM"], 1, 0, d["NL"] * d["QM"])
+        d["G"], d["G_ULSCH"] = t[:3], t[3]
+        out.append(d)
+        tag += 1
     out.append(make_desc(rng, tag, A=5000, O=[2, 30, 40], PART1=1))
     tag += 1
     return out
