@@ -3,8 +3,8 @@ Job front end
 
 ``pud_frontend`` reads descriptors off the ring, checks them, derives every
 code parameter of the job and hands each consumer its records in ring order.
-A fetch is one 64-beat burst, and there is one fetch outstanding for every
-job slot that is free and every descriptor that the ring holds, up to 16.
+A fetch is one 64-beat burst. Up to 16 fetches can be outstanding, one for
+every free job slot, as long as the ring holds descriptors.
 While the bursts stream in, the header words of each descriptor go to a
 per-slot header RAM and its symbol records are checked and written to a
 per-slot plan RAM. A calculator then takes the fetched jobs one by one in
@@ -73,7 +73,7 @@ fetches are not affected.
 The header words (beats 0 to 7) are written to the header RAM at
 ``8 slot + beat``, 128 words of 64 bits, and the symbol records to the plan
 RAM at ``16 slot + symbol``. The class totals are compared with the G fields
-in the cycle after the burst's last record, and a summary of 43 bits (the
+once the burst has ended, and a summary of 43 bits (the
 slot, the AXI error flag, the outcome of the plan checks, the UL-SCH RE sum
 and TOTAL_LLR) enters a pending queue of 16 entries. An entry stands for a
 busy slot, so the queue can never overflow.
@@ -282,7 +282,7 @@ Calculator
 ----------
 
 The calculator pops the oldest pending summary, reads the job's eight header
-beats from the header RAM and works through the rules below in a fixed
+beats from the header RAM and works through the rules above in a fixed
 order. It has two restoring dividers that produce one quotient bit per cycle,
 and each division runs only as many steps as its quotient can have bits:
 
