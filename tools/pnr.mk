@@ -5,7 +5,7 @@ PNR_CONFIG := $(CURDIR)/syn/config.mk
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_CELL_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
-PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeregfile_128x64.lib fakeram7_256x256.lib fakeram7_64x256.lib)
+PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib fakeram7_256x256.lib fakeram7_64x256.lib)
 PNR_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 PNR_EQ_BUDGET ?= 3600
 pnr_comma := ,

@@ -9,7 +9,7 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_
                SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
   read_liberty $platform/lib/NLDM/asap7sc7p5t_$group
 }
-foreach macro {fakeregfile_128x64 fakeram7_256x256 fakeram7_64x256} {
+foreach macro {fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
