@@ -12,7 +12,7 @@ export SDC_FILE = $(PNR_SYN_DIR)/constraint.sdc
 export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timing.sdc
 
 # Memory macros
-PNR_MACROS = fakeregfile_128x64 fakeram7_256x256 fakeram7_64x256
+PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256 fakeram7_64x256
 export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

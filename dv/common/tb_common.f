@@ -6,6 +6,8 @@
 ../models/fakeregfile_128x64.v
 ../models/fakeram7_64x256.v
 ../models/fakeram7_256x256.v
+../models/fakeregfile_32x46.v
+../models/fakeregfile_64x64.v
 ../checkers/pud_stream_chk.sv
 ../checkers/pud_fifo_chk.sv
 ../checkers/pud_common_bind.sv

@@ -67,6 +67,8 @@ module tb_common;
   reg  [           8:0] ram_rd_addr;
   wire [ BIG_WIDTH-1:0] big_rd_data;
   wire [     WIDTH-1:0] small_rd_data;
+  wire [     WIDTH-1:0] small_macro_rd_data;
+  wire [           16:0] bank_macro_rd_data;
   reg                   sp_en;
   reg                   sp_wr_en;
   reg  [           8:0] sp_addr;
@@ -74,6 +76,8 @@ module tb_common;
   wire [ BIG_WIDTH-1:0] sp_shallow_rd_data;
   wire [           5:0] small_wr_addr = ram_wr_addr % SMALL_DEPTH;
   wire [           5:0] small_rd_addr = ram_rd_addr % SMALL_DEPTH;
+  wire [           4:0] bank_wr_addr = ram_wr_addr[4:0];
+  wire [           4:0] bank_rd_addr = ram_rd_addr[4:0];
 
   pud_ram_1r1w #(
       .DEPTH(BIG_DEPTH),
@@ -99,6 +103,35 @@ module tb_common;
       .rd_en  (ram_rd_en),
       .rd_addr(small_rd_addr),
       .rd_data(small_rd_data)
+  );
+
+  // Small arrays placed as macros on request
+  pud_ram_1r1w #(
+      .DEPTH(SMALL_DEPTH),
+      .WIDTH(WIDTH),
+      .MACRO(1)
+  ) u_ram_small_macro (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(small_wr_addr),
+      .wr_data(ram_wr_data[WIDTH-1:0]),
+      .rd_en  (ram_rd_en),
+      .rd_addr(small_rd_addr),
+      .rd_data(small_macro_rd_data)
+  );
+
+  pud_ram_1r1w #(
+      .DEPTH(32),
+      .WIDTH(17),
+      .MACRO(1)
+  ) u_ram_bank_macro (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(bank_wr_addr),
+      .wr_data(ram_wr_data[16:0]),
+      .rd_en  (ram_rd_en),
+      .rd_addr(bank_rd_addr),
+      .rd_data(bank_macro_rd_data)
   );
 
   pud_ram_1rw #(
@@ -130,6 +163,8 @@ module tb_common;
   logic [WIDTH-1:0] skid_ref[$];
   logic [BIG_WIDTH-1:0] big_ref[0:BIG_DEPTH-1];
   logic [WIDTH-1:0] small_ref[0:SMALL_DEPTH-1];
+  logic [16:0] bank_ref[0:31];
+  logic [16:0] bank_expect;
   logic [BIG_WIDTH-1:0] sp_big_ref[0:BIG_DEPTH-1];
   logic [BIG_WIDTH-1:0] sp_shallow_ref[0:SMALL_DEPTH+19];
   logic [BIG_WIDTH-1:0] big_expect;
@@ -174,6 +209,7 @@ module tb_common;
       sp_big_ref[i] = 'x;
     end
     for (int i = 0; i < SMALL_DEPTH; i++) small_ref[i] = 'x;
+    for (int i = 0; i < 32; i++) bank_ref[i] = 'x;
     for (int i = 0; i < SMALL_DEPTH + 20; i++) sp_shallow_ref[i] = 'x;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -220,7 +256,11 @@ module tb_common;
 
       // RAM reads compare one cycle after the request
       if (big_check) check(big_rd_data === big_expect, "1r1w macro read");
-      if (small_check) check(small_rd_data === small_expect, "1r1w flop read");
+      if (small_check) begin
+        check(small_rd_data === small_expect, "1r1w flop read");
+        check(small_macro_rd_data === small_expect, "1r1w small 64x64 macro read");
+        check(bank_macro_rd_data === bank_expect, "1r1w small 32x46 macro read");
+      end
       if (sp_check) begin
         check(sp_big_rd_data === sp_big_expect, "1rw macro read");
         check(sp_shallow_rd_data === sp_shallow_expect, "1rw shallow macro read");
@@ -241,10 +281,12 @@ module tb_common;
       if (ram_rd_en) begin
         big_expect   <= big_ref[ram_rd_addr];
         small_expect <= small_ref[small_rd_addr];
+        bank_expect  <= bank_ref[bank_rd_addr];
       end
       if (ram_wr_en) begin
         big_ref[ram_wr_addr] = ram_wr_data;
         small_ref[small_wr_addr] = ram_wr_data[WIDTH-1:0];
+        bank_ref[bank_wr_addr] = ram_wr_data[16:0];
       end
       sp_check <= sp_en && !sp_wr_en;
       if (sp_en && !sp_wr_en) begin

@@ -3,10 +3,12 @@
 // Reads return data one cycle after rd_en and hold it until the next read.
 // A read of the address written in the same cycle returns the old word.
 // Arrays over 4096 bits are tiled onto 128x64 register-file macros, smaller
-// ones are flops.
+// ones are flops. MACRO = 1 places a register-file macro for a smaller array
+// too, 32x46 up to 32 words deep and 64x64 above.
 module pud_ram_1r1w #(
     parameter DEPTH = 64,
     parameter WIDTH = 32,
+    parameter MACRO = 0,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
@@ -18,10 +20,12 @@ module pud_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
-  localparam USE_MACRO = (DEPTH * WIDTH > 4096);
-  localparam TILE_DEPTH = 128;
-  localparam TILE_ADDR_W = 7;
-  localparam TILE_WIDTH = 64;
+  localparam BIG = (DEPTH * WIDTH > 4096);
+  localparam USE_MACRO = BIG || (MACRO != 0);
+  localparam TILE_KIND = BIG ? 2 : (DEPTH <= 32) ? 0 : 1;
+  localparam TILE_DEPTH = (TILE_KIND == 0) ? 32 : (TILE_KIND == 1) ? 64 : 128;
+  localparam TILE_ADDR_W = (TILE_KIND == 0) ? 5 : (TILE_KIND == 1) ? 6 : 7;
+  localparam TILE_WIDTH = (TILE_KIND == 0) ? 46 : 64;
   localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam PAD_W = COLS * TILE_WIDTH;
@@ -68,17 +72,43 @@ module pud_ram_1r1w #(
       genvar col;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          fakeregfile_128x64 u_tile (
-              .rclk     (clk),
-              .wclk     (clk),
-              .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (wr_en && (wr_row == row)),
-              .ren_in   (rd_en && (rd_row == row)),
-              .raddr_in (rd_tile_addr),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
+          if (TILE_KIND == 2) begin : g_deep
+            fakeregfile_128x64 u_tile (
+                .rclk     (clk),
+                .wclk     (clk),
+                .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wen_in   (wr_en && (wr_row == row)),
+                .ren_in   (rd_en && (rd_row == row)),
+                .raddr_in (rd_tile_addr),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end else if (TILE_KIND == 1) begin : g_mid
+            fakeregfile_64x64 u_tile (
+                .rclk     (clk),
+                .wclk     (clk),
+                .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wen_in   (wr_en && (wr_row == row)),
+                .ren_in   (rd_en && (rd_row == row)),
+                .raddr_in (rd_tile_addr),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end else begin : g_shallow
+            fakeregfile_32x46 u_tile (
+                .rclk     (clk),
+                .wclk     (clk),
+                .rdata_out(row_data[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wen_in   (wr_en && (wr_row == row)),
+                .ren_in   (rd_en && (rd_row == row)),
+                .raddr_in (rd_tile_addr),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end
         end
       end
 

@@ -1,0 +1,24 @@
+// Simulation model of the 64x64 register-file macro: old data on a same-address read
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    output reg  [63:0] rdata_out,
+    input  wire        wen_in,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem[0:63];
+
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+endmodule
