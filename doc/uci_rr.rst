@@ -198,7 +198,7 @@ job queue              two job records
 fold path              position tables, a two-stage adder, 32 accumulators of 29 bits, two result entries
 triangle ingest        splits each group into chunks of at most four columns and writes them
 staging buffer         64 banks of 64 x 8 bits, two buffers of 16 triangle columns
-flush                  reads up to two complete rows of a 16-column group per cycle
+flush                  picks up to two complete rows of a 16-column group per cycle and reads them a cycle later
 accumulate             bit selection, deinterleave and a read-modify-write, in four stages
 segment buffer         two buffers, each two copies of 32 banks of 32 x 17 bits
 readout                one address of both copies per cycle, then sum, saturate and undo the skew in two stages
@@ -207,8 +207,32 @@ beat queue             five beats, credited by the readout
 output slice           register slice in front of ``m_axis``, where quiesce is applied
 =====================  ====================================================================
 
-Every bank is a ``pud_ram_1r1w``. Because each bank is small, all of them are
-built from flops.
+Memories
+~~~~~~~~
+
+Every bank is a ``pud_ram_1r1w`` with ``MACRO`` set, so each one is a
+register-file macro of the PDK although it is below the wrapper's size
+threshold. The wrapper takes the smallest macro that holds the bank's depth.
+
+==============  =========  ============  ======================  ============
+memory          instances  words x bits  macro                   bits used
+==============  =========  ============  ======================  ============
+staging bank    64         64 x 8        ``fakeregfile_64x64``   8 of 64
+segment bank    128        32 x 17       ``fakeregfile_32x46``   17 of 46
+==============  =========  ============  ======================  ============
+
+We keep one macro per bank because neither buffer can merge banks into a
+wider word. The staging buffer is written down columns and read along rows,
+and the segment buffer scatters every lane of a run to its own bank and
+address, so in both a bank needs an address of its own on one side. The two
+segment buffers cannot share a macro either, because the accumulation reads
+one of them while the readout reads the other, and a macro has a single read
+port. The same holds for the two copies, which are both written in one cycle.
+
+Control and pipeline state stays in flops. Its largest parts are the lane and
+bank routing of the staging writes and of the segment accumulation, the
+forwarding registers of the read-modify-write, the five-beat output queue
+and the fold accumulators.
 
 Fold path
 ~~~~~~~~~
@@ -255,12 +279,20 @@ at a group boundary when the other buffer is still being flushed.
 
 A row is complete once its last LLR in the group has been written. Rows
 complete from the bottom of the triangle upwards, so the flush walks the rows
-of a group from the highest down to row 0. It reads two rows per cycle when
+of a group from the highest down to row 0. It takes two rows per cycle when
 both are complete and one when only the higher is. For every group a
-descriptor (buffer, group, top row and ``S_top + 16 g``) is prepared while the
-group's first columns are written, and the flush compares each row's last
-column with the write position of the ingest, which is delayed to match the
-bank write. A buffer is free again when row 0 of its group has been read.
+descriptor (buffer, group, top row, ``S_top + 16 g`` and the last columns of
+the top two rows) is prepared while the group's first columns are written.
+The flush keeps the next two rows and their last columns in registers and
+compares them with the write position of the ingest, which is delayed to
+match the bank write, so the decision starts from registers.
+
+The banks are read a cycle after the decision, from four address and enable
+registers, one per bank phase (bank index less column, modulo 4). Row ``i``
+uses only the banks of phase ``i mod 4``, so each register drives 16 macros
+and none of them loads the decision logic. A buffer is free again when row 0
+of its group has been taken. Its read still comes first, because the next
+group's first write reaches the banks two cycles after the release.
 
 Segment buffer
 ~~~~~~~~~~~~~~
@@ -282,6 +314,11 @@ We picked H so that any 16 consecutive y (modulo N) land in 16 different
 banks for every N from 32 to 1024. Without it, N = 128 and N = 256 map two
 neighbouring sub-blocks onto the same banks. Because the readout always takes
 a whole address, the skew costs only a rotation by 16 there.
+
+The segment fields that bit selection and the deinterleave need (N, the
+puncturing offset, the block size) are registered from the head of the
+segment queue. The head changes only when a segment ends, and the first run
+of the next segment reaches stage 1 at least two cycles after that.
 
 Each entry holds a 16-bit exact sum (at most 256 LLRs fold onto one value,
 since E <= 8192 and N >= 32) and a touched bit. Bit selection of each run's
@@ -319,15 +356,16 @@ job's last group on ``s_llr`` to the transfer of the last ``tlast``, with
 case                                                        cycles
 ==========================================================  ======
 SMALL or RM                                                 7
-polar, N = 1024, E = 2016 (T = 63, the dense case)          53
-polar, N = 1024, E = 1104 (T = 47, T mod 16 = 15)           53
-polar, N = 1024, E = 8192 (T = 128)                         53
-polar, N = 1024, worst over every T from 16 to 128          55
+polar, N = 1024, E = 2016 (T = 63, the dense case)          54
+polar, N = 1024, E = 1104 (T = 47, T mod 16 = 15)           54
+polar, N = 1024, E = 8192 (T = 128)                         54
+polar, N = 1024, worst over every T from 16 to 128          56
 ==========================================================  ======
 
-With the 6 cycles in front, the worst case is 61 cycles. For N = 1024 the
-polar path needs 46 cycles once the last row is flushed: 1 in the input
-slice, 1 for the chunk, 1 for the staging write, 1 for the staging read, 5 to
+With the 6 cycles in front, the worst case is 62 cycles. For N = 1024 the
+polar path needs 47 cycles once the last row is flushed: 1 in the input
+slice, 1 for the chunk, 1 for the staging write, 1 to pick the rows, 1 for
+the staging read, 5 to
 accumulate and hand the buffer over, 32 readout cycles, 4 to sum, saturate
 and queue the beat, and 1 in the output slice. The other 7 to 9 cycles are
 the flush of the rows that are still open when the last group arrives: the

@@ -3,6 +3,8 @@
 ../../rtl/common/pud_skid.v
 ../../rtl/common/pud_ram_1r1w.v
 ../models/fakeregfile_128x64.v
+../models/fakeregfile_32x46.v
+../models/fakeregfile_64x64.v
 ../../rtl/uci_rr/pud_uci_rr_sum.v
 ../../rtl/uci_rr/pud_uci_rr_fold.v
 ../../rtl/uci_rr/pud_uci_rr_tri.v

@@ -40,10 +40,11 @@ module pud_uci_rr_flush (
 );
 
   localparam BANKS = 64;
-  localparam DESC_W = 1 + 3 + 8 + 8 + 8 + 1 + 8 + 14;
+  localparam DESC_W = 1 + 3 + 8 + 8 + 8 + 1 + 8 + 14 + 8 + 8;
 
-  // Group descriptors: top row and its e index are prepared while the first
-  // columns of the group are written
+  // Group descriptors: the top row, its e index and the last columns of the
+  // top two rows are prepared while the first columns of the group are
+  // written
   reg               desc0_valid_reg;
   reg               desc0_buf_reg;
   reg  [       2:0] desc0_group_reg;
@@ -60,6 +61,19 @@ module pud_uci_rr_flush (
   reg               desc2_valid_reg;
   reg  [DESC_W-1:0] desc2_data_reg;
 
+  function [7:0] row_end;
+    input [7:0] row;
+    input [7:0] t;
+    input [7:0] ie;
+    input [7:0] ce;
+    input [7:0] last;
+    reg [7:0] end_col;
+    begin
+      end_col = (row == ie) ? ce : t - 8'd1 - row;
+      row_end = (end_col < last) ? end_col : last;
+    end
+  endfunction
+
   wire [       7:0] group_first = {1'b0, desc0_group_reg, 4'd0};
   wire [       7:0] top_full = desc0_t_reg - 8'd1 - group_first;
   wire [       7:0] top_short = (top_full < desc0_ie_reg - 8'd1) ? top_full : desc0_ie_reg - 8'd1;
@@ -72,6 +86,13 @@ module pud_uci_rr_flush (
   // verilator lint_on UNUSEDSIGNAL
   wire [      13:0] top_e = top_product[14:1] + {7'd0, desc1_group_reg, 4'd0};
   wire              desc1_last = (desc1_group_reg == last_col[6:4]);
+  wire [       7:0] desc1_group_last = {1'b0, desc1_group_reg, 4'hf};
+  wire [       7:0] top_end = row_end(
+      desc1_top_reg, desc1_t_reg, desc1_ie_reg, desc1_ce_reg, desc1_group_last
+  );
+  wire [       7:0] below_end = row_end(
+      desc1_top_reg - 8'd1, desc1_t_reg, desc1_ie_reg, desc1_ce_reg, desc1_group_last
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -105,7 +126,9 @@ module pud_uci_rr_flush (
       desc1_ce_reg,
       desc1_last,
       desc1_top_reg,
-      top_e
+      top_e,
+      top_end,
+      below_end
     };
   end
 
@@ -123,6 +146,7 @@ module pud_uci_rr_flush (
   // verilator lint_off UNUSEDSIGNAL
   wire              desc_ready = !next_valid_reg;
   // verilator lint_on UNUSEDSIGNAL
+  wire [DESC_W-1:0] load_data = next_valid_reg ? next_reg : desc2_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +164,7 @@ module pud_uci_rr_flush (
 
   always @(posedge clk) begin
     if (desc_pop || !head_valid_reg) begin
-      head_reg <= next_valid_reg ? next_reg : desc2_data_reg;
+      head_reg <= load_data;
       if (next_valid_reg && desc2_valid_reg) next_reg <= desc2_data_reg;
     end else if (desc2_valid_reg) begin
       next_reg <= desc2_data_reg;
@@ -153,33 +177,29 @@ module pud_uci_rr_flush (
   wire [ 7:0] fl_t = desc_data[DESC_W-5-:8];
   wire [ 7:0] fl_ie = desc_data[DESC_W-13-:8];
   wire [ 7:0] fl_ce = desc_data[DESC_W-21-:8];
-  wire        fl_last = desc_data[22];
-  wire [ 7:0] fl_top = desc_data[21:14];
-  wire [13:0] fl_top_e = desc_data[13:0];
+  wire        fl_last = desc_data[38];
+  // verilator lint_off UNUSEDSIGNAL
+  // The top row and its last columns reach the flush through the row registers
+  wire [ 7:0] fl_top = desc_data[37:30];
+  // verilator lint_on UNUSEDSIGNAL
+  wire [13:0] fl_top_e = desc_data[29:16];
 
   reg         fl_loaded_reg;
-  reg  [ 7:0] fl_row_reg;
   reg  [13:0] fl_e_reg;
   reg         end_pending_reg;
 
-  wire [ 7:0] row_a = fl_loaded_reg ? fl_row_reg : fl_top;
+  // Row registers: rows a and b of the next flush and their last columns in
+  // the group, so the flush decision starts from registers
+  reg  [ 7:0] row_a_reg;
+  reg  [ 7:0] end_a_reg;
+  reg  [ 7:0] end_b_reg;
+
+  wire [ 7:0] row_a = row_a_reg;
   wire [13:0] e_a = fl_loaded_reg ? fl_e_reg : fl_top_e;
   wire [ 7:0] row_b = row_a - 8'd1;
   wire [13:0] e_b = e_a - {6'd0, fl_t - row_a + 8'd1};
   wire [ 7:0] group_last = {1'b0, fl_group, 4'hf};
 
-  function [7:0] row_end;
-    input [7:0] row;
-    input [7:0] t;
-    input [7:0] ie;
-    input [7:0] ce;
-    input [7:0] last;
-    reg [7:0] end_col;
-    begin
-      end_col = (row == ie) ? ce : t - 8'd1 - row;
-      row_end = (end_col < last) ? end_col : last;
-    end
-  endfunction
 
   function row_complete;
     input [7:0] row;
@@ -194,8 +214,8 @@ module pud_uci_rr_flush (
     end
   endfunction
 
-  wire [7:0] end_a = row_end(row_a, fl_t, fl_ie, fl_ce, group_last);
-  wire [7:0] end_b = row_end(row_b, fl_t, fl_ie, fl_ce, group_last);
+  wire [7:0] end_a = end_a_reg;
+  wire [7:0] end_b = end_b_reg;
   wire pos_here = pos_valid && (pos_buf == fl_buf);
   wire done_a = row_complete(row_a, end_a, closed[fl_buf], pos_here, pos_col, pos_row);
   wire done_b = row_complete(row_b, end_b, closed[fl_buf], pos_here, pos_col, pos_row);
@@ -220,34 +240,80 @@ module pud_uci_rr_flush (
   end
 
   always @(posedge clk) begin
-    if (flush_b) begin
-      fl_row_reg <= row_b - 8'd1;
-      fl_e_reg   <= e_b - {6'd0, fl_t - row_b + 8'd1};
+    if (flush_b) fl_e_reg <= e_b - {6'd0, fl_t - row_b + 8'd1};
+    else if (flush_a) fl_e_reg <= e_b;
+  end
+
+  // Next rows: the top of the group that loads into the head, or two or one
+  // rows down, with the last columns formed beside the decision
+  wire [7:0] end_down2 = row_end(row_a - 8'd2, fl_t, fl_ie, fl_ce, group_last);
+  wire [7:0] end_down3 = row_end(row_a - 8'd3, fl_t, fl_ie, fl_ce, group_last);
+
+  always @(posedge clk) begin
+    if (desc_pop || !head_valid_reg) begin
+      row_a_reg <= load_data[37:30];
+      end_a_reg <= load_data[15:8];
+      end_b_reg <= load_data[7:0];
+    end else if (flush_b) begin
+      row_a_reg <= row_a - 8'd2;
+      end_a_reg <= end_down2;
+      end_b_reg <= end_down3;
     end else if (flush_a) begin
-      fl_row_reg <= row_b;
-      fl_e_reg   <= e_b;
+      row_a_reg <= row_b;
+      end_a_reg <= end_b_reg;
+      end_b_reg <= end_down2;
     end
   end
 
-  // Staging reads: row a takes the banks whose index matches its row modulo 4
-  reg [1:0] bank_phase;
+  // Staging reads go out a cycle after the decision, from registers of
+  // their own, so the macro pins do not load the decision logic. Row a takes
+  // the banks whose phase (bank index less column, modulo 4) is its row
+  // modulo 4, and row b the phase below.
+  reg [3:0] read_en_reg;
+  reg [5:0] read_addr_reg[0:3];
+  integer phase;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_en_reg <= 4'd0;
+    end else begin
+      for (phase = 0; phase < 4; phase = phase + 1) begin
+        read_en_reg[phase] <= (flush_a && row_a[1:0] == phase[1:0]) ||
+            (flush_b && row_b[1:0] == phase[1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (phase = 0; phase < 4; phase = phase + 1) begin
+      read_addr_reg[phase] <= (row_a[1:0] == phase[1:0]) ? {fl_buf, row_a[6:2]} :
+          {fl_buf, row_b[6:2]};
+    end
+  end
+
+  reg [1:0] bank_phase;
   integer bank;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_phase = bank[1:0] - bank[5:4];
-      bank_rd_en[bank] = flush_a;
-      bank_rd_addr[bank*6+:6] = (bank_phase == row_a[1:0]) ? {fl_buf, row_a[6:2]} :
-          {fl_buf, row_b[6:2]};
+      bank_rd_en[bank] = read_en_reg[bank_phase];
+      bank_rd_addr[bank*6+:6] = read_addr_reg[bank_phase];
     end
   end
 
-  // Run metadata, aligned with the read data
+  // Run metadata, one stage with the read command and one with the data
+  reg        cmd_a_valid_reg;
+  reg        cmd_b_valid_reg;
+  reg [ 3:0] cmd_a_row_reg;
+  reg [13:0] cmd_a_e_reg;
+  reg [13:0] cmd_b_e_reg;
+  reg [ 4:0] cmd_a_n_reg;
+  reg [ 4:0] cmd_b_n_reg;
+  reg        cmd_end_reg;
   reg        run_a_valid_reg;
   reg        run_b_valid_reg;
   reg [ 3:0] run_a_row_reg;
-  reg [ 3:0] run_b_row_reg;
   reg [13:0] run_a_e_reg;
   reg [13:0] run_b_e_reg;
   reg [ 4:0] run_a_n_reg;
@@ -256,23 +322,33 @@ module pud_uci_rr_flush (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      cmd_a_valid_reg <= 1'b0;
+      cmd_b_valid_reg <= 1'b0;
+      cmd_end_reg <= 1'b0;
       run_a_valid_reg <= 1'b0;
       run_b_valid_reg <= 1'b0;
       run_end_reg <= 1'b0;
     end else begin
-      run_a_valid_reg <= flush_a;
-      run_b_valid_reg <= flush_b;
-      run_end_reg <= group_done && fl_last;
+      cmd_a_valid_reg <= flush_a;
+      cmd_b_valid_reg <= flush_b;
+      cmd_end_reg <= group_done && fl_last;
+      run_a_valid_reg <= cmd_a_valid_reg;
+      run_b_valid_reg <= cmd_b_valid_reg;
+      run_end_reg <= cmd_end_reg;
     end
   end
 
   always @(posedge clk) begin
-    run_a_row_reg <= row_a[3:0];
-    run_b_row_reg <= row_b[3:0];
-    run_a_e_reg   <= e_a;
-    run_b_e_reg   <= e_b;
-    run_a_n_reg   <= end_a[4:0] - {fl_group[0], 4'd0} + 5'd1;
-    run_b_n_reg   <= end_b[4:0] - {fl_group[0], 4'd0} + 5'd1;
+    cmd_a_row_reg <= row_a[3:0];
+    cmd_a_e_reg   <= e_a;
+    cmd_b_e_reg   <= e_b;
+    cmd_a_n_reg   <= end_a[4:0] - {fl_group[0], 4'd0} + 5'd1;
+    cmd_b_n_reg   <= end_b[4:0] - {fl_group[0], 4'd0} + 5'd1;
+    run_a_row_reg <= cmd_a_row_reg;
+    run_a_e_reg   <= cmd_a_e_reg;
+    run_b_e_reg   <= cmd_b_e_reg;
+    run_a_n_reg   <= cmd_a_n_reg;
+    run_b_n_reg   <= cmd_b_n_reg;
   end
 
   // Column k of a row sits in bank (k mod 4, (row + k) mod 16)
@@ -285,7 +361,7 @@ module pud_uci_rr_flush (
     for (column = 0; column < 16; column = column + 1) begin
       bank_low = run_a_row_reg + column[3:0];
       values_a[column*8+:8] = bank_rd_data[{column[1:0], bank_low}*8+:8];
-      bank_low = run_b_row_reg + column[3:0];
+      bank_low = run_a_row_reg + column[3:0] - 4'd1;
       values_b[column*8+:8] = bank_rd_data[{column[1:0], bank_low}*8+:8];
     end
   end
@@ -299,6 +375,6 @@ module pud_uci_rr_flush (
   assign run_seg_end = run_end_reg;
 
   assign busy = desc_valid || desc0_valid_reg || desc1_valid_reg || desc2_valid_reg ||
-      run_a_valid_reg || end_pending_reg;
+      cmd_a_valid_reg || run_a_valid_reg || end_pending_reg;
 
 endmodule

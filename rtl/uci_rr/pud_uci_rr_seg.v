@@ -86,10 +86,31 @@ module pud_uci_rr_seg (
     end
   endfunction
 
-  // Current segment
-  wire [ 3:0] seg_nlog2 = s_seg_data[39:36];
-  wire [13:0] seg_e = s_seg_data[35:22];
-  wire [ 1:0] seg_rm_type = s_seg_data[21:20];
+  // Current segment. Its fields are registered from the head of the record
+  // queue to keep the queue's read multiplexer off the lane mapping. The
+  // head changes only when a segment ends, and the first run of the next one
+  // reaches stage 1 several cycles later.
+  reg  [ 3:0] seg_nlog2;
+  reg  [ 1:0] seg_rm_type;
+  reg  [ 9:0] n_mask;
+  reg  [ 9:0] puncture_shift;
+  reg  [ 2:0] block_log;
+  wire [ 3:0] head_nlog2 = s_seg_data[39:36];
+  wire [13:0] head_e = s_seg_data[35:22];
+  wire [10:0] head_n = 11'd1 << head_nlog2;
+  // verilator lint_off UNUSEDSIGNAL
+  // Puncturing has E < N <= 1024, and N is 32 or more
+  wire [13:0] head_shift = {3'd0, head_n} - head_e;
+  wire [ 3:0] head_block = head_nlog2 - 4'd5;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    seg_nlog2 <= head_nlog2;
+    seg_rm_type <= s_seg_data[21:20];
+    n_mask <= head_n[9:0] - 10'd1;
+    puncture_shift <= head_shift[9:0];
+    block_log <= head_block[2:0];
+  end
 
   reg         init_reg;
   reg  [ 4:0] init_addr_reg;
@@ -122,14 +143,6 @@ module pud_uci_rr_seg (
   end
 
   // Bit selection of the first index of each run
-  wire [10:0] n_size = 11'd1 << seg_nlog2;
-  wire [9:0] n_mask = n_size[9:0] - 10'd1;
-  // verilator lint_off UNUSEDSIGNAL
-  // Puncturing has E < N <= 1024, and every y index is below N
-  wire [13:0] puncture_shift = {3'd0, n_size} - seg_e;
-  wire [3:0] block_shift = seg_nlog2 - 4'd5;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [2:0] block_log = block_shift[2:0];
   reg [9:0] y_first[0:1];
   integer copy;
   integer lane;
@@ -138,7 +151,7 @@ module pud_uci_rr_seg (
     for (copy = 0; copy < 2; copy = copy + 1) begin
       case (seg_rm_type)
         `PUD_RM_REPEAT: y_first[copy] = st1_e_reg[copy*14+:10] & n_mask;
-        `PUD_RM_PUNCTURE: y_first[copy] = st1_e_reg[copy*14+:10] + puncture_shift[9:0];
+        `PUD_RM_PUNCTURE: y_first[copy] = st1_e_reg[copy*14+:10] + puncture_shift;
         default: y_first[copy] = st1_e_reg[copy*14+:10];
       endcase
     end
@@ -538,7 +551,8 @@ module pud_uci_rr_seg (
 
           pud_ram_1r1w #(
               .DEPTH(BANKS),
-              .WIDTH(ENTRY_W)
+              .WIDTH(ENTRY_W),
+              .MACRO(1)
           ) u_ram (
               .clk(clk),
               .wr_en(init_reg || rd_here || wr_acc),

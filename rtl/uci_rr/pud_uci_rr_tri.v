@@ -576,7 +576,8 @@ module pud_uci_rr_tri #(
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin : g_bank
       pud_ram_1r1w #(
           .DEPTH(BANK_DEPTH),
-          .WIDTH(`PUD_LLR_W)
+          .WIDTH(`PUD_LLR_W),
+          .MACRO(1)
       ) u_bank (
           .clk    (clk),
           .wr_en  (bank_wr_en[bank_index]),
