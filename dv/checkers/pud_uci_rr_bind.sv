@@ -88,7 +88,16 @@ bind pud_uci_rr_flush pud_uci_rr_flush_chk u_flush_chk (
     .flush_a   (flush_a),
     .flush_b   (flush_b),
     .group_done(group_done),
-    .top_row   (fl_top)
+    .top_row   (fl_top),
+    .head_valid(head_valid_reg),
+    .loaded    (fl_loaded_reg),
+    .group     (fl_group),
+    .t         (fl_t),
+    .ie        (fl_ie),
+    .ce        (fl_ce),
+    .row_a     (row_a_reg),
+    .end_a     (end_a_reg),
+    .end_b     (end_b_reg)
 );
 
 bind pud_uci_rr_seg pud_uci_rr_seg_chk u_seg_chk (
@@ -101,8 +110,16 @@ bind pud_uci_rr_seg pud_uci_rr_seg_chk u_seg_chk (
     .full       (full_reg),
     .seg_finish (seg_finish),
     .readq_ready(rdq_ready),
-    .beat_push  (rd2_valid_reg),
-    .beat_ready (beat_ready)
+    .beat_push     (rd2_valid_reg),
+    .beat_ready    (beat_ready),
+    .runs_in       (st1_valid_reg != 2'b00 || sty_valid_reg != 2'b00),
+    .seg_valid     (s_seg_valid),
+    .seg_data      (s_seg_data),
+    .nlog2         (seg_nlog2),
+    .rm_type       (seg_rm_type),
+    .n_mask        (n_mask),
+    .puncture_shift(puncture_shift),
+    .block_log     (block_log)
 );
 
 bind pud_uci_rr_fold pud_uci_rr_fold_chk u_fold_chk (

@@ -204,8 +204,39 @@ module pud_uci_rr_flush_chk (
     input wire       flush_a,
     input wire       flush_b,
     input wire       group_done,
-    input wire [7:0] top_row
+    input wire [7:0] top_row,
+    input wire       head_valid,
+    input wire       loaded,
+    input wire [2:0] group,
+    input wire [7:0] t,
+    input wire [7:0] ie,
+    input wire [7:0] ce,
+    input wire [7:0] row_a,
+    input wire [7:0] end_a,
+    input wire [7:0] end_b
 );
+
+  // Last column of a row inside the group, from the triangle shape. Every
+  // input is an argument, so the property samples all of them.
+  function automatic [7:0] last_column(input [7:0] row, input [7:0] side, input [7:0] last_row,
+                                       input [7:0] last_row_end, input [2:0] group_index);
+    int full_end;
+    int group_end;
+    full_end  = (row == last_row) ? int'(last_row_end) : int'(side) - 1 - int'(row);
+    group_end = int'(group_index) * 16 + 15;
+    last_column = (full_end < group_end) ? full_end[7:0] : group_end[7:0];
+  endfunction
+
+  // The row registers hold what the flush would otherwise compute
+  a_row_top :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && !loaded |-> row_a == top_row)
+  else $error("uci_rr: flush row %0d before the group's top row %0d", row_a, top_row);
+
+  a_row_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> end_a == last_column(row_a, t, ie, ce, group) &&
+          (row_a == 8'd0 || end_b == last_column(row_a - 8'd1, t, ie, ce, group)))
+  else $error("uci_rr: last columns %0d and %0d wrong for row %0d", end_a, end_b, row_a);
 
   a_desc_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_ready)
@@ -245,8 +276,29 @@ module pud_uci_rr_seg_chk (
     input wire        seg_finish,
     input wire        readq_ready,
     input wire        beat_push,
-    input wire        beat_ready
+    input wire        beat_ready,
+    input wire        runs_in,
+    input wire        seg_valid,
+    input wire [41:0] seg_data,
+    input wire [ 3:0] nlog2,
+    input wire [ 1:0] rm_type,
+    input wire [ 9:0] n_mask,
+    input wire [ 9:0] puncture_shift,
+    input wire [ 2:0] block_log
 );
+
+  // The registered segment fields match the queue head while runs are mapped
+  wire [ 3:0] head_nlog2 = seg_data[39:36];
+  wire [13:0] head_e = seg_data[35:22];
+  wire [14:0] head_n = 15'd1 << head_nlog2;
+  wire [14:0] head_offset = head_n - {1'b0, head_e};
+
+  a_seg_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      runs_in |-> seg_valid && nlog2 == head_nlog2 && rm_type == seg_data[21:20] &&
+          n_mask == head_n[9:0] - 10'd1 && block_log == head_nlog2[2:0] - 3'd5 &&
+          (seg_data[21:20] != `PUD_RM_PUNCTURE || puncture_shift == head_offset[9:0]))
+  else $error("uci_rr: segment fields differ from the segment queue head");
 
   // The bank skew keeps every run conflict-free
   integer copy;
