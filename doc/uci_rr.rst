@@ -419,7 +419,10 @@ reference written from this chapter and 38.212. For repetition without
 saturation its polar output is compared with py3gpp's
 ``nrRateRecoverPolar`` after the triangle step. The bound checkers
 ``pud_uci_rr_chk`` check the handshakes, the packet framing, staging and
-segment bank conflicts, flushes of incomplete rows and queue overflows.
+segment bank conflicts, flushes of incomplete rows and queue overflows. They
+also recompute the last columns that the flush keeps in its row registers,
+and compare the registered segment fields with the head of the segment queue
+whenever a run is mapped.
 
 ==================  =============================================================================
 test                contents
@@ -440,17 +443,27 @@ Status
 ------
 
 The eight tests above pass in the simulator with the bound checkers on, at
-the default seed and at seeds 1 to 5, and Verilator builds and runs the same
-testbench. Verilator's ``-Wall`` lint and slang are clean for 16 and 8 input
-lanes, with every waiver commented in the source.
+the default seed and at seeds 1 to 5, with every bank in its macro model.
+Verilator's ``-Wall`` lint and slang are clean for 16 and 8 input lanes, with
+every waiver commented in the source. The top-level smoke, customer, part-1,
+UCI quiesce and HARQ-ACK latency tests pass with this unit in both builds.
 
-The unit alone was synthesized at the slow corner. It takes about 461,000
-cells, 116,000 of them flops, and 66,000 µm². The flop banks of the segment
-buffer are about three quarters of that, because every entry holds a 16-bit
-exact sum and there are two copies of two buffers. The synthesis estimate of
-the layout meets the 2.5 ns clock with about 20 ps to spare. The netlist
-before layout buffering misses it by 4 ps on the chunk loop of the triangle
-ingest (from the lane count of the input slice and the buffer state through
-the take to the next bounds). The top-level smoke, HARQ-ACK latency and
-quiesce tests pass with this unit. Place and route and equivalence checking
-have not been run on this unit yet.
+The unit alone was synthesized at the slow corner
+(``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``).
+
+=====================================  ===========================================
+figure                                 value
+=====================================  ===========================================
+cells                                  71,184, of them 11,029 flops and 192 macros
+area                                   35,057 µm², of it 25,226 µm² in macros
+slack by synthesis's layout estimate   +8 ps
+slack of the unbuffered netlist        -110 ps
+=====================================  ===========================================
+
+Before the banks moved into macros the unit took about 461,000 cells and
+66,000 µm². The unbuffered netlist still misses the clock on the chunk loop
+of the triangle ingest (from the lane count of the input slice and the
+buffer state through the take to the next bounds), because the chunk
+decision reaches the loop registers over nets of up to 78 loads that are not
+yet buffered. Every other path meets it. Place and route and equivalence checking have not been
+run on this unit yet.
