@@ -68,6 +68,7 @@ bind pud_uci_rr_tri pud_uci_rr_tri_chk #(
     .wr_buf     (wr_buf_reg),
     .buf_busy   (buf_busy_reg),
     .running    (running),
+    .restart    (restart_reg),
     .t          (t_reg),
     .ie         (ie_reg),
     .ce         (ce_reg),

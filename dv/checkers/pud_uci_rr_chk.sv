@@ -111,6 +111,7 @@ module pud_uci_rr_tri_chk #(
     input wire                 wr_buf     [0:LLR_LANES-1],
     input wire [          1:0] buf_busy,
     input wire                 running,
+    input wire                 restart,
     input wire [          7:0] t,
     input wire [          7:0] ie,
     input wire [          7:0] ce,
@@ -137,7 +138,8 @@ module pud_uci_rr_tri_chk #(
     end
   endfunction
 
-  // Registered lengths of columns col + 5 to col + 8
+  // Registered lengths of columns col + 5 to col + 8, except in the cycle
+  // that reloads them for a new segment
   reg [31:0] window_expect;
 
   always @(*) begin
@@ -150,7 +152,7 @@ module pud_uci_rr_tri_chk #(
   end
 
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> window == window_expect)
+  assert property (@(posedge clk) disable iff (!rst_n) running && !restart |-> window == window_expect)
   else $error("uci_rr: column length window out of step at column %0d", col);
 
   // A take cut by the column limit completes exactly the limited columns

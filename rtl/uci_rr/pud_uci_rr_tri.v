@@ -69,7 +69,8 @@ module pud_uci_rr_tri #(
   // Ingest position
   reg                   seg_reg;
   reg                   discard_reg;
-  reg [           13:0] f_reg;
+  reg                   seg_first_reg;
+  reg                   restart_reg;
   reg [            7:0] col_reg;
   reg [            7:0] row_reg;
   reg                   group_open_reg;
@@ -183,7 +184,7 @@ module pud_uci_rr_tri #(
   wire             cur_buf = group_open_reg ? sbuf_reg : !sbuf_reg;
   wire             need_open = !group_open_reg;
   wire             next_busy = buf_busy_reg[!cur_buf];
-  wire             seg_first = (f_reg == 14'd0);
+  wire             seg_first = seg_first_reg;
   // Lanes left in the group: all of a fresh group, else a registered count
   wire [CNT_W-1:0] avail = fresh_reg ? s_cnt : left_reg;
 
@@ -204,7 +205,7 @@ module pud_uci_rr_tri #(
     endcase
   end
 
-  wire stall = (need_open && buf_busy_reg[cur_buf]) || (seg_first && !m_seg_ready);
+  wire stall = (need_open && buf_busy_reg[cur_buf]) || (seg_first && !m_seg_ready) || restart_reg;
   wire [9:0] avail_ten = {{(10 - CNT_W) {1'b0}}, avail};
   wire [9:0] seg_ten = {5'd0, seg_low_reg};
   // Compare against every bound and select by the limit afterwards, so the
@@ -362,7 +363,8 @@ module pud_uci_rr_tri #(
       setup_reg <= 3'd0;
       seg_reg <= 1'b0;
       discard_reg <= 1'b0;
-      f_reg <= 14'd0;
+      seg_first_reg <= 1'b1;
+      restart_reg <= 1'b0;
       col_reg <= 8'd0;
       row_reg <= 8'd0;
       group_open_reg <= 1'b0;
@@ -377,7 +379,7 @@ module pud_uci_rr_tri #(
         setup_reg <= 3'd5;
         seg_reg <= 1'b0;
         discard_reg <= 1'b0;
-        f_reg <= 14'd0;
+        seg_first_reg <= 1'b1;
         col_reg <= 8'd0;
         row_reg <= 8'd0;
         group_open_reg <= 1'b0;
@@ -392,20 +394,24 @@ module pud_uci_rr_tri #(
         if (job_in_done) active_reg <= 1'b0;
       end
 
+      // The loop registers of a new segment are loaded in the cycle after
+      // the end of the last one, which is a stall, to keep the late segment
+      // end off their inputs
+      restart_reg <= seg_done_now;
+
       if (do_chunk) begin
         group_open_reg <= group_open_after;
         sbuf_reg <= sbuf_after;
+        seg_first_reg <= seg_done_now;
+        col_reg <= col_after;
+        row_reg <= row_after;
         if (seg_done_now) begin
-          f_reg   <= 14'd0;
-          col_reg <= 8'd0;
-          row_reg <= 8'd0;
           seg_reg <= 1'b1;
           if (seg_reg || !two_seg_reg) discard_reg <= 1'b1;
-        end else begin
-          f_reg   <= f_reg + {{(14 - CNT_W) {1'b0}}, take};
-          col_reg <= col_after;
-          row_reg <= row_after;
         end
+      end else if (restart_reg) begin
+        col_reg <= 8'd0;
+        row_reg <= 8'd0;
       end
 
       buf_busy_reg <= (buf_busy_reg & ~buf_release) |
@@ -447,20 +453,28 @@ module pud_uci_rr_tri #(
       seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
       to_t_reg <= {1'b0, t_reg};
       to_ce_reg <= {1'b0, ce_reg};
-    end else if (do_chunk) begin
-      to_t_reg  <= seg_done_now ? {1'b0, t_reg} : to_t_reg - {6'd0, cols_done};
-      to_ce_reg <= seg_done_now ? {1'b0, ce_reg} : to_ce_reg - {6'd0, cols_done};
+    end else if (restart_reg) begin
       for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
-        bound_reg[bound_index] <= seg_done_now ? base_bound_reg[bound_index] :
-            bound_after[bound_index];
+        bound_reg[bound_index] <= base_bound_reg[bound_index];
       end
       for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
-        window_reg[bound_index] <= seg_done_now ? base_window_reg[bound_index] :
-            window_after[bound_index];
+        window_reg[bound_index] <= base_window_reg[bound_index];
       end
-      seg_rest_reg <= seg_done_now ? e_reg : seg_rest_after;
-      if (seg_done_now) seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
-      else seg_low_reg <= (seg_rest_after < 14'd31) ? seg_rest_after[4:0] : 5'd31;
+      seg_rest_reg <= e_reg;
+      seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
+      to_t_reg <= {1'b0, t_reg};
+      to_ce_reg <= {1'b0, ce_reg};
+    end else if (do_chunk) begin
+      to_t_reg  <= to_t_reg - {6'd0, cols_done};
+      to_ce_reg <= to_ce_reg - {6'd0, cols_done};
+      for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
+        bound_reg[bound_index] <= bound_after[bound_index];
+      end
+      for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
+        window_reg[bound_index] <= window_after[bound_index];
+      end
+      seg_rest_reg <= seg_rest_after;
+      seg_low_reg  <= (seg_rest_after < 14'd31) ? seg_rest_after[4:0] : 5'd31;
     end
   end
 
