@@ -275,7 +275,10 @@ take (the lanes left, the rest of the segment, the column limit) and each
 number of completed columns, and only then selected. A take cut by the
 column limit always completes exactly the limited number of columns, and a
 bound checker asserts this. A chunk also stops at the end of a segment, and
-at a group boundary when the other buffer is still being flushed.
+at a group boundary when the other buffer is still being flushed. After the
+end of segment 0 the loop registers are loaded for segment 1 in a stall
+cycle of their own, which keeps the late end-of-segment decision off their
+inputs.
 
 A row is complete once its last LLR in the group has been written. Rows
 complete from the bottom of the triangle upwards, so the flush walks the rows
@@ -382,6 +385,7 @@ The class stream runs at ``LLR_LANES`` per cycle, except for these bubbles:
 - 6 cycles at the start of a polar job (triangle setup),
 - a second cycle for a group that spans more than four columns or the end of
   segment 0,
+- one more cycle after the end of segment 0, to load the loop registers,
 - a group boundary while the flush of the group two before is not done (only
   at the end of a triangle, where groups are short),
 - the flush of a new segment while both segment buffers wait for readout,
@@ -454,16 +458,15 @@ The unit alone was synthesized at the slow corner
 =====================================  ===========================================
 figure                                 value
 =====================================  ===========================================
-cells                                  71,184, of them 11,029 flops and 192 macros
-area                                   35,057 µm², of it 25,226 µm² in macros
-slack by synthesis's layout estimate   +8 ps
-slack of the unbuffered netlist        -110 ps
+cells                                  71,772, of them 11,017 flops and 192 macros
+area                                   35,090 µm², of it 25,226 µm² in macros
+slack by synthesis's layout estimate   +2 ps
+slack of the unbuffered netlist        -60 ps, at 3 endpoints
 =====================================  ===========================================
 
 Before the banks moved into macros the unit took about 461,000 cells and
 66,000 µm². The unbuffered netlist still misses the clock on the chunk loop
-of the triangle ingest (from the lane count of the input slice and the
-buffer state through the take to the next bounds), because the chunk
-decision reaches the loop registers over nets of up to 78 loads that are not
-yet buffered. Every other path meets it. Place and route and equivalence checking have not been
+of the triangle ingest, from the buffer state through the take to the last
+bound register, because the chunk decision reaches the loop registers over
+nets of up to 35 loads that are not yet buffered. Every other path meets it. Place and route and equivalence checking have not been
 run on this unit yet.
