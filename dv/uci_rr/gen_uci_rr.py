@@ -326,7 +326,7 @@ def suite_latency(vec):
     # Dense HARQ-ACK: 84 REs, 4 layers, Qm = 6, one symbol of 2016 LLRs
     vec.job(MODE_POLAR, nlog2=10, e_len=2016, rm_type=RM_REPEAT, full=True, measure=True)
     # T = 47 (T mod 16 = 15), N = 1024
-    vec.job(MODE_POLAR, nlog2=10, e_len=1104, rm_type=RM_PUNCTURE, full=True, measure=True)
+    vec.job(MODE_POLAR, nlog2=10, e_len=1104, rm_type=RM_REPEAT, full=True, measure=True)
     # T = 128 (T mod 16 = 0), the largest triangle
     vec.job(MODE_POLAR, nlog2=10, e_len=8192, rm_type=RM_REPEAT, full=True, measure=True)
     vec.job(MODE_POLAR, nlog2=10, e_len=1128, rm_type=RM_REPEAT, full=True, measure=True)
