@@ -368,9 +368,8 @@ polar, N = 1024, worst over every T from 16 to 128          56
 With the 6 cycles in front, the worst case is 62 cycles. For N = 1024 the
 polar path needs 47 cycles once the last row is flushed: 1 in the input
 slice, 1 for the chunk, 1 for the staging write, 1 to pick the rows, 1 for
-the staging read, 5 to
-accumulate and hand the buffer over, 32 readout cycles, 4 to sum, saturate
-and queue the beat, and 1 in the output slice. The other 7 to 9 cycles are
+the staging read, 5 to accumulate and hand the buffer over, 32 readout
+cycles, 4 to sum, saturate and queue the beat, and 1 in the output slice. The other 7 to 9 cycles are
 the flush of the rows that are still open when the last group arrives: the
 full rows of the previous group and the short rows of the last one, at two
 rows per cycle. A smaller N shortens the readout to N / 32 cycles.
