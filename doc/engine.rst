@@ -145,8 +145,10 @@ Example: a lane reads APP = 40 on an edge whose old message is -12, so
 Schedule
 --------
 
-``model/ldpc_schedule.py`` holds both base graphs and the schedule, and it
-writes the constant table ``rtl/engine/pud_bg_rom.v``. ``schedule(bg)``
+``model/ldpc_schedule.py`` holds both base graphs and the schedule. Run as a
+script, it writes the three constant tables ``pud_bg_entry_rom.v``,
+``pud_bg_layer_rom.v`` and ``pud_crc_rom.v`` into ``rtl/engine/``, or into the
+folder given as its argument. ``schedule(bg)``
 returns the layers in order, each with its row, its read order (columns), its
 write order (columns), its idle slots (``idle_before[k]`` empty read slots
 just ahead of read ``k``) and the V values of its columns for the 8 set
@@ -270,6 +272,35 @@ CB, C, KP, CRC_SEL, A and TAG of the command, ITERS (the iteration count) and
 STOP. When the output buffer is still full at a decision, the engine waits
 before it copies the result in. This is the one wait of the engine, and it
 comes after the decision, so it never changes a decode.
+
+Structure
+---------
+
+The engine is split along its pipeline. The APP memory sits with the write
+pipeline, because both streams' forwarding comes from the writes in flight.
+
+=====================  ==========================================================
+module                 contents
+=====================  ==========================================================
+``pud_ldpc_engine``    command queue, block state, load into the APP memory,
+                       active layer list, statistics
+``pud_ldpc_chbuf``     channel buffer and its line writer
+``pud_ldpc_read``      read sequencer, entry ROM, read pipeline (forward rotation,
+                       old messages, parity), check row and edge sign memories
+``pud_ldpc_cnu``       min finder, edge queue, old and new row queues, write
+                       sequencer
+``pud_ldpc_write``     APP memory (two copies), forwarding, message difference,
+                       inverse rotation, re-read and saturating add
+``pud_ldpc_stop``      syndrome windows, hard decisions, snapshot, CRC feed and the
+                       stop decision
+``pud_ldpc_crc``       CRC of the snapshot, one column per cycle
+``pud_ldpc_out``       output buffer and beat packer
+``pud_ldpc_rem``       shift remainder ``V mod Zc``
+``pud_shift``          cyclic shift network, forward and inverse
+``pud_bg_entry_rom``   generated entry table (column, position, write slot, shifts)
+``pud_bg_layer_rom``   generated layer table (row, first entry, entries, degree)
+``pud_crc_rom``        generated CRC step table per CRC type and lifting size
+=====================  ==========================================================
 
 Cycle budget
 ------------

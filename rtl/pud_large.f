@@ -40,12 +40,18 @@ rtl/harq/pud_harq_cmb.v
 rtl/harq/pud_harq_wr.v
 rtl/harq/pud_harq.v
 rtl/sched/pud_cb_sched.v
-rtl/engine/pud_bg_rom.v
+rtl/engine/pud_bg_entry_rom.v
+rtl/engine/pud_bg_layer_rom.v
+rtl/engine/pud_crc_rom.v
 rtl/engine/pud_shift.v
 rtl/engine/pud_ldpc_rem.v
 rtl/engine/pud_ldpc_chbuf.v
 rtl/engine/pud_ldpc_crc.v
 rtl/engine/pud_ldpc_out.v
+rtl/engine/pud_ldpc_read.v
+rtl/engine/pud_ldpc_cnu.v
+rtl/engine/pud_ldpc_write.v
+rtl/engine/pud_ldpc_stop.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg.v

@@ -1,4 +1,5 @@
 // Checkers on the engine and its shift networks
+// The APP and row-queue points sit inside the engine's submodules and are reached by name.
 bind pud_ldpc_engine pud_engine_chk #(
     .Z_LANES(Z_LANES)
 ) u_engine_chk (
@@ -19,20 +20,20 @@ bind pud_ldpc_engine pud_engine_chk #(
     .stat_valid  (stat_valid),
     .quiesce     (quiesce),
     .state       (state_reg),
-    .app_wr_en   (app_wr_en),
-    .app_wr_addr (app_wr_addr),
-    .app_wr_data (app_wr_data),
-    .reread_valid(s1_valid),
-    .reread_col  (s1_col),
-    .reread_value(s1_base),
-    .reread_sum  (s1_sum),
-    .read_valid  (ctl_reg[1][0]),
+    .app_wr_en   (u_write.app_wr_en),
+    .app_wr_addr (u_write.app_wr_addr),
+    .app_wr_data (u_write.app_wr_data),
+    .reread_valid(u_write.s1_valid),
+    .reread_col  (u_write.s1_col),
+    .reread_value(u_write.s1_base),
+    .reread_sum  (u_write.s1_sum),
+    .read_valid  (u_read.ctl_reg[1][0]),
     .read_col    (r1_col),
     .read_value  (r1_app),
-    .fwd_near    (s2_valid_reg && s2_col_reg == s1_col),
-    .fwd_far     (s3_valid_reg && s3_col_reg == s1_col),
+    .fwd_near    (u_write.s2_valid_reg && u_write.s2_col_reg == u_write.s1_col),
+    .fwd_far     (u_write.s3_valid_reg && u_write.s3_col_reg == u_write.s1_col),
     .flush       (flush),
-    .row_level   (newq_level_reg),
+    .row_level   (u_cnu.newq_level_reg),
     .cmd         (cmd_reg)
 );
 

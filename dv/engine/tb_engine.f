@@ -3,12 +3,18 @@
 ../../rtl/common/pud_ram_1rw.v
 ../../rtl/common/pud_fifo.v
 ../../rtl/common/pud_skid.v
-../../rtl/engine/pud_bg_rom.v
+../../rtl/engine/pud_bg_entry_rom.v
+../../rtl/engine/pud_bg_layer_rom.v
+../../rtl/engine/pud_crc_rom.v
 ../../rtl/engine/pud_shift.v
 ../../rtl/engine/pud_ldpc_rem.v
 ../../rtl/engine/pud_ldpc_chbuf.v
 ../../rtl/engine/pud_ldpc_crc.v
 ../../rtl/engine/pud_ldpc_out.v
+../../rtl/engine/pud_ldpc_read.v
+../../rtl/engine/pud_ldpc_cnu.v
+../../rtl/engine/pud_ldpc_write.v
+../../rtl/engine/pud_ldpc_stop.v
 ../../rtl/engine/pud_ldpc_engine.v
 ../models/fakeregfile_128x64.v
 ../checkers/pud_stream_chk.sv

@@ -175,8 +175,8 @@ module tb_engine;
   logic [`PUD_ECMD_W-1:0] cur_cmd;
 
   always @(posedge clk) begin
-    if (dut.ctl_reg[0][1]) begin
-      if (dut.ctl_reg[0][6]) begin
+    if (dut.u_read.ctl_reg[0][1]) begin
+      if (dut.u_read.ctl_reg[0][6]) begin
         if (in_iter) check_slots();
         slot_count = 0;
         in_iter = 1;

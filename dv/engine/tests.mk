@@ -22,7 +22,7 @@ test-engine_large:
 # Test schedule with same-column writes one and two cycles apart
 test-engine_r2:
 	@mkdir -p $(ENGINE_BUILD)/r2
-	$(PYTHON) model/ldpc_schedule.py --variant r2 $(ENGINE_BUILD)/r2/pud_bg_rom.v
+	$(PYTHON) model/ldpc_schedule.py --variant r2 $(ENGINE_BUILD)/r2
 	$(PYTHON) dv/engine/gen_vectors.py --suite r2 --schedule r2 --seed $(SEED) --out $(ENGINE_BUILD)/r2/r2.vec
 	sed -e 's|^\.\./\.\./build/engine/r2/|$(abspath $(ENGINE_BUILD))/r2/|' -e 's|^\.\./\.\./|$(CURDIR)/|' \
 	  -e 's|^\.\./|$(CURDIR)/dv/|' -e 's|^\([a-z_]*\.sv\)$$|$(CURDIR)/dv/engine/\1|' \
@@ -32,11 +32,13 @@ test-engine_r2:
 test-shift:
 	$(call sim_test,shift,dv/engine/tb_shift.f,tb_shift,)
 
-# The schedule ROM must match its generator
+# The ROM modules must match their generator
+ENGINE_ROMS := pud_bg_entry_rom.v pud_bg_layer_rom.v pud_crc_rom.v
+
 test-engine_rom:
-	@mkdir -p $(ENGINE_BUILD)
-	$(PYTHON) model/ldpc_schedule.py $(ENGINE_BUILD)/pud_bg_rom.v
-	cmp $(ENGINE_BUILD)/pud_bg_rom.v rtl/engine/pud_bg_rom.v
+	@mkdir -p $(ENGINE_BUILD)/rom
+	$(PYTHON) model/ldpc_schedule.py $(ENGINE_BUILD)/rom
+	for rom in $(ENGINE_ROMS); do cmp $(ENGINE_BUILD)/rom/$$rom rtl/engine/$$rom || exit 1; done
 
 # Shift network equals rotation modulo Zc at 8 and 16 lanes
 FORMAL_JOBS += shift

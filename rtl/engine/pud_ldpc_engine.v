@@ -5,8 +5,8 @@
 // The read stream rotates each column, feeds the row's min finder and queues
 // the edge. Eleven cycles after a layer's last read its writes start, each
 // re-reading its column, adding the rotated-back message difference and
-// writing the sum. Every in-flight write is forwarded into both streams, so a
-// write is seen by every read issued after it.
+// writing the sum. This module holds the command queue, the load and the
+// active layer list, and the block state around those streams.
 `include "pud_defs.vh"
 
 module pud_ldpc_engine #(
@@ -43,14 +43,10 @@ module pud_ldpc_engine #(
 
   localparam ZC_W = $clog2(Z_LANES + 1);
   localparam APP_W = 10;
-  localparam DIFF_W = 9;
   localparam APP_VEC = Z_LANES * APP_W;
-  localparam DIFF_VEC = Z_LANES * DIFF_W;
-  localparam ROW_W = 20;
-  localparam ROW_VEC = Z_LANES * ROW_W;
+  localparam ROW_VEC = Z_LANES * 20;
   localparam QUEUE_W = 2 * Z_LANES + 7 + ZC_W + 5;
   localparam [APP_W-1:0] APP_MAX = 10'sd511;
-  localparam [APP_W-1:0] APP_MIN = -10'sd511;
 
   localparam S_IDLE = 2'd0;
   localparam S_LOAD = 2'd1;
@@ -188,43 +184,6 @@ module pud_ldpc_engine #(
     end
   end
 
-  // APP memory, two copies written together
-  wire app_a_rd_en;
-  wire [6:0] app_a_rd_addr;
-  wire [APP_VEC-1:0] app_a_rd_data;
-  wire app_b_rd_en;
-  wire [6:0] app_b_rd_addr;
-  wire [APP_VEC-1:0] app_b_rd_data;
-  reg app_wr_en;
-  reg [6:0] app_wr_addr;
-  reg [APP_VEC-1:0] app_wr_data;
-
-  pud_ram_1r1w #(
-      .DEPTH(68),
-      .WIDTH(APP_VEC)
-  ) u_app_a (
-      .clk    (clk),
-      .wr_en  (app_wr_en),
-      .wr_addr(app_wr_addr),
-      .wr_data(app_wr_data),
-      .rd_en  (app_a_rd_en),
-      .rd_addr(app_a_rd_addr),
-      .rd_data(app_a_rd_data)
-  );
-
-  pud_ram_1r1w #(
-      .DEPTH(68),
-      .WIDTH(APP_VEC)
-  ) u_app_b (
-      .clk    (clk),
-      .wr_en  (app_wr_en),
-      .wr_addr(app_wr_addr),
-      .wr_data(app_wr_data),
-      .rd_en  (app_b_rd_en),
-      .rd_addr(app_b_rd_addr),
-      .rd_data(app_b_rd_data)
-  );
-
   // Load
   // Column c is read at count c, formed at c + 1 and written at c + 2.
   reg load_col_valid_reg;
@@ -299,9 +258,6 @@ module pud_ldpc_engine #(
     end
   end
 
-  // Hard-decision limit per systematic column: lanes at or above it are 0
-  reg [ZC_W-1:0] hd_limit_reg[0:21];
-
   function [ZC_W-1:0] hd_limit;
     input [14:0] base;
     input [13:0] kp_value;
@@ -314,10 +270,10 @@ module pud_ldpc_engine #(
   endfunction
 
   // Active layers
-  reg [5:0] act_row_reg[0:45];
-  reg [8:0] act_entry_reg[0:45];
-  reg [4:0] act_count_reg[0:45];
-  reg [4:0] act_degree_reg[0:45];
+  reg [46*6-1:0] act_row_reg;
+  reg [46*9-1:0] act_entry_reg;
+  reg [46*5-1:0] act_count_reg;
+  reg [46*5-1:0] act_degree_reg;
   reg [5:0] act_total_reg;
 
   wire [5:0] layer_rom_row;
@@ -345,728 +301,227 @@ module pud_ldpc_engine #(
       .edge_index(layer_rom_edge),
       .degree    (layer_rom_degree)
   );
-
-  // CRC check
-  reg crc_start;
-  reg crc_col_valid;
-  reg [Z_LANES-1:0] crc_col_data;
-  wire crc_pass;
-
-  pud_ldpc_crc #(
-      .Z_LANES(Z_LANES)
-  ) u_crc (
-      .clk(clk),
-      .rst_n(rst_n),
-      .init(start_load),
-      .crc_sel  ((loaded_cmd_reg[`PUD_ECMD_C] > 8'd1) ? `PUD_CRC_24B :
-                 loaded_cmd_reg[`PUD_ECMD_CRC_SEL]),
-      .zc(loaded_cmd_reg[`PUD_ECMD_ZC]),
-      .start(crc_start),
-      .col_valid(crc_col_valid),
-      .col_data(crc_col_data),
-      .pass(crc_pass)
-  );
-
   // Decode control
+  wire flush;
   reg decoding_reg;
-  reg flush;
   reg [15:0] cycles_reg;
 
-  // Read sequencer: active layer, entry in layer, iteration
-  reg fa_run_reg;
-  reg [5:0] fa_ai_reg;
-  reg [4:0] fa_e_reg;
-  reg [5:0] fa_iter_reg;
-
-  wire fa_last_entry = (fa_e_reg == act_count_reg[fa_ai_reg] - 5'd1);
-  wire fa_last_layer = (fa_ai_reg == act_total_reg - 6'd1);
-
-  reg fb_valid_reg;
-  reg [8:0] fb_addr_reg;
-  reg [5:0] fb_row_reg;
-  reg [4:0] fb_degree_reg;
-  reg [5:0] fb_iter_reg;
-  reg fb_iter_first_slot_reg;
-  reg fb_iter_last_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      fa_run_reg   <= 1'b0;
-      fb_valid_reg <= 1'b0;
-    end else begin
-      if (load_done) begin
-        fa_run_reg  <= 1'b1;
-        fa_ai_reg   <= 6'd0;
-        fa_e_reg    <= 5'd0;
-        fa_iter_reg <= 6'd0;
-      end else if (fa_run_reg) begin
-        if (fa_last_entry) begin
-          fa_e_reg <= 5'd0;
-          if (fa_last_layer) begin
-            fa_ai_reg   <= 6'd0;
-            fa_iter_reg <= fa_iter_reg + 6'd1;
-            if (fa_iter_reg + 6'd1 == iter_limit) fa_run_reg <= 1'b0;
-          end else begin
-            fa_ai_reg <= fa_ai_reg + 6'd1;
-          end
-        end else begin
-          fa_e_reg <= fa_e_reg + 5'd1;
-        end
-      end
-      fb_valid_reg <= fa_run_reg;
-    end
-    fb_addr_reg            <= act_entry_reg[fa_ai_reg] + {4'd0, fa_e_reg};
-    fb_row_reg             <= act_row_reg[fa_ai_reg];
-    fb_degree_reg          <= act_degree_reg[fa_ai_reg];
-    fb_iter_reg            <= fa_iter_reg;
-    fb_iter_first_slot_reg <= (fa_ai_reg == 6'd0) && (fa_e_reg == 5'd0);
-    fb_iter_last_reg       <= fa_last_layer;
-  end
-
-  // Entry ROM
-  wire rom_idle;
-  wire [6:0] rom_col;
-  wire [4:0] rom_pos;
-  wire rom_first;
-  wire rom_last;
-  wire [4:0] rom_write_slot;
-  wire [8:0] rom_edge;
-  wire [71:0] rom_shifts;
-
-  pud_bg_entry_rom u_entry_rom (
-      .bg        (bg),
-      .addr      (fb_addr_reg),
-      .idle      (rom_idle),
-      .col       (rom_col),
-      .pos       (rom_pos),
-      .first     (rom_first),
-      .last      (rom_last),
-      .write_slot(rom_write_slot),
-      .edge_index(rom_edge),
-      .shifts    (rom_shifts)
-  );
-
-  // Slot control word, carried from the ROM stage to the min finder
-  localparam CTL_W = 52;
-  localparam C_VALID = 0;  // real edge
-  localparam C_SLOT = 1;  // any slot
-  localparam C_FIRST = 2;
-  localparam C_LAST = 3;
-  localparam C_ITER0 = 4;
-  localparam C_PAR = 5;
-  localparam C_ITER_START = 6;
-  localparam C_ITER_LAST = 7;
-  localparam C_COL = 8;  // 7 bits
-  localparam C_POS = 15;  // 5 bits
-  localparam C_WSLOT = 20;  // 5 bits
-  localparam C_EDGE = 25;  // 9 bits
-  localparam C_ROW = 34;  // 6 bits
-  localparam C_DEGREE = 40;  // 5 bits
-
-  wire [CTL_W-1:0] fc_ctl;
-  assign fc_ctl[C_VALID] = fb_valid_reg && !rom_idle;
-  assign fc_ctl[C_SLOT] = fb_valid_reg;
-  assign fc_ctl[C_FIRST] = rom_first;
-  assign fc_ctl[C_LAST] = rom_last;
-  assign fc_ctl[C_ITER0] = (fb_iter_reg == 6'd0);
-  assign fc_ctl[C_PAR] = fb_iter_reg[0];
-  assign fc_ctl[C_ITER_START] = fb_valid_reg && fb_iter_first_slot_reg;
-  assign fc_ctl[C_ITER_LAST] = fb_iter_last_reg && rom_last;
-  assign fc_ctl[C_COL+:7] = rom_col;
-  assign fc_ctl[C_POS+:5] = rom_pos;
-  assign fc_ctl[C_WSLOT+:5] = rom_write_slot;
-  assign fc_ctl[C_EDGE+:9] = rom_edge;
-  assign fc_ctl[C_ROW+:6] = fb_row_reg;
-  assign fc_ctl[C_DEGREE+:5] = fb_degree_reg;
-  assign fc_ctl[CTL_W-1:45] = {(CTL_W - 45) {1'b0}};
-
-  reg [CTL_W-1:0] fc_ctl_reg;
-  reg [8:0] fc_v_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) fc_ctl_reg <= {CTL_W{1'b0}};
-    else fc_ctl_reg <= fc_ctl;
-    fc_v_reg <= rom_shifts[ils*9+:9];
-  end
-
-  // Shift remainder, three cycles: fc_ctl_reg is slot r - 2
-  wire [8:0] shift_rem;
-
-  pud_ldpc_rem u_rem (
-      .clk(clk),
-      .v  (fc_v_reg),
-      .odd(zc_odd_reg),
-      .tz (zc_tz_reg),
-      .rem(shift_rem)
-  );
-
-  // Read pipeline control, ctl_reg[d] is slot r + d
-  reg [CTL_W-1:0] pre_ctl_reg;
-  reg [CTL_W-1:0] ctl_reg[0:7];
-
-  wire [CTL_W-1:0] r0 = ctl_reg[0];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      pre_ctl_reg <= {CTL_W{1'b0}};
-      for (lane = 0; lane < 8; lane = lane + 1) ctl_reg[lane] <= {CTL_W{1'b0}};
-    end else begin
-      pre_ctl_reg <= fc_ctl_reg;
-      ctl_reg[0]  <= pre_ctl_reg;
-      for (lane = 1; lane < 8; lane = lane + 1) ctl_reg[lane] <= ctl_reg[lane-1];
-    end
-  end
-
-  // Write pipeline registers (declared early for forwarding)
-  reg s2_valid_reg;
-  reg [6:0] s2_col_reg;
-  reg [APP_VEC-1:0] s2_sum_reg;
-  reg s3_valid_reg;
-  reg [6:0] s3_col_reg;
-  reg [APP_VEC-1:0] s3_sum_reg;
-
-  // r + 0: APP read
-  // Both APP copies are read every cycle. A gated read enable fans out to
-  // every tile of the copy and misses the clock before buffering, and the
-  // words of idle slots are never used.
-  assign app_a_rd_en   = 1'b1;
-  assign app_a_rd_addr = ctl_reg[0][C_COL+:7];
-
-  // r + 1: forwarding and forward rotation
-  wire [6:0] r1_col = ctl_reg[1][C_COL+:7];
-  wire [APP_VEC-1:0] r1_app = (s2_valid_reg && s2_col_reg == r1_col) ? s2_sum_reg :
-                              (s3_valid_reg && s3_col_reg == r1_col) ? s3_sum_reg : app_a_rd_data;
-  wire [ZC_W-1:0] r1_shift = shift_rem[ZC_W-1:0];
-  wire [ZC_W-1:0] r1_shift_inv = (r1_shift == 0) ? {ZC_W{1'b0}} : zc - r1_shift;
-  wire [APP_VEC-1:0] r4_app;
-
-  pud_shift #(
-      .LANES(Z_LANES),
-      .WIDTH(APP_W)
-  ) u_shift_fwd (
-      .clk     (clk),
-      .zc      (zc),
-      .s       (r1_shift),
-      .in_data (r1_app),
-      .out_data(r4_app)
-  );
-
-  reg [ZC_W-1:0] shift_inv_reg[2:6];
-  always @(posedge clk) begin
-    shift_inv_reg[2] <= r1_shift_inv;
-    shift_inv_reg[3] <= shift_inv_reg[2];
-    shift_inv_reg[4] <= shift_inv_reg[3];
-    shift_inv_reg[5] <= shift_inv_reg[4];
-    shift_inv_reg[6] <= shift_inv_reg[5];
-  end
-
-  // r + 2: check row and edge sign reads
-  wire [ROW_VEC-1:0] check_rd_data;
-  wire [Z_LANES-1:0] sign_rd_data;
+  // Read sequencer and read pipeline
+  wire [6:0] app_rd_addr;
+  wire [6:0] r1_col;
+  wire [APP_VEC-1:0] r1_app;
   wire check_wr_en;
   wire [5:0] check_wr_addr;
   wire [ROW_VEC-1:0] check_wr_data;
-
-  pud_ram_1r1w #(
-      .DEPTH(46),
-      .WIDTH(ROW_VEC)
-  ) u_check (
-      .clk    (clk),
-      .wr_en  (check_wr_en),
-      .wr_addr(check_wr_addr),
-      .wr_data(check_wr_data),
-      .rd_en  (ctl_reg[2][C_VALID] && ctl_reg[2][C_FIRST]),
-      .rd_addr(ctl_reg[2][C_ROW+:6]),
-      .rd_data(check_rd_data)
-  );
-
+  wire oldq_push;
+  wire [ROW_VEC-1:0] r3_old_row;
+  wire r6_valid;
+  wire r6_first;
+  wire r6_last;
+  wire [4:0] r6_pos;
+  wire [4:0] r6_write_slot;
+  wire [6:0] r6_col;
+  wire [ZC_W-1:0] r6_shift_inv;
+  wire [Z_LANES-1:0] r6_old_sign;
   wire [Z_LANES-1:0] r6_sign;
+  wire [Z_LANES*7-1:0] r6_mag;
+  wire r7_final;
+  wire [5:0] r7_row;
+  wire [1:0] window_opening;
+  wire r5_layer_done;
+  wire r5_par;
+  wire parity_fail;
 
-  pud_ram_1r1w #(
-      .DEPTH(316),
-      .WIDTH(Z_LANES)
-  ) u_signs (
-      .clk    (clk),
-      .wr_en  (ctl_reg[6][C_VALID]),
-      .wr_addr(ctl_reg[6][C_EDGE+:9]),
-      .wr_data(r6_sign),
-      .rd_en  (ctl_reg[2][C_VALID]),
-      .rd_addr(ctl_reg[2][C_EDGE+:9]),
-      .rd_data(sign_rd_data)
+  pud_ldpc_read #(
+      .Z_LANES(Z_LANES),
+      .ZC_W   (ZC_W)
+  ) u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .load_done     (load_done),
+      .bg            (bg),
+      .ils           (ils),
+      .zc            (zc),
+      .zc_odd        (zc_odd_reg),
+      .zc_tz         (zc_tz_reg),
+      .iter_limit    (iter_limit),
+      .act_total     (act_total_reg),
+      .act_row       (act_row_reg),
+      .act_entry     (act_entry_reg),
+      .act_count     (act_count_reg),
+      .act_degree    (act_degree_reg),
+      .app_rd_addr   (app_rd_addr),
+      .r1_col        (r1_col),
+      .r1_app        (r1_app),
+      .check_wr_en   (check_wr_en),
+      .check_wr_addr (check_wr_addr),
+      .check_wr_data (check_wr_data),
+      .oldq_push     (oldq_push),
+      .r3_old_row    (r3_old_row),
+      .r6_valid      (r6_valid),
+      .r6_first      (r6_first),
+      .r6_last       (r6_last),
+      .r6_pos        (r6_pos),
+      .r6_write_slot (r6_write_slot),
+      .r6_col        (r6_col),
+      .r6_shift_inv  (r6_shift_inv),
+      .r6_old_sign   (r6_old_sign),
+      .r6_sign       (r6_sign),
+      .r6_mag        (r6_mag),
+      .r7_final      (r7_final),
+      .r7_row        (r7_row),
+      .window_opening(window_opening),
+      .r5_layer_done (r5_layer_done),
+      .r5_par        (r5_par),
+      .parity_fail   (parity_fail)
   );
 
-  // r + 3: old message of the edge
-  wire r3_iter0 = ctl_reg[3][C_ITER0];
-  wire [4:0] r3_pos = ctl_reg[3][C_POS+:5];
-  wire [ROW_VEC-1:0] r3_old_row = r3_iter0 ? {ROW_VEC{1'b0}} : check_rd_data;
-  wire [Z_LANES-1:0] r3_old_sign = r3_iter0 ? {Z_LANES{1'b0}} : sign_rd_data;
-
-  function [7:0] message;
-    input [ROW_W-1:0] row;
-    input [4:0] pos;
-    input sign;
-    reg [6:0] mag;
-    begin
-      // row = {sp, idx[4:0], m2[6:0], m1[6:0]}
-      mag = (row[18:14] == pos) ? row[13:7] : row[6:0];
-      message = (row[19] ^ sign) ? -{1'b0, mag} : {1'b0, mag};
-    end
-  endfunction
-
-  reg [Z_LANES*8-1:0] r4_old_msg_reg;
-  reg [Z_LANES-1:0] old_sign_reg[4:6];
-
-  always @(posedge clk) begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      r4_old_msg_reg[lane*8+:8] <=
-          message(r3_old_row[lane*ROW_W+:ROW_W], r3_pos, r3_old_sign[lane]);
-    end
-    old_sign_reg[4] <= r3_old_sign;
-    old_sign_reg[5] <= old_sign_reg[4];
-    old_sign_reg[6] <= old_sign_reg[5];
-  end
-
-  // Old rows in layer order, pushed at a layer's last read + 3
-  localparam ROWQ_DEPTH = 8;
-  reg [2:0] oldq_wr_ptr_reg;
-  reg [2:0] newq_wr_ptr_reg;
-  reg [2:0] rowq_rd_ptr_reg;
-  reg [4:0] newq_level_reg;
-  wire rowq_rd_en;
+  // Check-node update, row queues and write sequencer
+  wire wv_go;
+  wire wv_iter_end;
+  wire [5:0] wv_iter;
+  wire [QUEUE_W-1:0] queue_rd_data;
   wire [ROW_VEC-1:0] oldq_rd_data;
   wire [ROW_VEC-1:0] newq_rd_data;
-  wire oldq_push = ctl_reg[3][C_VALID] && ctl_reg[3][C_LAST];
 
-  pud_ram_1r1w #(
-      .DEPTH(ROWQ_DEPTH),
-      .WIDTH(ROW_VEC)
-  ) u_old_rows (
-      .clk    (clk),
-      .wr_en  (oldq_push),
-      .wr_addr(oldq_wr_ptr_reg),
-      .wr_data(r3_old_row),
-      .rd_en  (rowq_rd_en),
-      .rd_addr(rowq_rd_ptr_reg),
-      .rd_data(oldq_rd_data)
+  pud_ldpc_cnu #(
+      .Z_LANES(Z_LANES),
+      .ZC_W   (ZC_W)
+  ) u_cnu (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .load_done    (load_done),
+      .offset       (offset),
+      .iter_limit   (iter_limit),
+      .act_total    (act_total_reg),
+      .act_degree   (act_degree_reg),
+      .oldq_push    (oldq_push),
+      .r3_old_row   (r3_old_row),
+      .r6_valid     (r6_valid),
+      .r6_first     (r6_first),
+      .r6_last      (r6_last),
+      .r6_pos       (r6_pos),
+      .r6_write_slot(r6_write_slot),
+      .r6_col       (r6_col),
+      .r6_shift_inv (r6_shift_inv),
+      .r6_old_sign  (r6_old_sign),
+      .r6_sign      (r6_sign),
+      .r6_mag       (r6_mag),
+      .r7_final     (r7_final),
+      .r7_row       (r7_row),
+      .check_wr_en  (check_wr_en),
+      .check_wr_addr(check_wr_addr),
+      .check_wr_data(check_wr_data),
+      .wv_go        (wv_go),
+      .wv_iter_end  (wv_iter_end),
+      .wv_iter      (wv_iter),
+      .queue_rd_data(queue_rd_data),
+      .oldq_rd_data (oldq_rd_data),
+      .newq_rd_data (newq_rd_data)
   );
 
-  // r + 4: variable-to-check value and parity
-  reg [10:0] r5_q_reg[0:Z_LANES-1];
-  reg [Z_LANES-1:0] parity_reg;
-  reg [1:0] layer_fail_reg;
-  wire [Z_LANES-1:0] r4_hard;
+  // APP memory and write pipeline
+  wire s1_valid;
+  wire s1_flipped;
+  wire s1_iter_end;
+  wire [5:0] s1_iter;
+  wire close_valid;
+  wire close_par;
+  wire s2_valid;
+  wire [Z_LANES-1:0] s2_hard;
+  wire app_write;
+  wire [6:0] app_write_col;
+  wire [Z_LANES-1:0] app_write_hard;
 
-  genvar g;
-  generate
-    for (g = 0; g < Z_LANES; g = g + 1) begin : g_q
-      assign r4_hard[g] = r4_app[g*APP_W+APP_W-1];
-      always @(posedge clk) begin
-        r5_q_reg[g] <= {r4_app[g*APP_W+APP_W-1], r4_app[g*APP_W+:APP_W]} -
-                       {{3{r4_old_msg_reg[g*8+7]}}, r4_old_msg_reg[g*8+:8]};
-      end
-    end
-  endgenerate
-
-  wire r4_valid = ctl_reg[4][C_VALID];
-  wire [Z_LANES-1:0] r4_parity = (ctl_reg[4][C_FIRST] ? {Z_LANES{1'b0}} : parity_reg) ^ r4_hard;
-
-  always @(posedge clk) begin
-    if (r4_valid) parity_reg <= r4_parity;
-  end
-
-  // r + 5: sign and magnitude
-  reg [Z_LANES-1:0] r6_sign_reg;
-  reg [6:0] r6_mag_reg[0:Z_LANES-1];
-
-  generate
-    for (g = 0; g < Z_LANES; g = g + 1) begin : g_mag
-      wire [10:0] q = r5_q_reg[g];
-      wire [10:0] q_abs = q[10] ? -q : q;
-      always @(posedge clk) begin
-        r6_sign_reg[g] <= q[10];
-        r6_mag_reg[g]  <= (q_abs > 11'd127) ? 7'd127 : q_abs[6:0];
-      end
-    end
-  endgenerate
-
-  assign r6_sign = r6_sign_reg;
-
-  // r + 6: min finder, edge queue push
-  reg [6:0] min1_reg[0:Z_LANES-1];
-  reg [6:0] min2_reg[0:Z_LANES-1];
-  reg [4:0] idx_reg[0:Z_LANES-1];
-  reg [Z_LANES-1:0] sp_reg;
-  wire r6_valid = ctl_reg[6][C_VALID];
-  wire r6_first = ctl_reg[6][C_FIRST];
-  wire [4:0] r6_pos = ctl_reg[6][C_POS+:5];
-
-  generate
-    for (g = 0; g < Z_LANES; g = g + 1) begin : g_min
-      wire [6:0] cur1 = r6_first ? 7'd127 : min1_reg[g];
-      wire [6:0] cur2 = r6_first ? 7'd127 : min2_reg[g];
-      wire [6:0] mag = r6_mag_reg[g];
-      always @(posedge clk) begin
-        if (r6_valid) begin
-          if (mag < cur1) begin
-            min1_reg[g] <= mag;
-            min2_reg[g] <= cur1;
-            idx_reg[g]  <= r6_pos;
-          end else begin
-            min1_reg[g] <= cur1;
-            min2_reg[g] <= (mag < cur2) ? mag : cur2;
-            if (r6_first) idx_reg[g] <= 5'd0;
-          end
-          sp_reg[g] <= (r6_first ? 1'b0 : sp_reg[g]) ^ r6_sign_reg[g];
-        end
-      end
-    end
-  endgenerate
-
-  reg [5:0] rq_base_reg;
-  wire [5:0] queue_wr_addr = rq_base_reg + ctl_reg[6][C_WSLOT+:5];
-  wire [QUEUE_W-1:0] queue_wr_data = {
-    ctl_reg[6][C_POS+:5], shift_inv_reg[6], ctl_reg[6][C_COL+:7], old_sign_reg[6], r6_sign_reg
-  };
-  wire queue_rd_en;
-  wire [5:0] queue_rd_addr;
-  wire [QUEUE_W-1:0] queue_rd_data;
-
-  pud_ram_1r1w #(
-      .DEPTH(64),
-      .WIDTH(QUEUE_W)
-  ) u_queue (
-      .clk    (clk),
-      .wr_en  (r6_valid),
-      .wr_addr(queue_wr_addr),
-      .wr_data(queue_wr_data),
-      .rd_en  (queue_rd_en),
-      .rd_addr(queue_rd_addr),
-      .rd_data(queue_rd_data)
+  pud_ldpc_write #(
+      .Z_LANES(Z_LANES),
+      .ZC_W   (ZC_W)
+  ) u_write (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .zc            (zc),
+      .load_wr_en    (load_col_valid_reg && state_reg == S_LOAD),
+      .load_select   (load_write_reg),
+      .load_col      (load_col_reg),
+      .load_value    (load_value),
+      .app_rd_addr   (app_rd_addr),
+      .r1_col        (r1_col),
+      .r1_app        (r1_app),
+      .wv_go         (wv_go),
+      .wv_iter_end   (wv_iter_end),
+      .wv_iter       (wv_iter),
+      .queue_rd_data (queue_rd_data),
+      .oldq_rd_data  (oldq_rd_data),
+      .newq_rd_data  (newq_rd_data),
+      .s1_valid      (s1_valid),
+      .s1_flipped    (s1_flipped),
+      .s1_iter_end   (s1_iter_end),
+      .s1_iter       (s1_iter),
+      .close_valid   (close_valid),
+      .close_par     (close_par),
+      .s2_valid      (s2_valid),
+      .s2_hard       (s2_hard),
+      .app_write     (app_write),
+      .app_write_col (app_write_col),
+      .app_write_hard(app_write_hard)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n || flush || load_done) rq_base_reg <= 6'd0;
-    else if (r6_valid && ctl_reg[6][C_LAST]) rq_base_reg <= rq_base_reg + r6_pos + 6'd1;
-  end
+  // Syndrome, CRC and stop decision
+  wire stop;
+  wire [1:0] stop_code;
+  wire [5:0] stop_iters;
+  wire [22*Z_LANES-1:0] snapshot;
 
-  // r + 7: new row of a finished layer
-  wire r7_final = ctl_reg[7][C_VALID] && ctl_reg[7][C_LAST];
-  reg [ROW_VEC-1:0] new_row;
-
-  always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      new_row[lane*ROW_W+:ROW_W] = {
-        sp_reg[lane],
-        idx_reg[lane],
-        (min2_reg[lane] > {3'd0, offset}) ? min2_reg[lane] - {3'd0, offset} : 7'd0,
-        (min1_reg[lane] > {3'd0, offset}) ? min1_reg[lane] - {3'd0, offset} : 7'd0
-      };
-    end
-  end
-
-  assign check_wr_en   = r7_final;
-  assign check_wr_addr = ctl_reg[7][C_ROW+:6];
-  assign check_wr_data = new_row;
-
-  pud_ram_1r1w #(
-      .DEPTH(ROWQ_DEPTH),
-      .WIDTH(ROW_VEC)
-  ) u_new_rows (
-      .clk    (clk),
-      .wr_en  (r7_final),
-      .wr_addr(newq_wr_ptr_reg),
-      .wr_data(new_row),
-      .rd_en  (rowq_rd_en),
-      .rd_addr(rowq_rd_ptr_reg),
-      .rd_data(newq_rd_data)
+  pud_ldpc_stop #(
+      .Z_LANES(Z_LANES),
+      .ZC_W   (ZC_W)
+  ) u_stop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load_done     (load_done),
+      .loading       (state_reg == S_LOAD),
+      .kb            (kb),
+      .iter_limit    (iter_limit),
+      .es_syn        (cmd_reg[`PUD_ECMD_ES_SYN]),
+      .es_crc        (cmd_reg[`PUD_ECMD_ES_CRC]),
+      .crc_init      (start_load),
+      .crc_sel       ((loaded_cmd_reg[`PUD_ECMD_C] > 8'd1) ? `PUD_CRC_24B :
+                      loaded_cmd_reg[`PUD_ECMD_CRC_SEL]),
+      .crc_zc        (loaded_cmd_reg[`PUD_ECMD_ZC]),
+      .hard_clear    (hard_clear_reg),
+      .limit_wr_en   (load_col_valid_reg && load_col_reg < 7'd22),
+      .limit_wr_col  (load_col_reg[4:0]),
+      .limit_wr_value(hd_limit(load_base_d_reg, kp, zc)),
+      .window_opening(window_opening),
+      .r5_layer_done (r5_layer_done),
+      .r5_par        (r5_par),
+      .parity_fail   (parity_fail),
+      .s1_valid      (s1_valid),
+      .s1_flipped    (s1_flipped),
+      .s1_iter_end   (s1_iter_end),
+      .s1_iter       (s1_iter),
+      .close_valid   (close_valid),
+      .close_par     (close_par),
+      .s2_valid      (s2_valid),
+      .s2_hard       (s2_hard),
+      .app_write     (app_write),
+      .app_write_col (app_write_col),
+      .app_write_hard(app_write_hard),
+      .stop          (stop),
+      .stop_code     (stop_code),
+      .stop_iters    (stop_iters),
+      .snapshot      (snapshot)
   );
 
-  // Write sequencer, one cycle ahead of the launch
-  reg wv_run_reg;
-  reg [5:0] wv_ai_reg;
-  reg [4:0] wv_j_reg;
-  reg [5:0] wv_iter_reg;
-  reg [5:0] wq_base_reg;
+  assign flush = stop;
 
-  wire [4:0] wv_degree = act_degree_reg[wv_ai_reg];
-  wire wv_layer_start = (wv_j_reg == 5'd0);
-  wire wv_go = wv_run_reg && (!wv_layer_start || newq_level_reg != 0);
-  wire wv_layer_end = (wv_j_reg == wv_degree - 5'd1);
-  wire wv_iter_end = wv_layer_end && (wv_ai_reg == act_total_reg - 6'd1);
-
-  assign rowq_rd_en = wv_go && wv_layer_start;
-  assign queue_rd_en = wv_go;
-  assign queue_rd_addr = wq_base_reg + wv_j_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush || load_done) begin
-      wv_run_reg      <= load_done;
-      wv_ai_reg       <= 6'd0;
-      wv_j_reg        <= 5'd0;
-      wv_iter_reg     <= 6'd0;
-      wq_base_reg     <= 6'd0;
-      oldq_wr_ptr_reg <= 3'd0;
-      newq_wr_ptr_reg <= 3'd0;
-      rowq_rd_ptr_reg <= 3'd0;
-      newq_level_reg  <= 5'd0;
-    end else begin
-      if (oldq_push) oldq_wr_ptr_reg <= oldq_wr_ptr_reg + 3'd1;
-      if (r7_final) newq_wr_ptr_reg <= newq_wr_ptr_reg + 3'd1;
-      if (rowq_rd_en) rowq_rd_ptr_reg <= rowq_rd_ptr_reg + 3'd1;
-      newq_level_reg <= newq_level_reg + (r7_final ? 5'd1 : 5'd0) - (rowq_rd_en ? 5'd1 : 5'd0);
-      if (wv_go) begin
-        if (wv_layer_end) begin
-          wv_j_reg    <= 5'd0;
-          wq_base_reg <= wq_base_reg + wv_degree;
-          if (wv_ai_reg == act_total_reg - 6'd1) begin
-            wv_ai_reg   <= 6'd0;
-            wv_iter_reg <= wv_iter_reg + 6'd1;
-            if (wv_iter_reg + 6'd1 == iter_limit) wv_run_reg <= 1'b0;
-          end else begin
-            wv_ai_reg <= wv_ai_reg + 6'd1;
-          end
-        end else begin
-          wv_j_reg <= wv_j_reg + 5'd1;
-        end
-      end
-    end
-  end
-
-  // Write control: u is the launch, w = u + 2 the re-read
-  reg u_valid_reg;
-  reg u_iter_end_reg;
-  reg [5:0] u_iter_reg;
-  reg [2:0] w_valid_reg;  // u + 1, u + 2, u + 3
-  reg [6:0] w_col_reg[1:3];
-  reg [2:0] w_iter_end_reg;
-  reg [5:0] w_iter_reg[1:3];
-  reg [1:0] w_member_reg;  // windows of the write at w, seen at w + 1
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      u_valid_reg    <= 1'b0;
-      w_valid_reg    <= 3'b000;
-      w_iter_end_reg <= 3'b000;
-    end else begin
-      u_valid_reg    <= wv_go;
-      u_iter_end_reg <= wv_iter_end;
-      u_iter_reg     <= wv_iter_reg;
-      w_valid_reg    <= {w_valid_reg[1:0], u_valid_reg};
-      w_iter_end_reg <= {w_iter_end_reg[1:0], u_valid_reg && u_iter_end_reg};
-    end
-    w_col_reg[1]  <= queue_rd_data[2*Z_LANES+:7];
-    w_col_reg[2]  <= w_col_reg[1];
-    w_col_reg[3]  <= w_col_reg[2];
-    w_iter_reg[1] <= u_iter_reg;
-    w_iter_reg[2] <= w_iter_reg[1];
-    w_iter_reg[3] <= w_iter_reg[2];
-  end
-
-  // u: message difference and inverse rotation
-  wire [Z_LANES-1:0] u_new_sign = queue_rd_data[0+:Z_LANES];
-  wire [Z_LANES-1:0] u_old_sign = queue_rd_data[Z_LANES+:Z_LANES];
-  wire [ZC_W-1:0] u_shift_inv = queue_rd_data[2*Z_LANES+7+:ZC_W];
-  wire [4:0] u_pos = queue_rd_data[2*Z_LANES+7+ZC_W+:5];
-  reg [DIFF_VEC-1:0] u_diff;
-  reg [7:0] u_new_msg;
-  reg [7:0] u_old_msg;
-
-  always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      u_new_msg = message(newq_rd_data[lane*ROW_W+:ROW_W], u_pos, u_new_sign[lane]);
-      u_old_msg = message(oldq_rd_data[lane*ROW_W+:ROW_W], u_pos, u_old_sign[lane]);
-      u_diff[lane*DIFF_W+:DIFF_W] = {u_new_msg[7], u_new_msg} - {u_old_msg[7], u_old_msg};
-    end
-  end
-
-  wire [DIFF_VEC-1:0] w1_diff;
-
-  pud_shift #(
-      .LANES(Z_LANES),
-      .WIDTH(DIFF_W)
-  ) u_shift_back (
-      .clk     (clk),
-      .zc      (zc),
-      .s       (u_shift_inv),
-      .in_data (u_diff),
-      .out_data(w1_diff)
-  );
-
-  // w: re-read
-  assign app_b_rd_en   = 1'b1;
-  assign app_b_rd_addr = w_col_reg[2];
-
-  // Windows of the syndrome check, by iteration parity
-  reg  [1:0] window_open_reg;
-  reg  [1:0] flip_reg;
-  wire [1:0] window_opening;
-  assign window_opening[0] = r0[C_ITER_START] && !r0[C_PAR];
-  assign window_opening[1] = r0[C_ITER_START] && r0[C_PAR];
-
-  // w + 1: add and saturate
-  wire [6:0] s1_col = w_col_reg[3];
-  wire s1_valid = w_valid_reg[2];
-  wire [APP_VEC-1:0] s1_base = (s2_valid_reg && s2_col_reg == s1_col) ? s2_sum_reg :
-                               (s3_valid_reg && s3_col_reg == s1_col) ? s3_sum_reg : app_b_rd_data;
-  reg [APP_VEC-1:0] s1_sum;
-  reg [Z_LANES-1:0] s1_flip;
-  reg [10:0] s1_wide;
-
-  always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      s1_wide = {s1_base[lane*APP_W+APP_W-1], s1_base[lane*APP_W+:APP_W]} +
-                {{2{w1_diff[lane*DIFF_W+DIFF_W-1]}}, w1_diff[lane*DIFF_W+:DIFF_W]};
-      if ($signed(s1_wide) > $signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MAX;
-      else if ($signed(s1_wide) < -$signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MIN;
-      else s1_sum[lane*APP_W+:APP_W] = s1_wide[APP_W-1:0];
-      s1_flip[lane] = s1_sum[lane*APP_W+APP_W-1] ^ s1_base[lane*APP_W+APP_W-1];
-    end
-  end
-
-  wire s1_flipped = s1_valid && (|s1_flip);
-  wire s1_iter_end = w_iter_end_reg[2];
-  wire s1_par = w_iter_reg[3][0];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s2_valid_reg <= 1'b0;
-      s3_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid;
-      s3_valid_reg <= s2_valid_reg;
-    end
-    s2_col_reg <= s1_col;
-    s2_sum_reg <= s1_sum;
-    s3_col_reg <= s2_col_reg;
-    s3_sum_reg <= s2_sum_reg;
-  end
-
-  // Window membership of the write issued now (at w)
-  always @(posedge clk) begin
-    w_member_reg <= window_open_reg | window_opening;
-  end
-
-  // Syndrome windows and layer parity
-  reg syn_clean_reg;
-  reg [5:0] syn_iter_reg;
-  reg decide_pending_reg;
-  reg [5:0] decide_count_reg;
-  wire r5_layer_done = ctl_reg[5][C_VALID] && ctl_reg[5][C_LAST];
-  wire r5_par = ctl_reg[5][C_PAR];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush || load_done) begin
-      window_open_reg    <= 2'b00;
-      flip_reg           <= 2'b00;
-      layer_fail_reg     <= 2'b00;
-      decide_pending_reg <= 1'b0;
-    end else begin
-      // member flips
-      if (s1_valid) begin
-        if (w_member_reg[0]) flip_reg[0] <= flip_reg[0] | s1_flipped;
-        if (w_member_reg[1]) flip_reg[1] <= flip_reg[1] | s1_flipped;
-      end
-      if (r5_layer_done && (|parity_reg)) layer_fail_reg[r5_par] <= 1'b1;
-      // a window closes with its last write at w
-      if (w_valid_reg[1] && w_iter_end_reg[1]) window_open_reg[w_iter_reg[2][0]] <= 1'b0;
-      if (s1_valid && s1_iter_end) begin
-        syn_clean_reg      <= !layer_fail_reg[s1_par] && !flip_reg[s1_par] && !s1_flipped;
-        syn_iter_reg       <= w_iter_reg[3];
-        decide_pending_reg <= 1'b1;
-        decide_count_reg   <= {1'b0, kb} + 6'd6;
-      end else if (decide_pending_reg) begin
-        decide_count_reg <= decide_count_reg - 6'd1;
-        if (decide_count_reg == 6'd0) decide_pending_reg <= 1'b0;
-      end
-      // a window opens at its iteration's first slot
-      if (window_opening[0]) begin
-        window_open_reg[0] <= 1'b1;
-        flip_reg[0]        <= 1'b0;
-        layer_fail_reg[0]  <= 1'b0;
-      end
-      if (window_opening[1]) begin
-        window_open_reg[1] <= 1'b1;
-        flip_reg[1]        <= 1'b0;
-        layer_fail_reg[1]  <= 1'b0;
-      end
-    end
-  end
-
-  wire decide = decide_pending_reg && (decide_count_reg == 6'd0);
-
-  // Hard decisions, snapshot and CRC feed
-  reg [22*Z_LANES-1:0] hard_reg;
-  reg [22*Z_LANES-1:0] snap_reg;
-  reg [4:0] crc_col_reg;
-  reg crc_run_reg;
-  reg s3_iter_end_reg;
-  reg s2_iter_end_reg;
-
-  always @(posedge clk) s2_iter_end_reg <= s1_iter_end;
-
-  function [Z_LANES-1:0] lane_mask;
-    input [ZC_W-1:0] limit;
-    integer i;
-    begin
-      for (i = 0; i < Z_LANES; i = i + 1) lane_mask[i] = (i < limit);
-    end
-  endfunction
-
-  reg [Z_LANES-1:0] s2_hard;
-  always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) s2_hard[lane] = s2_sum_reg[lane*APP_W+APP_W-1];
-  end
-
-  reg [Z_LANES-1:0] load_hard;
-  always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1)
-    load_hard[lane] = app_wr_data[lane*APP_W+APP_W-1];
-  end
-
-  always @(posedge clk) begin
-    if (app_wr_en && app_wr_addr < {2'd0, kb}) begin
-      hard_reg[app_wr_addr*Z_LANES+:Z_LANES] <= (state_reg == S_LOAD ? load_hard : s2_hard) &
-                                                lane_mask(hd_limit_reg[app_wr_addr[4:0]]);
-    end
-    if (hard_clear_reg) hard_reg <= 0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      s3_iter_end_reg <= 1'b0;
-      crc_run_reg     <= 1'b0;
-      crc_start       <= 1'b0;
-      crc_col_valid   <= 1'b0;
-    end else begin
-      s3_iter_end_reg <= s2_valid_reg && s2_iter_end_reg;
-      crc_start       <= s3_iter_end_reg;
-      crc_col_valid   <= crc_run_reg;
-      if (s3_iter_end_reg) begin
-        crc_run_reg <= 1'b1;
-        crc_col_reg <= 5'd0;
-      end else if (crc_run_reg) begin
-        crc_col_reg <= crc_col_reg + 5'd1;
-        if (crc_col_reg == kb - 5'd1) crc_run_reg <= 1'b0;
-      end
-    end
-    if (s3_iter_end_reg) snap_reg <= hard_reg;
-    crc_col_data <= snap_reg[crc_col_reg*Z_LANES+:Z_LANES];
-  end
-
-
-  // Decision
-  wire es_syn = cmd_reg[`PUD_ECMD_ES_SYN];
-  wire es_crc = cmd_reg[`PUD_ECMD_ES_CRC];
-  wire stop_syn = es_syn && syn_clean_reg;
-  wire stop_crc = es_crc && crc_pass;
-  wire stop_limit = (syn_iter_reg + 6'd1 == iter_limit);
-  wire stop = decide && (stop_syn || stop_crc || stop_limit);
-
+  // Block results
   reg [1:0] stop_code_reg;
   reg [5:0] iters_reg;
   reg stat_valid_reg;
-
-  always @* flush = stop;
 
   // Output buffer
   wire out_busy;
@@ -1090,7 +545,7 @@ module pud_ldpc_engine #(
       .clk        (clk),
       .rst_n      (rst_n),
       .load       (out_load_reg),
-      .load_bits  (snap_reg),
+      .load_bits  (snapshot),
       .load_zc    (zc),
       .load_kp    (kp),
       .load_hdr   (out_hdr),
@@ -1134,8 +589,8 @@ module pud_ldpc_engine #(
         end
         S_DECODE: begin
           if (stop) begin
-            stop_code_reg  <= stop_syn ? `PUD_STOP_SYNDROME : (stop_crc ? `PUD_STOP_CRC : `PUD_STOP_LIMIT);
-            iters_reg <= syn_iter_reg + 6'd1;
+            stop_code_reg  <= stop_code;
+            iters_reg      <= stop_iters;
             stat_valid_reg <= 1'b1;
             decoding_reg <= 1'b0;
             state_reg <= S_OUTPUT;
@@ -1176,10 +631,10 @@ module pud_ldpc_engine #(
   always @(posedge clk) begin
     for (lane = 0; lane < 46; lane = lane + 1) begin
       if (list_take_reg && act_slot_reg[lane]) begin
-        act_row_reg[lane]    <= list_row_reg;
-        act_entry_reg[lane]  <= list_entry_reg;
-        act_count_reg[lane]  <= list_count_reg;
-        act_degree_reg[lane] <= list_degree_reg;
+        act_row_reg[lane*6+:6]    <= list_row_reg;
+        act_entry_reg[lane*9+:9]  <= list_entry_reg;
+        act_count_reg[lane*5+:5]  <= list_count_reg;
+        act_degree_reg[lane*5+:5] <= list_degree_reg;
       end
     end
   end
@@ -1192,23 +647,7 @@ module pud_ldpc_engine #(
     if (state_reg == S_IDLE) load_base_reg <= 15'd0;
     else if (state_reg == S_LOAD) load_base_reg <= load_base_reg + {{(15 - ZC_W) {1'b0}}, zc};
     load_base_d_reg <= load_base_reg;
-    if (load_col_valid_reg && load_col_reg < 7'd22) begin
-      hd_limit_reg[load_col_reg[4:0]] <= hd_limit(load_base_d_reg, kp, zc);
-    end
   end
-
-  wire s2_valid_next = s1_valid && !flush;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      app_wr_en <= 1'b0;
-    end else begin
-      app_wr_en <= (load_col_valid_reg && state_reg == S_LOAD) || s2_valid_next;
-    end
-    app_wr_addr <= load_write_reg ? load_col_reg : s1_col;
-    app_wr_data <= load_write_reg ? load_value : s1_sum;
-  end
-
 
   // Statistics
   always @(posedge clk) begin

@@ -1,0 +1,205 @@
+// Syndrome, CRC and stop decision of the LDPC engine
+//
+// Each iteration opens a syndrome window at its first read slot, and the
+// window stays clean while every layer's parity is clear and no write flips a
+// sign until the iteration's last write. The hard decisions of the systematic
+// columns follow the APP writes, are copied into a snapshot at each
+// iteration's end and run through the CRC during the next iteration. A clean
+// window, a passing CRC or the iteration limit stops the block.
+`include "pud_defs.vh"
+
+module pud_ldpc_stop #(
+    parameter Z_LANES = 384,
+    parameter ZC_W = 9
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Block parameters
+    input wire            load_done,
+    input wire            loading,
+    input wire [     4:0] kb,
+    input wire [     5:0] iter_limit,
+    input wire            es_syn,
+    input wire            es_crc,
+    input wire            crc_init,
+    input wire [     1:0] crc_sel,
+    input wire [ZC_W-1:0] crc_zc,
+
+    // Hard-decision limits of the systematic columns, from the load
+    input wire            hard_clear,
+    input wire            limit_wr_en,
+    input wire [     4:0] limit_wr_col,
+    input wire [ZC_W-1:0] limit_wr_value,
+
+    // Read stream
+    input wire [1:0] window_opening,
+    input wire       r5_layer_done,
+    input wire       r5_par,
+    input wire       parity_fail,
+
+    // Write stream
+    input wire               s1_valid,
+    input wire               s1_flipped,
+    input wire               s1_iter_end,
+    input wire [        5:0] s1_iter,
+    input wire               close_valid,
+    input wire               close_par,
+    input wire               s2_valid,
+    input wire [Z_LANES-1:0] s2_hard,
+    input wire               app_write,
+    input wire [        6:0] app_write_col,
+    input wire [Z_LANES-1:0] app_write_hard,
+
+    // Decision
+    output wire                    stop,
+    output wire [             1:0] stop_code,
+    output wire [             5:0] stop_iters,
+    output wire [22*Z_LANES-1:0] snapshot
+);
+
+  wire flush = stop;
+
+  // Windows of the syndrome check, by iteration parity
+  reg [1:0] window_open_reg;
+  reg [1:0] flip_reg;
+  reg [1:0] layer_fail_reg;
+  reg [1:0] w_member_reg;  // windows of the write at w, seen at w + 1
+
+  wire s1_par = s1_iter[0];
+
+  // Window membership of the write issued now (at w)
+  always @(posedge clk) begin
+    w_member_reg <= window_open_reg | window_opening;
+  end
+
+  // Syndrome windows and layer parity
+  reg syn_clean_reg;
+  reg [5:0] syn_iter_reg;
+  reg decide_pending_reg;
+  reg [5:0] decide_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || load_done) begin
+      window_open_reg    <= 2'b00;
+      flip_reg           <= 2'b00;
+      layer_fail_reg     <= 2'b00;
+      decide_pending_reg <= 1'b0;
+    end else begin
+      // member flips
+      if (s1_valid) begin
+        if (w_member_reg[0]) flip_reg[0] <= flip_reg[0] | s1_flipped;
+        if (w_member_reg[1]) flip_reg[1] <= flip_reg[1] | s1_flipped;
+      end
+      if (r5_layer_done && parity_fail) layer_fail_reg[r5_par] <= 1'b1;
+      // a window closes with its last write at w
+      if (close_valid) window_open_reg[close_par] <= 1'b0;
+      if (s1_valid && s1_iter_end) begin
+        syn_clean_reg      <= !layer_fail_reg[s1_par] && !flip_reg[s1_par] && !s1_flipped;
+        syn_iter_reg       <= s1_iter;
+        decide_pending_reg <= 1'b1;
+        decide_count_reg   <= {1'b0, kb} + 6'd6;
+      end else if (decide_pending_reg) begin
+        decide_count_reg <= decide_count_reg - 6'd1;
+        if (decide_count_reg == 6'd0) decide_pending_reg <= 1'b0;
+      end
+      // a window opens at its iteration's first slot
+      if (window_opening[0]) begin
+        window_open_reg[0] <= 1'b1;
+        flip_reg[0]        <= 1'b0;
+        layer_fail_reg[0]  <= 1'b0;
+      end
+      if (window_opening[1]) begin
+        window_open_reg[1] <= 1'b1;
+        flip_reg[1]        <= 1'b0;
+        layer_fail_reg[1]  <= 1'b0;
+      end
+    end
+  end
+
+  wire decide = decide_pending_reg && (decide_count_reg == 6'd0);
+
+  // Hard-decision limit per systematic column: lanes at or above it are 0
+  reg [ZC_W-1:0] hd_limit_reg[0:21];
+
+  always @(posedge clk) begin
+    if (limit_wr_en) hd_limit_reg[limit_wr_col] <= limit_wr_value;
+  end
+
+  // Hard decisions, snapshot and CRC feed
+  reg [22*Z_LANES-1:0] hard_reg;
+  reg [22*Z_LANES-1:0] snap_reg;
+  reg [4:0] crc_col_reg;
+  reg crc_run_reg;
+  reg s3_iter_end_reg;
+  reg s2_iter_end_reg;
+  reg crc_start;
+  reg crc_col_valid;
+  reg [Z_LANES-1:0] crc_col_data;
+  wire crc_pass;
+
+  always @(posedge clk) s2_iter_end_reg <= s1_iter_end;
+
+  function [Z_LANES-1:0] lane_mask;
+    input [ZC_W-1:0] limit;
+    integer i;
+    begin
+      for (i = 0; i < Z_LANES; i = i + 1) lane_mask[i] = (i < limit);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (app_write && app_write_col < {2'd0, kb}) begin
+      hard_reg[app_write_col*Z_LANES+:Z_LANES] <= (loading ? app_write_hard : s2_hard) &
+                                                  lane_mask(hd_limit_reg[app_write_col[4:0]]);
+    end
+    if (hard_clear) hard_reg <= 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s3_iter_end_reg <= 1'b0;
+      crc_run_reg     <= 1'b0;
+      crc_start       <= 1'b0;
+      crc_col_valid   <= 1'b0;
+    end else begin
+      s3_iter_end_reg <= s2_valid && s2_iter_end_reg;
+      crc_start       <= s3_iter_end_reg;
+      crc_col_valid   <= crc_run_reg;
+      if (s3_iter_end_reg) begin
+        crc_run_reg <= 1'b1;
+        crc_col_reg <= 5'd0;
+      end else if (crc_run_reg) begin
+        crc_col_reg <= crc_col_reg + 5'd1;
+        if (crc_col_reg == kb - 5'd1) crc_run_reg <= 1'b0;
+      end
+    end
+    if (s3_iter_end_reg) snap_reg <= hard_reg;
+    crc_col_data <= snap_reg[crc_col_reg*Z_LANES+:Z_LANES];
+  end
+
+  pud_ldpc_crc #(
+      .Z_LANES(Z_LANES)
+  ) u_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init     (crc_init),
+      .crc_sel  (crc_sel),
+      .zc       (crc_zc),
+      .start    (crc_start),
+      .col_valid(crc_col_valid),
+      .col_data (crc_col_data),
+      .pass     (crc_pass)
+  );
+
+  // Decision
+  wire stop_syn = es_syn && syn_clean_reg;
+  wire stop_crc = es_crc && crc_pass;
+  wire stop_limit = (syn_iter_reg + 6'd1 == iter_limit);
+
+  assign stop = decide && (stop_syn || stop_crc || stop_limit);
+  assign stop_code = stop_syn ? `PUD_STOP_SYNDROME : (stop_crc ? `PUD_STOP_CRC : `PUD_STOP_LIMIT);
+  assign stop_iters = syn_iter_reg + 6'd1;
+  assign snapshot = snap_reg;
+
+endmodule

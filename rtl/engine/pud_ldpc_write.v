@@ -1,0 +1,255 @@
+// APP memory and write pipeline of the LDPC engine
+//
+// Each launched edge forms its message difference (new minus old), rotates it
+// back, re-reads its column through the second APP copy, adds with saturation
+// and writes both copies. The two writes still in flight are forwarded by
+// column into the re-read and into the read stream, so a write is seen by
+// every read issued after it. During a block load the channel columns take
+// the write port instead.
+module pud_ldpc_write #(
+    parameter Z_LANES = 384,
+    parameter ZC_W = 9
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+
+    input wire [ZC_W-1:0] zc,
+
+    // Channel columns of a load
+    input wire                    load_wr_en,
+    input wire                    load_select,
+    input wire [             6:0] load_col,
+    input wire [Z_LANES*10-1:0] load_value,
+
+    // Read stream
+    input  wire [               6:0] app_rd_addr,
+    input  wire [               6:0] r1_col,
+    output wire [Z_LANES*10-1:0] r1_app,
+
+    // Write launch and its queued edge and rows
+    input wire                                 wv_go,
+    input wire                                 wv_iter_end,
+    input wire [                          5:0] wv_iter,
+    input wire [2*Z_LANES+7+ZC_W+5-1:0] queue_rd_data,
+    input wire [            Z_LANES*20-1:0] oldq_rd_data,
+    input wire [            Z_LANES*20-1:0] newq_rd_data,
+
+    // Syndrome and hard-decision taps
+    output wire               s1_valid,
+    output wire               s1_flipped,
+    output wire               s1_iter_end,
+    output wire [        5:0] s1_iter,
+    output wire               close_valid,
+    output wire               close_par,
+    output wire               s2_valid,
+    output wire [Z_LANES-1:0] s2_hard,
+    output wire               app_write,
+    output wire [        6:0] app_write_col,
+    output wire [Z_LANES-1:0] app_write_hard
+);
+
+  localparam APP_W = 10;
+  localparam DIFF_W = 9;
+  localparam ROW_W = 20;
+  localparam APP_VEC = Z_LANES * APP_W;
+  localparam DIFF_VEC = Z_LANES * DIFF_W;
+  localparam [APP_W-1:0] APP_MAX = 10'sd511;
+  localparam [APP_W-1:0] APP_MIN = -10'sd511;
+
+  integer lane;
+
+  // APP memory, two copies written together
+  wire [APP_VEC-1:0] app_a_rd_data;
+  wire [6:0] app_b_rd_addr;
+  wire [APP_VEC-1:0] app_b_rd_data;
+  reg app_wr_en;
+  reg [6:0] app_wr_addr;
+  reg [APP_VEC-1:0] app_wr_data;
+
+  // Both APP copies are read every cycle. A gated read enable fans out to
+  // every tile of the copy and misses the clock before buffering, and the
+  // words of idle slots are never used.
+  pud_ram_1r1w #(
+      .DEPTH(68),
+      .WIDTH(APP_VEC)
+  ) u_app_a (
+      .clk    (clk),
+      .wr_en  (app_wr_en),
+      .wr_addr(app_wr_addr),
+      .wr_data(app_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(app_rd_addr),
+      .rd_data(app_a_rd_data)
+  );
+
+  pud_ram_1r1w #(
+      .DEPTH(68),
+      .WIDTH(APP_VEC)
+  ) u_app_b (
+      .clk    (clk),
+      .wr_en  (app_wr_en),
+      .wr_addr(app_wr_addr),
+      .wr_data(app_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(app_b_rd_addr),
+      .rd_data(app_b_rd_data)
+  );
+
+  // Writes in flight
+  reg s2_valid_reg;
+  reg [6:0] s2_col_reg;
+  reg [APP_VEC-1:0] s2_sum_reg;
+  reg s3_valid_reg;
+  reg [6:0] s3_col_reg;
+  reg [APP_VEC-1:0] s3_sum_reg;
+
+  // Read stream forwarding at r + 1
+  assign r1_app = (s2_valid_reg && s2_col_reg == r1_col) ? s2_sum_reg :
+                  (s3_valid_reg && s3_col_reg == r1_col) ? s3_sum_reg : app_a_rd_data;
+
+  // Write control: u is the launch, w = u + 2 the re-read
+  reg u_valid_reg;
+  reg u_iter_end_reg;
+  reg [5:0] u_iter_reg;
+  reg [2:0] w_valid_reg;  // u + 1, u + 2, u + 3
+  reg [6:0] w_col_reg[1:3];
+  reg [2:0] w_iter_end_reg;
+  reg [5:0] w_iter_reg[1:3];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      u_valid_reg    <= 1'b0;
+      w_valid_reg    <= 3'b000;
+      w_iter_end_reg <= 3'b000;
+    end else begin
+      u_valid_reg    <= wv_go;
+      u_iter_end_reg <= wv_iter_end;
+      u_iter_reg     <= wv_iter;
+      w_valid_reg    <= {w_valid_reg[1:0], u_valid_reg};
+      w_iter_end_reg <= {w_iter_end_reg[1:0], u_valid_reg && u_iter_end_reg};
+    end
+    w_col_reg[1]  <= queue_rd_data[2*Z_LANES+:7];
+    w_col_reg[2]  <= w_col_reg[1];
+    w_col_reg[3]  <= w_col_reg[2];
+    w_iter_reg[1] <= u_iter_reg;
+    w_iter_reg[2] <= w_iter_reg[1];
+    w_iter_reg[3] <= w_iter_reg[2];
+  end
+
+  // u: message difference and inverse rotation
+  function [7:0] message;
+    input [ROW_W-1:0] row;
+    input [4:0] pos;
+    input sign;
+    reg [6:0] mag;
+    begin
+      // row = {sp, idx[4:0], m2[6:0], m1[6:0]}
+      mag = (row[18:14] == pos) ? row[13:7] : row[6:0];
+      message = (row[19] ^ sign) ? -{1'b0, mag} : {1'b0, mag};
+    end
+  endfunction
+
+  wire [Z_LANES-1:0] u_new_sign = queue_rd_data[0+:Z_LANES];
+  wire [Z_LANES-1:0] u_old_sign = queue_rd_data[Z_LANES+:Z_LANES];
+  wire [ZC_W-1:0] u_shift_inv = queue_rd_data[2*Z_LANES+7+:ZC_W];
+  wire [4:0] u_pos = queue_rd_data[2*Z_LANES+7+ZC_W+:5];
+  reg [DIFF_VEC-1:0] u_diff;
+  reg [7:0] u_new_msg;
+  reg [7:0] u_old_msg;
+
+  always @* begin
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      u_new_msg = message(newq_rd_data[lane*ROW_W+:ROW_W], u_pos, u_new_sign[lane]);
+      u_old_msg = message(oldq_rd_data[lane*ROW_W+:ROW_W], u_pos, u_old_sign[lane]);
+      u_diff[lane*DIFF_W+:DIFF_W] = {u_new_msg[7], u_new_msg} - {u_old_msg[7], u_old_msg};
+    end
+  end
+
+  wire [DIFF_VEC-1:0] w1_diff;
+
+  pud_shift #(
+      .LANES(Z_LANES),
+      .WIDTH(DIFF_W)
+  ) u_shift_back (
+      .clk     (clk),
+      .zc      (zc),
+      .s       (u_shift_inv),
+      .in_data (u_diff),
+      .out_data(w1_diff)
+  );
+
+  // w: re-read
+  assign app_b_rd_addr = w_col_reg[2];
+
+  // w + 1: add and saturate
+  wire [6:0] s1_col = w_col_reg[3];
+  wire [APP_VEC-1:0] s1_base = (s2_valid_reg && s2_col_reg == s1_col) ? s2_sum_reg :
+                               (s3_valid_reg && s3_col_reg == s1_col) ? s3_sum_reg : app_b_rd_data;
+  reg [APP_VEC-1:0] s1_sum;
+  reg [Z_LANES-1:0] s1_flip;
+  reg [10:0] s1_wide;
+
+  always @* begin
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      s1_wide = {s1_base[lane*APP_W+APP_W-1], s1_base[lane*APP_W+:APP_W]} +
+                {{2{w1_diff[lane*DIFF_W+DIFF_W-1]}}, w1_diff[lane*DIFF_W+:DIFF_W]};
+      if ($signed(s1_wide) > $signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MAX;
+      else if ($signed(s1_wide) < -$signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MIN;
+      else s1_sum[lane*APP_W+:APP_W] = s1_wide[APP_W-1:0];
+      s1_flip[lane] = s1_sum[lane*APP_W+APP_W-1] ^ s1_base[lane*APP_W+APP_W-1];
+    end
+  end
+
+  assign s1_valid    = w_valid_reg[2];
+  assign s1_flipped  = s1_valid && (|s1_flip);
+  assign s1_iter_end = w_iter_end_reg[2];
+  assign s1_iter     = w_iter_reg[3];
+  assign close_valid = w_valid_reg[1] && w_iter_end_reg[1];
+  assign close_par   = w_iter_reg[2][0];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid;
+      s3_valid_reg <= s2_valid_reg;
+    end
+    s2_col_reg <= s1_col;
+    s2_sum_reg <= s1_sum;
+    s3_col_reg <= s2_col_reg;
+    s3_sum_reg <= s2_sum_reg;
+  end
+
+  // APP write, from the load or from w + 1
+  wire s2_valid_next = s1_valid && !flush;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      app_wr_en <= 1'b0;
+    end else begin
+      app_wr_en <= load_wr_en || s2_valid_next;
+    end
+    app_wr_addr <= load_select ? load_col : s1_col;
+    app_wr_data <= load_select ? load_value : s1_sum;
+  end
+
+  // Sign bits of the writes
+  reg [Z_LANES-1:0] s2_hard_bits;
+  reg [Z_LANES-1:0] app_write_bits;
+
+  always @* begin
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      s2_hard_bits[lane]   = s2_sum_reg[lane*APP_W+APP_W-1];
+      app_write_bits[lane] = app_wr_data[lane*APP_W+APP_W-1];
+    end
+  end
+
+  assign s2_valid       = s2_valid_reg;
+  assign s2_hard        = s2_hard_bits;
+  assign app_write      = app_wr_en;
+  assign app_write_col  = app_wr_addr;
+  assign app_write_hard = app_write_bits;
+
+endmodule
