@@ -14,44 +14,44 @@ module pud_ldpc_cnu #(
     input wire flush,
 
     // Block parameters and active layers
-    input wire                load_done,
-    input wire [         3:0] offset,
-    input wire [         5:0] iter_limit,
-    input wire [         5:0] act_total,
-    input wire [  46*5-1:0] act_degree,
+    input wire            load_done,
+    input wire [     3:0] offset,
+    input wire [     5:0] iter_limit,
+    input wire [     5:0] act_total,
+    input wire [46*5-1:0] act_degree,
 
     // Old row of a layer, at its last read + 3
-    input wire                    oldq_push,
+    input wire                  oldq_push,
     input wire [Z_LANES*20-1:0] r3_old_row,
 
     // Edge at r + 6
-    input wire                  r6_valid,
-    input wire                  r6_first,
-    input wire                  r6_last,
-    input wire [           4:0] r6_pos,
-    input wire [           4:0] r6_write_slot,
-    input wire [           6:0] r6_col,
-    input wire [      ZC_W-1:0] r6_shift_inv,
-    input wire [   Z_LANES-1:0] r6_old_sign,
-    input wire [   Z_LANES-1:0] r6_sign,
-    input wire [ Z_LANES*7-1:0] r6_mag,
+    input wire                 r6_valid,
+    input wire                 r6_first,
+    input wire                 r6_last,
+    input wire [          4:0] r6_pos,
+    input wire [          4:0] r6_write_slot,
+    input wire [          6:0] r6_col,
+    input wire [     ZC_W-1:0] r6_shift_inv,
+    input wire [  Z_LANES-1:0] r6_old_sign,
+    input wire [  Z_LANES-1:0] r6_sign,
+    input wire [Z_LANES*7-1:0] r6_mag,
 
     // Layer end at r + 7
     input wire       r7_final,
     input wire [5:0] r7_row,
 
     // New check row
-    output wire                    check_wr_en,
-    output wire [             5:0] check_wr_addr,
+    output wire                  check_wr_en,
+    output wire [           5:0] check_wr_addr,
     output wire [Z_LANES*20-1:0] check_wr_data,
 
     // Write launch, one cycle ahead of the queue data
-    output wire                                 wv_go,
-    output wire                                 wv_iter_end,
-    output wire [                          5:0] wv_iter,
+    output wire                          wv_go,
+    output wire                          wv_iter_end,
+    output wire [                   5:0] wv_iter,
     output wire [2*Z_LANES+7+ZC_W+5-1:0] queue_rd_data,
-    output wire [            Z_LANES*20-1:0] oldq_rd_data,
-    output wire [            Z_LANES*20-1:0] newq_rd_data
+    output wire [        Z_LANES*20-1:0] oldq_rd_data,
+    output wire [        Z_LANES*20-1:0] newq_rd_data
 );
 
   localparam ROW_W = 20;

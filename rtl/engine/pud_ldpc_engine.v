@@ -479,41 +479,41 @@ module pud_ldpc_engine #(
       .Z_LANES(Z_LANES),
       .ZC_W   (ZC_W)
   ) u_stop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .load_done     (load_done),
-      .loading       (state_reg == S_LOAD),
-      .kb            (kb),
-      .iter_limit    (iter_limit),
-      .es_syn        (cmd_reg[`PUD_ECMD_ES_SYN]),
-      .es_crc        (cmd_reg[`PUD_ECMD_ES_CRC]),
-      .crc_init      (start_load),
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_done(load_done),
+      .loading(state_reg == S_LOAD),
+      .kb(kb),
+      .iter_limit(iter_limit),
+      .es_syn(cmd_reg[`PUD_ECMD_ES_SYN]),
+      .es_crc(cmd_reg[`PUD_ECMD_ES_CRC]),
+      .crc_init(start_load),
       .crc_sel       ((loaded_cmd_reg[`PUD_ECMD_C] > 8'd1) ? `PUD_CRC_24B :
                       loaded_cmd_reg[`PUD_ECMD_CRC_SEL]),
-      .crc_zc        (loaded_cmd_reg[`PUD_ECMD_ZC]),
-      .hard_clear    (hard_clear_reg),
-      .limit_wr_en   (load_col_valid_reg && load_col_reg < 7'd22),
-      .limit_wr_col  (load_col_reg[4:0]),
+      .crc_zc(loaded_cmd_reg[`PUD_ECMD_ZC]),
+      .hard_clear(hard_clear_reg),
+      .limit_wr_en(load_col_valid_reg && load_col_reg < 7'd22),
+      .limit_wr_col(load_col_reg[4:0]),
       .limit_wr_value(hd_limit(load_base_d_reg, kp, zc)),
       .window_opening(window_opening),
-      .r5_layer_done (r5_layer_done),
-      .r5_par        (r5_par),
-      .parity_fail   (parity_fail),
-      .s1_valid      (s1_valid),
-      .s1_flipped    (s1_flipped),
-      .s1_iter_end   (s1_iter_end),
-      .s1_iter       (s1_iter),
-      .close_valid   (close_valid),
-      .close_par     (close_par),
-      .s2_valid      (s2_valid),
-      .s2_hard       (s2_hard),
-      .app_write     (app_write),
-      .app_write_col (app_write_col),
+      .r5_layer_done(r5_layer_done),
+      .r5_par(r5_par),
+      .parity_fail(parity_fail),
+      .s1_valid(s1_valid),
+      .s1_flipped(s1_flipped),
+      .s1_iter_end(s1_iter_end),
+      .s1_iter(s1_iter),
+      .close_valid(close_valid),
+      .close_par(close_par),
+      .s2_valid(s2_valid),
+      .s2_hard(s2_hard),
+      .app_write(app_write),
+      .app_write_col(app_write_col),
       .app_write_hard(app_write_hard),
-      .stop          (stop),
-      .stop_code     (stop_code),
-      .stop_iters    (stop_iters),
-      .snapshot      (snapshot)
+      .stop(stop),
+      .stop_code(stop_code),
+      .stop_iters(stop_iters),
+      .snapshot(snapshot)
   );
 
   assign flush = stop;
@@ -592,8 +592,8 @@ module pud_ldpc_engine #(
             stop_code_reg  <= stop_code;
             iters_reg      <= stop_iters;
             stat_valid_reg <= 1'b1;
-            decoding_reg <= 1'b0;
-            state_reg <= S_OUTPUT;
+            decoding_reg   <= 1'b0;
+            state_reg      <= S_OUTPUT;
           end
         end
         S_OUTPUT: begin

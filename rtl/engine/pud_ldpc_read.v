@@ -14,44 +14,44 @@ module pud_ldpc_read #(
     input wire flush,
 
     // Block parameters and active layers
-    input wire                 load_done,
-    input wire                 bg,
-    input wire [          2:0] ils,
-    input wire [     ZC_W-1:0] zc,
-    input wire [          3:0] zc_odd,
-    input wire [          3:0] zc_tz,
-    input wire [          5:0] iter_limit,
-    input wire [          5:0] act_total,
-    input wire [   46*6-1:0] act_row,
-    input wire [   46*9-1:0] act_entry,
-    input wire [   46*5-1:0] act_count,
-    input wire [   46*5-1:0] act_degree,
+    input wire            load_done,
+    input wire            bg,
+    input wire [     2:0] ils,
+    input wire [ZC_W-1:0] zc,
+    input wire [     3:0] zc_odd,
+    input wire [     3:0] zc_tz,
+    input wire [     5:0] iter_limit,
+    input wire [     5:0] act_total,
+    input wire [46*6-1:0] act_row,
+    input wire [46*9-1:0] act_entry,
+    input wire [46*5-1:0] act_count,
+    input wire [46*5-1:0] act_degree,
 
     // APP read at r + 0, forwarded value at r + 1
-    output wire [               6:0] app_rd_addr,
-    output wire [               6:0] r1_col,
+    output wire [           6:0] app_rd_addr,
+    output wire [           6:0] r1_col,
     input  wire [Z_LANES*10-1:0] r1_app,
 
     // Check rows written by the check-node update
-    input wire                    check_wr_en,
-    input wire [             5:0] check_wr_addr,
+    input wire                  check_wr_en,
+    input wire [           5:0] check_wr_addr,
     input wire [Z_LANES*20-1:0] check_wr_data,
 
     // Old row of a layer, at its last read + 3
-    output wire                    oldq_push,
+    output wire                  oldq_push,
     output wire [Z_LANES*20-1:0] r3_old_row,
 
     // Edge at r + 6
-    output wire                   r6_valid,
-    output wire                   r6_first,
-    output wire                   r6_last,
-    output wire [            4:0] r6_pos,
-    output wire [            4:0] r6_write_slot,
-    output wire [            6:0] r6_col,
-    output wire [       ZC_W-1:0] r6_shift_inv,
-    output wire [    Z_LANES-1:0] r6_old_sign,
-    output wire [    Z_LANES-1:0] r6_sign,
-    output wire [  Z_LANES*7-1:0] r6_mag,
+    output wire                 r6_valid,
+    output wire                 r6_first,
+    output wire                 r6_last,
+    output wire [          4:0] r6_pos,
+    output wire [          4:0] r6_write_slot,
+    output wire [          6:0] r6_col,
+    output wire [     ZC_W-1:0] r6_shift_inv,
+    output wire [  Z_LANES-1:0] r6_old_sign,
+    output wire [  Z_LANES-1:0] r6_sign,
+    output wire [Z_LANES*7-1:0] r6_mag,
 
     // Layer end at r + 7
     output wire       r7_final,
@@ -341,27 +341,27 @@ module pud_ldpc_read #(
       wire [10:0] q = r5_q_reg[g];
       wire [10:0] q_abs = q[10] ? -q : q;
       always @(posedge clk) begin
-        r6_sign_reg[g]       <= q[10];
+        r6_sign_reg[g]     <= q[10];
         r6_mag_reg[g*7+:7] <= (q_abs > 11'd127) ? 7'd127 : q_abs[6:0];
       end
     end
   endgenerate
 
   // r + 6: edge to the check-node update
-  assign r6_valid      = ctl_reg[6][C_VALID];
-  assign r6_first      = ctl_reg[6][C_FIRST];
-  assign r6_last       = ctl_reg[6][C_LAST];
-  assign r6_pos        = ctl_reg[6][C_POS+:5];
-  assign r6_write_slot = ctl_reg[6][C_WSLOT+:5];
-  assign r6_col        = ctl_reg[6][C_COL+:7];
-  assign r6_shift_inv  = shift_inv_reg[6];
-  assign r6_old_sign   = old_sign_reg[6];
-  assign r6_sign       = r6_sign_reg;
-  assign r6_mag        = r6_mag_reg;
+  assign r6_valid          = ctl_reg[6][C_VALID];
+  assign r6_first          = ctl_reg[6][C_FIRST];
+  assign r6_last           = ctl_reg[6][C_LAST];
+  assign r6_pos            = ctl_reg[6][C_POS+:5];
+  assign r6_write_slot     = ctl_reg[6][C_WSLOT+:5];
+  assign r6_col            = ctl_reg[6][C_COL+:7];
+  assign r6_shift_inv      = shift_inv_reg[6];
+  assign r6_old_sign       = old_sign_reg[6];
+  assign r6_sign           = r6_sign_reg;
+  assign r6_mag            = r6_mag_reg;
 
   // r + 7: layer end
-  assign r7_final = ctl_reg[7][C_VALID] && ctl_reg[7][C_LAST];
-  assign r7_row   = ctl_reg[7][C_ROW+:6];
+  assign r7_final          = ctl_reg[7][C_VALID] && ctl_reg[7][C_LAST];
+  assign r7_row            = ctl_reg[7][C_ROW+:6];
 
   // Syndrome windows open at an iteration's first slot
   assign window_opening[0] = r0[C_ITER_START] && !r0[C_PAR];

@@ -52,9 +52,9 @@ module pud_ldpc_stop #(
     input wire [Z_LANES-1:0] app_write_hard,
 
     // Decision
-    output wire                    stop,
-    output wire [             1:0] stop_code,
-    output wire [             5:0] stop_iters,
+    output wire                  stop,
+    output wire [           1:0] stop_code,
+    output wire [           5:0] stop_iters,
     output wire [22*Z_LANES-1:0] snapshot
 );
 
@@ -151,7 +151,7 @@ module pud_ldpc_stop #(
   always @(posedge clk) begin
     if (app_write && app_write_col < {2'd0, kb}) begin
       hard_reg[app_write_col*Z_LANES+:Z_LANES] <= (loading ? app_write_hard : s2_hard) &
-                                                  lane_mask(hd_limit_reg[app_write_col[4:0]]);
+          lane_mask(hd_limit_reg[app_write_col[4:0]]);
     end
     if (hard_clear) hard_reg <= 0;
   end

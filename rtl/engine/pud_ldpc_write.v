@@ -17,23 +17,23 @@ module pud_ldpc_write #(
     input wire [ZC_W-1:0] zc,
 
     // Channel columns of a load
-    input wire                    load_wr_en,
-    input wire                    load_select,
-    input wire [             6:0] load_col,
+    input wire                  load_wr_en,
+    input wire                  load_select,
+    input wire [           6:0] load_col,
     input wire [Z_LANES*10-1:0] load_value,
 
     // Read stream
-    input  wire [               6:0] app_rd_addr,
-    input  wire [               6:0] r1_col,
+    input  wire [           6:0] app_rd_addr,
+    input  wire [           6:0] r1_col,
     output wire [Z_LANES*10-1:0] r1_app,
 
     // Write launch and its queued edge and rows
-    input wire                                 wv_go,
-    input wire                                 wv_iter_end,
-    input wire [                          5:0] wv_iter,
+    input wire                          wv_go,
+    input wire                          wv_iter_end,
+    input wire [                   5:0] wv_iter,
     input wire [2*Z_LANES+7+ZC_W+5-1:0] queue_rd_data,
-    input wire [            Z_LANES*20-1:0] oldq_rd_data,
-    input wire [            Z_LANES*20-1:0] newq_rd_data,
+    input wire [        Z_LANES*20-1:0] oldq_rd_data,
+    input wire [        Z_LANES*20-1:0] newq_rd_data,
 
     // Syndrome and hard-decision taps
     output wire               s1_valid,
