@@ -119,9 +119,10 @@ module pud_ldpc_chbuf #(
 
   // Column clear, one copy per group of lanes
   // The clear reaches every accumulator flop, so it is built as several
-  // registers rather than one net from write_reg.
+  // registers rather than one net from write_reg. They are kept, because
+  // synthesis would otherwise join the equal copies into one.
   localparam CLEAR_COPIES = 8;
-  reg [CLEAR_COPIES-1:0] acc_clear_reg;
+  (* keep *) reg [CLEAR_COPIES-1:0] acc_clear_reg;
   reg [6:0] write_col_reg;
   reg [5:0] place_index_reg;
   reg [ZC_W-1:0] place_lane_reg;

@@ -29,7 +29,7 @@ module pud_ldpc_cnu #(
     input wire                 r6_first,
     input wire                 r6_last,
     input wire [          4:0] r6_pos,
-    input wire [          4:0] r6_write_slot,
+    input wire [          4:0] r5_write_slot,
     input wire [          6:0] r6_col,
     input wire [     ZC_W-1:0] r6_shift_inv,
     input wire [  Z_LANES-1:0] r6_old_sign,
@@ -91,8 +91,12 @@ module pud_ldpc_cnu #(
   endgenerate
 
   // Edge queue push
+  // The write address is summed a cycle ahead, from the next layer base and
+  // the slot at r + 5, so that no adder sits in front of the queue tiles.
   reg [5:0] rq_base_reg;
-  wire [5:0] queue_wr_addr = rq_base_reg + r6_write_slot;
+  reg [5:0] queue_wr_addr_reg;
+  wire rq_clear = !rst_n || flush || load_done;
+  wire [5:0] rq_base_next = (r6_valid && r6_last) ? rq_base_reg + r6_pos + 6'd1 : rq_base_reg;
   wire [QUEUE_W-1:0] queue_wr_data = {r6_pos, r6_shift_inv, r6_col, r6_old_sign, r6_sign};
   wire queue_rd_en;
   wire [5:0] queue_rd_addr;
@@ -103,7 +107,7 @@ module pud_ldpc_cnu #(
   ) u_queue (
       .clk    (clk),
       .wr_en  (r6_valid),
-      .wr_addr(queue_wr_addr),
+      .wr_addr(queue_wr_addr_reg),
       .wr_data(queue_wr_data),
       .rd_en  (queue_rd_en),
       .rd_addr(queue_rd_addr),
@@ -111,8 +115,9 @@ module pud_ldpc_cnu #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n || flush || load_done) rq_base_reg <= 6'd0;
-    else if (r6_valid && r6_last) rq_base_reg <= rq_base_reg + r6_pos + 6'd1;
+    if (rq_clear) rq_base_reg <= 6'd0;
+    else rq_base_reg <= rq_base_next;
+    queue_wr_addr_reg <= (rq_clear ? 6'd0 : rq_base_next) + {1'b0, r5_write_slot};
   end
 
   // r + 7: new row of a finished layer
@@ -172,6 +177,7 @@ module pud_ldpc_cnu #(
   reg [4:0] wv_j_reg;
   reg [5:0] wv_iter_reg;
   reg [5:0] wq_base_reg;
+  reg [5:0] wq_addr_reg;
 
   wire [4:0] wv_degree = act_degree[wv_ai_reg*5+:5];
   wire wv_layer_start = (wv_j_reg == 5'd0);
@@ -183,7 +189,9 @@ module pud_ldpc_cnu #(
 
   assign rowq_rd_en = wv_go && wv_layer_start;
   assign queue_rd_en = wv_go;
-  assign queue_rd_addr = wq_base_reg + wv_j_reg;
+  // wq_addr_reg follows wq_base_reg + wv_j_reg, so the queue tiles see a
+  // register and not the sum.
+  assign queue_rd_addr = wq_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush || load_done) begin
@@ -192,6 +200,7 @@ module pud_ldpc_cnu #(
       wv_j_reg        <= 5'd0;
       wv_iter_reg     <= 6'd0;
       wq_base_reg     <= 6'd0;
+      wq_addr_reg     <= 6'd0;
       oldq_wr_ptr_reg <= 3'd0;
       newq_wr_ptr_reg <= 3'd0;
       rowq_rd_ptr_reg <= 3'd0;
@@ -205,6 +214,7 @@ module pud_ldpc_cnu #(
         if (wv_layer_end) begin
           wv_j_reg    <= 5'd0;
           wq_base_reg <= wq_base_reg + wv_degree;
+          wq_addr_reg <= wq_base_reg + wv_degree;
           if (wv_ai_reg == act_total - 6'd1) begin
             wv_ai_reg   <= 6'd0;
             wv_iter_reg <= wv_iter_reg + 6'd1;
@@ -213,7 +223,8 @@ module pud_ldpc_cnu #(
             wv_ai_reg <= wv_ai_reg + 6'd1;
           end
         end else begin
-          wv_j_reg <= wv_j_reg + 5'd1;
+          wv_j_reg    <= wv_j_reg + 5'd1;
+          wq_addr_reg <= wq_addr_reg + 6'd1;
         end
       end
     end

@@ -194,14 +194,16 @@ module pud_ldpc_engine #(
   reg [APP_VEC-1:0] load_value;
 
   // Channel buffer address
-  // A copy of the load count drives the buffer address alone, because its
-  // read mux loads that net far more than the load control can afford.
-  reg [6:0] load_addr_reg;
+  // A kept copy of the load count drives the buffer address alone, because
+  // the buffer's tiles load that net far more than the load control can
+  // afford. It counts from load_count_reg and not from itself, so the tile
+  // load stays out of its own increment.
+  (* keep *) reg [6:0] load_addr_reg;
   reg load_read_reg;
 
   always @(posedge clk) begin
     if (start_load) load_addr_reg <= 7'd0;
-    else if (state_reg == S_LOAD) load_addr_reg <= load_addr_reg + 7'd1;
+    else if (state_reg == S_LOAD) load_addr_reg <= load_count_reg + 7'd1;
   end
 
   always @(posedge clk) begin
@@ -319,7 +321,7 @@ module pud_ldpc_engine #(
   wire r6_first;
   wire r6_last;
   wire [4:0] r6_pos;
-  wire [4:0] r6_write_slot;
+  wire [4:0] r5_write_slot;
   wire [6:0] r6_col;
   wire [ZC_W-1:0] r6_shift_inv;
   wire [Z_LANES-1:0] r6_old_sign;
@@ -363,7 +365,7 @@ module pud_ldpc_engine #(
       .r6_first      (r6_first),
       .r6_last       (r6_last),
       .r6_pos        (r6_pos),
-      .r6_write_slot (r6_write_slot),
+      .r5_write_slot (r5_write_slot),
       .r6_col        (r6_col),
       .r6_shift_inv  (r6_shift_inv),
       .r6_old_sign   (r6_old_sign),
@@ -403,7 +405,7 @@ module pud_ldpc_engine #(
       .r6_first     (r6_first),
       .r6_last      (r6_last),
       .r6_pos       (r6_pos),
-      .r6_write_slot(r6_write_slot),
+      .r5_write_slot(r5_write_slot),
       .r6_col       (r6_col),
       .r6_shift_inv (r6_shift_inv),
       .r6_old_sign  (r6_old_sign),

@@ -46,7 +46,7 @@ module pud_ldpc_read #(
     output wire                 r6_first,
     output wire                 r6_last,
     output wire [          4:0] r6_pos,
-    output wire [          4:0] r6_write_slot,
+    output wire [          4:0] r5_write_slot,
     output wire [          6:0] r6_col,
     output wire [     ZC_W-1:0] r6_shift_inv,
     output wire [  Z_LANES-1:0] r6_old_sign,
@@ -205,19 +205,26 @@ module pud_ldpc_read #(
 
   wire [CTL_W-1:0] r0 = ctl_reg[0];
 
+  // APP read address copy
+  // The address fans out to every tile of the APP copy, so a kept copy of
+  // the column field drives it and ctl_reg[0] feeds only the pipeline.
+  (* keep *) reg [6:0] app_rd_addr_reg;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      pre_ctl_reg <= {CTL_W{1'b0}};
+      pre_ctl_reg     <= {CTL_W{1'b0}};
+      app_rd_addr_reg <= 7'd0;
       for (lane = 0; lane < 8; lane = lane + 1) ctl_reg[lane] <= {CTL_W{1'b0}};
     end else begin
-      pre_ctl_reg <= fc_ctl_reg;
-      ctl_reg[0]  <= pre_ctl_reg;
+      pre_ctl_reg     <= fc_ctl_reg;
+      app_rd_addr_reg <= pre_ctl_reg[C_COL+:7];
+      ctl_reg[0]      <= pre_ctl_reg;
       for (lane = 1; lane < 8; lane = lane + 1) ctl_reg[lane] <= ctl_reg[lane-1];
     end
   end
 
   // r + 0: APP read
-  assign app_rd_addr = ctl_reg[0][C_COL+:7];
+  assign app_rd_addr = app_rd_addr_reg;
 
   // r + 1: forward rotation of the forwarded column
   assign r1_col = ctl_reg[1][C_COL+:7];
@@ -352,7 +359,7 @@ module pud_ldpc_read #(
   assign r6_first          = ctl_reg[6][C_FIRST];
   assign r6_last           = ctl_reg[6][C_LAST];
   assign r6_pos            = ctl_reg[6][C_POS+:5];
-  assign r6_write_slot     = ctl_reg[6][C_WSLOT+:5];
+  assign r5_write_slot     = ctl_reg[5][C_WSLOT+:5];
   assign r6_col            = ctl_reg[6][C_COL+:7];
   assign r6_shift_inv      = shift_inv_reg[6];
   assign r6_old_sign       = old_sign_reg[6];

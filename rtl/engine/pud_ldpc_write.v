@@ -180,7 +180,13 @@ module pud_ldpc_write #(
   );
 
   // w: re-read
-  assign app_b_rd_addr = w_col_reg[2];
+  // A kept copy of w_col_reg[2] drives the tiles of the second APP copy, so
+  // that the column pipeline does not carry that load.
+  (* keep *) reg [6:0] reread_addr_reg;
+
+  always @(posedge clk) reread_addr_reg <= w_col_reg[1];
+
+  assign app_b_rd_addr = reread_addr_reg;
 
   // w + 1: add and saturate
   wire [6:0] s1_col = w_col_reg[3];
