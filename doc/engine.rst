@@ -302,6 +302,17 @@ module                 contents
 ``pud_crc_rom``        generated CRC step table per CRC type and lifting size
 =====================  ==========================================================
 
+The memory tiles behind an address are a heavy load, and before layout
+buffering they made the clock miss wherever the same net also fed a pipeline
+register or came out of an adder. The read addresses of both APP copies
+therefore come from copies of the column registers, and the channel buffer
+address from a copy of the load count, each driving the tiles alone. The two
+edge queue addresses are registers that follow the sums they stand for. The
+channel buffer's column clear is split into copies as well. The copies carry
+the ``keep`` attribute, because synthesis would otherwise join them with the
+registers they copy. None of this adds a cycle, so the read and write timeline
+of this chapter is the same with or without it.
+
 Cycle budget
 ------------
 
