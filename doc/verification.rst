@@ -47,7 +47,7 @@ tests                            scope
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
-``engine_rom``                   the committed base-graph ROM equals a fresh generation
+``engine_rom``                   the three committed ROM modules equal a fresh generation
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, FIFO full, quiesce

@@ -1,5 +1,6 @@
 // Checkers on the engine and its shift networks
-// The APP and row-queue points sit inside the engine's submodules and are reached by name.
+// The APP, row-queue and address-copy points sit inside the engine's submodules and are
+// reached by name. Bits 14:8 of a control word are its column and bits 24:20 its write slot.
 bind pud_ldpc_engine pud_engine_chk #(
     .Z_LANES(Z_LANES)
 ) u_engine_chk (
@@ -34,7 +35,19 @@ bind pud_ldpc_engine pud_engine_chk #(
     .fwd_far     (u_write.s3_valid_reg && u_write.s3_col_reg == u_write.s1_col),
     .flush       (flush),
     .row_level   (u_cnu.newq_level_reg),
-    .cmd         (cmd_reg)
+    .cmd         (cmd_reg),
+    .app_rd_addr   (u_read.app_rd_addr_reg),
+    .read_col_r0   (u_read.ctl_reg[0][14:8]),
+    .reread_addr   (u_write.reread_addr_reg),
+    .reread_col_w2 (u_write.w_col_reg[2]),
+    .load_addr     (load_addr_reg),
+    .load_count    (load_count_reg),
+    .clear_copies  (u_chbuf.acc_clear_reg),
+    .queue_rd_addr (u_cnu.wq_addr_reg),
+    .queue_rd_sum  (u_cnu.wq_base_reg + {1'b0, u_cnu.wv_j_reg}),
+    .queue_wr_valid(u_read.ctl_reg[6][0]),
+    .queue_wr_addr (u_cnu.queue_wr_addr_reg),
+    .queue_wr_sum  (u_cnu.rq_base_reg + {1'b0, u_read.ctl_reg[6][24:20]})
 );
 
 bind pud_shift pud_shift_chk #(

@@ -36,7 +36,20 @@ module pud_engine_chk #(
     input wire                      fwd_far,
     input wire                      flush,
     input wire [               4:0] row_level,
-    input wire [   `PUD_ECMD_W-1:0] cmd
+    input wire [   `PUD_ECMD_W-1:0] cmd,
+    // Kept register copies and the registers or sums they stand for
+    input wire [               6:0] app_rd_addr,
+    input wire [               6:0] read_col_r0,
+    input wire [               6:0] reread_addr,
+    input wire [               6:0] reread_col_w2,
+    input wire [               6:0] load_addr,
+    input wire [               6:0] load_count,
+    input wire [               7:0] clear_copies,
+    input wire [               5:0] queue_rd_addr,
+    input wire [               5:0] queue_rd_sum,
+    input wire                      queue_wr_valid,
+    input wire [               5:0] queue_wr_addr,
+    input wire [               5:0] queue_wr_sum
 );
 
   // Handshakes
@@ -99,6 +112,36 @@ module pud_engine_chk #(
   a_row_queue :
   assert property (@(posedge clk) disable iff (!rst_n) row_level <= 5'd8)
   else $error("engine: row queue overflow");
+
+  // Register copies that split fanout must always equal what they copy
+  a_app_read_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) app_rd_addr === read_col_r0)
+  else $error("engine: APP read address copy %0d differs from column %0d",
+          $sampled(app_rd_addr), $sampled(read_col_r0));
+
+  a_reread_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) reread_addr === reread_col_w2)
+  else $error("engine: re-read address copy %0d differs from column %0d",
+          $sampled(reread_addr), $sampled(reread_col_w2));
+
+  a_load_address_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) state == 2'd1 |-> load_addr === load_count)
+  else $error("engine: channel buffer address %0d differs from load count %0d",
+          $sampled(load_addr), $sampled(load_count));
+
+  a_clear_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_copies == '0 || clear_copies == '1)
+  else $error("engine: channel buffer clear copies differ: %b", $sampled(clear_copies));
+
+  a_queue_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_rd_addr === queue_rd_sum)
+  else $error("engine: edge queue read address %0d differs from its sum %0d",
+          $sampled(queue_rd_addr), $sampled(queue_rd_sum));
+
+  a_queue_write_address :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_wr_valid |-> queue_wr_addr === queue_wr_sum)
+  else $error("engine: edge queue write address %0d differs from its sum %0d",
+          $sampled(queue_wr_addr), $sampled(queue_wr_sum));
 
   // A block decides within its iteration limit times its iteration length plus a fixed tail
   int load_cycles = -1;
