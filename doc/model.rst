@@ -134,6 +134,49 @@ and erasures in both builds. Only the count of dropped beats can differ, and
 ``job.txt`` gives it for each build. A ``cut`` on the last job leaves the job
 open at the end of the stream, which the model refuses.
 
+Random mixes
+~~~~~~~~~~~~
+
+``--random N`` writes one run of N jobs whose parameters are drawn job by job
+from ``--seed``, and ignores the code, UCI, allocation, channel, sequence,
+decoder and error options. With ``--profile mix`` (the default) each job
+draws:
+
+* a UCI-only job about one time in eight, otherwise a new TB or, four times
+  in ten, a retransmission of a TB still held on one of 3 UEs' 16 processes,
+  with its own rv, Qm, layers and allocation;
+* for a new TB, BG 1 or 2, a lifting size from any of the eight sets (most
+  up to 104, one in eight from 192 to 384 with up to 3 blocks), a TB size
+  drawn below the largest that segments to it, so that F varies, an N_ref
+  limit one time in four, an rv of 0 to 3, and a combining first
+  transmission over old memory one time in twenty;
+* Qm of 1 (one layer), 2, 4, 6 or 8, one to four layers, 1 to 14 symbols,
+  one or two hops, and a code rate of its own now and then;
+* HARQ-ACK of 0, 1, 2, 3 to 11, 12 to 39 or 40 to 199 bits, CSI part 1 of
+  0, 1 to 2, 3 to 11, 12 to 119 or 360 to 419 bits (two segments), and CSI
+  part 2 of the same kinds when CSI part 1 is present;
+* an iteration limit from 1 to 25, an offset from 0 to 3, each early stop
+  on four times in five, BYPASS one time in ten, its own RNTI and NID;
+* an Es/N0 near the BLER knee of its Qm three times in ten, otherwise well
+  above it;
+* a part-1 pass ahead of the job about one time in eight when it has CSI
+  part 1.
+
+After the draw, every job but the last gets at most one error: a rejected
+descriptor one time in twenty (wrong MAGIC, an ITER_LIMIT of 0, a G_ULSCH
+that differs from the plan, or a spacing that does not fit its set), a
+framing error of any kind one time in twenty, and a HARQ read error on one
+line of a combining job about one time in eight. ``job.txt`` lists each
+error in its closing comment lines. Large TBs are drawn at Qm of 4 and more
+on 11 or more symbols, so that a run of 48 jobs stays within a few minutes
+of simulation.
+
+``--profile short`` writes back-to-back UCI-only jobs and one-PRB UL-SCH jobs
+of BG2 at lifting sizes 3 to 8, half of each, at high SNR.
+
+HARQ regions are ``0x01_0000_0000 + UE x 0x40_0000`` with a process stride of
+3 x 25600 bytes.
+
 Vector files
 ------------
 

@@ -8,6 +8,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
+from pudmodel import mix  # noqa: E402
 from pudmodel import session as session_module  # noqa: E402
 from pudmodel import records, vectors  # noqa: E402
 from pudmodel.channel import DEFAULT_LLR_SCALE  # noqa: E402
@@ -122,6 +123,15 @@ def parse(argv):
                      help="the HARQ read of this line by this combining job gets an error response; "
                      "may be given more than once")
 
+    rand = ap.add_argument_group("random mix")
+    rand.add_argument("--random", type=int, default=0, metavar="JOBS",
+                      help="write one run of JOBS jobs whose parameters are drawn job by job from --seed; "
+                      "the code, UCI, allocation, channel, sequence, decoder and error options above are "
+                      "then not used")
+    rand.add_argument("--profile", choices=mix.PROFILES, default="mix",
+                      help="with --random: the full parameter range with errors (mix), or back-to-back "
+                      "UCI-only and one-PRB UL-SCH jobs (short)")
+
     ap.add_argument("--out", default="vec", help="output folder")
     return ap.parse_args(argv)
 
@@ -140,7 +150,10 @@ def main(argv=None):
         bad_desc=args.bad_desc, frame_errors=args.frame_error, harq_errors=args.harq_error, betas=args.beta, alpha=args.alpha,
     )
     try:
-        run = session_module.build(settings)
+        if args.random:
+            run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode)
+        else:
+            run = session_module.build(settings)
     except ValueError as exc:
         print(f"pusch.py: {exc}", file=sys.stderr)
         return 2
@@ -151,7 +164,6 @@ def main(argv=None):
         for name in os.listdir(args.out):
             if name.startswith("rec_") and name.endswith(".txt"):
                 os.remove(os.path.join(args.out, name))
-    first = run.jobs[0].desc
     crc = ""
     if run.decoded:
         passed = sum(1 for job in run.jobs if job.result.tb_bits is not None and job.result.status & 1)
@@ -159,12 +171,14 @@ def main(argv=None):
         crc = f", TB CRC passed {passed}/{with_tb}"
     else:
         crc = f", no TB expectation ({run.decode_error})"
-    coded = [job.result.setup.ulsch for job in run.jobs if job.result.setup.ulsch is not None]
-    zc = coded[0].zc if coded else "-"
-    print(
-        f"wrote {len(run.jobs)} job(s) to {args.out}: A={first.a} BG{first.bg} Zc={zc} "
-        f"PRB={run.n_prb} {run.beat_counts.get(16, 0)} LLR beats (16 lanes){crc}"
-    )
+    if args.random:
+        what = f"random {args.profile} mix of seed {args.seed}"
+    else:
+        first = run.jobs[0].desc
+        coded = [job.result.setup.ulsch for job in run.jobs if job.result.setup.ulsch is not None]
+        zc = coded[0].zc if coded else "-"
+        what = f"A={first.a} BG{first.bg} Zc={zc} PRB={run.n_prb}"
+    print(f"wrote {len(run.jobs)} job(s) to {args.out}: {what} {run.beat_counts.get(16, 0)} LLR beats (16 lanes){crc}")
     return 0
 
 

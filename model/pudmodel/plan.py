@@ -186,7 +186,8 @@ def build_plan(o, n_prb, n_symbols, hops, nl, qm, sum_k, betas=BETAS, alpha=ALPH
 
     # CSI part 1
     if o_csi1:
-        without_rsv = [[k for k in pool if k not in set(sym.rsv)] for pool, sym in zip(available, symbols)]
+        rsv_sets = [set(sym.rsv) for sym in symbols]
+        without_rsv = [[k for k in pool if k not in rsv] for pool, rsv in zip(available, rsv_sets)]
         for hop, total in enumerate(split(q_csi1)):
             start = _first_data(symbols, hop)
             for index, (res, d) in _place(total, start, symbols, hop, without_rsv, lpr).items():

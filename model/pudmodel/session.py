@@ -62,6 +62,8 @@ class Job:
     result: object = None
     tb_bits: object = None
     tb_id: int = 0
+    n_prb: int = None
+    betas: tuple = None
 
 
 @dataclass
@@ -78,6 +80,7 @@ class Session:
     read_errors: list = field(default_factory=list)
     n_prb: int = 0
     betas: tuple = ()
+    notes: list = field(default_factory=list)
 
     @property
     def ring_size(self):
@@ -104,8 +107,8 @@ class Session:
                 f" combine {int(d.combine)} part1 {int(d.part1)} process {d.process}"
                 f" O ack/csi1/csi2 {d.o_ack}/{d.o_csi1}/{d.o_csi2}"
                 f" G ack/csi1/csi2/ulsch {d.g_ack}/{d.g_csi1}/{d.g_csi2}/{d.g_ulsch}"
-                f" symbols {len(d.symbols)} PRB {self.n_prb}"
-                f" beta {'/'.join(f'{b:g}' for b in self.betas)}"
+                f" symbols {len(d.symbols)} PRB {self.n_prb if job.n_prb is None else job.n_prb}"
+                f" beta {'/'.join(f'{b:g}' for b in (self.betas if job.betas is None else job.betas))}"
             )
             setup = job.result.setup
             if setup.errors:
@@ -124,6 +127,7 @@ class Session:
                 sent_ok = np.array_equal(job.result.tb_bits, job.tb_bits)
                 text += f" crc_ok {job.result.status & 1} matches_sent {int(sent_ok)}"
             lines.append(text)
+        lines.extend(f"# {note}" for note in self.notes)
         return "\n".join(lines) + "\n"
 
 
@@ -145,6 +149,10 @@ class Session:
             ("axi_err", len(self.read_errors)),
             ("stray", 0),
         ]
+
+
+class FramingMismatch(ValueError):
+    pass
 
 
 def _sequence(values, default, count):
@@ -184,7 +192,6 @@ def build(settings):
     tb_bits = None
     tb_id = -1
     tag = FIRST_TAG
-    memory = {}
     for index in range(count):
         if not combines[index] or tb_bits is None:
             tb_bits = rng.integers(0, 2, a).astype(np.uint8)
@@ -216,6 +223,15 @@ def build(settings):
 
     for job_index in s.bad_desc or []:
         session.jobs[job_index].desc.magic = 0x5A
+    return finish(session, rng)
+
+
+def finish(session, rng):
+    """HARQ memory, LLR streams and every expected output of the jobs of a
+    session, which must already hold their descriptors and LLRs."""
+    s = session.settings
+    memory = {}
+    session.read_errors = []
 
     # HARQ memory before the run: old contents of every region a job touches
     for job in session.jobs:
@@ -256,7 +272,7 @@ def build(settings):
         taken, session.dropped[lanes] = receiver.ingest(stream, descs, setups, lanes)
         view = [None if t is None else (t.llrs.tolist(), t.frame_error, t.complete) for t in taken]
         if seen is not None and view != seen:
-            raise ValueError("the framing errors give different jobs in the two builds")
+            raise FramingMismatch("the framing errors give different jobs in the two builds")
         seen = view
     ingested = taken
 

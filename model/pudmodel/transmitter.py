@@ -43,8 +43,17 @@ def uci_fits(o, g):
     return True
 
 
-def choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, betas=plan.BETAS, alpha=plan.ALPHA):
-    """Smallest PRB count whose UL-SCH share carries the TB at `rate` or below."""
+def _prb_counts(coarse):
+    n_prb = 1
+    while n_prb <= MAX_PRB:
+        yield n_prb
+        n_prb = max(n_prb + 1, n_prb * 5 // 4) if coarse else n_prb + 1
+
+
+def choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, betas=plan.BETAS, alpha=plan.ALPHA, coarse=False):
+    """Smallest PRB count whose UL-SCH share carries the TB at `rate` or below.
+    A coarse search tries counts about 25% apart, which is much quicker on
+    large allocations and need not find the smallest."""
     if a == 0:
         need = 0
         sum_k = 0
@@ -52,7 +61,13 @@ def choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, betas=plan.BETAS, alpha=
         p = nrcore.segment(a, bg)
         sum_k = p.c * p.k
         need = max(p.c * p.kp / rate, nl * qm * p.c)
-    for n_prb in range(1, MAX_PRB + 1):
+    uci_need = [2 * (bits + plan.uci_crc_len(bits)) * (1 if bits > 2 else qm) for bits in o if bits]
+    for n_prb in _prb_counts(coarse):
+        # No class can get more LLRs than the allocation holds, so we skip
+        # the plan of every PRB count below that bound.
+        capacity = nl * qm * sum(s.nre for s in plan.symbol_layout(n_prb, n_symbols, hops, nl, a > 0))
+        if (a and capacity < need) or (not a and capacity < max(uci_need, default=0)):
+            continue
         try:
             job_plan = plan.build_plan(o, n_prb, n_symbols, hops, nl, qm, sum_k, betas, alpha)
         except ValueError:
@@ -69,17 +84,17 @@ def choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, betas=plan.BETAS, alpha=
                      "its UCI; raise --rate, lower --cbs or the UCI sizes, or give --beta or --prb")
 
 
-def choose_allocation(o, a, bg, qm, nl, n_symbols, hops, rate, betas=None, alpha=plan.ALPHA):
+def choose_allocation(o, a, bg, qm, nl, n_symbols, hops, rate, betas=None, alpha=plan.ALPHA, coarse=False):
     """PRB count and beta offsets. Without given betas we halve the defaults
     up to three times when the UCI would otherwise crowd out the TB."""
     if betas is not None:
-        n_prb, _ = choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, betas, alpha)
+        n_prb, _ = choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, betas, alpha, coarse)
         return n_prb, tuple(betas)
     error = None
     for scale in (1, 0.5, 0.25, 0.125):
         trial = tuple(beta * scale for beta in plan.BETAS)
         try:
-            n_prb, _ = choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, trial, alpha)
+            n_prb, _ = choose_prb(o, a, bg, qm, nl, n_symbols, hops, rate, trial, alpha, coarse)
             return n_prb, trial
         except SetupError as exc:
             error = exc

@@ -1,0 +1,332 @@
+"""Random job mixes: one run of jobs whose parameters are drawn job by job."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import nrcore, plan, receiver, session, transmitter
+from .descriptor import Descriptor
+from .vectors import FRAME_ERRORS
+
+PROFILES = ("mix", "short")
+
+# HARQ regions: a few UEs, 16 processes each, up to MAX_BLOCKS blocks a TB
+UES = 3
+MAX_BLOCKS = 3
+PROC_STRIDE = MAX_BLOCKS * nrcore.HARQ_CB_STRIDE
+UE_STRIDE = 0x40_0000
+
+# Rough Es/N0 in dB of the BLER knee at the default code rate of each Qm
+KNEE_SNR = {1: -6.0, 2: -0.5, 4: 5.5, 6: 11.0, 8: 17.0}
+
+# Lifting sizes of a large TB, and of a BG2 job that fits one PRB
+LARGE_ZC = (192, 208, 224, 240, 256, 288, 320, 352, 384)
+SHORT_ZC = (3, 4, 5, 6, 7, 8)
+
+REJECTIONS = ("magic", "iter_limit", "g_total", "spacing")
+
+
+@dataclass
+class Chain:
+    """One TB in flight on a UE's HARQ process."""
+    a: int
+    bg: int
+    nref: int
+    bits: np.ndarray
+    tb_id: int
+
+
+def _pick(rng, values, weights=None):
+    if weights is None:
+        return values[int(rng.integers(len(values)))]
+    w = np.asarray(weights, dtype=float)
+    return values[int(rng.choice(len(values), p=w / w.sum()))]
+
+
+def _tb_size(rng, bg, zc, blocks):
+    """A TB size that segments into `blocks` blocks of lifting size `zc`,
+    drawn below the largest one so that the filler count varies."""
+    top = transmitter.choose_tb_size(bg, zc, blocks)
+    low = max(1, int(top * 0.55))
+    for _ in range(40):
+        a = int(rng.integers(low, top + 1))
+        try:
+            p = nrcore.segment(a, bg)
+        except nrcore.ParameterError:
+            continue
+        if p.zc == zc and p.c == blocks:
+            return a
+    return top
+
+
+def _uci_size(rng, kind):
+    if kind == "ack":
+        return _pick(rng, (0, 1, 2, int(rng.integers(3, 12)), int(rng.integers(12, 40)), int(rng.integers(40, 200))),
+                     (30, 12, 12, 20, 18, 8))
+    if kind == "csi1":
+        return _pick(rng, (0, int(rng.integers(1, 3)), int(rng.integers(3, 12)), int(rng.integers(12, 120)),
+                           int(rng.integers(360, 420))), (35, 8, 20, 27, 10))
+    return _pick(rng, (0, int(rng.integers(1, 12)), int(rng.integers(12, 160)), int(rng.integers(360, 400))),
+                 (45, 20, 27, 8))
+
+
+@dataclass
+class Draw:
+    a: int
+    bg: int
+    nref: int
+    qm: int
+    nl: int
+    rv: int
+    combine: bool
+    ue: int
+    process: int
+    o: tuple
+    symbols: int
+    hops: int
+    rate: float
+    prb: int
+    snr: float
+    iter_limit: int
+    offset: int
+    es_syn: bool
+    es_crc: bool
+    bypass: bool
+    rnti: int
+    nid: int
+    chain: Chain = None
+
+
+def _draw_mix(rng, chains, tb_count):
+    """Parameters of one job of the general mix."""
+    qm = _pick(rng, (1, 2, 4, 6, 8))
+    nl = 1 if qm == 1 else int(rng.integers(1, 5))
+    uci_only = rng.random() < 0.12
+    symbols = _pick(rng, (1, 2, 3, 4, 6, 7, 9, 11, 12, 13, 14))
+    if uci_only and symbols < 4:
+        symbols = 4
+    hops = 2 if symbols >= 4 and rng.random() < 0.5 else 1
+    if symbols < 3:
+        o = (0, 0, 0)
+    else:
+        o = (_uci_size(rng, "ack"), _uci_size(rng, "csi1"), 0)
+        if o[1]:
+            o = (o[0], o[1], _uci_size(rng, "csi2"))
+    if uci_only and not any(o):
+        o = (int(rng.integers(3, 12)), int(rng.integers(12, 60)), 0)
+    if uci_only and 0 < o[0] <= 2 and not o[2]:
+        o = (o[0], o[1] or int(rng.integers(3, 12)), int(rng.integers(3, 40)))
+
+    draw = Draw(a=0, bg=1, nref=0, qm=qm, nl=nl, rv=0, combine=False, ue=0, process=0, o=o,
+                symbols=symbols, hops=hops, rate=0.0, prb=0, snr=0.0,
+                iter_limit=int(_pick(rng, (1, 2, 3, 4, 5, 6, 8, 8, 8, 10, 16, 25))),
+                offset=int(_pick(rng, (0, 1, 1, 1, 2, 3))),
+                es_syn=rng.random() < 0.8, es_crc=rng.random() < 0.8, bypass=rng.random() < 0.1,
+                rnti=int(rng.integers(1, 0xFFF0)), nid=int(rng.integers(0, 1024)))
+
+    if not uci_only:
+        retransmit = chains and rng.random() < 0.4
+        if retransmit:
+            key = list(chains)[int(rng.integers(len(chains)))]
+            chain = chains[key]
+            draw.ue, draw.process = key
+            draw.combine = True
+            draw.rv = int(rng.integers(0, 4))
+        else:
+            draw.ue = int(rng.integers(UES))
+            draw.process = int(rng.integers(16))
+            bg = int(rng.integers(1, 3))
+            roll = rng.random()
+            if roll < 0.08:
+                zc = 2 if bg == 1 else 3
+                blocks = 1
+            elif roll < 0.20:
+                zc = _pick(rng, LARGE_ZC + (384,))
+                blocks = _pick(rng, (1, 1, 2, 3)) if zc >= 192 else 1
+            else:
+                sizes = nrcore.LIFTING_SETS[int(rng.integers(len(nrcore.LIFTING_SETS)))]
+                sizes = [z for z in sizes if z <= 104] or [min(sizes)]
+                zc = _pick(rng, sizes)
+                blocks = 1
+            if bg == 2 and zc == 2:
+                zc = 3
+            try:
+                a = _tb_size(rng, bg, zc, blocks)
+            except transmitter.SetupError:
+                a = _tb_size(rng, bg, zc, 1)
+            nref = 0
+            if rng.random() < 0.25:
+                p = nrcore.segment(a, bg)
+                n = nrcore.NZ[bg] * p.zc
+                nref = int(rng.integers(int(1.2 * p.k), n))
+            # a combining job now and then finds old contents of the region
+            draw.combine = rng.random() < 0.05
+            draw.rv = _pick(rng, (0, 0, 0, 1, 2, 3))
+            chain = Chain(a=a, bg=bg, nref=nref, bits=rng.integers(0, 2, a).astype(np.uint8), tb_id=tb_count)
+        draw.chain = chain
+        draw.a, draw.bg, draw.nref = chain.a, chain.bg, chain.nref
+        draw.rate = float(_pick(rng, (0.0, 0.0, 0.3, 0.5, 0.7)))
+        if draw.rate and draw.rate > transmitter.DEFAULT_RATE[qm] * 1.5:
+            draw.rate = 0.0
+        if nrcore.segment(draw.a, draw.bg).zc > 104:
+            # large TBs at Qm of 4 and more, so the run stays short
+            draw.qm = max(qm, 4)
+            draw.nl = max(draw.nl, 2)
+            draw.symbols = max(draw.symbols, 11)
+            draw.iter_limit = min(draw.iter_limit, 8)
+
+    near_knee = rng.random() < 0.3
+    margin = _pick(rng, (-1.0, -0.5, 0.0, 0.5, 1.0)) if near_knee else _pick(rng, (3.0, 6.0, 12.0))
+    if draw.combine:
+        margin -= 1.5
+    draw.snr = KNEE_SNR[draw.qm] + margin
+    return draw
+
+
+def _draw_short(rng, chains, tb_count):
+    """A UCI-only job or a one-PRB UL-SCH job."""
+    if rng.random() < 0.5:
+        o = (int(rng.integers(3, 12)), _pick(rng, (0, int(rng.integers(3, 12)), int(rng.integers(12, 30)))), 0)
+        draw = Draw(a=0, bg=1, nref=0, qm=_pick(rng, (2, 4)), nl=1, rv=0, combine=False, ue=0, process=0,
+                    o=o, symbols=_pick(rng, (4, 7, 14)), hops=1, rate=0.0, prb=1, snr=20.0, iter_limit=8,
+                    offset=1, es_syn=True, es_crc=True, bypass=False, rnti=0x4601, nid=0x155)
+        return draw
+    bg = 2
+    zc = _pick(rng, SHORT_ZC)
+    a = _tb_size(rng, bg, zc, 1)
+    chain = Chain(a=a, bg=bg, nref=0, bits=rng.integers(0, 2, a).astype(np.uint8), tb_id=tb_count)
+    return Draw(a=a, bg=bg, nref=0, qm=_pick(rng, (2, 4)), nl=1, rv=0, combine=False,
+                ue=int(rng.integers(UES)), process=int(rng.integers(16)), o=(0, 0, 0),
+                symbols=_pick(rng, (7, 10, 14)), hops=1, rate=0.0, prb=1, snr=20.0, iter_limit=8, offset=1,
+                es_syn=True, es_crc=True, bypass=False, rnti=0x4601, nid=0x155, chain=chain)
+
+
+def _build_job(rng, draw, tag):
+    """Descriptor and transmission of one draw, or None when it cannot be set up."""
+    o = draw.o
+    sum_k = 0
+    if draw.a:
+        p = nrcore.segment(draw.a, draw.bg)
+        if p.c > MAX_BLOCKS:
+            return None
+        sum_k = p.c * p.k
+    rate = draw.rate or transmitter.DEFAULT_RATE[draw.qm]
+    try:
+        if draw.prb:
+            n_prb, betas = draw.prb, plan.BETAS
+            job_plan = plan.build_plan(o, n_prb, draw.symbols, draw.hops, draw.nl, draw.qm, sum_k, betas)
+            if not transmitter.uci_fits(o, job_plan.g):
+                return None
+            if draw.a and job_plan.g["ulsch"] < p.c * p.kp / 0.9:
+                return None
+        else:
+            n_prb, betas = transmitter.choose_allocation(o, draw.a, draw.bg, draw.qm, draw.nl, draw.symbols,
+                                                         draw.hops, rate, coarse=True)
+            job_plan = plan.build_plan(o, n_prb, draw.symbols, draw.hops, draw.nl, draw.qm, sum_k, betas)
+    except ValueError:
+        return None
+    desc = Descriptor(
+        tag=tag, a=draw.a, bg=draw.bg, qm=draw.qm, nl=draw.nl, rv=draw.rv, bypass=draw.bypass,
+        combine=draw.combine, es_syn=draw.es_syn, es_crc=draw.es_crc, iter_limit=draw.iter_limit,
+        offset=draw.offset, process=draw.process, harq_base=session.HARQ_BASE + draw.ue * UE_STRIDE,
+        proc_stride=PROC_STRIDE, nref=draw.nref, rnti=draw.rnti, nid=draw.nid,
+        o_ack=o[0], g_ack=job_plan.g["ack"], o_csi1=o[1], g_csi1=job_plan.g["csi1"],
+        o_csi2=o[2], g_csi2=job_plan.g["csi2"], g_ulsch=job_plan.g["ulsch"],
+        symbols=transmitter.descriptor_symbols(job_plan),
+    )
+    if not desc.symbols or receiver.derive(desc).errors:
+        return None
+    bits = draw.chain.bits if draw.chain is not None else np.zeros(0, dtype=np.uint8)
+    payload = {name: rng.integers(0, 2, size).astype(np.uint8) for name, size in zip(("ack", "csi1", "csi2"), o)}
+    try:
+        tx = transmitter.transmit(desc, job_plan, bits, payload, draw.snr, rng)
+    except ValueError:
+        return None
+    return desc, tx, n_prb, betas
+
+
+def _reject(rng, desc):
+    """Break one descriptor field that the front end checks, leaving the
+    symbol lengths and so the LLR beats as they were."""
+    kind = _pick(rng, REJECTIONS)
+    if kind == "spacing":
+        for sym in desc.symbols:
+            for name in ("csi1", "csi2", "ack", "rsv"):
+                if getattr(sym, name + "_cnt") > 1:
+                    setattr(sym, name + "_d", sym.nre)
+                    return kind
+        kind = "magic"
+    if kind == "magic":
+        desc.magic = 0x5A
+    elif kind == "iter_limit":
+        desc.iter_limit = 0
+    else:
+        desc.g_ulsch += desc.nl * desc.qm
+    return kind
+
+
+def build(seed, count, profile="mix", decode=True):
+    """A session of `count` jobs (part-1 passes included) drawn from `seed`."""
+    if profile not in PROFILES:
+        raise ValueError(f"unknown profile {profile}")
+    rng = np.random.default_rng(seed)
+    settings = session.Settings(seed=seed, decode=decode, bad_desc=[], frame_errors=[], harq_errors=[])
+    run = session.Session(settings=settings, betas=plan.BETAS)
+    chains = {}
+    tb_count = 0
+    tag = session.FIRST_TAG + 0x100 * (seed % 0x80)
+    drawer = _draw_mix if profile == "mix" else _draw_short
+    notes = []
+    while len(run.jobs) < count:
+        draw = drawer(rng, chains, tb_count)
+        built = _build_job(rng, draw, tag)
+        if built is None:
+            continue
+        desc, tx, n_prb, betas = built
+        if draw.chain is not None and draw.chain.tb_id == tb_count:
+            tb_count += 1
+        if draw.chain is not None:
+            chains[(draw.ue, draw.process)] = draw.chain
+        passes = []
+        if profile == "mix" and desc.o_csi1 and rng.random() < 0.12 and len(run.jobs) + 2 <= count:
+            first = Descriptor(**{**desc.__dict__, "symbols": list(desc.symbols)})
+            first.part1 = True
+            passes.append(first)
+        passes.append(desc)
+        for job_desc in passes:
+            job_desc.tag = tag
+            tag = (tag + 1) & 0xFFFF
+            bits = draw.chain.bits if draw.chain is not None else None
+            tb_id = draw.chain.tb_id if draw.chain is not None else -1
+            run.jobs.append(session.Job(desc=job_desc, llrs=tx.llrs, tx=tx, tb_bits=bits, tb_id=tb_id,
+                                        n_prb=n_prb, betas=betas))
+
+    # Errors, one kind a job and never on the last one
+    if profile == "mix":
+        for index in range(len(run.jobs) - 1):
+            job = run.jobs[index]
+            roll = rng.random()
+            if roll < 0.05:
+                kind = _reject(rng, job.desc)
+                settings.bad_desc.append(index)
+                notes.append(f"job {index} rejected ({kind})")
+            elif roll < 0.10:
+                kind = _pick(rng, FRAME_ERRORS)
+                symbol = int(rng.integers(len(job.desc.symbols)))
+                settings.frame_errors.append((index, kind, symbol))
+                notes.append(f"job {index} framing error {kind} at symbol {symbol}")
+            elif roll < 0.22 and job.desc.combine and job.desc.a and not job.desc.part1:
+                p = receiver.derive(job.desc).ulsch
+                block = int(rng.integers(p.c))
+                line = int(rng.integers(p.nlines))
+                settings.harq_errors.append((index, block, line))
+                notes.append(f"job {index} HARQ read error at block {block} line {line}")
+    run.notes = notes
+
+    # A framing error that the two builds would see differently is dropped
+    while True:
+        try:
+            return session.finish(run, rng)
+        except session.FramingMismatch:
+            dropped = settings.frame_errors.pop()
+            notes.remove(f"job {dropped[0]} framing error {dropped[1]} at symbol {dropped[2]}")
