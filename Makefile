@@ -27,7 +27,11 @@ all: lint elab test
 # on failure. Tests run side by side, each logging to its own file.
 TEST_JOBS ?= $(shell nproc)
 
+# With VEC=DIR, test runs the top-level testbench on that vector folder alone
 test:
+ifneq ($(VEC),)
+	@$(MAKE) --no-print-directory test-top_vec
+else
 	@mkdir -p $(BUILD_DIR)/test
 	@rm -f $(BUILD_DIR)/test/*.result
 	@$(MAKE) --no-print-directory $(TEST_PREP) > $(BUILD_DIR)/test/prep.out 2>&1 || { cat $(BUILD_DIR)/test/prep.out; exit 1; }
@@ -48,6 +52,7 @@ test:
 	echo "known issues: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+endif
 
 # Lint both shipped builds; waivers and their reasons are in rtl/lint.vlt
 LINT_BUILDS := large small

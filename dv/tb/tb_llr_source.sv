@@ -27,6 +27,7 @@ module tb_llr_source #(
   longint               transfer_cycle [$];
   int                   job_first_beat [$];
   longint               job_stalls     [$];
+  longint               start_stalls   [$];
 
   int unsigned          state = 32'h8765_4321 ^ (SALT * 32'h9E37_79B9);
   int                   index;
@@ -88,7 +89,11 @@ module tb_llr_source #(
       m_axis_tlast <= 1'b0;
       transfer_cycle.delete();
       job_stalls.delete();
-      for (int j = 0; j < job_first_beat.size(); j++) job_stalls.push_back(0);
+      start_stalls.delete();
+      for (int j = 0; j < job_first_beat.size(); j++) begin
+        job_stalls.push_back(0);
+        start_stalls.push_back(0);
+      end
       if (seed != 0) state <= seed ^ (SALT * 32'h9E37_79B9);
     end else begin
       int next;
@@ -99,6 +104,7 @@ module tb_llr_source #(
       end
       if (m_axis_tvalid && !m_axis_tready) begin
         job_stalls[job_of_beat(index)]++;
+        if (m_axis_tuser[1]) start_stalls[job_of_beat(index)]++;
       end else if (enable && next < beat_data.size() && (next_random() % 100) >= gap_percent)
       begin
         m_axis_tvalid <= 1'b1;

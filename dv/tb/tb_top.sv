@@ -26,6 +26,14 @@ module tb_top;
   localparam REG_COMP_POP = 12'h030;
   localparam REG_COMP_DATA0 = 12'h040;
   localparam REG_STAT_JOBS = 12'h060;
+  localparam REG_STAT_BLOCKS = 12'h064;
+  localparam REG_STAT_CRC_FAIL = 12'h068;
+  localparam REG_STAT_ITERS = 12'h06C;
+  localparam REG_STAT_EARLY_STOP = 12'h070;
+  localparam REG_STAT_FRAME_ERR = 12'h074;
+  localparam REG_STAT_DESC_ERR = 12'h078;
+  localparam REG_STAT_AXI_ERR = 12'h07C;
+  localparam REG_STAT_STRAY = 12'h080;
   localparam ID_VALUE = 32'h5055_4401;
   localparam CTRL_ENABLE = 32'h1;
   localparam CTRL_QUIESCE = 32'h2;
@@ -51,6 +59,11 @@ module tb_top;
   int harq_latency_max = 400;
   int harq_ready_percent = 70;
   int desc_latency_max = 100;
+  int desc_latency_min = 1;
+  int desc_ready_percent = -1;
+  bit random_rates = 1'b0;
+  bit check_stats = 1'b0;
+  real max_job_cycles = -1.0;
   int reset_beats = 0;
   bit reset_on_reads = 1'b0;
   bit quiesce_first = 1'b0;
@@ -65,6 +78,7 @@ module tb_top;
   int protocol_errors = 0;
   bit reset_done = 1'b0;
   int comp_taken = 0;
+  int comp_taken_now = 0;
   bit llr_enable = 1'b0;
   bit irq_seen = 1'b0;
   bit harq_read_busy[2**`PUD_HARQ_ID_W];
@@ -286,9 +300,9 @@ module tb_top;
   ) u_desc_mem (
       .clk          (clk),
       .rst_n        (rst_n),
-      .min_latency  (1),
+      .min_latency  (desc_latency_min),
       .max_latency  (desc_latency_max),
-      .ready_percent(harq_ready_percent),
+      .ready_percent(desc_ready_percent >= 0 ? desc_ready_percent : harq_ready_percent),
       .stray_r      (0),
       .stray_b      (0),
       .mark         (1'b0),
@@ -696,6 +710,7 @@ module tb_top;
       axil_write(REG_COMP_POP, 1);
       axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
       taken++;
+      comp_taken_now = taken;
     end
   endtask
 
@@ -767,6 +782,72 @@ module tb_top;
     end
   end
 
+  // HARQ reads that get SLVERR. Each is named by its line and by its count
+  // among the run's reads of that line, so we count the lines of every
+  // accepted AR and arm the memory model's error on a line only for the
+  // read that must fail. Arming happens at the falling edge, away from the
+  // memory model's capture at the rising edge.
+  logic [`PUD_ADDR_W-1:0] rerr_addr[$];
+  int rerr_count[$];
+  int line_reads[logic [`PUD_ADDR_W-1:0]];
+  bit harq_ar_taken = 1'b0;
+  logic [`PUD_ADDR_W-1:0] harq_ar_addr;
+  int harq_ar_beats;
+
+  always @(posedge clk) begin
+    harq_ar_taken <= rst_n && m_axi_harq_arvalid && m_axi_harq_arready;
+    harq_ar_addr  <= m_axi_harq_araddr;
+    harq_ar_beats <= int'(m_axi_harq_arlen) + 1;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      line_reads.delete();
+    end else if (harq_ar_taken) begin
+      for (int b = 0; b < harq_ar_beats; b++) begin
+        logic [`PUD_ADDR_W-1:0] line;
+        line = (harq_ar_addr & ~`PUD_ADDR_W'(`PUD_LINE_W / 8 - 1)) + `PUD_ADDR_W'(b * `PUD_LINE_W / 8);
+        line_reads[line] = line_reads.exists(line) ? line_reads[line] + 1 : 1;
+      end
+    end
+    arm_read_errors();
+  end
+
+  function automatic int reads_of(input logic [`PUD_ADDR_W-1:0] line);
+    return line_reads.exists(line) ? line_reads[line] : 0;
+  endfunction
+
+  function automatic void arm_read_errors();
+    bit armed[logic [`PUD_ADDR_W-1:0]];
+    foreach (rerr_addr[i]) if (reads_of(rerr_addr[i]) + 1 == rerr_count[i]) armed[rerr_addr[i]] = 1'b1;
+    foreach (rerr_addr[i]) begin
+      if (armed.exists(rerr_addr[i])) u_harq_mem.set_read_error(rerr_addr[i]);
+      else if (u_harq_mem.read_error.exists(rerr_addr[i])) u_harq_mem.read_error.delete(rerr_addr[i]);
+    end
+  endfunction
+
+  task automatic read_errors_file();
+    int fd;
+    logic [`PUD_ADDR_W-1:0] a;
+    int count;
+    rerr_addr.delete();
+    rerr_count.delete();
+    fd = $fopen(path("harq_rerr.txt"), "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h %h", a, count) == 2) begin
+      rerr_addr.push_back(a);
+      rerr_count.push_back(count);
+    end
+    $fclose(fd);
+  endtask
+
+  // Progress of long runs
+  always @(posedge clk) begin
+    if (cycle > 0 && cycle % 250000 == 0)
+      $display("cycle %0d: LLR beats %0d of %0d, completions %0d, TB beats %0d", cycle, u_llr.index,
+               u_llr.beat_data.size(), comp_taken_now, tb_beats);
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (cycle == timeout) begin
@@ -808,15 +889,19 @@ module tb_top;
   endfunction
 
   task automatic report_measurements();
-    int first_tb_tag;
     longint first_tb_cycle;
     longint last_tb_cycle;
     longint bits_after_first;
     longint bits_all;
     int tb_jobs;
+    int ack_jobs;
+    longint ack_worst;
+    string summary[$];
     tb_jobs = 0;
     bits_after_first = 0;
     bits_all = 0;
+    ack_jobs = 0;
+    ack_worst = 0;
 
     // Throughput of decoded information bits
     for (int j = 0; j < jobs; j++) begin
@@ -834,14 +919,16 @@ module tb_top;
     if (tb_jobs > 0 && u_llr.transfer_cycle.size() > 0) begin
       real whole;
       whole = real'(bits_all) / real'(last_tb_cycle - u_llr.transfer_cycle[0]);
-      $display("throughput: %0d TB bits in %0d cycles from the first LLR beat, %.3f bits/cycle, %.3f Gb/s",
-               bits_all, last_tb_cycle - u_llr.transfer_cycle[0], whole, whole * CLOCK_GHZ);
+      summary.push_back($sformatf(
+                        "throughput: %0d TB bits in %0d cycles from the first LLR beat, %.3f bits/cycle, %.3f Gb/s",
+                        bits_all, last_tb_cycle - u_llr.transfer_cycle[0], whole, whole * CLOCK_GHZ));
     end
     if (tb_jobs > 1) begin
       real steady;
       steady = real'(bits_after_first) / real'(last_tb_cycle - first_tb_cycle);
-      $display("throughput: %0d TB bits between the first and last TB, %.3f bits/cycle, %.3f Gb/s",
-               bits_after_first, steady, steady * CLOCK_GHZ);
+      summary.push_back($sformatf(
+                        "throughput: %0d TB bits between the first and last TB, %.3f bits/cycle, %.3f Gb/s",
+                        bits_after_first, steady, steady * CLOCK_GHZ));
       if (min_gbps > 0.0 && steady * CLOCK_GHZ < min_gbps) begin
         errors++;
         $error("throughput %.3f Gb/s is below %.3f Gb/s", steady * CLOCK_GHZ, min_gbps);
@@ -855,6 +942,7 @@ module tb_top;
     for (int j = 0; j < jobs; j++) begin
       int beat;
       int tag;
+      longint latency;
       beat = last_ack_beat(j);
       tag = desc_word(j, 0) & 32'hFFFF;
       if (beat < 0 || j >= u_llr.job_first_beat.size()) continue;
@@ -866,14 +954,18 @@ module tb_top;
         end
         continue;
       end
-      $display("job %0d: HARQ-ACK latency %0d cycles (beat %0d)", j,
-               u_ack.last_cycle[tag] - u_llr.transfer_cycle[beat], beat);
-      if (max_ack_latency >= 0 && u_ack.last_cycle[tag] - u_llr.transfer_cycle[beat] > max_ack_latency)
-      begin
+      latency = u_ack.last_cycle[tag] - u_llr.transfer_cycle[beat];
+      $display("job %0d: HARQ-ACK latency %0d cycles (beat %0d)", j, latency, beat);
+      ack_jobs++;
+      if (latency > ack_worst) ack_worst = latency;
+      if (max_ack_latency >= 0 && latency > max_ack_latency) begin
         errors++;
         $error("job %0d: HARQ-ACK latency above %0d cycles", j, max_ack_latency);
       end
     end
+    if (ack_jobs > 0)
+      summary.push_back($sformatf("HARQ-ACK latency: worst %0d cycles over %0d jobs", ack_worst,
+                                  ack_jobs));
 
     // Input stalls per job
     for (int j = 0; j < u_llr.job_stalls.size(); j++) begin
@@ -883,7 +975,43 @@ module tb_top;
         $error("job %0d: %0d stall cycles, limit %0d", j, u_llr.job_stalls[j], max_stall);
       end
     end
+
+    // Job rate at the LLR input, from the transfer of each job-start beat
+    if (u_llr.job_first_beat.size() > 1 &&
+        u_llr.transfer_cycle.size() > u_llr.job_first_beat[u_llr.job_first_beat.size()-1]) begin
+      int count;
+      longint first;
+      longint last_start;
+      longint stalls;
+      longint start_stalls;
+      real per_job;
+      count = u_llr.job_first_beat.size();
+      first = u_llr.transfer_cycle[u_llr.job_first_beat[0]];
+      last_start = u_llr.transfer_cycle[u_llr.job_first_beat[count-1]];
+      stalls = 0;
+      start_stalls = 0;
+      foreach (u_llr.job_stalls[j]) stalls += u_llr.job_stalls[j];
+      foreach (u_llr.start_stalls[j]) start_stalls += u_llr.start_stalls[j];
+      per_job = real'(last_start - first) / real'(count - 1);
+      summary.push_back($sformatf(
+                        "job rate: %0d jobs, %.1f cycles per job between job starts, %.1f over the whole stream",
+                        count, per_job,
+                        real'(u_llr.transfer_cycle[u_llr.transfer_cycle.size()-1] - first + 1) /
+                            real'(count)));
+      summary.push_back($sformatf(
+                        "LLR stalls: %0d cycles with tvalid high and tready low, %0d of them on job-start beats",
+                        stalls, start_stalls));
+      if (max_job_cycles >= 0.0 && per_job > max_job_cycles) begin
+        errors++;
+        $error("%.1f cycles per job is above %.1f", per_job, max_job_cycles);
+      end
+    end else if (max_job_cycles >= 0.0) begin
+      errors++;
+      $error("the job rate needs at least two jobs whose first beats were taken");
+    end
+
     $display("HARQ reads outstanding at most: %0d", harq_reads_peak);
+    foreach (summary[i]) $display("%s", summary[i]);
   endtask
 
   // Quiesce at the reset point. Jobs in flight must complete with ABORT or
@@ -959,6 +1087,56 @@ module tb_top;
     u_tb.relaxed = 1'b0;
   endtask
 
+  // Every statistics counter against the model's stats.txt
+  task automatic check_statistics();
+    int fd;
+    string name;
+    longint value;
+    int checked = 0;
+    logic [11:0] addr;
+    fd = $fopen(path("stats.txt"), "r");
+    if (fd == 0) begin
+      errors++;
+      $error("+check_stats needs %s", path("stats.txt"));
+      return;
+    end
+    while ($fscanf(fd, "%s %h", name, value) == 2) begin
+      case (name)
+        "jobs": addr = REG_STAT_JOBS;
+        "blocks": addr = REG_STAT_BLOCKS;
+        "crc_fail": addr = REG_STAT_CRC_FAIL;
+        "iters": addr = REG_STAT_ITERS;
+        "early_stop": addr = REG_STAT_EARLY_STOP;
+        "frame_err16": addr = LLR_LANES == 16 ? REG_STAT_FRAME_ERR : 12'hFFF;
+        "frame_err8": addr = LLR_LANES == 8 ? REG_STAT_FRAME_ERR : 12'hFFF;
+        "desc_err": addr = REG_STAT_DESC_ERR;
+        "axi_err": addr = REG_STAT_AXI_ERR;
+        "stray": addr = REG_STAT_STRAY;
+        default: begin
+          errors++;
+          $error("stats.txt: unknown counter %s", name);
+          addr = 12'hFFF;
+        end
+      endcase
+      if (addr == 12'hFFF) continue;
+      begin
+        logic [31:0] data;
+        axil_read(addr, data);
+        $display("statistics: %s %0d (model %0d)", name, data, value);
+        if (data !== 32'(value)) begin
+          errors++;
+          $error("statistics counter %s reads %0d, expected %0d", name, data, value);
+        end
+      end
+      checked++;
+    end
+    $fclose(fd);
+    if (checked != 9) begin
+      errors++;
+      $error("stats.txt gave %0d counters for this build, expected 9", checked);
+    end
+  endtask
+
   task automatic report_and_finish(input bit timed_out);
     int total;
     if (!timed_out) report_measurements();
@@ -976,6 +1154,18 @@ module tb_top;
     bit interrupted;
     if (!$value$plusargs("vec=%s", vec_dir)) $fatal(1, "+vec=DIR is required");
     void'($value$plusargs("seed=%d", seed));
+
+    // With +random_rates the seed picks the backpressure and latencies, and
+    // the plusargs below still override them
+    random_rates = $test$plusargs("random_rates");
+    if (random_rates) begin
+      process::self().srandom(seed);
+      ready_percent = $urandom_range(100, 25);
+      llr_gap_percent = $urandom_range(60, 0);
+      harq_ready_percent = $urandom_range(100, 25);
+      harq_latency_max = $urandom_range(400, 1);
+      desc_latency_max = $urandom_range(400, 1);
+    end
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("ready_pct=%d", ready_percent));
     void'($value$plusargs("ack_ready_pct=%d", ack_ready_percent));
@@ -983,6 +1173,10 @@ module tb_top;
     void'($value$plusargs("harq_latency=%d", harq_latency_max));
     void'($value$plusargs("mem_ready_pct=%d", harq_ready_percent));
     void'($value$plusargs("desc_latency=%d", desc_latency_max));
+    void'($value$plusargs("desc_latency_min=%d", desc_latency_min));
+    void'($value$plusargs("desc_ready_pct=%d", desc_ready_percent));
+    check_stats = $test$plusargs("check_stats");
+    void'($value$plusargs("max_job_cycles=%f", max_job_cycles));
     void'($value$plusargs("reset_after_beats=%d", reset_beats));
     reset_on_reads = $test$plusargs("reset_on_harq_reads");
     quiesce_first = $test$plusargs("quiesce");
@@ -997,6 +1191,7 @@ module tb_top;
     read_words("comp.txt", comp_words);
     read_lines("harq_before.txt", harq_before_addr, harq_before_data);
     read_lines("harq_after.txt", harq_after_addr, harq_after_data);
+    read_errors_file();
     if (desc_words.size() != jobs * DESC_WORDS) $fatal(1, "desc.txt holds %0d words", desc_words.size());
     if (expect_tb == 0) begin
       errors++;
@@ -1009,6 +1204,9 @@ module tb_top;
     u_tb.load(path("tb.txt"));
     $display("%0d jobs from %s, seed %0d, %0d engines, %0d LLR lanes", jobs, vec_dir, seed, ENGINES,
              LLR_LANES);
+    $display("output ready %0d%%, LLR gaps %0d%%, memory ready %0d%%, HARQ latency up to %0d, descriptor latency %0d to %0d",
+             ready_percent, llr_gap_percent, harq_ready_percent, harq_latency_max, desc_latency_min,
+             desc_latency_max);
 
     apply_reset();
     configure();
@@ -1034,6 +1232,14 @@ module tb_top;
     repeat (500) @(negedge clk);
     expect_register(REG_STATUS, 32'h1, 32'h1);
     expect_register(REG_STAT_JOBS, 32'hFFFF_FFFF, comp_words.size() / 4);
+    if (check_stats) check_statistics();
+    foreach (rerr_addr[i]) begin
+      if (reads_of(rerr_addr[i]) < rerr_count[i]) begin
+        errors++;
+        $error("HARQ line %h was read %0d times, so its read error %0d never happened",
+               rerr_addr[i], reads_of(rerr_addr[i]), rerr_count[i]);
+      end
+    end
     if (comp_words.size() > 0 && !irq_seen) begin
       errors++;
       $error("irq never rose");

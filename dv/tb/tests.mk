@@ -76,3 +76,41 @@ test-top_random_init: $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/random_init
 	$(PYTHON) model/pusch.py $(TB_SMALL) --jobs 2 --seed $(SEED) --out $(BUILD_DIR)/tb/random_init/vec > $(BUILD_DIR)/tb/random_init/model.log 2>&1
 	$(call sim_test_random,top_random_init,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_init/vec) +seed=$(SEED) $(TB_OPTS),pud_top,$(SEED))
+
+# Random job mixes, each a run of jobs drawn one by one from the seed, with
+# the backpressure and latencies drawn from it too. CI runs three fixed seeds
+# on each build, and make test-top_random SEED=N runs any other.
+TOP_RANDOM_JOBS ?= 48
+TOP_RANDOM_SEEDS := 1 2 3
+TOP_RANDOM_OPTS = +random_rates +check_stats +timeout=20000000
+
+# $(1) seed, $(2) test name
+define top_random_test
+.PHONY: test-$(2)
+test-$(2): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_s$(1)
+	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --seed $(1) --out $(BUILD_DIR)/tb/random_s$(1)/vec > $(BUILD_DIR)/tb/random_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_s$(1)/model.log; exit 1; }
+	$$(call sim_test,$(2),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_s$(1)/vec) +seed=$(1) $(TOP_RANDOM_OPTS) $(TB_OPTS))
+endef
+
+$(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(s),top_random_s$(s))))
+$(foreach s,$(TOP_RANDOM_SEEDS),$(eval test-top_random_s$(s): override SEED := $(s)))
+TESTS += $(addprefix top_random_s,$(TOP_RANDOM_SEEDS))
+# The scheduler checker's retire bound counts a block's age from its own last
+# line, so a block that retires behind an older, longer block trips it
+KNOWN_ISSUE_TESTS += $(addprefix top_random_s,$(TOP_RANDOM_SEEDS))
+$(eval $(call top_random_test,$(SEED),top_random))
+
+# Back-to-back short jobs (UCI-only and one-PRB UL-SCH) behind descriptors
+# that take exactly 400 cycles, at most 128 cycles a job at the LLR input
+# The front end fetches one descriptor at a time, about 600 cycles a job here
+$(eval $(call top_test,short_jobs,--random 40 --profile short,+desc_latency=400 +desc_latency_min=400 +desc_ready_pct=100 +llr_gap_pct=0 +ready_pct=100 +max_job_cycles=128 +check_stats))
+KNOWN_ISSUE_TESTS += top_short_jobs
+
+# The testbench on a folder that model/pusch.py wrote: make test VEC=DIR
+ifneq ($(VEC),)
+.PHONY: test-top_vec
+test-top_vec: $(TB_TOP_F)
+	@test -f $(VEC)/job.txt || { echo "$(VEC) holds no job.txt; write it with model/pusch.py --out $(VEC)"; exit 1; }
+	$(call sim_test,top_vec,$(TB_TOP_F),tb_top,+vec=$(abspath $(VEC)) +seed=$(SEED) +check_stats $(TB_OPTS))
+endif
