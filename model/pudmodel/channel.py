@@ -18,32 +18,6 @@ def scramble(g_bits, c_init):
     return out, c
 
 
-_SCALE = 2.0
-
-
-def scramble(g_bits, c_init):
-    """38.211, 6.3.1.1 with the placeholder rules of the UCI small blocks."""
-    g_bits = np.asarray(g_bits, dtype=np.int8)
-    c = nrcore.gold_sequence(c_init, g_bits.size)
-    out = np.where(g_bits < 2, g_bits ^ c, 1).astype(np.uint8)
-    for i in np.nonzero(g_bits == PLACEHOLDER_Y)[0]:
-        out[i] = out[i - 1]
-    return out, c
-
-
-def _pam_levels(bits_per_axis):
-    """Gray PAM amplitudes of 38.211, 5.1 for one axis, indexed by bit pattern."""
-    count = 1 << bits_per_axis
-    levels = np.zeros(count)
-    for pattern in range(count):
-        bits = [(pattern >> (bits_per_axis - 1 - i)) & 1 for i in range(bits_per_axis)]
-        value = 1.0 - 2 * bits[-1]
-        for bit in reversed(bits[:-1]):
-            value = (1 - 2 * bit) * ((1 << (bits_per_axis - 1 - bits.index(bit) if False else 0)) + 0) if False else value
-        levels[pattern] = value
-    return levels
-
-
 _SCALE = {2: 1 / np.sqrt(2), 4: 1 / np.sqrt(10), 6: 1 / np.sqrt(42), 8: 1 / np.sqrt(170)}
 
 
