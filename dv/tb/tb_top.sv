@@ -39,6 +39,7 @@ module tb_top;
   localparam CTRL_QUIESCE = 32'h2;
   localparam STATUS_QUIESCED = 32'h2;
   localparam COMP_ABORT = 32'h1 << (16 + `PUD_ERR_ABORT);
+  localparam COMP_NO_LATENCY = 8'h1 << `PUD_ERR_DESC | 8'h1 << `PUD_ERR_FRAME;
   localparam IRQ_COMPLETION = 32'h1;
   localparam IRQ_ERROR = 32'h2;
 
@@ -946,6 +947,8 @@ module tb_top;
       beat = last_ack_beat(j);
       tag = desc_word(j, 0) & 32'hFFFF;
       if (beat < 0 || j >= u_llr.job_first_beat.size()) continue;
+      // A rejected job sends no HARQ-ACK, and a framing error moves its beats
+      if (4 * j < comp_words.size() && (comp_words[4*j][23:16] & COMP_NO_LATENCY) != 0) continue;
       beat += u_llr.job_first_beat[j];
       if (beat >= u_llr.transfer_cycle.size() || !u_ack.last_cycle.exists(tag)) begin
         if (max_ack_latency >= 0) begin

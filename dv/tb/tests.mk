@@ -78,11 +78,13 @@ test-top_random_init: $(TB_TOP_F)
 	$(call sim_test_random,top_random_init,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_init/vec) +seed=$(SEED) $(TB_OPTS),pud_top,$(SEED))
 
 # Random job mixes, each a run of jobs drawn one by one from the seed, with
-# the backpressure and latencies drawn from it too. CI runs three fixed seeds
-# on each build, and make test-top_random SEED=N runs any other.
+# the backpressure and latencies drawn from it too. The HARQ-ACK stream alone
+# is always ready, so every job's HARQ-ACK latency is held to 64 cycles. CI
+# runs three fixed seeds on each build, and make test-top_random SEED=N runs
+# any other.
 TOP_RANDOM_JOBS ?= 48
 TOP_RANDOM_SEEDS := 1 2 3
-TOP_RANDOM_OPTS = +random_rates +check_stats +timeout=20000000
+TOP_RANDOM_OPTS = +random_rates +check_stats +ack_ready_pct=100 +max_ack_latency=64 +timeout=20000000
 
 # $(1) seed, $(2) test name
 define top_random_test
