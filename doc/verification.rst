@@ -90,7 +90,7 @@ test                         case
 ``top_throughput``           large build, BG1 Zc = 384, every row, 8 full iterations, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
-``top_short_jobs``           40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input
+``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
 ``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
 ===========================  ======================================================================
