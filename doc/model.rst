@@ -145,8 +145,9 @@ draws:
 * a UCI-only job about one time in eight, otherwise a new TB or, four times
   in ten, a retransmission of a TB still held on one of 3 UEs' 16 processes,
   with its own rv, Qm, layers and allocation;
-* for a new TB, BG 1 or 2, a lifting size from any of the eight sets (most
-  up to 104, one in eight from 192 to 384 with up to 3 blocks), a TB size
+* for a new TB, BG 1 or 2, a lifting size from any of the eight sets (the
+  graph's smallest one time in twelve, 192 to 384 with up to 3 blocks one
+  time in eight, and otherwise one up to 104), a TB size
   drawn below the largest that segments to it, so that F varies, an N_ref
   limit one time in four, an rv of 0 to 3, and a combining first
   transmission over old memory one time in twenty;
@@ -154,7 +155,8 @@ draws:
   one or two hops, and a code rate of its own now and then;
 * HARQ-ACK of 0, 1, 2, 3 to 11, 12 to 39 or 40 to 199 bits, CSI part 1 of
   0, 1 to 2, 3 to 11, 12 to 119 or 360 to 419 bits (two segments), and CSI
-  part 2 of the same kinds when CSI part 1 is present;
+  part 2 of 0, 1 to 11, 12 to 159 or 360 to 399 bits when CSI part 1 is
+  present;
 * an iteration limit from 1 to 25, an offset from 0 to 3, each early stop
   on four times in five, BYPASS one time in ten, its own RNTI and NID;
 * an Es/N0 near the BLER knee of its Qm three times in ten, otherwise well
