@@ -105,13 +105,11 @@ $(eval $(call top_random_test,$(SEED),top_random))
 
 # Back-to-back short jobs (UCI-only and one-PRB UL-SCH) behind descriptors
 # that take exactly 400 cycles, at most 128 cycles a job at the LLR input.
-# The front end fetches one descriptor at a time, about 600 cycles a job
-# here. The small build is left out because its stream stalls mostly inside
+# The small build is left out because its stream stalls mostly inside
 # these jobs rather than at their starts, so there the figure would not measure
 # the front end.
 ifeq ($(BUILD),large)
 $(eval $(call top_test,short_jobs,--random 40 --profile short,+desc_latency=400 +desc_latency_min=400 +desc_ready_pct=100 +llr_gap_pct=0 +ready_pct=100 +max_job_cycles=128 +check_stats))
-KNOWN_ISSUE_TESTS += top_short_jobs
 endif
 
 # The testbench on a folder that model/pusch.py wrote: make test VEC=DIR
