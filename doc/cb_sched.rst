@@ -75,7 +75,11 @@ counterexample within 20 steps, which shows that the properties are not
 vacuous.
 
 The bound checker ``pud_cb_sched_chk`` asserts the same two properties in
-simulation for the real engine, with a decode bound of
+simulation for the real engine. There a block's clock starts at the later of
+its last line and the cycle it becomes the oldest unretired block, because
+the real engine takes a block's lines while its previous block decodes, and a
+decoded block may wait behind an older one with a higher ITER_LIMIT. The
+decode bound is
 ``ITER_LIMIT x 328 + 196`` cycles from the engine chapter, plus the 7 cycles
 of the scheduler and one cycle for each of the block's ``ceil(K' / 64)``
 output beats.

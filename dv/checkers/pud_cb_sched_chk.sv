@@ -59,9 +59,10 @@ module pud_cb_sched_chk #(
       age.delete();
       loaded = 0;
     end else begin
-      if (!stalled) begin
-        foreach (age[k]) age[k] = age[k] + 1;
-      end
+      // Only the oldest block's clock runs. A younger block can wait for
+      // its engine's previous block, or sit decoded behind an older block
+      // with a higher ITER_LIMIT, and neither wait belongs to its own bound.
+      if (!stalled && age.size() > 0) age[0] = age[0] + 1;
       if (load_done) begin
         age.push_back(0);
         loaded = loaded + 1;

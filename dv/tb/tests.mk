@@ -98,9 +98,6 @@ endef
 $(foreach s,$(TOP_RANDOM_SEEDS),$(eval $(call top_random_test,$(s),top_random_s$(s))))
 $(foreach s,$(TOP_RANDOM_SEEDS),$(eval test-top_random_s$(s): override SEED := $(s)))
 TESTS += $(addprefix top_random_s,$(TOP_RANDOM_SEEDS))
-# The scheduler checker's retire bound counts a block's age from its own last
-# line, so a block that retires behind an older, longer block trips it
-KNOWN_ISSUE_TESTS += $(addprefix top_random_s,$(TOP_RANDOM_SEEDS))
 $(eval $(call top_random_test,$(SEED),top_random))
 
 # Back-to-back short jobs (UCI-only and one-PRB UL-SCH) behind descriptors
