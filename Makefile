@@ -113,8 +113,10 @@ model:
 	@fail=0; for j in $(MODEL_JOBS); do $(MAKE) --no-print-directory model-$$j || fail=1; done; exit $$fail
 
 # Fixed-point BLER against the floating-point layered decoder
+BER_JOBS ?= $(shell nproc)
+
 ber:
-	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC)
+	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -31,6 +31,9 @@ file                                  contents
 ``model/pudmodel/records.py``         front-end records packed by the shared include
 ``model/pudmodel/session.py``         job sequences and HARQ memory
 ``model/pudmodel/vectors.py``         vector file writers
+``model/ldpc_decoder.py``             bit-exact engine decoder and the floating-point layered decoder
+``model/ldpc_schedule.py``            base graphs, the engine's layer schedule and its search, the ROM generator
+``model/ber.py``                      fixed-point against floating-point BLER, run by ``make ber``
 ``model/tests/``                      pytest suite, run by ``make test-model``
 ====================================  ==========================================================
 
@@ -240,6 +243,40 @@ The receiver follows the interface chapter and the unit chapters, including
 the order of the clamped additions in UL-SCH rate recovery. Where they leave
 a value at the ports open, ``model/OPEN_QUESTIONS.rst`` gives the model's
 choice.
+
+Fixed-point loss
+----------------
+
+``make ber BG=2 ZC=52`` (or ``BG=1 ZC=384``) measures the loss of the engine
+against the floating-point layered decoder at 10% BLER. Each block carries
+the largest K' that fits one code block at that Zc, and its rate 1/3
+transmission (E = 3 K', rv 0, QPSK over AWGN) is recovered into the
+non-filler buffer. The engine model runs with the rows that the transmission
+reaches, 8 iterations, offset 2 and no early stop, on LLRs quantized at 4
+LSBs per natural unit. The float decoder runs the same layer and column
+order with fresh reads and the same offset in natural units. Both see the
+same noise on every block, which makes the loss far less noisy than either
+curve.
+
+The first pass runs ``--blocks`` blocks (1,000) at every point of a coarse
+grid. A second pass adds ``--refine`` blocks (8,000 at BG2, 2,000 at BG1) at
+every point of a grid of ``--step`` dB (0.1 dB at BG2, 0.05 dB at BG1) that
+spans both crossings and one step either side, and at the coarse points
+inside that span. The counts of a point that both passes ran are added. The
+script prints, for every point, the block count and both BLERs with their 95%
+Wilson intervals. The crossing of a curve is interpolated linearly in log10
+BLER between the two points around 10%. The 95% interval of the loss comes
+from a paired bootstrap: every point's blocks are drawn again with
+replacement, each block keeping its fixed and float outcome together, and
+the loss is found again from the redrawn curves, 4,000 times. A replicate in
+which a curve does not cross counts as an unbounded loss. The target is met
+only when the whole interval lies below 0.2 dB, and the script exits 1
+otherwise.
+
+``SEED`` picks the noise and the bootstrap draws, and ``BER_JOBS`` the
+worker processes (every core by default). ``--split`` also runs the engine
+model with fresh reads, which splits the loss into quantization and stale
+reads.
 
 Tests
 -----

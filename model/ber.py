@@ -94,13 +94,13 @@ def circular_buffer(codewords, zc, kp, k, ncb):
 
 
 def run_chunk(task):
-    point, es_n0_db, chunk, count, options = task
+    point, es_n0_db, stream, count, options = task
     bg, zc, kp = options["bg"], options["zc"], options["kp"]
     k = ldpc.SYSTEMATIC_COLUMNS[bg] * zc
     f = k - kp
     ncb = (ldpc.SYSTEMATIC_COLUMNS[bg] + ldpc.GRAPH_ROWS[bg] - 2) * zc
     e = options["e"]
-    rng = np.random.default_rng([options["seed"], point, chunk])
+    rng = np.random.default_rng([options["seed"], *stream])
 
     info = np.zeros((count, k), np.uint8)
     info[:, :kp] = rng.integers(0, 2, (count, kp))
@@ -136,8 +136,12 @@ def run_chunk(task):
         options["offset"] / scale,
     )
     truth = info[:, :kp]
-    fixed_errors = int(np.sum(np.any(fixed.bits != truth, axis=1)))
-    float_errors = int(np.sum(np.any(floating.bits != truth, axis=1)))
+    fixed_wrong = np.any(fixed.bits != truth, axis=1)
+    float_wrong = np.any(floating.bits != truth, axis=1)
+
+    # Outcome counts indexed by 2 x fixed error + float error, kept in pairs
+    # because both decoders see the same noise
+    pairs = np.bincount(2 * fixed_wrong + float_wrong, minlength=4)
     fresh_errors = 0
     if options["split"]:
         fresh = ldpc.decode_fixed(
@@ -145,20 +149,109 @@ def run_chunk(task):
             0, 0, ldpc.CRC_24A, stale=False,
         )
         fresh_errors = int(np.sum(np.any(fresh.bits != truth, axis=1)))
-    return point, count, fixed_errors, float_errors, fresh_errors, fixed.stale_reads
+    return point, pairs, fresh_errors, fixed.stale_reads
+
+
+# Statistics
+
+
+def wilson(errors, blocks, z=1.959964):
+    """95% Wilson score interval of a BLER."""
+    errors = np.asarray(errors, float)
+    blocks = np.asarray(blocks, float)
+    p = errors / blocks
+    denominator = 1.0 + z * z / blocks
+    centre = (p + z * z / (2.0 * blocks)) / denominator
+    half = z * np.sqrt(p * (1.0 - p) / blocks + z * z / (4.0 * blocks * blocks)) / denominator
+    return np.maximum(centre - half, 0.0), np.minimum(centre + half, 1.0)
 
 
 def snr_at_target(points, bler, target=TARGET_BLER):
-    """SNR where BLER crosses target, linear in log10(BLER), or None."""
-    for i in range(len(points) - 1):
-        high, low = bler[i], bler[i + 1]
-        if high >= target > low:
-            if low == 0:
-                return points[i + 1] if high == target else None
-            x0, x1 = points[i], points[i + 1]
-            y0, y1 = np.log10(high), np.log10(low)
-            return x0 + (np.log10(target) - y0) * (x1 - x0) / (y1 - y0)
-    return None
+    """SNR where BLER first falls below target, linear in log10(BLER), or None."""
+    crossing = crossings(points, np.asarray(bler, float)[None, :], target)[0]
+    return None if np.isnan(crossing) else float(crossing)
+
+
+def crossings(points, bler, target=TARGET_BLER):
+    """Crossing of every row of bler (curves over points), NaN where none.
+
+    A curve crosses in the first interval that starts at or above the target
+    and ends below it. An interval that ends at zero BLER crosses at its end
+    only when it starts exactly at the target.
+    """
+    points = np.asarray(points, float)
+    if len(points) < 2:
+        return np.full(len(bler), np.nan)
+    high = bler[:, :-1]
+    low = bler[:, 1:]
+    bracket = (high >= target) & (low < target)
+    first = np.argmax(bracket, axis=1)
+    found = bracket[np.arange(len(bler)), first]
+    high = high[np.arange(len(bler)), first]
+    low = low[np.arange(len(bler)), first]
+    x0 = points[first]
+    x1 = points[first + 1]
+    with np.errstate(divide="ignore", invalid="ignore"):
+        y0 = np.log10(high)
+        y1 = np.log10(low)
+        result = x0 + (np.log10(target) - y0) * (x1 - x0) / (y1 - y0)
+    result = np.where(low == 0, np.where(high == target, x1, np.nan), result)
+    return np.where(found, result, np.nan)
+
+
+def loss_interval(points, pairs, replicates, seed):
+    """Paired bootstrap of the loss at 10% BLER.
+
+    Each point's blocks are drawn again with replacement, keeping each
+    block's fixed and float outcome together, and the loss is found again
+    from the redrawn curves. Returns the 2.5% and 97.5% quantiles and the
+    number of replicates in which a curve did not cross, which count as an
+    unbounded loss.
+    """
+    rng = np.random.default_rng([seed, 0xB007])
+    blocks = pairs.sum(axis=1)
+    fixed = np.empty((replicates, len(points)))
+    floating = np.empty((replicates, len(points)))
+    for i, n in enumerate(blocks):
+        draw = rng.multinomial(n, pairs[i] / n, size=replicates)
+        fixed[:, i] = (draw[:, 2] + draw[:, 3]) / n
+        floating[:, i] = (draw[:, 1] + draw[:, 3]) / n
+    loss = crossings(points, fixed) - crossings(points, floating)
+    undecided = int(np.sum(np.isnan(loss)))
+    loss = np.where(np.isnan(loss), np.inf, loss)
+    low, high = np.quantile(loss, [0.025, 0.975])
+    return low, high, undecided
+
+
+# Runs
+
+
+def run_points(pool, points, blocks, chunk, options, stream, totals, fresh, stale):
+    tasks = []
+    for snr in points:
+        for index, start in enumerate(range(0, blocks, chunk)):
+            tasks.append((snr, snr, (stream, int(round(snr * 1000)) + 100000, index),
+                          min(chunk, blocks - start), options))
+    for snr, pairs, fresh_errors, stale_reads in pool.imap_unordered(run_chunk, tasks):
+        totals[snr] = totals.get(snr, np.zeros(4, np.int64)) + pairs
+        fresh[snr] = fresh.get(snr, 0) + fresh_errors
+        stale.add(stale_reads)
+
+
+def refine_points(points, fixed_bler, float_bler, step):
+    """Grid of step dB that covers both crossings and one step either side."""
+    low = snr_at_target(points, float_bler)
+    high = snr_at_target(points, fixed_bler)
+    if low is None or high is None:
+        return []
+    low, high = min(low, high), max(low, high)
+    first = np.floor(low / step) - 1
+    last = np.ceil(high / step) + 1
+    grid = {round(step * i, 3) for i in range(int(first), int(last) + 1)}
+    # coarse points inside the span are run again, so that no point between
+    # two refined ones has only the first pass's blocks
+    grid |= {p for p in points if step * first <= p <= step * last}
+    return sorted(grid)
 
 
 def main(argv=None):
@@ -166,7 +259,11 @@ def main(argv=None):
     parser.add_argument("--bg", type=int, choices=(1, 2), required=True)
     parser.add_argument("--zc", type=int, required=True)
     parser.add_argument("--kp", type=int, help="K', default the largest single-block K'")
-    parser.add_argument("--blocks", type=int, default=1000)
+    parser.add_argument("--blocks", type=int, default=1000, help="blocks per point of the first pass")
+    parser.add_argument("--refine", type=int, help="blocks per point near the crossings, "
+                        "default 8000 at BG2 and 2000 at BG1, 0 for none")
+    parser.add_argument("--step", type=float, help="dB between refined points, "
+                        "default 0.05 at BG1 and 0.1 at BG2")
     parser.add_argument("--iters", type=int, default=8)
     parser.add_argument("--offset", type=int, default=2, help="offset in message units")
     parser.add_argument("--scale", type=float, default=4.0,
@@ -175,6 +272,7 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--chunk", type=int, default=125)
+    parser.add_argument("--replicates", type=int, default=4000, help="bootstrap replicates")
     parser.add_argument("--split", action="store_true",
                         help="also run the fixed-point decoder with fresh reads")
     parser.add_argument("--rows", type=int, help="active rows, default those the transmission reaches")
@@ -183,54 +281,71 @@ def main(argv=None):
     kp = args.kp or single_block_kp(args.bg, args.zc)
     e = 3 * kp + (3 * kp) % 2
     points = args.points or DEFAULT_POINTS[args.bg]
+    refine = args.refine if args.refine is not None else {1: 2000, 2: 8000}[args.bg]
+    step = args.step or {1: 0.05, 2: 0.1}[args.bg]
     rows = args.rows or reached_rows(args.bg, args.zc, kp, e)
     options = dict(bg=args.bg, zc=args.zc, kp=kp, e=e, rows=rows, iters=args.iters,
                    offset=args.offset, scale=args.scale, seed=args.seed, split=args.split)
 
-    tasks = []
-    for index, snr in enumerate(points):
-        for chunk, start in enumerate(range(0, args.blocks, args.chunk)):
-            tasks.append((index, snr, chunk, min(args.chunk, args.blocks - start), options))
-
     print(f"BG{args.bg} Zc={args.zc} K'={kp} E={e} QPSK rows={rows} "
           f"iterations={args.iters} offset={args.offset} scale={args.scale} "
-          f"blocks={args.blocks} seed={args.seed}")
+          f"blocks={args.blocks} refine={refine} seed={args.seed}")
     started = time.time()
     # Build the schedule once so that the workers inherit it
     ldpc.engine_timeline(args.bg, args.zc, rows, args.iters, True)
-    totals = np.zeros((len(points), 4), np.int64)
-    stale = None
+    totals = {}
+    fresh = {}
+    stale = set()
     with multiprocessing.Pool(args.jobs) as pool:
-        for point, count, *errors, stale_reads in pool.imap_unordered(run_chunk, tasks):
-            totals[point] += (count, *errors)
-            stale = stale_reads
+        run_points(pool, points, args.blocks, args.chunk, options, 0, totals, fresh, stale)
+        if refine:
+            grid = sorted(totals)
+            pairs = np.array([totals[snr] for snr in grid])
+            fixed_bler = (pairs[:, 2] + pairs[:, 3]) / pairs.sum(axis=1)
+            float_bler = (pairs[:, 1] + pairs[:, 3]) / pairs.sum(axis=1)
+            extra = refine_points(grid, fixed_bler, float_bler, step)
+            run_points(pool, extra, refine, args.chunk, options, 1, totals, fresh, stale)
 
-    fixed_bler = totals[:, 1] / totals[:, 0]
-    float_bler = totals[:, 2] / totals[:, 0]
-    fresh_bler = totals[:, 3] / totals[:, 0]
-    header = f"{'Es/N0 dB':>9} {'blocks':>7} {'fixed BLER':>11} {'float BLER':>11}"
+    grid = sorted(totals)
+    pairs = np.array([totals[snr] for snr in grid])
+    blocks = pairs.sum(axis=1)
+    fixed_errors = pairs[:, 2] + pairs[:, 3]
+    float_errors = pairs[:, 1] + pairs[:, 3]
+    fresh_errors = np.array([fresh[snr] for snr in grid])
+    fixed_low, fixed_high = wilson(fixed_errors, blocks)
+    float_low, float_high = wilson(float_errors, blocks)
+
+    print("BLER with 95% Wilson intervals")
+    header = f"{'Es/N0 dB':>9} {'blocks':>7} {'fixed BLER':>26} {'float BLER':>26}"
     print(header + (f" {'fresh BLER':>11}" if args.split else ""))
-    for i, snr in enumerate(points):
-        line = f"{snr:9.2f} {totals[i, 0]:7d} {fixed_bler[i]:11.4f} {float_bler[i]:11.4f}"
-        print(line + (f" {fresh_bler[i]:11.4f}" if args.split else ""))
+    for i, snr in enumerate(grid):
+        line = (f"{snr:9.3f} {blocks[i]:7d} "
+                f"{fixed_errors[i] / blocks[i]:8.4f} [{fixed_low[i]:.4f}, {fixed_high[i]:.4f}] "
+                f"{float_errors[i] / blocks[i]:8.4f} [{float_low[i]:.4f}, {float_high[i]:.4f}]")
+        print(line + (f" {fresh_errors[i] / blocks[i]:11.4f}" if args.split else ""))
 
-    fixed_snr = snr_at_target(points, fixed_bler)
-    float_snr = snr_at_target(points, float_bler)
-    print(f"stale reads per iteration: {stale}")
+    print(f"stale reads per iteration: {sorted(stale)}")
     print(f"elapsed: {time.time() - started:.0f} s")
+    fixed_snr = snr_at_target(grid, fixed_errors / blocks)
+    float_snr = snr_at_target(grid, float_errors / blocks)
     if fixed_snr is None or float_snr is None:
         print("FAIL: the points do not bracket 10% BLER for both decoders")
         return 1
     loss = fixed_snr - float_snr
+    low, high, undecided = loss_interval(grid, pairs, args.replicates, args.seed)
     print(f"Es/N0 at 10% BLER: fixed {fixed_snr:.3f} dB, float {float_snr:.3f} dB")
-    fresh_snr = snr_at_target(points, fresh_bler) if args.split else None
-    if fresh_snr is not None:
-        print(f"fixed point with fresh reads: {fresh_snr:.3f} dB "
-              f"(quantization {fresh_snr - float_snr:.3f} dB, stale reads "
-              f"{fixed_snr - fresh_snr:.3f} dB)")
-    verdict = "PASS" if loss <= LOSS_LIMIT_DB else "FAIL"
-    print(f"{verdict}: fixed-point loss {loss:.3f} dB (limit {LOSS_LIMIT_DB} dB)")
-    return 0 if loss <= LOSS_LIMIT_DB else 1
+    if args.split:
+        fresh_snr = snr_at_target(grid, fresh_errors / blocks)
+        if fresh_snr is not None:
+            print(f"fixed point with fresh reads: {fresh_snr:.3f} dB "
+                  f"(quantization {fresh_snr - float_snr:.3f} dB, stale reads "
+                  f"{fixed_snr - fresh_snr:.3f} dB)")
+    print(f"loss {loss:.3f} dB, 95% interval [{low:.3f}, {high:.3f}] dB by a paired bootstrap "
+          f"of {args.replicates} replicates, {undecided} without a crossing")
+    met = high < LOSS_LIMIT_DB
+    verdict = "PASS" if met else "FAIL"
+    print(f"{verdict}: the loss interval must lie below {LOSS_LIMIT_DB} dB")
+    return 0 if met else 1
 
 
 if __name__ == "__main__":

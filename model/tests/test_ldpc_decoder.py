@@ -263,3 +263,32 @@ def test_ber_set_up():
     points = [-1.0, -0.5, 0.0]
     assert ber.snr_at_target(points, [0.5, 0.1, 0.01]) == pytest.approx(-0.5)
     assert ber.snr_at_target(points, [0.9, 0.5, 0.2]) is None
+
+
+def test_ber_statistics():
+    low, high = ber.wilson(10, 100)
+    assert (low, high) == (pytest.approx(0.0552, abs=1e-4), pytest.approx(0.1744, abs=1e-4))
+    low, high = ber.wilson(0, 50)
+    assert low == 0.0 and high == pytest.approx(0.0714, abs=1e-4)
+
+    # Curves a step apart, in pairs that always agree or never do
+    points = [-0.2, -0.1, 0.0, 0.1, 0.2]
+    curve = np.array([0.4, 0.2, 0.1, 0.05, 0.02])
+    assert ber.crossings(points, np.stack([curve, curve[::-1]]))[0] == pytest.approx(0.0)
+    assert np.isnan(ber.crossings(points, np.stack([curve, curve[::-1]]))[1])
+    blocks = 20000
+    same = np.zeros((5, 4), np.int64)
+    same[:, 3] = np.rint(curve * blocks)
+    same[:, 0] = blocks - same[:, 3]
+    assert ber.loss_interval(points, same, 200, 1) == (0.0, 0.0, 0)
+    shifted = np.zeros((5, 4), np.int64)
+    fixed = np.append(curve[:1] * 2, curve[:-1])
+    both = np.minimum(fixed, curve)
+    shifted[:, 3] = np.rint(both * blocks)
+    shifted[:, 2] = np.rint((fixed - both) * blocks)
+    shifted[:, 1] = np.rint((curve - both) * blocks)
+    shifted[:, 0] = blocks - shifted[:, 1:].sum(axis=1)
+    low, high, undecided = ber.loss_interval(points, shifted, 400, 1)
+    assert undecided == 0
+    assert 0.07 < low < 0.1 < high < 0.13
+
