@@ -52,6 +52,10 @@ IDLE_SLOTS = {
     2: [(7, 0), (7, 0), (8, 0), (7, 0), (7, 0), (24, 0), (8, 0), (8, 0), (8, 0)],
 }
 
+# Read and write orders per row, where search_schedule() placed them; other
+# graphs take them from _refine_columns()
+COLUMN_ORDERS = {}
+
 # Layer orders found by search_order() (run this file with --search BG STEPS [ROWS,.. [SEED]])
 LAYER_ORDER = {
     1: [
@@ -358,9 +362,124 @@ def search_order(bg, steps, seed=5, rows=None, start=None):
     return best[1]
 
 
+def _fast_stale(order, reads, writes, idles, rows):
+    """stale_reads() of one steady iteration, for a schedule held as plain lists."""
+    slot = 0
+    write_free = -1
+    written = {}
+    stale = 0
+    for iteration in (0, 1):
+        for row in order:
+            if row >= rows:
+                continue
+            idle = idles[row]
+            for k, col in enumerate(reads[row]):
+                slot += idle[k]
+                if iteration and written.get(col, -1) >= slot:
+                    stale += 1
+                slot += 1
+            start = max(slot - 1 + WRITE_DELAY, write_free)
+            for j, col in enumerate(writes[row]):
+                written[col] = start + j
+            write_free = start + len(reads[row])
+    return stale
+
+
+def search_schedule(bg, steps, weights, seed=1, temperature=0.05):
+    """Anneal the layer order, both column orders and the idle slots together.
+
+    The cost is the weighted sum of the stale fractions at the row counts of
+    weights ({rows: weight}). A step swaps or moves a layer, swaps two reads
+    or two writes of a layer, or moves or adds an idle slot, up to
+    IDLE_LIMIT. It starts from the committed schedule and returns the best
+    one found as (order, reads, writes, idles), each but the order by row.
+    """
+    rng = random.Random(seed)
+    layers = _schedule(bg)
+    order = [l.row for l in layers]
+    reads = {l.row: list(l.reads) for l in layers}
+    writes = {l.row: list(l.writes) for l in layers}
+    idles = {l.row: list(l.idle_before) for l in layers}
+    idle_slots = [(row, k) for row in order for k, n in enumerate(idles[row]) for _ in range(n)]
+    edges = {rows: sum(len(reads[r]) for r in order if r < rows) for rows in weights}
+
+    def cost():
+        return sum(weight * _fast_stale(order, reads, writes, idles, rows) / edges[rows]
+                   for rows, weight in weights.items())
+
+    def copy():
+        return (list(order), {r: list(v) for r, v in reads.items()},
+                {r: list(v) for r, v in writes.items()}, {r: list(v) for r, v in idles.items()})
+
+    current = cost()
+    best = (current, copy())
+    floor = temperature / 100
+    for step in range(steps):
+        heat = temperature * (floor / temperature) ** (step / steps)
+        move = rng.random()
+        if move < 0.25:
+            i, j = rng.sample(range(len(order)), 2)
+            order[i], order[j] = order[j], order[i]
+            undo = ("swap", i, j)
+        elif move < 0.4:
+            i, j = rng.sample(range(len(order)), 2)
+            order.insert(j, order.pop(i))
+            undo = ("move", i, j)
+        elif move < 0.8:
+            table = reads if move < 0.6 else writes
+            row = rng.choice(order)
+            i, j = rng.sample(range(len(table[row])), 2)
+            table[row][i], table[row][j] = table[row][j], table[row][i]
+            undo = ("column", table, row, i, j)
+        else:
+            source = None
+            if idle_slots and (len(idle_slots) == IDLE_LIMIT or rng.random() >= 0.3):
+                source = rng.randrange(len(idle_slots))
+                old_row, old_k = idle_slots[source]
+                idles[old_row][old_k] -= 1
+            row = rng.choice(order)
+            k = rng.randrange(len(idles[row]))
+            idles[row][k] += 1
+            undo = ("idle", source, row, k)
+
+        trial = cost()
+        if trial <= current or rng.random() < math.exp((current - trial) / heat):
+            current = trial
+            if undo[0] == "idle":
+                _, source, row, k = undo
+                if source is None:
+                    idle_slots.append((row, k))
+                else:
+                    idle_slots[source] = (row, k)
+            if current < best[0] - 1e-12:
+                best = (current, copy())
+        elif undo[0] == "swap":
+            _, i, j = undo
+            order[i], order[j] = order[j], order[i]
+        elif undo[0] == "move":
+            _, i, j = undo
+            order.insert(i, order.pop(j))
+        elif undo[0] == "column":
+            _, table, row, i, j = undo
+            table[row][i], table[row][j] = table[row][j], table[row][i]
+        else:
+            _, source, row, k = undo
+            idles[row][k] -= 1
+            if source is not None:
+                old_row, old_k = idle_slots[source]
+                idles[old_row][old_k] += 1
+    return best[1]
+
+
 @functools.lru_cache(maxsize=None)
 def _schedule(bg):
-    layers = _ordered(bg, LAYER_ORDER[bg])
+    if bg in COLUMN_ORDERS:
+        layers = _build(bg, LAYER_ORDER[bg], row_columns(bg))
+        for layer in layers:
+            layer.reads, layer.writes = [list(c) for c in COLUMN_ORDERS[bg][layer.row]]
+            assert sorted(layer.reads) == sorted(layer.writes) == row_columns(bg)[layer.row]
+    else:
+        layers = _ordered(bg, LAYER_ORDER[bg])
     by_row = {l.row: l for l in layers}
     for row, k in IDLE_SLOTS[bg]:
         by_row[row].idle_before[k] += 1
@@ -524,6 +643,18 @@ def write_rom(path=ROM_PATH, variant=None):
         f.write("\n".join(out) + "\n")
 
 
+def schedule_constants(bg, found):
+    """Source text of LAYER_ORDER, IDLE_SLOTS and COLUMN_ORDERS entries for a search result."""
+    order, reads, writes, idles = found
+    slots = [(row, k) for row in order for k, n in enumerate(idles[row]) for _ in range(n)]
+    lines = [f"LAYER_ORDER[{bg}] = {order}", f"IDLE_SLOTS[{bg}] = {slots}",
+             f"COLUMN_ORDERS[{bg}] = {{"]
+    for row in sorted(order):
+        lines.append(f"    {row}: ({reads[row]}, {writes[row]}),")
+    lines.append("}")
+    return "\n".join(lines)
+
+
 def summary():
     lines = []
     for bg in (1, 2):
@@ -544,6 +675,10 @@ if __name__ == "__main__":
         print(summary())
     elif args and args[0] == "--idles":
         print(search_idles(int(args[1])))
+    elif args and args[0] == "--joint":
+        weights = {int(r): float(w) for r, w in (p.split(":") for p in args[3].split(","))}
+        seed = int(args[4]) if len(args) > 4 else 1
+        print(schedule_constants(int(args[1]), search_schedule(int(args[1]), int(args[2]), weights, seed)))
     elif args and args[0] == "--search":
         rows = [int(r) for r in args[3].split(",")] if len(args) > 3 else None
         seed = int(args[4]) if len(args) > 4 else 5

@@ -292,3 +292,33 @@ def test_ber_statistics():
     assert undecided == 0
     assert 0.07 < low < 0.1 < high < 0.13
 
+
+@pytest.mark.parametrize("bg", [1, 2])
+def test_schedule_search_counts_what_the_model_counts(bg):
+    layers = ldpc_schedule.schedule(bg)
+    order = [l.row for l in layers]
+    reads = {l.row: l.reads for l in layers}
+    writes = {l.row: l.writes for l in layers}
+    idles = {l.row: l.idle_before for l in layers}
+    nrows = ldpc.GRAPH_ROWS[bg]
+    for rows in range(ldpc_schedule.MIN_ROWS, nrows + 1):
+        counted = ldpc_schedule._fast_stale(order, reads, writes, idles, rows)
+        assert counted == ldpc_schedule.stale_reads(layers, rows if rows < nrows else None)
+
+
+def test_schedule_search_keeps_a_valid_schedule():
+    weights = {18: 1.0, 42: 1.0}
+    layers = ldpc_schedule.schedule(2)
+    start = sum(ldpc_schedule.stale_reads(layers, rows) / sum(l.degree for l in layers if l.row < rows)
+                for rows in weights)
+    order, reads, writes, idles = ldpc_schedule.search_schedule(2, 400, weights, seed=3)
+    columns = ldpc_schedule.row_columns(2)
+    assert sorted(order) == list(range(42))
+    assert sum(sum(v) for v in idles.values()) <= ldpc_schedule.IDLE_LIMIT
+    for row in order:
+        assert sorted(reads[row]) == sorted(writes[row]) == columns[row]
+        assert len(idles[row]) == len(columns[row]) and min(idles[row]) >= 0
+    found = sum(ldpc_schedule._fast_stale(order, reads, writes, idles, rows)
+                / sum(len(columns[r]) for r in range(rows)) for rows in weights)
+    assert found <= start + 1e-12
+
