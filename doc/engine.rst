@@ -174,6 +174,19 @@ fixed-point loss against the 0.2 dB limit. The BG2 order comes from
 ``--search 2 20000 18,18,42 13``. It gives up a few stale reads at 42 rows
 for many fewer at 18 and below.
 
+``--joint BG STEPS ROWS:WEIGHT,.. SEED`` anneals the layer order, the read and
+write order of every layer and the idle slots together, starting from the
+committed schedule, against the weighted stale fractions at the given row
+counts. It prints the constants, and a graph whose column orders it set keeps
+them in ``COLUMN_ORDERS`` instead of taking them from the rule above. No graph
+uses it today. It can cut the stale reads a good deal, but at 18 rows of BG2
+that bought no BLER. The stale reads there fall mostly on three columns
+that nearly every layer reads: column 1 is in 14 of the 18 rows, column 11 in
+12 and column 0 in 11. A layer sees another layer's write only 12 slots or
+more after that layer's last read, and an 18-row iteration has 105 edges and
+at most 12 idle slots, so most reads of these columns are stale in any order.
+The measurements are in the verification chapter's known issues.
+
 ``python3 model/ldpc_schedule.py --summary`` prints the layer order, the idle
 count and the stale reads per iteration with every row active.
 

@@ -53,7 +53,7 @@ tests                            scope
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, FIFO full, quiesce
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
 ``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs
-``model``                        the model against py3gpp, and the model's decoders
+``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ===============================  ================================================================
 
 Top-level tests
