@@ -259,7 +259,7 @@ same noise on every block, which makes the loss far less noisy than either
 curve.
 
 The first pass runs ``--blocks`` blocks (1,000) at every point of a coarse
-grid. A second pass adds ``--refine`` blocks (8,000 at BG2, 2,000 at BG1) at
+grid. A second pass adds ``--refine`` blocks (8,000 at BG2, 1,000 at BG1) at
 every point of a grid of ``--step`` dB (0.1 dB at BG2, 0.05 dB at BG1) that
 spans both crossings and one step either side, and at the coarse points
 inside that span. The counts of a point that both passes ran are added. The

@@ -17,7 +17,7 @@ TARGET_BLER = 0.1
 LOSS_LIMIT_DB = 0.2
 
 DEFAULT_POINTS = {
-    1: [round(-1.0 + 0.05 * i, 2) for i in range(9)],
+    1: [round(-0.9 + 0.05 * i, 2) for i in range(6)],
     2: [round(-1.25 + 0.25 * i, 2) for i in range(8)],
 }
 
@@ -261,7 +261,7 @@ def main(argv=None):
     parser.add_argument("--kp", type=int, help="K', default the largest single-block K'")
     parser.add_argument("--blocks", type=int, default=1000, help="blocks per point of the first pass")
     parser.add_argument("--refine", type=int, help="blocks per point near the crossings, "
-                        "default 8000 at BG2 and 2000 at BG1, 0 for none")
+                        "default 8000 at BG2 and 1000 at BG1, 0 for none")
     parser.add_argument("--step", type=float, help="dB between refined points, "
                         "default 0.05 at BG1 and 0.1 at BG2")
     parser.add_argument("--iters", type=int, default=8)
@@ -281,7 +281,7 @@ def main(argv=None):
     kp = args.kp or single_block_kp(args.bg, args.zc)
     e = 3 * kp + (3 * kp) % 2
     points = args.points or DEFAULT_POINTS[args.bg]
-    refine = args.refine if args.refine is not None else {1: 2000, 2: 8000}[args.bg]
+    refine = args.refine if args.refine is not None else {1: 1000, 2: 8000}[args.bg]
     step = args.step or {1: 0.05, 2: 0.1}[args.bg]
     rows = args.rows or reached_rows(args.bg, args.zc, kp, e)
     options = dict(bg=args.bg, zc=args.zc, kp=kp, e=e, rows=rows, iters=args.iters,
