@@ -185,7 +185,10 @@ that nearly every layer reads: column 1 is in 14 of the 18 rows, column 11 in
 12 and column 0 in 11. A layer sees another layer's write only 12 slots or
 more after that layer's last read, and an 18-row iteration has 105 edges and
 at most 12 idle slots, so most reads of these columns are stale in any order.
-The measurements are in the verification chapter's known issues.
+Joint schedules with 34 stale reads instead of 48 at 18 rows, or with extra
+weight on columns 0 and 1, and a 9-cycle loop in the model all left the ratio
+of fixed-point to float BLER at 18 rows where it was, so the committed BG2
+schedule stays.
 
 ``python3 model/ldpc_schedule.py --summary`` prints the layer order, the idle
 count and the stale reads per iteration with every row active.
