@@ -263,3 +263,62 @@ def test_ber_set_up():
     points = [-1.0, -0.5, 0.0]
     assert ber.snr_at_target(points, [0.5, 0.1, 0.01]) == pytest.approx(-0.5)
     assert ber.snr_at_target(points, [0.9, 0.5, 0.2]) is None
+
+
+def test_ber_statistics():
+    low, high = ber.wilson(10, 100)
+    assert (low, high) == (pytest.approx(0.0552, abs=1e-4), pytest.approx(0.1744, abs=1e-4))
+    low, high = ber.wilson(0, 50)
+    assert low == 0.0 and high == pytest.approx(0.0714, abs=1e-4)
+
+    # Curves a step apart, in pairs that always agree or never do
+    points = [-0.2, -0.1, 0.0, 0.1, 0.2]
+    curve = np.array([0.4, 0.2, 0.1, 0.05, 0.02])
+    assert ber.crossings(points, np.stack([curve, curve[::-1]]))[0] == pytest.approx(0.0)
+    assert np.isnan(ber.crossings(points, np.stack([curve, curve[::-1]]))[1])
+    blocks = 20000
+    same = np.zeros((5, 4), np.int64)
+    same[:, 3] = np.rint(curve * blocks)
+    same[:, 0] = blocks - same[:, 3]
+    assert ber.loss_interval(points, same, 200, 1) == (0.0, 0.0, 0)
+    shifted = np.zeros((5, 4), np.int64)
+    fixed = np.append(curve[:1] * 2, curve[:-1])
+    both = np.minimum(fixed, curve)
+    shifted[:, 3] = np.rint(both * blocks)
+    shifted[:, 2] = np.rint((fixed - both) * blocks)
+    shifted[:, 1] = np.rint((curve - both) * blocks)
+    shifted[:, 0] = blocks - shifted[:, 1:].sum(axis=1)
+    low, high, undecided = ber.loss_interval(points, shifted, 400, 1)
+    assert undecided == 0
+    assert 0.07 < low < 0.1 < high < 0.13
+
+
+@pytest.mark.parametrize("bg", [1, 2])
+def test_schedule_search_counts_what_the_model_counts(bg):
+    layers = ldpc_schedule.schedule(bg)
+    order = [l.row for l in layers]
+    reads = {l.row: l.reads for l in layers}
+    writes = {l.row: l.writes for l in layers}
+    idles = {l.row: l.idle_before for l in layers}
+    nrows = ldpc.GRAPH_ROWS[bg]
+    for rows in range(ldpc_schedule.MIN_ROWS, nrows + 1):
+        counted = ldpc_schedule._fast_stale(order, reads, writes, idles, rows)
+        assert counted == ldpc_schedule.stale_reads(layers, rows if rows < nrows else None)
+
+
+def test_schedule_search_keeps_a_valid_schedule():
+    weights = {18: 1.0, 42: 1.0}
+    layers = ldpc_schedule.schedule(2)
+    start = sum(ldpc_schedule.stale_reads(layers, rows) / sum(l.degree for l in layers if l.row < rows)
+                for rows in weights)
+    order, reads, writes, idles = ldpc_schedule.search_schedule(2, 400, weights, seed=3)
+    columns = ldpc_schedule.row_columns(2)
+    assert sorted(order) == list(range(42))
+    assert sum(sum(v) for v in idles.values()) <= ldpc_schedule.IDLE_LIMIT
+    for row in order:
+        assert sorted(reads[row]) == sorted(writes[row]) == columns[row]
+        assert len(idles[row]) == len(columns[row]) and min(idles[row]) >= 0
+    found = sum(ldpc_schedule._fast_stale(order, reads, writes, idles, rows)
+                / sum(len(columns[r]) for r in range(rows)) for rows in weights)
+    assert found <= start + 1e-12
+
