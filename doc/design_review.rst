@@ -6,7 +6,8 @@ and who worked concrete cases through it. A second reading of the plan and
 the requirements added cases S1 to S3. Each row gives the failing case, its
 severity, the fix the design carries, and the test or run that covers it. The
 verification chapter lists which of these tests run today. A review of the
-RTL against the specification added cases Q1 to Q4.
+RTL against the specification added cases Q1 to Q4, and a later review of
+the RTL for tape-out added Q5 to Q8.
 
 .. list-table::
    :header-rows: 1
@@ -186,3 +187,62 @@ RTL against the specification added cases Q1 to Q4.
        the completion record waits for it, and events for a slot with no
        job in flight are dropped and asserted against.
      - ``regs_top_ulsch``; ``regs``; ``harq_error``.
+   * - Q5
+     - One UCI rate recovery synthesizes to about 461,000 cells, and the
+       three to 1.4 million, more than both LDPC engines, for a stream whose
+       mother code is at most 1,024 values. The segment buffers (two
+       buffers, two copies, 32 banks of 32 x 17 bits) and the triangle
+       staging banks are each under the RAM wrapper's macro threshold, so
+       they sit in flops with their read multiplexers.
+     - high
+     - The RAM wrapper's ``MACRO`` parameter places a small array in a 32x46
+       or 64x64 register-file macro, and every staging and segment bank uses
+       it. Staging reads are issued from per-phase registers a cycle after
+       the flush decision, so no macro pin loads the decision logic. One
+       instance is now about 72,000 cells.
+     - ``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``;
+       ``uci_rr_*``; ``common``; ``top_ack_latency`` and the UCI top-level
+       tests on both builds.
+   * - Q6
+     - In the unbuffered engine netlist at the slow corner, the APP read
+       address register drives 60 memory tiles and the next pipeline
+       register, and the edge queue and channel buffer addresses sit behind
+       adders. The clock is missed by 211 ps, and synthesis merges the
+       duplicated registers that were meant to split the load. The engine is
+       one file of 1,225 lines.
+     - medium
+     - Kept register copies drive the APP and channel buffer tiles alone, the
+       edge queue addresses are registered, and the clear copies are kept. No
+       stage is added, so the stale-read timeline is unchanged. The engine is
+       split into read, check-node update, write and stop modules, and each
+       ROM is a generated file of its own.
+     - ``make synth SYNTH_TOP=pud_ldpc_engine SYNTH_F=rtl/engine/engine.f``;
+       the copy assertions of ``pud_engine_chk``; ``engine``, ``engine_r2``,
+       ``engine_rom``, ``top_low_snr_bg1`` and ``top_low_snr_bg2`` unchanged.
+   * - Q7
+     - ``make ber BG=2 ZC=52`` met 0.2 dB by 4 mdB on 1,000 blocks per
+       point at a 0.25 dB spacing, and a second seed at 2,000 blocks gave
+       0.215 dB, so the target was not shown to be met.
+     - high
+     - ``make ber`` prints Wilson intervals per point, adds blocks on a finer
+       grid around both crossings, and passes only when the whole paired
+       bootstrap interval of the loss lies under 0.2 dB. Joint searches of
+       layer order, column orders and idle slots, and a 9-cycle loop in the
+       model, cut the stale reads at 18 rows but bought no BLER, so the
+       schedule is unchanged and the thin margin stays a known issue.
+     - ``make ber BG=2 ZC=52`` at seeds 1, 2 and 3; ``make ber BG=1 ZC=384``
+       at seeds 1 and 2; the schedule search tests of ``make test-model``.
+   * - Q8
+     - A run of one-PRB or UCI-only jobs with descriptors at 400 cycles of
+       read latency. The front end fetched and derived one descriptor at a
+       time, so each job cost the latency, the 64-beat burst and about 240
+       cycles of derivation (585.7 cycles a job), and the LLR input waited
+       most of that time.
+     - medium
+     - A read goes out for every free slot on ID 0 and the bursts return in
+       order. Headers and plans wait in per-slot RAMs, and a pending queue
+       feeds a calculator with two short dividers (at most 80 cycles a job).
+       The interface chapter states that up to 16 reads may be outstanding
+       and when a descriptor's memory may be reused.
+     - ``frontend_rate`` (64 cycles a job, limit 128); ``frontend`` (reset
+       with reads outstanding); ``frontend_random``; ``top_short_jobs``.
