@@ -119,6 +119,50 @@ Proofs
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
 
+Engine stop bound
+~~~~~~~~~~~~~~~~~
+
+The scheduler proof above runs with abstract engines, so the real engine has a
+checker of its own, ``pud_engine_stop_chk``. It is bound into every
+``pud_ldpc_engine``, so it runs in the engine tests and in every top-level
+test. It watches only the engine's ports, so it does not depend on how the
+engine is split into modules. Blocks are numbered in command order. A block starts at
+the last of three events:
+
+* its last ``ld`` line, plus the fill lag of the channel buffer,
+* the decision (``stat_valid``) of the block before it,
+* the last ``dec`` beat of the block two before it, because the block before
+  it keeps the engine until the output buffer is free.
+
+Its decision must then come within
+
+``ITER_LIMIT x (E_rows + 12) + N_col + Kb + 58``
+
+cycles of that start, where ``E_rows`` is the number of nonzero blocks in
+rows 0 to ROWS - 1 of the graph (316 for all 46 rows of BG1, 36 for the first
+4 rows of BG2). The terms come from the engine chapter:
+
+=======================  ======================  ==========================================================
+term                     cycles                  reason
+=======================  ======================  ==========================================================
+iteration                ``E_rows + 12``         one read slot per nonzero block and at most 12 idle slots
+load                     ``N_col + 7``           from the load start to the first read slot
+start of the load        3                       from the start event through the idle state
+write tail               40                      the last iteration's writes after its last read
+decision                 ``Kb + 8``              after the last write
+fill lag                 ``N_col + 8``           added to the last ``ld`` line (below)
+=======================  ======================  ==========================================================
+
+The fill lag is needed because the channel buffer holds up to three lines
+that it has accepted but not yet placed, and it places them at one column end,
+line end or gap edge per cycle. The checker also asserts that a decision never
+comes sooner than ``N_col + E_rows`` cycles after the later of the block's last
+line and the two other events, and that ITERS lies between 1 and ITER_LIMIT.
+At the end of a run it prints the least slack seen against the bound. It was
+25 cycles in ``engine`` and ``engine_random``, 27 in ``engine_r2``, 30 in
+``engine_large`` and 929 in ``top_smoke``. With the 58 cut to 30, ``engine``
+fails on block 5 (BG1, every row, three iterations).
+
 Mutants
 -------
 

@@ -5,6 +5,7 @@ dv/models/fakeregfile_128x64.v
 dv/checkers/pud_cb_sched_chk.sv
 dv/checkers/pud_crc_deseg_chk.sv
 dv/checkers/pud_engine_chk.sv
+dv/checkers/pud_engine_stop_chk.sv
 dv/checkers/pud_fifo_chk.sv
 dv/checkers/pud_frontend_chk.sv
 dv/checkers/pud_harq_chk.sv
@@ -17,6 +18,7 @@ dv/checkers/pud_uci_rr_chk.sv
 dv/checkers/pud_ulsch_rr_chk.sv
 dv/checkers/pud_common_bind.sv
 dv/checkers/pud_engine_bind.sv
+dv/checkers/pud_engine_stop_bind.sv
 dv/checkers/pud_ingest_bind.sv
 dv/checkers/pud_uci_rr_bind.sv
 dv/common/pud_axi_mem.sv

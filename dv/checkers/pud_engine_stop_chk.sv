@@ -1,0 +1,182 @@
+// Engine stop bound, seen at the engine's ports
+//
+// We number blocks in command order and give each one a start, the last of
+// three events: its final ld line plus the channel buffer's fill lag, the
+// decision of the block before it, and the drain of the block two before it
+// (whose output buffer the block before it waits for). The decision must then
+// come within ITER_LIMIT x (edges of its active rows + 12) + N_col + Kb +
+// STOP_MARGIN cycles of that start, and no earlier than one pass over its
+// active edges.
+`include "pud_defs.vh"
+
+module pud_engine_stop_chk #(
+    parameter STOP_MARGIN = 58,
+    parameter FILL_MARGIN = 8
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   s_cmd_valid,
+    input wire                   s_cmd_ready,
+    input wire [`PUD_ECMD_W-1:0] s_cmd_data,
+    input wire                   s_ld_valid,
+    input wire                   s_ld_ready,
+    input wire                   s_ld_last,
+    input wire                   m_dec_valid,
+    input wire                   m_dec_ready,
+    input wire                   m_dec_last,
+    input wire                   stat_valid,
+    input wire [`PUD_ITER_W-1:0] stat_iters
+);
+
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
+  localparam COUNT_W = 16;
+  localparam TIME_W = 32;
+  localparam IDLE_LIMIT = 12;
+
+  // Edges of the first ROWS rows of each base graph
+  function automatic [8:0] active_edges(input bg2, input [5:0] rows);
+    reg [8:0] bg1_edges[0:46];
+    reg [8:0] bg2_edges[0:42];
+    begin
+      bg1_edges = '{
+          0, 19, 38, 57, 76, 79, 87, 96, 103, 113, 122, 129, 137, 144, 150, 157,
+          164, 170, 176, 182, 188, 194, 200, 205, 210, 216, 221, 226, 230, 235, 240, 245,
+          250, 255, 260, 265, 270, 275, 279, 284, 289, 293, 298, 302, 307, 312, 316
+      };
+      bg2_edges = '{
+          0, 8, 18, 26, 36, 40, 46, 52, 58, 62, 67, 72, 77, 81, 86, 91, 95, 100, 105,
+          109, 113, 117, 121, 124, 128, 132, 135, 140, 143, 147, 150, 155, 158, 162,
+          166, 170, 174, 178, 181, 185, 189, 193, 197
+      };
+      if (bg2) active_edges = bg2_edges[(rows > 6'd42) ? 6'd42 : rows];
+      else active_edges = bg1_edges[(rows > 6'd46) ? 6'd46 : rows];
+    end
+  endfunction
+
+  // Per-block limits, taken with the command
+  wire cmd_bg2 = s_cmd_data[`PUD_ECMD_BG];
+  wire [5:0] cmd_rows = s_cmd_data[`PUD_ECMD_ROWS];
+  wire [`PUD_ITER_W-1:0] cmd_iter_limit = s_cmd_data[`PUD_ECMD_ITER_LIMIT];
+  wire [8:0] cmd_edges = active_edges(cmd_bg2, cmd_rows);
+  wire [6:0] cmd_columns = cmd_bg2 ? 7'd52 : 7'd68;
+  wire [4:0] cmd_kb = cmd_bg2 ? 5'd10 : 5'd22;
+  wire [TIME_W-1:0] cmd_bound = cmd_iter_limit * (cmd_edges + IDLE_LIMIT) + cmd_columns + cmd_kb + STOP_MARGIN;
+  wire [TIME_W-1:0] cmd_least = cmd_columns + cmd_edges;
+  wire [TIME_W-1:0] cmd_fill_lag = cmd_columns + FILL_MARGIN;
+
+  // Event counts and times
+  reg [TIME_W-1:0] now_reg;
+  reg [COUNT_W-1:0] cmd_count_reg;
+  reg [COUNT_W-1:0] loaded_count_reg;
+  reg [COUNT_W-1:0] decided_count_reg;
+  reg [COUNT_W-1:0] drained_count_reg;
+  reg [TIME_W-1:0] bound[0:SLOTS-1];
+  reg [TIME_W-1:0] least[0:SLOTS-1];
+  reg [TIME_W-1:0] fill_lag[0:SLOTS-1];
+  reg [`PUD_ITER_W-1:0] iter_limit[0:SLOTS-1];
+  reg [TIME_W-1:0] loaded_time[0:SLOTS-1];
+  reg [TIME_W-1:0] decided_time_reg;
+  reg [TIME_W-1:0] drained_time[0:SLOTS-1];
+  reg [TIME_W-1:0] slack_reg;
+
+  // Head block: the next one to be decided
+  wire [COUNT_W-1:0] head = decided_count_reg;
+  wire [SLOT_W-1:0] head_slot = head[SLOT_W-1:0];
+  wire [SLOT_W-1:0] older_slot = head_slot - 2'd2;
+  wire head_loaded = (loaded_count_reg != head);
+  wire older_drained = (head < 2) || (drained_count_reg > head - 2'd2);
+  wire head_started = head_loaded && older_drained;
+
+  // The earliest start for the lower bound, the latest for the upper one
+  reg [TIME_W-1:0] head_after;
+  reg [TIME_W-1:0] head_start;
+  always @(*) begin
+    head_after = {TIME_W{1'b0}};
+    if (head != 0) head_after = decided_time_reg;
+    if (head >= 2 && drained_time[older_slot] > head_after) head_after = drained_time[older_slot];
+    head_start = loaded_time[head_slot] + fill_lag[head_slot];
+    if (head_after > head_start) head_start = head_after;
+    if (loaded_time[head_slot] > head_after) head_after = loaded_time[head_slot];
+  end
+
+  wire head_due = head_started && (now_reg >= head_start);
+  wire [TIME_W-1:0] elapsed = now_reg - head_start;
+  wire [TIME_W-1:0] decode_time = now_reg - head_after;
+  wire [TIME_W-1:0] head_bound = bound[head_slot];
+  wire [TIME_W-1:0] head_least = least[head_slot];
+  wire [`PUD_ITER_W-1:0] head_iter_limit = iter_limit[head_slot];
+
+  wire cmd_take = s_cmd_valid && s_cmd_ready;
+  wire ld_done = s_ld_valid && s_ld_ready && s_ld_last;
+  wire drain = m_dec_valid && m_dec_ready && m_dec_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg           <= {TIME_W{1'b0}};
+      cmd_count_reg     <= {COUNT_W{1'b0}};
+      loaded_count_reg  <= {COUNT_W{1'b0}};
+      decided_count_reg <= {COUNT_W{1'b0}};
+      drained_count_reg <= {COUNT_W{1'b0}};
+      decided_time_reg  <= {TIME_W{1'b0}};
+      slack_reg         <= {TIME_W{1'b1}};
+    end else begin
+      now_reg <= now_reg + 1'b1;
+      if (cmd_take) begin
+        bound[cmd_count_reg[SLOT_W-1:0]]      <= cmd_bound;
+        least[cmd_count_reg[SLOT_W-1:0]]      <= cmd_least;
+        fill_lag[cmd_count_reg[SLOT_W-1:0]]   <= cmd_fill_lag;
+        iter_limit[cmd_count_reg[SLOT_W-1:0]] <= cmd_iter_limit;
+        cmd_count_reg                         <= cmd_count_reg + 1'b1;
+      end
+      if (ld_done) begin
+        loaded_time[loaded_count_reg[SLOT_W-1:0]] <= now_reg;
+        loaded_count_reg                          <= loaded_count_reg + 1'b1;
+      end
+      if (stat_valid) begin
+        decided_time_reg  <= now_reg;
+        decided_count_reg <= decided_count_reg + 1'b1;
+        if (head_due && head_bound - elapsed < slack_reg) slack_reg <= head_bound - elapsed;
+      end
+      if (drain) begin
+        drained_time[drained_count_reg[SLOT_W-1:0]] <= now_reg;
+        drained_count_reg                           <= drained_count_reg + 1'b1;
+      end
+    end
+  end
+
+  // Checks
+  a_decision_after_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> head_loaded)
+  else $error("engine stop: decision for a block whose lines are not all in");
+
+  a_stop_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_due |-> elapsed <= head_bound)
+  else $error("engine stop: block %0d undecided %0d cycles after its start, bound %0d",
+               head, elapsed, head_bound);
+
+  a_stop_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> decode_time >= head_least)
+  else $error("engine stop: block %0d decided %0d cycles after its lines, under one pass of %0d",
+               head, decode_time, head_least);
+
+  a_iters_in_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_valid |-> stat_iters >= 1 && stat_iters <= head_iter_limit)
+  else $error("engine stop: block %0d ran %0d iterations, limit %0d", head, stat_iters,
+               head_iter_limit);
+
+  a_blocks_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count_reg - drained_count_reg <= SLOTS)
+  else $error("engine stop: more than %0d blocks held", SLOTS);
+
+  c_stop_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stat_valid && head_iter_limit > 1 && stat_iters == head_iter_limit);
+
+  // Least slack seen, for the bound's documentation
+  final begin
+    if (slack_reg != {TIME_W{1'b1}}) $display("engine stop: least slack %0d cycles", slack_reg);
+  end
+
+endmodule
