@@ -44,6 +44,7 @@ tests                            scope
 ``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, and the latency of the dense case (S1, R4)
 ``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
+``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)

@@ -149,6 +149,11 @@ def build(test, rng):
         for job in range(12):
             sc.add_block(region(0, rng.randint(0, 1), 0), rng.randint(1, 50),
                          int(rng.random() < 0.7), job)
+    elif test == "write_wait":
+        # one-line blocks spaced out, so each write command finds the writer empty
+        for job in range(24):
+            sc.add_block(region(job % 2, job % 3, 0), 1 if job % 4 else 17,
+                         int(job >= 6 and rng.random() < 0.5), job % 16)
     elif test == "perf":
         sc.add_block(region(0, 0, 0), 792, 1, 1, touch_prob=0.5)
     else:

@@ -15,4 +15,6 @@
 ../checkers/pud_fifo_chk.sv
 ../checkers/pud_common_bind.sv
 ../checkers/pud_harq_chk.sv
+../checkers/pud_harq_wr_chk.sv
+../checkers/pud_harq_wr_bind.sv
 tb_harq.sv

@@ -428,6 +428,14 @@ module tb_harq;
     end
   end
 
+  // Write commands that wait with the line queue and completions empty
+  int command_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_wr.cmd_valid && !u_dut.u_wr.wq_valid && !u_dut.u_wr.comp_valid)
+      command_waits <= command_waits + 1;
+  end
+
   task automatic reset_dut(bit with_memory);
     rst_n <= 1'b0;
     mark  <= 1'b1;
@@ -644,7 +652,7 @@ module tb_harq;
 
     load("", mode != "reset_keep" && mode != "reset_mem" && mode != "quiesce" &&
          mode != "quiesce_write" && mode != "quiesce_read");
-    if (mode != "normal" && mode != "perf") begin
+    if (mode != "normal" && mode != "perf" && mode != "write_wait") begin
       // main-phase memory was not preloaded above
       int fd;
       logic [ADDR_W-1:0] addr;
@@ -675,6 +683,13 @@ module tb_harq;
                last_fire - first_fire + 1, rate);
       if (rate < 0.95) begin
         $error("combine rate below 0.95 lines per cycle");
+        errors++;
+      end
+    end
+    if (mode == "write_wait") begin
+      $display("write commands waiting for their line: %0d cycles", command_waits);
+      if (command_waits == 0) begin
+        $error("no write command waited with an empty line queue");
         errors++;
       end
     end

@@ -9,6 +9,7 @@ dv/checkers/pud_engine_stop_chk.sv
 dv/checkers/pud_fifo_chk.sv
 dv/checkers/pud_frontend_chk.sv
 dv/checkers/pud_harq_chk.sv
+dv/checkers/pud_harq_wr_chk.sv
 dv/checkers/pud_ingest_chk.sv
 dv/checkers/pud_regs_chk.sv
 dv/checkers/pud_shift_chk.sv
@@ -19,6 +20,7 @@ dv/checkers/pud_ulsch_rr_chk.sv
 dv/checkers/pud_common_bind.sv
 dv/checkers/pud_engine_bind.sv
 dv/checkers/pud_engine_stop_bind.sv
+dv/checkers/pud_harq_wr_bind.sv
 dv/checkers/pud_ingest_bind.sv
 dv/checkers/pud_uci_rr_bind.sv
 dv/common/pud_axi_mem.sv
