@@ -64,41 +64,85 @@ elab:
 	$(call elab_build,large)
 	$(call elab_build,small)
 
-# CI runs every check, counts each one, and ends with the totals of all of them
-CI_CHECKS := lint elab formal mutants
+# CI runs its checks side by side, each with a share of one job budget and a
+# log of its own under $(CI_DIR). Every test counts as a check of its own, and
+# the closing line totals all of them. Coverage compiles its models while the
+# large build's tests run, and then runs on the vectors that they wrote.
+CI_CHECKS := lint elab formal mutants coverage
 CI_BUILDS := large small
+CI_JOBS ?= $(shell nproc)
+CI_SHARE := $(shell n=$$(( $(CI_JOBS) / 4 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+CI_DIR := $(BUILD_DIR)/ci
 
 ci:
-	@mkdir -p $(BUILD_DIR)
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@$(MAKE) --no-print-directory -j$(CI_JOBS) $(addprefix ci-,$(CI_CHECKS)) $(addprefix ci-test-,$(CI_BUILDS))
 	@pass=0; fail=0; \
 	for c in $(CI_CHECKS); do \
-	  if $(MAKE) --no-print-directory $$c > $(BUILD_DIR)/ci-$$c.log 2>&1; then \
+	  if [ "$$(cat $(CI_DIR)/$$c.status 2>/dev/null)" = 0 ]; then \
 	    pass=$$((pass + 1)); echo "PASS $$c"; \
 	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$c"; tail -n 30 $(BUILD_DIR)/ci-$$c.log; \
+	    fail=$$((fail + 1)); echo "FAIL $$c"; tail -n 30 $(CI_DIR)/$$c.log; \
 	  fi; \
 	done; \
 	for b in $(CI_BUILDS); do \
-	  $(MAKE) --no-print-directory test BUILD=$$b BUILD_DIR=$(BUILD_DIR)/ci-$$b SEED=$(SEED) | tee $(BUILD_DIR)/ci-test-$$b.log; \
-	  tp=$$(tail -n 1 $(BUILD_DIR)/ci-test-$$b.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
-	  tf=$$(tail -n 1 $(BUILD_DIR)/ci-test-$$b.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
-	  if [ -z "$$tp" ]; then tp=0; tf=1; fi; \
+	  grep -E '^(PASS|FAIL|KNOWN) ' $(CI_DIR)/test-$$b.log | sed "s/^\([A-Z]*\) /\1 $$b /"; \
+	  last=$$(tail -n 1 $(CI_DIR)/test-$$b.log); \
+	  tp=$$(echo "$$last" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
+	  tf=$$(echo "$$last" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
+	  if [ -z "$$tp" ]; then echo "FAIL test $$b: no closing count"; tp=0; tf=1; fi; \
 	  pass=$$((pass + tp)); fail=$$((fail + tf)); \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+.PHONY: $(addprefix ci-,$(CI_CHECKS)) $(addprefix ci-test-,$(CI_BUILDS)) ci-coverage-build
+
+# $(1) check name, $(2) command; the status file is what the closing count reads
+ci_run = { $(2); } > $(CI_DIR)/$(1).log 2>&1; echo $$? > $(CI_DIR)/$(1).status
+
+ci-lint ci-elab:
+	@$(call ci_run,$(@:ci-%=%),$(MAKE) --no-print-directory $(@:ci-%=%))
+
+ci-formal:
+	@$(call ci_run,formal,$(MAKE) --no-print-directory formal FORMAL_AT_ONCE=$(CI_SHARE))
+
+ci-mutants:
+	@$(call ci_run,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_SHARE))
+
+$(addprefix ci-test-,$(CI_BUILDS)): ci-test-%:
+	@$(MAKE) --no-print-directory test BUILD=$* BUILD_DIR=$(CI_DIR)/$* SEED=$(SEED) TEST_JOBS=$(CI_SHARE) \
+	  > $(CI_DIR)/test-$*.log 2>&1; echo $$? > $(CI_DIR)/test-$*.status
+
+ci-coverage-build:
+	@$(call ci_run,coverage-build,$(PYTHON) dv/coverage/run.py --stage build --build-dir $(CI_DIR)/large \
+	  --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
+
+ci-coverage: ci-coverage-build ci-test-large
+	@$(call ci_run,coverage,cat $(CI_DIR)/coverage-build.log && $(PYTHON) dv/coverage/run.py --stage run \
+	  --tests-done --build-dir $(CI_DIR)/large --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
+
 # Each proof area adds a name to FORMAL_JOBS and a rule formal-NAME
+FORMAL_AT_ONCE ?= 1
+
 formal:
 	@if [ -z "$(strip $(FORMAL_JOBS))" ]; then echo "no proofs registered"; exit 1; fi
+	@mkdir -p $(BUILD_DIR)/formal
+	@echo $(FORMAL_JOBS) | tr ' ' '\n' | xargs -P $(FORMAL_AT_ONCE) -I{} sh -c \
+	  '$(MAKE) --no-print-directory formal-{} > $(BUILD_DIR)/formal/{}.out 2>&1; echo $$? > $(BUILD_DIR)/formal/{}.result'
 	@fail=0; for j in $(FORMAL_JOBS); do \
-	  if $(MAKE) --no-print-directory formal-$$j; then echo "PROVED $$j"; else echo "FAILED $$j"; fail=1; fi; \
+	  cat $(BUILD_DIR)/formal/$$j.out; \
+	  if [ "$$(cat $(BUILD_DIR)/formal/$$j.result 2>/dev/null)" = 0 ]; then echo "PROVED $$j"; \
+	  else echo "FAILED $$j"; fail=1; fi; \
 	done; exit $$fail
 
 # One-line faults of the units whose own tests pass, each on a copy of the tree
+MUTANT_JOBS ?= $(shell nproc)
+
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then echo "no mutant units registered"; exit 1; fi
-	$(PYTHON) dv/mutants/run.py --only $(MUTANT_UNITS) --jobs $(shell nproc)
+	$(PYTHON) dv/mutants/run.py --only $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 # Full-size synthesis of one build, or of one unit with SYNTH_TOP and SYNTH_F
 SYNTH_TOP ?= pud_top

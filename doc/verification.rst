@@ -24,10 +24,22 @@ make target        what it runs
 ``test``           every unit and top-level test below, side by side
 ``formal``         the SymbiYosys proofs below
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
+``coverage``       line and branch coverage of ``rtl/`` and the cover points, over the benches of ``dv/coverage/benches.tsv`` under Verilator
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
-``ci``             lint, elab, formal, mutants, and test on both builds, with one closing count
+``ci``             lint, elab, formal, mutants, coverage, and test on both builds, side by side, with one closing count
 =================  ==========================================================================
+
+``make ci`` starts every check at once and gives each a quarter of the job
+budget (``CI_JOBS``, the core count by default), and every check logs to its
+own file under ``build/ci/``. Each test counts as a check of its own. The
+coverage check compiles its models while the large build's tests run, and
+then runs on the vectors that those tests wrote, so a bench whose test failed
+fails coverage as well. Coverage needs 90% of the lines and 90% of the
+branches of ``rtl/`` and every cover point of the bound checkers.
+``dv/coverage/exclusions.tsv`` holds every exclusion with its reason. A new
+bench is a row of ``dv/coverage/benches.tsv``: its file lists, top, options
+and plus arguments, and the test that writes its vectors.
 
 Unit tests
 ----------

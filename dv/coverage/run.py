@@ -74,19 +74,33 @@ def list_option(path):
     return "-F"
 
 
-def source_size(bench):
-    """Bytes of source, to start the slowest builds first."""
-    total = 0
+def sources(bench):
+    """The files of a bench's lists, and the lists themselves."""
+    files = []
     for item in bench.lists:
         path = (ROOT / item).resolve()
         if not path.exists():
             continue
+        files.append(path)
         base = path.parent if list_option(path) == "-F" else ROOT
         for line in path.read_text().splitlines():
             entry = base / line.strip()
             if line.strip() and not line.startswith(("+", "-")) and entry.is_file():
-                total += entry.stat().st_size
-    return total
+                files.append(entry)
+    return files
+
+
+def source_size(bench):
+    """Bytes of source, to start the slowest builds first."""
+    return sum(path.stat().st_size for path in sources(bench))
+
+
+def model_current(bench, obj):
+    """A model from the build stage counts only when it is newer than every source."""
+    model = obj / "sim"
+    if not model.exists():
+        return False
+    return all(path.stat().st_mtime <= model.stat().st_mtime for path in sources(bench))
 
 
 def run_logged(command, log, cwd=ROOT, timeout=None):
@@ -124,6 +138,22 @@ def make_prerequisites(benches, args, out):
         if run_logged(command, log) != 0:
             print(f"  some prerequisites failed, see {log}")
             failed = True
+    return failed
+
+
+def check_prerequisites(benches, build_dir):
+    """Prerequisites made by a test run in the same build folder: each test must have passed."""
+    failed = False
+    for bench in benches:
+        for item in bench.prerequisite:
+            if item.startswith("test-"):
+                result = build_dir / "test" / f"{item[5:]}.result"
+                ok = result.exists() and result.read_text().strip() == "0"
+            else:
+                ok = "=" in item or Path(item).exists()
+            if not ok:
+                print(f"  prerequisite {item} of {bench.name} did not pass in the test run")
+                failed = True
     return failed
 
 
@@ -364,6 +394,10 @@ def main():
                         help="only report the merged data of the last run again")
     parser.add_argument("--reuse", action="store_true",
                         help="also keep the models that exist, however old (a partial run)")
+    parser.add_argument("--stage", choices=("all", "build", "run"), default="all",
+                        help="build the models only, or run on the models that the build stage made")
+    parser.add_argument("--tests-done", action="store_true",
+                        help="take the prerequisites from the test run in the build folder")
     args = parser.parse_args()
 
     # Make gets the build folder as given, since some rules prefix it with the current folder
@@ -383,22 +417,35 @@ def main():
     if args.report:
         return report(out, exclusions) or 1
 
-    # Vectors
-    prerequisites_failed = False
-    if not (args.reuse or args.no_prerequisites):
-        prerequisites_failed = make_prerequisites(benches, args, out)
-
     # Builds shared by benches with one file list, top and compile options
     builds = {}
     for bench in benches:
         builds.setdefault(bench.build_key(), (out / "obj" / bench.name, bench))
     builds = dict(sorted(builds.items(), key=lambda item: -source_size(item[1][1])))
-    print(f"building {len(builds)} models for {len(benches)} benches")
+
+    if args.stage == "build":
+        print(f"building {len(builds)} models for {len(benches)} benches")
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool:
+            done = dict(zip(builds, build_pool.map(lambda key: build(builds[key][1], builds[key][0], args),
+                                                   builds)))
+        for key, ok in done.items():
+            print(f"  {'built' if ok else 'FAILED to build'} {builds[key][0].name}")
+        return 0 if all(done.values()) else 1
+
+    # Vectors
+    prerequisites_failed = False
+    if args.tests_done:
+        prerequisites_failed = check_prerequisites(benches, build_dir)
+    elif not (args.reuse or args.no_prerequisites):
+        prerequisites_failed = make_prerequisites(benches, args, out)
 
     # Each bench runs as soon as its model is built
     def start_runs(key, ok, run_pool, runs):
         obj, _ = builds[key]
-        print(f"  {'built' if ok else 'FAILED to build'} {obj.name}", flush=True)
+        if args.stage == "run":
+            print(f"  {'model of' if ok else 'FAILED, no current model of'} {obj.name}", flush=True)
+        else:
+            print(f"  {'built' if ok else 'FAILED to build'} {obj.name}", flush=True)
         for bench in benches:
             if bench.build_key() != key:
                 continue
@@ -407,12 +454,15 @@ def main():
             else:
                 bench.status, bench.detail = "fail", f"build: {first_errors(obj / 'build.log')}"
 
+    print(f"{'running on' if args.stage == 'run' else 'building'} {len(builds)} models for {len(benches)} benches")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
         runs = {}
         pending = {}
         for key, (obj, bench) in builds.items():
-            if args.reuse and (obj / "sim").exists():
+            if args.stage == "run":
+                start_runs(key, model_current(bench, obj), run_pool, runs)
+            elif args.reuse and (obj / "sim").exists():
                 start_runs(key, True, run_pool, runs)
             else:
                 pending[build_pool.submit(build, bench, obj, args)] = key
