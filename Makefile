@@ -81,7 +81,7 @@ ci:
 	@pass=0; fail=0; \
 	for c in $(CI_CHECKS); do \
 	  if [ "$$(cat $(CI_DIR)/$$c.status 2>/dev/null)" = 0 ]; then \
-	    pass=$$((pass + 1)); echo "PASS $$c"; \
+	    pass=$$((pass + 1)); echo "PASS $$c ($$(cat $(CI_DIR)/$$c.seconds) s)"; \
 	  else \
 	    fail=$$((fail + 1)); echo "FAIL $$c"; tail -n 30 $(CI_DIR)/$$c.log; \
 	  fi; \
@@ -92,6 +92,7 @@ ci:
 	  tp=$$(echo "$$last" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  tf=$$(echo "$$last" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
 	  if [ -z "$$tp" ]; then echo "FAIL test $$b: no closing count"; tp=0; tf=1; fi; \
+	  echo "tests of the $$b build: $$(cat $(CI_DIR)/test-$$b.seconds 2>/dev/null) s"; \
 	  pass=$$((pass + tp)); fail=$$((fail + tf)); \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
@@ -100,7 +101,8 @@ ci:
 .PHONY: $(addprefix ci-,$(CI_CHECKS)) $(addprefix ci-test-,$(CI_BUILDS)) ci-coverage-build
 
 # $(1) check name, $(2) command; the status file is what the closing count reads
-ci_run = { $(2); } > $(CI_DIR)/$(1).log 2>&1; echo $$? > $(CI_DIR)/$(1).status
+ci_run = start=$$(date +%s); { $(2); } > $(CI_DIR)/$(1).log 2>&1; echo $$? > $(CI_DIR)/$(1).status; \
+  echo $$(( $$(date +%s) - start )) > $(CI_DIR)/$(1).seconds
 
 ci-lint ci-elab:
 	@$(call ci_run,$(@:ci-%=%),$(MAKE) --no-print-directory $(@:ci-%=%))
@@ -112,15 +114,16 @@ ci-mutants:
 	@$(call ci_run,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_SHARE))
 
 $(addprefix ci-test-,$(CI_BUILDS)): ci-test-%:
-	@$(MAKE) --no-print-directory test BUILD=$* BUILD_DIR=$(CI_DIR)/$* SEED=$(SEED) TEST_JOBS=$(CI_SHARE) \
-	  > $(CI_DIR)/test-$*.log 2>&1; echo $$? > $(CI_DIR)/test-$*.status
+	@$(call ci_run,test-$*,$(MAKE) --no-print-directory test BUILD=$* BUILD_DIR=$(CI_DIR)/$* SEED=$(SEED) \
+	  TEST_JOBS=$(CI_SHARE))
 
 ci-coverage-build:
 	@$(call ci_run,coverage-build,$(PYTHON) dv/coverage/run.py --stage build --build-dir $(CI_DIR)/large \
 	  --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
 
 ci-coverage: ci-coverage-build ci-test-large
-	@$(call ci_run,coverage,cat $(CI_DIR)/coverage-build.log && $(PYTHON) dv/coverage/run.py --stage run \
+	@$(call ci_run,coverage,cat $(CI_DIR)/coverage-build.log $(CI_DIR)/coverage-build.seconds && \
+	  $(PYTHON) dv/coverage/run.py --stage run \
 	  --tests-done --build-dir $(CI_DIR)/large --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
 
 # Each proof area adds a name to FORMAL_JOBS and a rule formal-NAME
