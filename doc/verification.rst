@@ -123,14 +123,42 @@ Proofs
      - the demultiplexer conserves LLRs, at 4 lanes
      - bounded, 20 and 18 steps
    * - ``harq``
-     - the HARQ manager loses, duplicates and reorders no combine, with quiesce held low
+     - the HARQ manager loses, duplicates and reorders no combine, and no read of a block goes out before the last write response of every older block on its region, with quiesce held low, two read IDs, two-line bursts and two blocks in the table
      - bounded, 20 steps
+   * - ``harq_quiesce``
+     - the same with quiesce free (raised at any step and then held until reset): every line leaves once, in order, with the last flag of its block, combined with the old line of its own address or, where the quiesce stopped its read, with 0, and no AR or AW is raised under quiesce
+     - bounded, 20 steps
+   * - ``harq_collision``
+     - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
+     - fails at step 13 of 20
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
      - unbounded (PDR)
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
+
+The HARQ harness returns, for every read, a tag of the line's address, so an
+output line shows which old line it was combined with. Read order is checked
+where it is decided, at the AR, because a value check at the output would
+need several more steps. The 20 steps reach the smallest collision with room
+to spare. Counted from the harness's constraints, the new block's record is
+taken at step 1 (the first cycle after reset) and its line at step 2. The
+line passes the input skid and the two combine stages and reaches the write
+issue at step 5, the AW is raised at step 7, the W beat follows at step 9
+after the line queue's read-ahead, and the memory model gives the B response
+at step 10, one cycle after the last W beat. The table releases the block at
+step 11, and the younger block's AR goes out at step 12. The assertion on that
+AR is evaluated at step 13, which is where ``harq_collision`` fails. If a
+change to the unit moved the collision beyond the depth, that run would pass
+and the check would fail. On a copy of the unit whose table never holds a
+read back (``rd_blocked`` tied low), ``harq`` fails at step 5.
+
+The quiesce run holds quiesce high once it has been raised, because leaving
+quiesce without a reset gives undefined results (interface specification,
+Quiesce and reset). With quiesce free to toggle, the solver finds a read ID
+reused while it is still open, after the prefetch and the combine have lost
+step, which that section allows.
 
 Engine stop bound
 ~~~~~~~~~~~~~~~~~
@@ -175,6 +203,15 @@ At the end of a run it prints the least slack seen against the bound. It was
 25 cycles in ``engine`` and ``engine_random``, 27 in ``engine_r2``, 30 in
 ``engine_large`` and 929 in ``top_smoke``. With the 58 cut to 30, ``engine``
 fails on block 5 (BG1, every row, three iterations).
+
+A bounded SymbiYosys run of the stop logic on the real engine was tried and
+not reached, so the bound on the real engine is checked in simulation only.
+The channel buffer places 256-bit lines and needs at least 32 lanes, so the
+engine does not elaborate at 8 or 16. At 32 lanes, read_slang stops at a
+function variable of ``pud_ldpc_rem`` that it takes as driven twice, and
+Yosys's own reader had not finished preparing the design after 10 minutes,
+before any solver step. A block of BG2 with four rows and one iteration needs
+about 230 steps, far beyond what the solver reaches on a design of this size.
 
 Mutants
 -------

@@ -67,10 +67,20 @@ model-harq:
 	  echo "model $$m passed"; \
 	done
 
-# Bounded proof of combine order
-FORMAL_JOBS += harq
-formal-harq:
+# Bounded proofs of combine order, with quiesce held low and with quiesce
+# free, and the smallest collision, which must show up within the same depth
+FORMAL_JOBS += harq harq_quiesce harq_collision
+HARQ_FORMAL_TASK_harq := prove
+HARQ_FORMAL_TASK_harq_quiesce := quiesce
+HARQ_FORMAL_TASK_harq_collision := collision
+HARQ_FORMAL_DONE_harq := DONE (PASS, rc=0)
+HARQ_FORMAL_DONE_harq_quiesce := DONE (PASS, rc=0)
+HARQ_FORMAL_DONE_harq_collision := DONE (FAIL, rc=0)
+
+.PHONY: formal-harq_quiesce formal-harq_collision
+formal-harq formal-harq_quiesce formal-harq_collision:
 	@mkdir -p $(HARQ_BUILD)/formal
-	sby -f -d $(HARQ_BUILD)/formal/harq formal/harq/harq.sby > $(HARQ_BUILD)/formal/sby.log 2>&1; \
-	  status=$$?; tail -n 3 $(HARQ_BUILD)/formal/sby.log; \
-	  [ $$status -eq 0 ] && grep -q "DONE (PASS" $(HARQ_BUILD)/formal/sby.log
+	@task=$(HARQ_FORMAL_TASK_$(@:formal-%=%)); \
+	  sby -f -d $(HARQ_BUILD)/formal/$$task formal/harq/harq.sby $$task > $(HARQ_BUILD)/formal/$$task.log 2>&1; \
+	  status=$$?; grep -E "failed assertion|DONE" $(HARQ_BUILD)/formal/$$task.log; \
+	  [ $$status -eq 0 ] && grep -qF "$(HARQ_FORMAL_DONE_$(@:formal-%=%))" $(HARQ_BUILD)/formal/$$task.log

@@ -1,12 +1,26 @@
+[tasks]
+prove
+quiesce
+collision
+
 [options]
-mode bmc
-depth 20
+prove: mode bmc
+prove: depth 20
+quiesce: mode bmc
+quiesce: depth 20
+collision: mode bmc
+collision: depth 20
+collision: expect fail
 
 [engines]
-abc bmc3
+prove: abc bmc3
+quiesce: abc bmc3
+collision: abc bmc3
 
 [script]
-read_slang -D PUD_FORMAL -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
+prove: read_slang -D PUD_FORMAL -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
+collision: read_slang -D PUD_FORMAL -D HARQ_COLLISION -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
+quiesce: read_slang -D PUD_FORMAL -D HARQ_QUIESCE_FREE -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
 prep -top harq_formal
 
 [files]

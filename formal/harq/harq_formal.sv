@@ -1,4 +1,9 @@
 // Combine order proof for pud_harq: two IDs, two-line bursts, blocks of one to three lines
+//
+// Every read returns the tag of its line address, so each output line shows
+// which line it was combined with. Read order is checked where it is decided:
+// the AR of a combining block must wait until every older block on its
+// region has had its last write response.
 `include "pud_defs.vh"
 
 module harq_formal (
@@ -21,6 +26,12 @@ module harq_formal (
 
   localparam ADDR_W = 12;
   localparam LINE_W = 16;
+
+`ifdef HARQ_QUIESCE_FREE
+  wire quiesce = quiesce_in;
+`else
+  wire quiesce = 1'b0;
+`endif
 
   // Reset in the first cycle
   reg started = 1'b0;
@@ -154,6 +165,7 @@ module harq_formal (
   wire ld_valid;
   wire [LINE_W-1:0] ld_data;
   wire ld_last;
+  wire err_valid;
 
   pud_harq #(
       .ADDR_W    (ADDR_W),
@@ -211,14 +223,12 @@ module harq_formal (
       .m_axi_harq_rdata  (rdata),
       .m_axi_harq_rresp  (2'b00),
       .m_axi_harq_rlast  (rlast),
-      .err_valid         (),
+      .err_valid         (err_valid),
       .err_slot          (),
       .err_flags         (),
       .stray_valid       (),
       .axi_err           (),
-      // Quiesce drops reads on purpose, so the proof covers normal operation
-      // and the quiesce test and bound checker cover the rest
-      .quiesce           (1'b0),
+      .quiesce           (quiesce),
       .idle              ()
   );
 
@@ -261,16 +271,125 @@ module harq_formal (
     end
   end
 
-  // Every line leaves once, in order, with the old line of its own address
+  // Blocks from their record to their report, which follows the last write
+  // response. The unit's table holds two, so the two oldest are enough.
+  reg [2:0] taken_count;
+  reg [2:0] reported_count;
+  reg trk_region[0:3];
+  reg trk_combine[0:3];
+  reg [1:0] trk_lines[0:3];
+  // Separate registers, because the update index depends on a read of
+  // them, which a memory would turn into a loop through its ports
+  reg [1:0] trk_reads_0;
+  reg [1:0] trk_reads_1;
+  reg [1:0] trk_reads_2;
+  reg [1:0] trk_reads_3;
+
+  function [1:0] reads_of;
+    input [1:0] slot;
+    begin
+      case (slot)
+        2'd0: reads_of = trk_reads_0;
+        2'd1: reads_of = trk_reads_1;
+        2'd2: reads_of = trk_reads_2;
+        default: reads_of = trk_reads_3;
+      endcase
+    end
+  endfunction
+  reg trk_behind_write[0:3];
+  reg last_new;
+  reg last_region;
+
+  wire [2:0] first = reported_count + {2'd0, err_valid};
+  wire [2:0] second = first + 1'b1;
+  wire [1:0] first_slot = first[1:0];
+  wire [1:0] second_slot = second[1:0];
+  wire first_live = (taken_count != first);
+  wire second_live = first_live && (taken_count != second);
+  wire ar_take = arvalid && arready_in;
+  wire ar_region = araddr[9];
+
+  function [1:0] bursts;
+    input [1:0] lines;
+    begin
+      bursts = (lines == 2'd1) ? 2'd1 : 2'd2;
+    end
+  endfunction
+
+  wire first_reads = first_live && trk_combine[first_slot] && (trk_region[first_slot] == ar_region) &&
+      (reads_of(first_slot) != bursts(trk_lines[first_slot]));
+  wire second_reads = second_live && trk_combine[second_slot] &&
+      (trk_region[second_slot] == ar_region) &&
+      (reads_of(second_slot) != bursts(trk_lines[second_slot]));
+  wire [1:0] reader_slot = first_reads ? first_slot : second_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count    <= 3'd0;
+      reported_count <= 3'd0;
+      last_new       <= 1'b0;
+    end else begin
+      if (err_valid) reported_count <= reported_count + 1'b1;
+      if (ar_take && reader_slot == 2'd0) trk_reads_0 <= trk_reads_0 + 1'b1;
+      if (ar_take && reader_slot == 2'd1) trk_reads_1 <= trk_reads_1 + 1'b1;
+      if (ar_take && reader_slot == 2'd2) trk_reads_2 <= trk_reads_2 + 1'b1;
+      if (ar_take && reader_slot == 2'd3) trk_reads_3 <= trk_reads_3 + 1'b1;
+      if (blk_take) begin
+        trk_region[taken_count[1:0]]       <= blk_region;
+        trk_combine[taken_count[1:0]]      <= blk_combine;
+        trk_lines[taken_count[1:0]]        <= blk_lines;
+        trk_behind_write[taken_count[1:0]] <= blk_combine && last_new && (last_region == blk_region);
+        taken_count                        <= taken_count + 1'b1;
+        if (taken_count[1:0] == 2'd0) trk_reads_0 <= 2'd0;
+        if (taken_count[1:0] == 2'd1) trk_reads_1 <= 2'd0;
+        if (taken_count[1:0] == 2'd2) trk_reads_2 <= 2'd0;
+        if (taken_count[1:0] == 2'd3) trk_reads_3 <= 2'd0;
+        last_new                           <= !blk_combine;
+        last_region                        <= blk_region;
+      end
+    end
+  end
+
+  // Quiesce, when the task leaves it free
+  reg quiesce_seen;
+  reg quiesce_prev;
+  reg arvalid_prev;
+  reg awvalid_prev;
+  always @(posedge clk) begin
+    quiesce_prev <= quiesce;
+    arvalid_prev <= arvalid;
+    awvalid_prev <= awvalid;
+    if (!rst_n) quiesce_seen <= 1'b0;
+    else if (quiesce) quiesce_seen <= 1'b1;
+  end
+
+  // Every line leaves once, in order, with the old line of its own address,
+  // and every read is of a block whose older writes on its region are done.
+  // A line whose read a quiesce stopped combines with 0.
   always @(posedge clk) begin
     if (rst_n && ld_take) begin
       assert (exp_valid);
       assert (ld_data[5:0] == ld_seq);
-      assert (ld_data[15:8] == exp_old);
+      assert (ld_data[15:8] == exp_old || (quiesce_seen && ld_data[15:8] == 8'd0));
       assert (ld_last == ld_block_last);
     end
-    if (rst_n && arvalid && arready_in) assert (!open[arid]);
+    if (rst_n && ar_take) begin
+      assert (!open[arid]);
+      assert (first_reads || (second_reads && trk_region[first_slot] != ar_region));
+    end
+    if (rst_n && quiesce && quiesce_prev) begin
+      assert (!arvalid || arvalid_prev);
+      assert (!awvalid || awvalid_prev);
+    end
   end
+
+  // The collision task expects this to fail, and the failing step is the
+  // depth at which the smallest collision, a read behind a write, is decided
+`ifdef HARQ_COLLISION
+  always @(posedge clk) begin
+    if (rst_n) assert (!(ar_take && trk_behind_write[reader_slot]));
+  end
+`endif
 
   // Offers are held until taken, blocks have one to three lines, and four
   // blocks in flight are enough here
@@ -279,6 +398,8 @@ module harq_formal (
     if (blk_stall) assume (blk_v && {blk_region, blk_combine, blk_lines} == blk_held);
     if (cbl_stall) assume (cbl_v && cbl_touched == cbl_touched_held);
     if (rst_n) assume (exp_count != 3'd4 || !blk_v);
+    // Quiesce ends only with a reset (interface specification, Quiesce and reset)
+    if (quiesce_seen) assume (quiesce);
   end
 
 endmodule
