@@ -395,7 +395,7 @@ def main():
     parser.add_argument("--reuse", action="store_true",
                         help="also keep the models that exist, however old (a partial run)")
     parser.add_argument("--stage", choices=("all", "build", "run"), default="all",
-                        help="build the models only, or run on the models that the build stage made")
+                        help="build the models only, or run, building only the models that are not current")
     parser.add_argument("--tests-done", action="store_true",
                         help="take the prerequisites from the test run in the build folder")
     args = parser.parse_args()
@@ -423,11 +423,16 @@ def main():
         builds.setdefault(bench.build_key(), (out / "obj" / bench.name, bench))
     builds = dict(sorted(builds.items(), key=lambda item: -source_size(item[1][1])))
 
+    # A file list that a test writes does not exist yet, so its model waits for the run stage
     if args.stage == "build":
-        print(f"building {len(builds)} models for {len(benches)} benches")
+        ready = [key for key in builds if all((ROOT / item).exists() for item in builds[key][1].lists)]
+        for key in builds:
+            if key not in ready:
+                print(f"  left for the run stage: {builds[key][0].name}")
+        print(f"building {len(ready)} models for {len(benches)} benches")
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool:
-            done = dict(zip(builds, build_pool.map(lambda key: build(builds[key][1], builds[key][0], args),
-                                                   builds)))
+            done = dict(zip(ready, build_pool.map(lambda key: build(builds[key][1], builds[key][0], args),
+                                                  ready)))
         for key, ok in done.items():
             print(f"  {'built' if ok else 'FAILED to build'} {builds[key][0].name}")
         return 0 if all(done.values()) else 1
@@ -442,10 +447,7 @@ def main():
     # Each bench runs as soon as its model is built
     def start_runs(key, ok, run_pool, runs):
         obj, _ = builds[key]
-        if args.stage == "run":
-            print(f"  {'model of' if ok else 'FAILED, no current model of'} {obj.name}", flush=True)
-        else:
-            print(f"  {'built' if ok else 'FAILED to build'} {obj.name}", flush=True)
+        print(f"  {'built' if ok else 'FAILED to build'} {obj.name}", flush=True)
         for bench in benches:
             if bench.build_key() != key:
                 continue
@@ -454,14 +456,15 @@ def main():
             else:
                 bench.status, bench.detail = "fail", f"build: {first_errors(obj / 'build.log')}"
 
-    print(f"{'running on' if args.stage == 'run' else 'building'} {len(builds)} models for {len(benches)} benches")
+    print(f"building {len(builds)} models for {len(benches)} benches, keeping those that are current"
+          if args.stage == "run" else f"building {len(builds)} models for {len(benches)} benches")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
         runs = {}
         pending = {}
         for key, (obj, bench) in builds.items():
-            if args.stage == "run":
-                start_runs(key, model_current(bench, obj), run_pool, runs)
+            if args.stage == "run" and model_current(bench, obj):
+                start_runs(key, True, run_pool, runs)
             elif args.reuse and (obj / "sim").exists():
                 start_runs(key, True, run_pool, runs)
             else:
