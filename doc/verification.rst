@@ -24,10 +24,22 @@ make target        what it runs
 ``test``           every unit and top-level test below, side by side
 ``formal``         the SymbiYosys proofs below
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
+``coverage``       line and branch coverage of ``rtl/`` and the cover points, over the benches of ``dv/coverage/benches.tsv`` under Verilator
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
-``ci``             lint, elab, formal, mutants, and test on both builds, with one closing count
+``ci``             lint, elab, formal, mutants, coverage, and test on both builds, side by side, with one closing count
 =================  ==========================================================================
+
+``make ci`` starts every check at once and gives each a quarter of the job
+budget (``CI_JOBS``, the core count by default), and every check logs to its
+own file under ``build/ci/``. Each test counts as a check of its own. The
+coverage check compiles its models while the large build's tests run, and
+then runs on the vectors that those tests wrote, so a bench whose test failed
+fails coverage as well. Coverage needs 90% of the lines and 90% of the
+branches of ``rtl/`` and every cover point of the bound checkers.
+``dv/coverage/exclusions.tsv`` holds every exclusion with its reason. A new
+bench is a row of ``dv/coverage/benches.tsv``: its file lists, top, options
+and plus arguments, and the test that writes its vectors.
 
 Unit tests
 ----------
@@ -44,6 +56,7 @@ tests                            scope
 ``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, and the latency of the dense case (S1, R4)
 ``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
+``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
@@ -114,14 +127,95 @@ Proofs
      - the demultiplexer conserves LLRs, at 4 lanes
      - bounded, 20 and 18 steps
    * - ``harq``
-     - the HARQ manager loses, duplicates and reorders no combine, with quiesce held low
+     - the HARQ manager loses, duplicates and reorders no combine, and no read of a block goes out before the last write response of every older block on its region, with quiesce held low, two read IDs, two-line bursts and two blocks in the table
      - bounded, 20 steps
+   * - ``harq_quiesce``
+     - the same with quiesce free (raised at any step and then held until reset): every line leaves once, in order, with the last flag of its block, combined with the old line of its own address or, where the quiesce stopped its read, with 0, and no AR or AW is raised under quiesce
+     - bounded, 20 steps
+   * - ``harq_collision``
+     - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
+     - fails at step 13 of 20
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
      - unbounded (PDR)
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
+
+The HARQ harness returns, for every read, a tag of the line's address, so an
+output line shows which old line it was combined with. Read order is checked
+where it is decided, at the AR, because a value check at the output would
+need several more steps. The 20 steps reach the smallest collision with room
+to spare. Counted from the harness's constraints, the new block's record is
+taken at step 1 (the first cycle after reset) and its line at step 2. The
+line passes the input skid and the two combine stages and reaches the write
+issue at step 5, the AW is raised at step 7, the W beat follows at step 9
+after the line queue's read-ahead, and the memory model gives the B response
+at step 10, one cycle after the last W beat. The table releases the block at
+step 11, and the younger block's AR goes out at step 12. The assertion on that
+AR is evaluated at step 13, which is where ``harq_collision`` fails. If a
+change to the unit moved the collision beyond the depth, that run would pass
+and the check would fail. On a copy of the unit whose table never holds a
+read back (``rd_blocked`` tied low), ``harq`` fails at step 5.
+
+The quiesce run holds quiesce high once it has been raised, because leaving
+quiesce without a reset gives undefined results (interface specification,
+Quiesce and reset). With quiesce free to toggle, the solver finds a read ID
+reused while it is still open, after the prefetch and the combine have lost
+step, which that section allows.
+
+Engine stop bound
+~~~~~~~~~~~~~~~~~
+
+The scheduler proof above runs with abstract engines, so the real engine has a
+checker of its own, ``pud_engine_stop_chk``. It is bound into every
+``pud_ldpc_engine``, so it runs in the engine tests and in every top-level
+test. It watches only the engine's ports, so it does not depend on how the
+engine is split into modules. Blocks are numbered in command order. A block starts at
+the last of three events:
+
+* its last ``ld`` line, plus the fill lag of the channel buffer,
+* the decision (``stat_valid``) of the block before it,
+* the last ``dec`` beat of the block two before it, because the block before
+  it keeps the engine until the output buffer is free.
+
+Its decision must then come within
+
+``ITER_LIMIT x (E_rows + 12) + N_col + Kb + 58``
+
+cycles of that start, where ``E_rows`` is the number of nonzero blocks in
+rows 0 to ROWS - 1 of the graph (316 for all 46 rows of BG1, 36 for the first
+4 rows of BG2). The terms come from the engine chapter:
+
+=======================  ======================  ==========================================================
+term                     cycles                  reason
+=======================  ======================  ==========================================================
+iteration                ``E_rows + 12``         one read slot per nonzero block and at most 12 idle slots
+load                     ``N_col + 7``           from the load start to the first read slot
+start of the load        3                       from the start event through the idle state
+write tail               40                      the last iteration's writes after its last read
+decision                 ``Kb + 8``              after the last write
+fill lag                 ``N_col + 8``           added to the last ``ld`` line (below)
+=======================  ======================  ==========================================================
+
+The fill lag is needed because the channel buffer holds up to three lines
+that it has accepted but not yet placed, and it places them at one column end,
+line end or gap edge per cycle. The checker also asserts that a decision never
+comes sooner than ``N_col + E_rows`` cycles after the later of the block's last
+line and the two other events, and that ITERS lies between 1 and ITER_LIMIT.
+At the end of a run it prints the least slack seen against the bound. It was
+25 cycles in ``engine`` and ``engine_random``, 27 in ``engine_r2``, 30 in
+``engine_large`` and 929 in ``top_smoke``. With the 58 cut to 30, ``engine``
+fails on block 5 (BG1, every row, three iterations).
+
+A bounded SymbiYosys run of the stop logic on the real engine was tried and
+not reached, so the bound on the real engine is checked in simulation only.
+The channel buffer places 256-bit lines and needs at least 32 lanes, so the
+engine does not elaborate at 8 or 16. At 32 lanes, read_slang stops at a
+function variable of ``pud_ldpc_rem`` that it takes as driven twice, and
+Yosys's own reader had not finished preparing the design after 10 minutes,
+before any solver step. A block of BG2 with four rows and one iteration needs
+about 230 steps, far beyond what the solver reaches on a design of this size.
 
 Mutants
 -------

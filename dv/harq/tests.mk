@@ -5,7 +5,7 @@ HARQ_BUILD := $(BUILD_DIR)/harq
 # name, scenario, mode and memory settings
 HARQ_TESTS := harq_r1 harq_random harq_ooo harq_error harq_stray harq_reset_keep \
 	harq_reset_mem harq_quiesce harq_quiesce_write \
-	harq_quiesce_read harq_backpressure harq_perf
+	harq_quiesce_read harq_backpressure harq_perf harq_write_wait
 TESTS += $(HARQ_TESTS)
 
 harq_r1_ARGS := r1 normal +lat_min=1 +lat_max=400
@@ -19,6 +19,7 @@ harq_quiesce_ARGS := quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
 harq_quiesce_write_ARGS := quiesce_write quiesce_write +lat_min=50 +lat_max=400 +cbl_valid=3
 harq_quiesce_read_ARGS := quiesce_read quiesce_read +lat_min=50 +lat_max=400 +ready=20
 harq_backpressure_ARGS := backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
+harq_write_wait_ARGS := write_wait write_wait +lat_min=1 +lat_max=4 +ready=100 +cbl_valid=2
 harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
 
@@ -66,10 +67,20 @@ model-harq:
 	  echo "model $$m passed"; \
 	done
 
-# Bounded proof of combine order
-FORMAL_JOBS += harq
-formal-harq:
+# Bounded proofs of combine order, with quiesce held low and with quiesce
+# free, and the smallest collision, which must show up within the same depth
+FORMAL_JOBS += harq harq_quiesce harq_collision
+HARQ_FORMAL_TASK_harq := prove
+HARQ_FORMAL_TASK_harq_quiesce := quiesce
+HARQ_FORMAL_TASK_harq_collision := collision
+HARQ_FORMAL_DONE_harq := DONE (PASS, rc=0)
+HARQ_FORMAL_DONE_harq_quiesce := DONE (PASS, rc=0)
+HARQ_FORMAL_DONE_harq_collision := DONE (FAIL, rc=0)
+
+.PHONY: formal-harq_quiesce formal-harq_collision
+formal-harq formal-harq_quiesce formal-harq_collision:
 	@mkdir -p $(HARQ_BUILD)/formal
-	sby -f -d $(HARQ_BUILD)/formal/harq formal/harq/harq.sby > $(HARQ_BUILD)/formal/sby.log 2>&1; \
-	  status=$$?; tail -n 3 $(HARQ_BUILD)/formal/sby.log; \
-	  [ $$status -eq 0 ] && grep -q "DONE (PASS" $(HARQ_BUILD)/formal/sby.log
+	@task=$(HARQ_FORMAL_TASK_$(@:formal-%=%)); \
+	  sby -f -d $(HARQ_BUILD)/formal/$$task formal/harq/harq.sby $$task > $(HARQ_BUILD)/formal/$$task.log 2>&1; \
+	  status=$$?; grep -E "failed assertion|DONE" $(HARQ_BUILD)/formal/$$task.log; \
+	  [ $$status -eq 0 ] && grep -qF "$(HARQ_FORMAL_DONE_$(@:formal-%=%))" $(HARQ_BUILD)/formal/$$task.log

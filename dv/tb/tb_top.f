@@ -7,9 +7,11 @@ dv/models/fakeregfile_64x64.v
 dv/checkers/pud_cb_sched_chk.sv
 dv/checkers/pud_crc_deseg_chk.sv
 dv/checkers/pud_engine_chk.sv
+dv/checkers/pud_engine_stop_chk.sv
 dv/checkers/pud_fifo_chk.sv
 dv/checkers/pud_frontend_chk.sv
 dv/checkers/pud_harq_chk.sv
+dv/checkers/pud_harq_wr_chk.sv
 dv/checkers/pud_ingest_chk.sv
 dv/checkers/pud_regs_chk.sv
 dv/checkers/pud_shift_chk.sv
@@ -19,6 +21,8 @@ dv/checkers/pud_uci_rr_chk.sv
 dv/checkers/pud_ulsch_rr_chk.sv
 dv/checkers/pud_common_bind.sv
 dv/checkers/pud_engine_bind.sv
+dv/checkers/pud_engine_stop_bind.sv
+dv/checkers/pud_harq_wr_bind.sv
 dv/checkers/pud_ingest_bind.sv
 dv/checkers/pud_uci_rr_bind.sv
 dv/common/pud_axi_mem.sv
