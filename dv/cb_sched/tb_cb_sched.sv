@@ -45,9 +45,13 @@ module tb_cb_sched;
   wire blk_early;
   wire idle;
 
-  pud_cb_sched #(
+  pud_cb_sched
+`ifndef PUD_NETLIST
+  #(
       .ENGINES(ENGINES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .quiesce     (quiesce),

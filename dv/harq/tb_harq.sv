@@ -46,6 +46,14 @@ module tb_harq;
   logic [LINE_W-1:0] wdata, rdata;
   logic [LINE_W/8-1:0] wstrb;
 
+  // The reorder buffer's outstanding flag exists only in RTL, so a netlist run
+  // takes the modes that do not look at it
+`ifdef PUD_NETLIST
+  wire rob_outstanding = 1'b0;
+`else
+  wire rob_outstanding = u_dut.u_rob.outstanding;
+`endif
+
   pud_harq u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -487,6 +495,9 @@ module tb_harq;
     int waited;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
+`ifdef PUD_NETLIST
+    if (mode != "normal" && mode != "perf") $fatal(1, "mode %s needs the RTL's reorder buffer", mode);
+`endif
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
     void'($value$plusargs("ready=%d", ready_pct));
@@ -514,7 +525,7 @@ module tb_harq;
         waited++;
       end
       wait_cycles(8);
-      if (!u_dut.u_rob.outstanding) begin
+      if (!rob_outstanding) begin
         $error("no read outstanding at the reset");
         errors++;
       end
@@ -525,7 +536,7 @@ module tb_harq;
       release_reset();
       waited = 0;
       // Quiesce in the middle of a write burst with reads outstanding
-      while (!(wvalid && wready && !wlast && u_dut.u_rob.outstanding) && waited < 20000) begin
+      while (!(wvalid && wready && !wlast && rob_outstanding) && waited < 20000) begin
         @(posedge clk);
         waited++;
       end
@@ -549,7 +560,7 @@ module tb_harq;
         errors++;
       end
       wait_cycles(200);
-      if (arvalid || awvalid || wvalid || u_dut.u_rob.outstanding) begin
+      if (arvalid || awvalid || wvalid || rob_outstanding) begin
         $error("AXI not quiet while idle");
         errors++;
       end
@@ -591,7 +602,7 @@ module tb_harq;
         errors++;
       end
       wait_cycles(200);
-      if (arvalid || awvalid || wvalid || u_dut.u_rob.outstanding) begin
+      if (arvalid || awvalid || wvalid || rob_outstanding) begin
         $error("AXI not quiet while idle");
         errors++;
       end
@@ -632,7 +643,7 @@ module tb_harq;
         errors++;
       end
       wait_cycles(200);
-      if (arvalid || awvalid || wvalid || u_dut.u_rob.outstanding) begin
+      if (arvalid || awvalid || wvalid || rob_outstanding) begin
         $error("AXI not quiet while idle");
         errors++;
       end

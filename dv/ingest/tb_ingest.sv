@@ -110,9 +110,13 @@ module tb_ingest;
   logic [CNT_W-1:0] out_cnt[4];
   logic [3:0] out_last;
 
-  pud_ingest #(
+  pud_ingest
+`ifndef PUD_NETLIST
+  #(
       .LLR_LANES(L)
-  ) u_ingest (
+  )
+`endif
+  u_ingest (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_ijob_valid     (ijob_valid),
@@ -169,9 +173,13 @@ module tb_ingest;
   logic [L-1:0] ulsch_scr_unused;
   assign ulsch_scr_unused = '0;
 
-  pud_uci_demux #(
+  pud_uci_demux
+`ifndef PUD_NETLIST
+  #(
       .LLR_LANES(L)
-  ) u_demux (
+  )
+`endif
+  u_demux (
       .clk              (clk),
       .rst_n            (rst_n),
       .s_plan_valid     (plan_valid),
@@ -447,7 +455,8 @@ module tb_ingest;
       end
       if (stat_drop) drops_seen++;
 
-      // At full rate an open job takes a beat on every cycle
+      // At full rate an open job takes a beat on every cycle; a netlist has no mode register to look at
+`ifndef PUD_NETLIST
       if (u_ingest.mode_reg == 2'd1 && llr_tvalid && !llr_tuser[1]) begin
         open_cycles++;
         if (!llr_tready) begin
@@ -455,6 +464,7 @@ module tb_ingest;
           if (full_rate) fail("stream stalled inside an open job at full rate");
         end
       end
+`endif
     end
   end
 

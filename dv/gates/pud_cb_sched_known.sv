@@ -1,0 +1,35 @@
+// Control outputs of the synthesized netlist are known once reset ends
+module pud_cb_sched_known_chk #(
+    parameter ENGINES = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire s_ecmd_ready,
+    input wire s_ld_ready,
+    input wire [ENGINES-1:0] m_cmd_valid,
+    input wire [ENGINES-1:0] m_ld_valid,
+    input wire [ENGINES-1:0] s_dec_ready,
+    input wire m_dec_valid,
+    input wire blk_valid,
+    input wire idle
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_ecmd_ready, s_ld_ready, m_cmd_valid, m_ld_valid, s_dec_ready, m_dec_valid, blk_valid, idle}
+  ))
+  else $error("unknown control output after reset");
+
+endmodule
+
+bind pud_cb_sched pud_cb_sched_known_chk u_known_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_ecmd_ready(s_ecmd_ready),
+    .s_ld_ready  (s_ld_ready),
+    .m_cmd_valid (m_cmd_valid),
+    .m_ld_valid  (m_ld_valid),
+    .s_dec_ready (s_dec_ready),
+    .m_dec_valid (m_dec_valid),
+    .blk_valid   (blk_valid),
+    .idle        (idle)
+);
