@@ -10,6 +10,7 @@ export SDC_FILE = $(PNR_SYN_DIR)/constraint.sdc
 
 # The reset net is sized during placement, so from the clock tree on it is timed
 export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timing.sdc
+export POST_CTS_TCL = $(PNR_SYN_DIR)/hold_repair.tcl
 
 # Memory macros
 PNR_MACROS = fakeregfile_128x64 fakeram7_256x256 fakeram7_64x256
@@ -26,6 +27,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired to 10 ps above zero, because routing takes a few ps off the placed figure
+export HOLD_SLACK_MARGIN = 10
+
 # Floorplan
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO ?= 1
@@ -36,4 +40,9 @@ ifeq ($(PNR_UNIT),ulsch_rr)
 # Register files are three quarters of the area, and sit in rows at the core edges
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+endif
+
+ifeq ($(PNR_UNIT),cb_sched)
+# Pin-limited: 1,248 ports need a die perimeter of about 120 um
+export CORE_UTILIZATION = 25
 endif

@@ -15,6 +15,29 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "unrouted nets $unrouted"
 
+# Ports without a minimum and a maximum delay in the final constraints
+set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]
+set sdc_text [read $sdc_file]
+close $sdc_file
+set delays [dict create]
+foreach {line command bound braced plain} [regexp -all -inline -line \
+    {^(set_input_delay|set_output_delay) .* -(min|max) .*\[get_ports (?:\{([^\}]+)\}|([^\]\s]+))\]$} $sdc_text] {
+  dict lappend delays "$braced$plain" $bound
+}
+set clock_ports [get_property [get_clocks clk] sources]
+set undelayed 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} continue
+  set name [$bterm getName]
+  if {[lsearch -exact [get_full_name $clock_ports] $name] >= 0} continue
+  set bounds [expr {[dict exists $delays $name] ? [dict get $delays $name] : {}}]
+  if {"min" ni $bounds || "max" ni $bounds} {
+    incr undelayed
+    puts "port without a minimum and maximum delay: $name"
+  }
+}
+puts "ports without both delays $undelayed"
+
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
     set wns [worst_slack $min_max -corner $corner]
