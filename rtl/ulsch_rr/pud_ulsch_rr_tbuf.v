@@ -103,8 +103,13 @@ module pud_ulsch_rr_tbuf #(
   // Ready depends on registers and the group count only. Near the end of a
   // half we ask for the next half as well, whether or not this piece spills.
   wire near_end = (offset_reg + 8'd16) > half_size;
-  wire fire = job_active_reg && s_llr_valid && !full_reg[cur_half_reg] &&
-      (!near_end || !full_reg[next_half]);
+
+  // The half index reaches 3 only from a power-up without reset. We read that
+  // entry as full, because a read past the end of full_reg is x in simulation
+  // and a free choice in synthesis, so netlist and RTL could not be proved equal.
+  wire [3:0] full_index = {{(4 - HALVES) {1'b1}}, full_reg};
+  wire fire = job_active_reg && s_llr_valid && !full_index[cur_half_reg] &&
+      (!near_end || !full_index[next_half]);
   wire load = !job_active_reg && job_valid;
 
   // Offsets after this cycle, so the rotation amount can be registered
