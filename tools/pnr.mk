@@ -1,5 +1,5 @@
 # Layout runs of finished units: gatesyn, then laypnr under the OpenROAD flow scripts, then eqcheck
-PNR_UNITS ?= crc_deseg ulsch_rr
+PNR_UNITS ?= cb_sched regs ingest harq uci_demux crc_deseg ulsch_rr
 PNR_CORES ?= $(shell nproc)
 PNR_CONFIG := $(CURDIR)/syn/config.mk
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -11,9 +11,12 @@ PNR_EQ_BUDGET ?= 3600
 pnr_comma := ,
 pnr_space := $() $()
 
-# Per unit: top, sources and output folder
+# Per unit: top, sources and output folder; a unit whose RTL folder has another name says so
+pnr_folder_cb_sched := sched
+pnr_folder_uci_demux := ingest
+pnr_folder = $(or $(pnr_folder_$(1)),$(1))
 pnr_top = pud_$(1)
-pnr_sources = -I rtl/include $(wildcard rtl/common/*.v) -f rtl/$(1)/$(1).f
+pnr_sources = -I rtl/include $(wildcard rtl/common/*.v) -f rtl/$(call pnr_folder,$(1))/$(call pnr_folder,$(1)).f
 pnr_dir = $(abspath $(BUILD_DIR))/pnr/$(1)
 pnr_results = $(call pnr_dir,$(1))/flow/results/asap7/$(1)/base
 
@@ -46,8 +49,9 @@ $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(call pnr_dir,$*)/syn/synth.log; exit $$status
 
 # Place and route from the synthesized netlist; -o keeps the flow from synthesizing again
+# Every run starts from an empty flow folder, because the flow does not see a change of configuration
 $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
-	@mkdir -p $(call pnr_results,$*)
+	@rm -rf $(call pnr_dir,$*)/flow && mkdir -p $(call pnr_results,$*)
 	cp -p $(call pnr_dir,$*)/syn/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
 	cp -p syn/constraint.sdc $(call pnr_results,$*)/1_2_yosys.sdc
 	cd $(call pnr_dir,$*)/flow && start=$$(date +%s); \
@@ -86,7 +90,51 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	cd $(call pnr_dir,$*)/eq && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
 	  echo "equivalence exit $$status" > result.txt; tail -n 5 eq.log; exit $$status
 
-# Unit test on the synthesized netlist, from unknown values, with the cell models and no timing
+# Unit test on the routed netlist, from unknown values, with the cell models and no timing
+pnr_gate_tb_cb_sched := tb_cb_sched_e2
+pnr_gate_files_cb_sched := dv/cb_sched/tb_cb_engine.sv dv/cb_sched/tb_cb_sched.sv dv/cb_sched/tb_cb_sched_tops.sv
+pnr_gate_args_cb_sched :=
+pnr_gate_vec_cb_sched :=
+
+# The ingest testbench holds both the ingest and the demultiplexer, so one runs as a netlist and the other as RTL
+pnr_gate_ingest_rtl := rtl/common/pud_fifo.v rtl/ingest/pud_gold_jump.v rtl/ingest/pud_ingest_plan.v rtl/ingest/pud_ingest.v
+pnr_gate_demux_rtl := rtl/common/pud_fifo.v $(addprefix rtl/ingest/pud_uci_,pick.v class.v pack.v route.v demux.v)
+pnr_gate_tb_ingest := tb_ingest
+pnr_gate_files_ingest := $(pnr_gate_demux_rtl) dv/ingest/tb_ingest.sv
+pnr_gate_args_ingest = -GLLR_LANES=16 +stim=$(call pnr_dir,ingest)/gates/ingest.stim +exp=$(call pnr_dir,ingest)/gates/ingest.exp
+pnr_gate_vec_ingest = $(call pnr_dir,ingest)/gates/ingest.stim
+pnr_gate_tb_uci_demux := tb_ingest
+pnr_gate_files_uci_demux := $(pnr_gate_ingest_rtl) dv/ingest/tb_ingest.sv
+pnr_gate_args_uci_demux = -GLLR_LANES=16 +stim=$(call pnr_dir,uci_demux)/gates/uci_demux.stim \
+  +exp=$(call pnr_dir,uci_demux)/gates/uci_demux.exp
+pnr_gate_vec_uci_demux = $(call pnr_dir,uci_demux)/gates/uci_demux.stim
+
+$(call pnr_dir,ingest)/gates/ingest.stim: dv/ingest/gen_ingest.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --lanes 16 --seed $(SEED) --stim $@ --exp $(basename $@).exp
+
+$(call pnr_dir,uci_demux)/gates/uci_demux.stim: dv/uci_demux/gen_uci_demux.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --lanes 16 --seed $(SEED) --stim $@ --exp $(basename $@).exp
+
+pnr_gate_tb_harq := tb_harq
+pnr_gate_files_harq := dv/models/fakeregfile_128x64.v dv/common/pud_axi_mem.sv dv/harq/tb_harq.sv
+pnr_gate_args_harq = +dir=$(call pnr_dir,harq)/gates/vec +mode=normal +lat_min=1 +lat_max=400
+pnr_gate_vec_harq = $(call pnr_dir,harq)/gates/vec/blocks.txt
+
+$(call pnr_dir,harq)/gates/vec/blocks.txt: dv/harq/harq_ref.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --test r1 --seed $(SEED) --out $(dir $@)
+
+pnr_gate_tb_frontend := tb_frontend
+pnr_gate_files_frontend := dv/models/fakeregfile_128x64.v dv/frontend/tb_frontend.sv
+pnr_gate_args_frontend = +vec=$(call pnr_dir,frontend)/gates/vec
+pnr_gate_vec_frontend = $(call pnr_dir,frontend)/gates/vec/desc.hex
+
+$(call pnr_dir,frontend)/gates/vec/desc.hex: dv/frontend/gen_fe.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --seed $(SEED) --jobs 160 --out $(dir $@)
+
 pnr_gate_tb_crc_deseg := tb_crc_deseg
 pnr_gate_files_crc_deseg := dv/crc_deseg/tb_crc_deseg.sv
 pnr_gate_args_crc_deseg = +vec=$(CRC_DESEG_VEC)
@@ -98,10 +146,11 @@ pnr_gate_vec_ulsch_rr = $(ULSCH_RR_VEC)/sizes.hex
 
 .SECONDEXPANSION:
 $(addprefix pnr-gates-,$(PNR_UNITS)): pnr-gates-%: $$(pnr_gate_vec_$$*)
+	@test -n "$(pnr_gate_tb_$*)" || { echo "no unit test runs on the netlist of $*"; exit 1; }
 	@mkdir -p $(call pnr_dir,$*)/gates
 	cd $(call pnr_dir,$*)/gates && poppy sim --top $(pnr_gate_tb_$*) --timescale 1ns/1ps --seed $(SEED) -nospecify +define+PUD_NETLIST \
 	  +incdir+$(CURDIR)/rtl/include $(addprefix -v ,$(wildcard $(PNR_CELL_MODELS)/*RVT*.v) $(PNR_CELL_MODELS)/empty.v) \
-	  $(call pnr_dir,$*)/syn/$(call pnr_top,$*).v $(CURDIR)/dv/checkers/pud_stream_chk.sv \
+	  $(call pnr_results,$*)/6_final.v $(CURDIR)/dv/checkers/pud_stream_chk.sv \
 	  $(wildcard $(CURDIR)/dv/gates/pud_$*_known.sv) $(addprefix $(CURDIR)/,$(pnr_gate_files_$*)) $(pnr_gate_args_$*) \
 	  > sim.log 2>&1; status=$$?; tail -n 5 sim.log; exit $$status
 	@test -f dv/gates/pud_$*_known.sv || { echo "no check of known outputs after reset for $*"; exit 1; }
@@ -125,11 +174,12 @@ $(addprefix pnr-report-,$(PNR_UNITS)): pnr-report-%:
 	  print("macros", final["finish__design__instance__count__macros"]); \
 	  print("die area (um2) %.0f" % final["finish__design__die__area"]); \
 	  print("\n".join(re.findall(r"^slack .*$$", report, re.M))); \
+	  print(re.search(r"^ports without both delays \d+", report, re.M).group(0)); \
 	  print(re.search(r"^unrouted nets \d+", report, re.M).group(0)); \
 	  print("router DRC violations", route["detailedroute__route__drc_errors"]); \
 	  print(open("$(call pnr_dir,$*)/eq/result.txt").read().strip()); \
 	  print(open("$(call pnr_dir,$*)/layout_time.txt").read().strip())' > $(call pnr_dir,$*)/summary.txt
 	@cat $(call pnr_dir,$*)/summary.txt
 	@$(PYTHON) -c 'import re, sys; text = open("$(call pnr_dir,$*)/summary.txt").read(); \
-	  bad = [l for l in text.splitlines() if re.match(r"slack .* worst -|unrouted nets [1-9]|router DRC violations [1-9]|equivalence exit [1-9]", l)]; \
+	  bad = [l for l in text.splitlines() if re.match(r"slack .* worst -|ports without both delays [1-9]|unrouted nets [1-9]|router DRC violations [1-9]|equivalence exit [1-9]", l)]; \
 	  sys.exit(1 if bad else 0)'
