@@ -135,6 +135,12 @@ $(call pnr_dir,frontend)/gates/vec/desc.hex: dv/frontend/gen_fe.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --seed $(SEED) --jobs 160 --out $(dir $@)
 
+# The register file's own testbench reads internal registers, so its netlist takes a register-map test
+pnr_gate_tb_regs := tb_regs_gates
+pnr_gate_files_regs := dv/gates/tb_regs_gates.sv
+pnr_gate_args_regs :=
+pnr_gate_vec_regs :=
+
 pnr_gate_tb_crc_deseg := tb_crc_deseg
 pnr_gate_files_crc_deseg := dv/crc_deseg/tb_crc_deseg.sv
 pnr_gate_args_crc_deseg = +vec=$(CRC_DESEG_VEC)
