@@ -3,7 +3,7 @@
 # The macro placer scatters the register files over the core. We place them
 # ourselves, with origins on the M4 track pitch and the cell row height so that
 # every pin lies on a track, and keep the middle of the core for the cells.
-# The array assumes that all macros of a unit have the size of the first.
+# Where a unit has macros of several sizes, the pitch is that of the largest.
 set grid_x 0.432
 set grid_y 2.16
 set channel_x 5.5
@@ -27,9 +27,13 @@ foreach inst [$block getInsts] {
 set macros [lsort -dictionary -index 0 $macros]
 
 if {[llength $macros] > 0} {
-  set master [[lindex $macros 0 1] getMaster]
-  set width [expr {[$master getWidth] / double($dbu)}]
-  set height [expr {[$master getHeight] / double($dbu)}]
+  set width 0.0
+  set height 0.0
+  foreach entry $macros {
+    set master [[lindex $entry 1] getMaster]
+    set width [expr {max($width, [$master getWidth] / double($dbu))}]
+    set height [expr {max($height, [$master getHeight] / double($dbu))}]
+  }
   set pitch_x [expr {ceil(($width + $channel_x) / $grid_x) * $grid_x}]
   set pitch_y [expr {ceil(($height + $channel_y) / $grid_y) * $grid_y}]
   set columns [expr {int(($core_ux - $core_lx - $channel_x) / $pitch_x)}]
