@@ -26,6 +26,7 @@ make target        what it runs
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
+``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
 ``ci``             lint, elab, formal, mutants, and test on both builds, with one closing count
 =================  ==========================================================================
 
@@ -127,6 +128,145 @@ the first operator of a fixed list that applies. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
 that still need a test or a proof.
+
+Layout
+------
+
+``make pnr`` takes each unit alone through synthesis, placement and routing
+on the ASAP7 PDK at 400 MHz, from one configuration (``syn/config.mk``) and one
+SDC (``syn/constraint.sdc``). ``make pnr-<unit>`` runs a single unit, and its
+figures land in ``summary.txt`` in the unit's build folder. Units are laid out
+whole, at the large build's default parameters. The slow corner (WC) drives
+placement and the clock tree, and both the slow and the fast corner (BC) are
+repaired and reported. Every port except the clock has a minimum delay of
+20 ps and a maximum delay of 500 ps against the clock. The reset is a data
+input like the others, but it is timed only from the clock tree step on,
+because placement buffers it first.
+
+A unit passes when all of the following hold:
+
+* every net is routed, and the router reports no DRC violation,
+* setup and hold slack are not negative at either corner, with extracted wires,
+* every port has both a minimum and a maximum delay in the final constraints,
+* the routed netlist is proved equal to the RTL, with the RTL free to power up
+  in any state,
+* a testbench passes on the routed netlist from unknown values, with the cell
+  models and a bound checker from ``dv/gates/`` that asserts every control
+  output is known once reset ends. This is the unit's own testbench, except
+  for ``pud_regs``, whose testbench reads internal registers. Its netlist runs
+  ``dv/gates/tb_regs_gates.sv`` instead, which checks reset values, masks and
+  write rules against the register map. The HARQ testbench runs only the
+  ``harq_r1`` case on a netlist, because its reset and quiesce cases look at
+  the reorder buffer's outstanding flag.
+
+Memory macros are placed in rows along the bottom and the top of the core, and
+M5 is blocked over the pin edge of each macro so that the router reaches the
+pins along M4. After the clock tree we repair hold once more, to 10 ps, in up
+to three passes that may each add as many buffers as there are cells, because
+the flow's own repair stops at a fifth. Every input has only 20 ps of minimum
+delay against a clock tree of up to about 370 ps (``pud_harq``), and the clock
+uncertainty of 50 ps also counts for hold, so units with many inputs or short
+register-to-register paths need many hold buffers. They more than double the
+cell count of ``pud_cb_sched`` and ``pud_harq``.
+
+A read past the end of a vector is a case the equivalence check cannot close.
+It is x in simulation and a free choice in synthesis, so if any state reaches
+it, even one that only a power-up without reset gives, the netlist and the RTL
+differ. Synthesis warns of every such read. The RAM wrapper still has one:
+with a single row of macros, its one-bit row register can name a second row
+that does not exist until the first read loads it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 7 15 15 5 10 12
+
+   * - unit
+     - synthesized cells
+     - routed cells
+     - macros
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - DRC
+     - equivalence
+     - netlist test
+   * - ``pud_cb_sched``
+     - 1,707
+     - 3,953
+     - 0
+     - +969.4 / +30.6
+     - +1225.0 / +10.1
+     - 0
+     - proved
+     - passed (``cb_sched_e2``)
+   * - ``pud_regs``
+     - 10,998
+     - 18,071
+     - 0
+     - +207.5 / +79.1
+     - +1100.3 / +9.3
+     - 0
+     - proved
+     - passed (register map)
+   * - ``pud_ingest``
+     - 14,929
+     - 21,995
+     - 0
+     - +384.6 / +30.4
+     - +926.9 / +8.8
+     - 0
+     - proved
+     - passed (``ingest``)
+   * - ``pud_harq``
+     - 20,518
+     - 45,914
+     - 21
+     - +346.7 / +39.9
+     - +1036.9 / +3.9
+     - 0
+     - proved
+     - passed (``harq_r1``)
+   * - ``pud_uci_demux``
+     - 46,229
+     - 69,023
+     - 0
+     - +687.5 / +71.4
+     - +1112.8 / +8.2
+     - 0
+     - proved
+     - passed (``uci_demux``)
+   * - ``pud_crc_deseg``
+     - 5,186
+     - 8,322
+     - 0
+     - +885.5 / +70.5
+     - +1191.8 / +9.8
+     - 0
+     - proved
+     - passed (``crc_deseg``)
+   * - ``pud_frontend``
+     - 27,270
+     - 41,088
+     - 5
+     - +381.1 / +24.0
+     - +1020.4 / +8.6
+     - 0
+     - proved
+     - passed (``frontend``)
+   * - ``pud_ulsch_rr``
+     - 41,985
+     - 69,500
+     - 64
+     - +386.7 / +75.6
+     - +979.9 / +8.0
+     - 0
+     - proved
+     - passed (``ulsch_rr_large``)
+
+Routed cells leave out fill and tap cells, and every run used seed 7.
+``pud_frontend`` was laid out from its reworked RTL with the overlapped
+descriptor fetch, which ``make pnr`` does not list yet. The engine
+(``pud_ldpc_engine``, about 502,000 cells at 384 lanes), ``pud_uci_rr`` and the
+top have not been laid out unit by unit here.
 
 Known issues
 ------------
