@@ -46,3 +46,9 @@ ifeq ($(PNR_UNIT),cb_sched)
 # Pin-limited: 1,248 ports need a die perimeter of about 120 um
 export CORE_UTILIZATION = 25
 endif
+
+ifeq ($(PNR_UNIT),uci_rr)
+# 192 register files take three quarters of the area, and their rows need a taller core
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.55
+endif
