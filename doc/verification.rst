@@ -252,6 +252,15 @@ that does not exist until the first read loads it.
      - 0
      - proved
      - passed (``frontend``)
+   * - ``pud_uci_rr``
+     - 71,772
+     - 127,194
+     - 192
+     - +287.7 / +36.7
+     - +904.2 / -2.3
+     - 0
+     - no answer
+     - not run
    * - ``pud_ulsch_rr``
      - 41,985
      - 69,500
@@ -263,10 +272,16 @@ that does not exist until the first read loads it.
      - passed (``ulsch_rr_large``)
 
 Routed cells leave out fill and tap cells, and every run used seed 7.
-``pud_frontend`` was laid out from its reworked RTL with the overlapped
-descriptor fetch, which ``make pnr`` does not list yet. The engine
-(``pud_ldpc_engine``, about 502,000 cells at 384 lanes), ``pud_uci_rr`` and the
-top have not been laid out unit by unit here.
+``pud_frontend`` and ``pud_uci_rr`` were laid out from their reworked RTL (the
+overlapped descriptor fetch, and the UCI buffers in register-file macros),
+which ``make pnr`` does not list yet. ``pud_uci_rr`` misses hold at the fast
+corner by 2.3 ps on one register-to-register path of its segment buffer
+(``st1_values_reg`` to ``sty_values_reg``), after two attempts. Its
+equivalence check ends with no answer at ``done_slot``, near a read past the
+end of a five-entry FIFO (``pud_fifo`` reads ``mem`` at a three-bit pointer),
+which is the case described above. It has no netlist test yet. The engine
+(``pud_ldpc_engine``, about 502,000 cells at 384 lanes) and the top have not
+been laid out here.
 
 Known issues
 ------------
