@@ -1,5 +1,5 @@
 # Layout runs of finished units: gatesyn, then laypnr under the OpenROAD flow scripts, then eqcheck
-PNR_UNITS ?= cb_sched regs ingest harq uci_demux crc_deseg ulsch_rr
+PNR_UNITS ?= cb_sched regs ingest harq uci_demux crc_deseg ulsch_rr frontend uci_rr
 PNR_CORES ?= $(shell nproc)
 PNR_CONFIG := $(CURDIR)/syn/config.mk
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
