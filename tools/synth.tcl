@@ -3,6 +3,7 @@ lassign $argv top filelist out_dir
 set defines [lrange $argv 3 end]
 set platform $::env(FLOW_HOME)/platforms/asap7
 file mkdir $out_dir
+if {[info exists ::env(SYN_THREADS)]} { set_thread_count $::env(SYN_THREADS) }
 
 # Slow-corner standard cells and the memory macros
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz

@@ -1,6 +1,7 @@
 # Simulator, synthesis, router and equivalence commands
 SIM := poppy sim
 SYN := gatesyn
+SYN_THREADS ?= 4
 PNR_EXE := /usr/local/bin/laypnr
 
 MACRO_MODELS := $(wildcard dv/models/*.v)
@@ -23,7 +24,7 @@ endef
 # Slow-corner synthesis of a top from a file list: $(1) top, $(2) file list, $(3) output folder
 define synth_run
 	@mkdir -p $(3)
-	$(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
+	SYN_THREADS=$(SYN_THREADS) $(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
 	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(3)/synth.log; cat $(3)/timing.rpt 2>/dev/null; exit $$status
 endef
 
