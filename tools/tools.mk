@@ -38,3 +38,15 @@ endef
 
 # Options that start one module from a random register state: $(1) module
 sim_random_init = --two-state=random:$(SEED) --two-state-module $(1)
+
+# Test on a synthesized netlist from unknown values, with the kit's cell models and no timing:
+# $(1) test name, $(2) file list, $(3) top, $(4) netlist, $(5) extra options
+GATE_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_SIM_THREADS ?= 2
+define gate_sim_test
+	@mkdir -p $(BUILD_DIR)/gates/$(1)
+	cd $(BUILD_DIR)/gates/$(1) && $(SIM) -F $(abspath $(2)) $(abspath $(4)) --top $(3) --timescale 1ns/1ps --seed $(SEED) \
+	  -nospecify --threads $(GATE_SIM_THREADS) --build-threads $(GATE_SIM_THREADS) \
+	  $(addprefix -v ,$(wildcard $(GATE_CELL_MODELS)/*RVT*.v) $(GATE_CELL_MODELS)/empty.v) $(5) +build=$(BUILD) \
+	  > sim.log 2>&1; status=$$?; tail -n 5 sim.log; exit $$status
+endef
