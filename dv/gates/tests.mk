@@ -1,0 +1,35 @@
+# Top-level runs on the synthesized netlist of a build, outside CI
+GATES_DIR := $(BUILD_DIR)/gates
+GATES_NETLIST := $(BUILD_DIR)/synth/pud_top-$(BUILD)/pud_top.v
+GATES_RTL := $(filter rtl/%,$(shell cat $(RTL_F)))
+
+# The netlist is made again when the build's RTL changes
+$(GATES_NETLIST): $(RTL_F) $(GATES_RTL) rtl/include/pud_defs.vh
+	$(MAKE) --no-print-directory synth BUILD=$(BUILD) SYNTH_TOP=pud_top SYNTH_F=$(RTL_F)
+
+# File lists with absolute paths and the build's defines
+$(GATES_DIR)/%_$(BUILD).f: dv/gates/%.f $(RTL_F)
+	@mkdir -p $(dir $@)
+	{ grep '^+define' $(RTL_F); sed -e 's#^+incdir+\([^/]\)#+incdir+$(CURDIR)/\1#' -e '/^[+-]/!s#^\([^/]\)#$(CURDIR)/\1#' $<; } > $@
+
+# Every run must end with the known-output checker's count of checked cycles
+gates_checked = grep -Eq '^known-output check: [1-9][0-9]* cycles in reset, [1-9][0-9]* cycles after reset' \
+  $(GATES_DIR)/$(1)/sim.log || { echo "FAIL: the known-output checker did not run"; exit 1; }
+
+.PHONY: gates gates-top_smoke gates-top_reset
+
+gates: gates-top_reset gates-top_smoke
+
+# The smoke job of the top-level tests, bit for bit against the model
+gates-top_smoke: $(GATES_NETLIST) $(GATES_DIR)/tb_top_gates_$(BUILD).f
+	@mkdir -p $(GATES_DIR)/top_smoke
+	$(PYTHON) model/pusch.py $(TB_SMALL) --seed $(SEED) --out $(GATES_DIR)/top_smoke/vec > $(GATES_DIR)/top_smoke/model.log 2>&1 \
+	  || { cat $(GATES_DIR)/top_smoke/model.log; exit 1; }
+	$(call gate_sim_test,top_smoke,$(GATES_DIR)/tb_top_gates_$(BUILD).f,tb_top,$(GATES_NETLIST),+vec=$(abspath $(GATES_DIR)/top_smoke/vec) +seed=$(SEED))
+	@$(call gates_checked,top_smoke)
+
+# Reset from unknown state, idle and random known inputs, a second reset in traffic
+gates-top_reset: $(GATES_NETLIST) $(GATES_DIR)/tb_top_reset_$(BUILD).f
+	$(call gate_sim_test,top_reset,$(GATES_DIR)/tb_top_reset_$(BUILD).f,tb_top_reset,$(GATES_NETLIST),+seed=$(SEED))
+	@$(call gates_checked,top_reset)
+
