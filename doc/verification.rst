@@ -128,6 +128,81 @@ its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
 that still need a test or a proof.
 
+Synthesis
+---------
+
+``make synth BUILD=large`` and ``make synth BUILD=small`` synthesize the whole
+``pud_top`` at the slow corner of the ASAP7 RVT cells against
+``syn/constraint.sdc`` (2.5 ns), with the memory wrapper's arrays placed as
+macros. Each run gives two worst setup slacks: that of the netlist as
+synthesized, where every net is still unbuffered, and synthesis's own estimate
+of the layout, which adds wires, the clock tree and the buffers that
+placement will insert. The log lists every endpoint that fails the first, so
+each failing path can be traced to its unit.
+
+The figures below were measured on the tree before the engine was split and
+before the UCI rate recovery moved its banks into macros. Every macro is a
+``fakeregfile_128x64``.
+
+=======  =========  =========  ======  ==========  ===============  ===============
+build    cells      registers  macros  unbuffered  layout estimate  run
+=======  =========  =========  ======  ==========  ===============  ===============
+large    2,552,003  588,609    1,207   -358 ps     +9 ps            19 min, 9.0 GB
+small    2,005,575  481,160    648     -323 ps     -93 ps           3.5 min, 6.0 GB
+=======  =========  =========  ======  ==========  ===============  ===============
+
+The unbuffered misses of the large build, by the unit that holds the
+endpoint:
+
+====================================================  =========  =======
+path                                                  endpoints  worst
+====================================================  =========  =======
+front end calculator, state to divider operand        25         -358 ps
+UCI rate recovery, triangle column to row bounds      279        -321 ps
+UCI demultiplexer, class payload to pick counter      13         -280 ps
+statistics, completion FIFO head to counters          147        -246 ps
+engine, high-fanout address and clear registers       142        -211 ps
+ingest plan and demultiplexer job FIFO, both ways     37         -192 ps
+====================================================  =========  =======
+
+Run times are on four threads of a shared machine. Neither build runs in CI.
+
+Gate-level runs
+---------------
+
+``make gates BUILD=small`` runs two tests on the synthesized netlist of
+``pud_top``, which it synthesizes first if the RTL is newer. The simulator
+takes the kit's cell models without timing and the macro models of
+``dv/models/``, and starts every register and memory at x. The bound checker
+``dv/gates/pud_top_known.sv`` holds in both:
+
+- from the second clock edge of a reset, every valid and ready output and
+  ``irq`` is 0;
+- out of reset, every valid and ready output and ``irq`` is 0 or 1 in every
+  cycle;
+- while a valid is high, the ID, length, size, burst, strobe, keep, last and
+  response fields of its channel are known.
+
+The checker prints the number of cycles that it checked, and the target fails
+when that line is missing or shows no cycle, so a checker that was never bound
+cannot pass.
+
+=====================  ==============================================================================
+target                 case
+=====================  ==============================================================================
+``gates-top_smoke``    the ``top_smoke`` job (BG2 Zc = 52 with all three UCI classes) bit for bit against the model
+``gates-top_reset``    reset from x with idle inputs and a register read, then 2,000 cycles of random known inputs (responses with nothing outstanding, LLR beats with no job, random readies), a second reset among them, and a last register read
+=====================  ==============================================================================
+
+On the small build at seed 7 both pass. ``gates-top_smoke`` took 1,741 cycles,
+as the RTL does, in 3 minutes and 3.0 GB, and ``gates-top_reset`` checked 15
+reset cycles and 4,405 cycles after reset in 3.4 minutes and 3.5 GB. Two
+faults were planted in copies of the netlist to show that the runs can fail:
+the AXI4-Lite ``bvalid`` register made to hold its own value fails
+``gates-top_reset`` on its first cycle out of reset, and one inverted bit of
+the TB stream fails ``gates-top_smoke``. The large build has not been run at
+gate level. CI runs neither target.
+
 Known issues
 ------------
 
