@@ -99,7 +99,9 @@ Statistics
 
 Every counter is 32 bits and saturates at 2^32 - 1. Each adds the number of
 its events in a cycle, so two sources in one cycle both count. A STAT_CLEAR
-write zeroes every counter and wins over any increment of the same cycle.
+write zeroes every counter and wins over any increment of the same cycle. Each
+counter shows its events one cycle later than the event itself, because the
+increment is registered ahead of the 32-bit adder.
 
 ===============  ==================================================
 counter          adds

@@ -305,13 +305,23 @@ module pud_regs #(
     stat_inc[STAT_STRAY] = {5'd0, desc_stray} + {4'd0, harq_stray};
   end
 
+  // Each increment is registered ahead of its adder, which keeps the
+  // completion FIFO's head lookup off the 32-bit add. A clear also drops the
+  // increment of its own cycle, so it still wins over it.
+  reg [5:0] stat_inc_reg[0:STATS-1];
+
   genvar stat;
   generate
     for (stat = 0; stat < STATS; stat = stat + 1) begin : g_stat
-      wire [32:0] sum = {1'b0, stat_reg[stat]} + {27'd0, stat_inc[stat]};
+      wire [32:0] sum = {1'b0, stat_reg[stat]} + {27'd0, stat_inc_reg[stat]};
       always @(posedge clk) begin
-        if (!rst_n || wr_stat_clear) stat_reg[stat] <= 32'd0;
-        else stat_reg[stat] <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+        if (!rst_n || wr_stat_clear) begin
+          stat_inc_reg[stat] <= 6'd0;
+          stat_reg[stat]     <= 32'd0;
+        end else begin
+          stat_inc_reg[stat] <= stat_inc[stat];
+          stat_reg[stat]     <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+        end
       end
     end
   endgenerate
