@@ -33,3 +33,30 @@ gates-top_reset: $(GATES_NETLIST) $(GATES_DIR)/tb_top_reset_$(BUILD).f
 	$(call gate_sim_test,top_reset,$(GATES_DIR)/tb_top_reset_$(BUILD).f,tb_top_reset,$(GATES_NETLIST),+seed=$(SEED))
 	@$(call gates_checked,top_reset)
 
+# The engine through the unit layout flow at a reduced lane count. The unit
+# flow names each unit's top pud_<unit> and reads its file list as it is, so
+# the top, the sources and the lane count are given to it from here.
+ENGINE_PNR_LANES ?= 32
+ENGINE_PNR_CORES ?= 4
+ENGINE_PNR_STAGES ?= synth layout eq gates report
+ENGINE_GATE_VEC := $(abspath $(BUILD_DIR))/pnr/engine/gates/smoke.vec
+
+pnr_gate_tb_engine := tb_engine
+pnr_gate_files_engine := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v dv/models/fakeregfile_128x64.v \
+  dv/engine/tb_engine.sv
+pnr_gate_args_engine = +vectors=$(ENGINE_GATE_VEC) +stall=20
+pnr_gate_vec_engine = $(ENGINE_GATE_VEC)
+
+$(ENGINE_GATE_VEC):
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/engine/gen_vectors.py --suite smoke --seed $(SEED) --out $@
+
+.PHONY: pnr-engine_lanes
+pnr-engine_lanes:
+	@status=0; \
+	for stage in $(ENGINE_PNR_STAGES); do \
+	  PNR_TOP=pud_ldpc_engine $(MAKE) --no-print-directory pnr-$$stage-engine PNR_UNITS=engine PNR_CORES=$(ENGINE_PNR_CORES) \
+	    pnr_top=pud_ldpc_engine 'pnr_sources=-I rtl/include -f rtl/engine/engine.f -G Z_LANES=$(ENGINE_PNR_LANES)' \
+	    || { status=1; echo "FAIL pnr-$$stage-engine at $(ENGINE_PNR_LANES) lanes"; case $$stage in synth|layout) break ;; esac; }; \
+	done; \
+	exit $$status

@@ -1,0 +1,31 @@
+// Control outputs of the engine netlist are known once reset ends
+module pud_engine_known_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire s_cmd_ready,
+    input wire s_ld_ready,
+    input wire m_dec_valid,
+    input wire m_dec_last,
+    input wire idle,
+    input wire stat_valid
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_cmd_ready, s_ld_ready, m_dec_valid, idle, stat_valid}))
+  else $error("unknown control output after reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_dec_valid |-> !$isunknown(m_dec_last))
+  else $error("unknown m_dec_last while valid");
+
+endmodule
+
+bind pud_ldpc_engine pud_engine_known_chk u_known_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_cmd_ready(s_cmd_ready),
+    .s_ld_ready (s_ld_ready),
+    .m_dec_valid(m_dec_valid),
+    .m_dec_last (m_dec_last),
+    .idle       (idle),
+    .stat_valid (stat_valid)
+);
