@@ -140,30 +140,40 @@ of the layout, which adds wires, the clock tree and the buffers that
 placement will insert. The log lists every endpoint that fails the first, so
 each failing path can be traced to its unit.
 
-The figures below were measured on the tree before the engine was split and
-before the UCI rate recovery moved its banks into macros. Every macro is a
-``fakeregfile_128x64``.
+We have measured two states of the tree. The first is the tree before the
+engine was split, where every macro is a ``fakeregfile_128x64``. The second
+adds the UCI rate recovery's banks in ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` macros, the split engine with its kept address copies,
+and the registered statistics increments.
 
-=======  =========  =========  ======  ==========  ===============  ===============
-build    cells      registers  macros  unbuffered  layout estimate  run
-=======  =========  =========  ======  ==========  ===============  ===============
-large    2,552,003  588,609    1,207   -358 ps     +9 ps            19 min, 9.0 GB
-small    2,005,575  481,160    648     -323 ps     -93 ps           3.5 min, 6.0 GB
-=======  =========  =========  ======  ==========  ===============  ===============
+========  ======  =========  =========  ======  ==========  ===============  ================
+build     tree    cells      registers  macros  unbuffered  layout estimate  run
+========  ======  =========  =========  ======  ==========  ===============  ================
+large     first   2,552,003  588,609    1,207   -358 ps     +9 ps            19 min, 9.0 GB
+small     first   2,005,575  481,160    648     -323 ps     -93 ps           3.5 min, 6.0 GB
+large     second  1,403,560  274,805    1,784   -301 ps     +47 ps           17 min, 4.7 GB
+small     second  850,745    167,093    1,225   -321 ps     +9 ps            14 min, 3.1 GB
+========  ======  =========  =========  ======  ==========  ===============  ================
 
-The unbuffered misses of the large build, by the unit that holds the
-endpoint:
+The unbuffered misses by the unit that holds the endpoint, as endpoint count
+and worst slack:
 
-====================================================  =========  =======
-path                                                  endpoints  worst
-====================================================  =========  =======
-front end calculator, state to divider operand        25         -358 ps
-UCI rate recovery, triangle column to row bounds      279        -321 ps
-UCI demultiplexer, class payload to pick counter      13         -280 ps
-statistics, completion FIFO head to counters          147        -246 ps
-engine, high-fanout address and clear registers       142        -211 ps
-ingest plan and demultiplexer job FIFO, both ways     37         -192 ps
-====================================================  =========  =======
+====================================================  ==============  ==============  ==============
+path                                                  large, first    large, second   small, second
+====================================================  ==============  ==============  ==============
+front end calculator, derived fields to divider       25, -358 ps     13, -98 ps      32, -321 ps
+UCI rate recovery, triangle column to row bounds      279, -321 ps    217, -301 ps    96, -294 ps
+UCI demultiplexer, class payload to pick counter      13, -280 ps     9, -233 ps      none
+ingest plan and demultiplexer job FIFO, both ways     37, -192 ps     21, -170 ps     52, -196 ps
+statistics, completion FIFO head to counters          147, -246 ps    none            none
+engine, address and channel buffer registers          142, -211 ps    17, -188 ps     none
+CRC and desegmentation, fill count to drop flag       none            2, -87 ps       none
+====================================================  ==============  ==============  ==============
+
+The ingest path is the product of the LLRs per RE and each class's RE sum,
+which is formed as the job record is pushed into the demultiplexer's queue.
+The CRC and desegmentation path passes by 619 ps when the unit is synthesized
+alone, so it comes from how the large run mapped it.
 
 Run times are on four threads of a shared machine. Neither build runs in CI.
 
