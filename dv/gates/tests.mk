@@ -7,10 +7,11 @@ GATES_RTL := $(filter rtl/%,$(shell cat $(RTL_F)))
 $(GATES_NETLIST): $(RTL_F) $(GATES_RTL) rtl/include/pud_defs.vh
 	$(MAKE) --no-print-directory synth BUILD=$(BUILD) SYNTH_TOP=pud_top SYNTH_F=$(RTL_F)
 
-# File lists with absolute paths and the build's defines
-$(GATES_DIR)/%_$(BUILD).f: dv/gates/%.f $(RTL_F)
+# File lists with absolute paths, the build's defines and every macro model
+$(GATES_DIR)/%_$(BUILD).f: dv/gates/%.f $(RTL_F) $(MACRO_MODELS)
 	@mkdir -p $(dir $@)
-	{ grep '^+define' $(RTL_F); sed -e 's#^+incdir+\([^/]\)#+incdir+$(CURDIR)/\1#' -e '/^[+-]/!s#^\([^/]\)#$(CURDIR)/\1#' $<; } > $@
+	{ grep '^+define' $(RTL_F); sed -e 's#^+incdir+\([^/]\)#+incdir+$(CURDIR)/\1#' -e '/^[+-]/!s#^\([^/]\)#$(CURDIR)/\1#' $<; \
+	  for model in $(MACRO_MODELS); do echo $(CURDIR)/$$model; done; } > $@
 
 # Every run must end with the known-output checker's count of checked cycles
 gates_checked = grep -Eq '^known-output check: [1-9][0-9]* cycles in reset, [1-9][0-9]* cycles after reset' \
@@ -42,8 +43,7 @@ ENGINE_PNR_STAGES ?= synth layout eq gates report
 ENGINE_GATE_VEC := $(abspath $(BUILD_DIR))/pnr/engine/gates/smoke.vec
 
 pnr_gate_tb_engine := tb_engine
-pnr_gate_files_engine := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v dv/models/fakeregfile_128x64.v \
-  dv/engine/tb_engine.sv
+pnr_gate_files_engine := $(MACRO_MODELS) dv/engine/tb_engine.sv
 pnr_gate_args_engine = +vectors=$(ENGINE_GATE_VEC) +stall=20
 pnr_gate_vec_engine = $(ENGINE_GATE_VEC)
 
