@@ -204,14 +204,45 @@ target                 case
 ``gates-top_reset``    reset from x with idle inputs and a register read, then 2,000 cycles of random known inputs (responses with nothing outstanding, LLR beats with no job, random readies), a second reset among them, and a last register read
 =====================  ==============================================================================
 
-On the small build at seed 7 both pass. ``gates-top_smoke`` took 1,741 cycles,
-as the RTL does, in 3 minutes and 3.0 GB, and ``gates-top_reset`` checked 15
-reset cycles and 4,405 cycles after reset in 3.4 minutes and 3.5 GB. Two
-faults were planted in copies of the netlist to show that the runs can fail:
-the AXI4-Lite ``bvalid`` register made to hold its own value fails
+Both targets pass at seed 7 on the small build of the first tree of the
+synthesis section and on the large build of the second.
+
+========  ======  =======================================  ================================================
+build     tree    ``gates-top_smoke``                      ``gates-top_reset``
+========  ======  =======================================  ================================================
+small     first   1,741 cycles, as the RTL, 3 min, 3.0 GB  15 cycles in reset, 4,405 after, 3.4 min, 3.5 GB
+large     second  1,363 cycles                             15 cycles in reset, 4,405 after
+========  ======  =======================================  ================================================
+
+Two faults were planted in copies of the small netlist to show that the runs
+can fail. The AXI4-Lite ``bvalid`` register, made to hold its own value, fails
 ``gates-top_reset`` on its first cycle out of reset, and one inverted bit of
-the TB stream fails ``gates-top_smoke``. The large build has not been run at
-gate level. CI runs neither target.
+the TB stream fails ``gates-top_smoke``. CI runs neither target.
+
+Engine layout at reduced lanes
+------------------------------
+
+The engine is far past the size that one layout run takes, so
+``make pnr-engine_lanes`` takes ``pud_ldpc_engine`` through the unit layout
+flow at 32 lanes (``ENGINE_PNR_LANES``), from the same configuration and SDC
+as the other units. It hands the flow the engine's top, its file list and the
+lane count, and then runs the same stages as ``make pnr-<unit>``: synthesis,
+layout, the equivalence check, the unit test on the netlist and the report.
+The split engine with its kept address copies gave these figures.
+
+===============================  ==========================
+synthesized cells                62,317
+routed standard cells            94,744 (no fill or tap)
+macros                           49 ``fakeregfile_128x64``
+WC setup / hold                  +360.6 ps / +69.5 ps
+BC setup / hold                  +1073.3 ps / -2.2 ps
+unrouted nets, router DRC        0, 0
+layout time                      22 min on four threads
+===============================  ==========================
+
+The BC hold miss is on the write address of one check-row register-file tile.
+The equivalence check and the unit test on the netlist are open, and the known
+issues say why.
 
 Known issues
 ------------
