@@ -378,8 +378,124 @@ corner by 2.3 ps on one register-to-register path of its segment buffer
 equivalence check ends with no answer at ``done_slot``, near a read past the
 end of a five-entry FIFO (``pud_fifo`` reads ``mem`` at a three-bit pointer),
 which is the case described above. It has no netlist test yet. The engine
-(``pud_ldpc_engine``, about 502,000 cells at 384 lanes) and the top have not
-been laid out here.
+(``pud_ldpc_engine``, about 508,000 cells at 384 lanes) is laid out at 32
+lanes, as the section below describes, and the top has not been laid out.
+
+Synthesis
+---------
+
+``make synth BUILD=large`` and ``make synth BUILD=small`` synthesize the whole
+``pud_top`` at the slow corner of the ASAP7 RVT cells against
+``syn/constraint.sdc`` (2.5 ns), with the memory wrapper's arrays placed as
+macros. Each run gives two worst setup slacks: that of the netlist as
+synthesized, where every net is still unbuffered, and synthesis's own estimate
+of the layout, which adds wires, the clock tree and the buffers that
+placement will insert. The log lists every endpoint that fails the first, so
+each failing path can be traced to its unit.
+
+We have measured two states of the tree. The first is the tree before the
+engine was split, where every macro is a ``fakeregfile_128x64``. The second
+adds the UCI rate recovery's banks in ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` macros, the split engine with its kept address copies,
+and the registered statistics increments.
+
+========  ======  =========  =========  ======  ==========  ===============  ================
+build     tree    cells      registers  macros  unbuffered  layout estimate  run
+========  ======  =========  =========  ======  ==========  ===============  ================
+large     first   2,552,003  588,609    1,207   -358 ps     +9 ps            19 min, 9.0 GB
+small     first   2,005,575  481,160    648     -323 ps     -93 ps           3.5 min, 6.0 GB
+large     second  1,403,560  274,805    1,784   -301 ps     +47 ps           17 min, 4.7 GB
+small     second  850,745    167,093    1,225   -321 ps     +9 ps            14 min, 3.1 GB
+========  ======  =========  =========  ======  ==========  ===============  ================
+
+The unbuffered misses by the unit that holds the endpoint, as endpoint count
+and worst slack:
+
+====================================================  ==============  ==============  ==============
+path                                                  large, first    large, second   small, second
+====================================================  ==============  ==============  ==============
+front end calculator, derived fields to divider       25, -358 ps     13, -98 ps      32, -321 ps
+UCI rate recovery, triangle column to row bounds      279, -321 ps    217, -301 ps    96, -294 ps
+UCI demultiplexer, class payload to pick counter      13, -280 ps     9, -233 ps      none
+ingest plan and demultiplexer job FIFO, both ways     37, -192 ps     21, -170 ps     52, -196 ps
+statistics, completion FIFO head to counters          147, -246 ps    none            none
+engine, address and channel buffer registers          142, -211 ps    17, -188 ps     none
+CRC and desegmentation, fill count to drop flag       none            2, -87 ps       none
+====================================================  ==============  ==============  ==============
+
+The ingest path is the product of the LLRs per RE and each class's RE sum,
+which is formed as the job record is pushed into the demultiplexer's queue.
+The CRC and desegmentation path passes by 619 ps when the unit is synthesized
+alone, so it comes from how the large run mapped it.
+
+Run times are on four threads of a shared machine. Neither build runs in CI.
+
+Gate-level runs
+---------------
+
+``make gates BUILD=small`` runs two tests on the synthesized netlist of
+``pud_top``, which it synthesizes first if the RTL is newer. The simulator
+takes the kit's cell models without timing and the macro models of
+``dv/models/``, and starts every register and memory at x. The bound checker
+``dv/gates/pud_top_known.sv`` holds in both:
+
+- from the second clock edge of a reset, every valid and ready output and
+  ``irq`` is 0;
+- out of reset, every valid and ready output and ``irq`` is 0 or 1 in every
+  cycle;
+- while a valid is high, the ID, length, size, burst, strobe, keep, last and
+  response fields of its channel are known.
+
+The checker prints the number of cycles that it checked, and the target fails
+when that line is missing or shows no cycle, so a checker that was never bound
+cannot pass.
+
+=====================  ==============================================================================
+target                 case
+=====================  ==============================================================================
+``gates-top_smoke``    the ``top_smoke`` job (BG2 Zc = 52 with all three UCI classes) bit for bit against the model
+``gates-top_reset``    reset from x with idle inputs and a register read, then 2,000 cycles of random known inputs (responses with nothing outstanding, LLR beats with no job, random readies), a second reset among them, and a last register read
+=====================  ==============================================================================
+
+Both targets pass at seed 7 on the small build of the first tree of the
+synthesis section and on the large build of the second.
+
+========  ======  =======================================  ================================================
+build     tree    ``gates-top_smoke``                      ``gates-top_reset``
+========  ======  =======================================  ================================================
+small     first   1,741 cycles, as the RTL, 3 min, 3.0 GB  15 cycles in reset, 4,405 after, 3.4 min, 3.5 GB
+large     second  1,363 cycles                             15 cycles in reset, 4,405 after
+========  ======  =======================================  ================================================
+
+Two faults were planted in copies of the small netlist to show that the runs
+can fail. The AXI4-Lite ``bvalid`` register, made to hold its own value, fails
+``gates-top_reset`` on its first cycle out of reset, and one inverted bit of
+the TB stream fails ``gates-top_smoke``. CI runs neither target.
+
+Engine layout at reduced lanes
+------------------------------
+
+The engine is far past the size that one layout run takes, so
+``make pnr-engine_lanes`` takes ``pud_ldpc_engine`` through the unit layout
+flow at 32 lanes (``ENGINE_PNR_LANES``), from the same configuration and SDC
+as the other units. It hands the flow the engine's top, its file list and the
+lane count, and then runs the same stages as ``make pnr-<unit>``: synthesis,
+layout, the equivalence check, the unit test on the netlist and the report.
+The split engine with its kept address copies gave these figures.
+
+===============================  ==========================
+synthesized cells                62,317
+routed standard cells            94,744 (no fill or tap)
+macros                           49 ``fakeregfile_128x64``
+WC setup / hold                  +360.6 ps / +69.5 ps
+BC setup / hold                  +1073.3 ps / -2.2 ps
+unrouted nets, router DRC        0, 0
+layout time                      22 min on four threads
+===============================  ==========================
+
+The BC hold miss is on the write address of one check-row register-file tile.
+The equivalence check and the unit test on the netlist are open, and the known
+issues say why.
 
 Known issues
 ------------

@@ -3,6 +3,7 @@ lassign $argv top filelist out_dir
 set defines [lrange $argv 3 end]
 set platform $::env(FLOW_HOME)/platforms/asap7
 file mkdir $out_dir
+if {[info exists ::env(SYN_THREADS)]} { set_thread_count $::env(SYN_THREADS) }
 
 # Slow-corner standard cells and the memory macros
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
@@ -45,5 +46,6 @@ puts $report "worst setup slack (ps): [worst_slack -max]"
 puts $report "total negative setup slack (ps): [total_negative_slack -max]"
 close $report
 report_checks -path_count 5 -format full
+report_checks -slack_max 0 -path_count 1000000 -format end
 report_design_area
 report_memories

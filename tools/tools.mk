@@ -1,6 +1,7 @@
 # Simulator, synthesis, router and equivalence commands
 SIM := poppy sim
 SYN := gatesyn
+SYN_THREADS ?= 4
 PNR_EXE := /usr/local/bin/laypnr
 
 MACRO_MODELS := $(wildcard dv/models/*.v)
@@ -23,7 +24,7 @@ endef
 # Slow-corner synthesis of a top from a file list: $(1) top, $(2) file list, $(3) output folder
 define synth_run
 	@mkdir -p $(3)
-	$(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
+	SYN_THREADS=$(SYN_THREADS) $(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
 	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(3)/synth.log; cat $(3)/timing.rpt 2>/dev/null; exit $$status
 endef
 
@@ -37,3 +38,15 @@ endef
 
 # Options that start one module from a random register state: $(1) module
 sim_random_init = --two-state=random:$(SEED) --two-state-module $(1)
+
+# Test on a synthesized netlist from unknown values, with the kit's cell models and no timing:
+# $(1) test name, $(2) file list, $(3) top, $(4) netlist, $(5) extra options
+GATE_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_SIM_THREADS ?= 2
+define gate_sim_test
+	@mkdir -p $(BUILD_DIR)/gates/$(1)
+	cd $(BUILD_DIR)/gates/$(1) && $(SIM) -F $(abspath $(2)) $(abspath $(4)) --top $(3) --timescale 1ns/1ps --seed $(SEED) \
+	  -nospecify --threads $(GATE_SIM_THREADS) --build-threads $(GATE_SIM_THREADS) \
+	  $(addprefix -v ,$(wildcard $(GATE_CELL_MODELS)/*RVT*.v) $(GATE_CELL_MODELS)/empty.v) $(5) +build=$(BUILD) \
+	  > sim.log 2>&1; status=$$?; tail -n 5 sim.log; exit $$status
+endef

@@ -1,0 +1,3 @@
++incdir+rtl/include
+dv/gates/pud_top_known.sv
+dv/gates/tb_top_reset.sv
