@@ -372,7 +372,8 @@ that does not exist until the first read loads it.
 Routed cells leave out fill and tap cells, and every run used seed 7.
 ``pud_frontend`` and ``pud_uci_rr`` were laid out from their reworked RTL (the
 overlapped descriptor fetch, and the UCI buffers in register-file macros),
-which ``make pnr`` does not list yet. ``pud_uci_rr`` misses hold at the fast
+before they were merged, so their rows come from the units' own branches
+with the same flow files. ``pud_uci_rr`` misses hold at the fast
 corner by 2.3 ps on one register-to-register path of its segment buffer
 (``st1_values_reg`` to ``sty_values_reg``), after two attempts. Its
 equivalence check ends with no answer at ``done_slot``, near a read past the
@@ -501,21 +502,25 @@ Known issues
 ------------
 
 Each line is a test that fails, a target that is missed, or a weakness found
-by a probe or by review. None of the failing tests fail CI, because each is
-named in ``KNOWN_ISSUE_TESTS`` or ``dv/mutants/known.tsv``.
+by a probe or by review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
+``dv/mutants/known.tsv`` are empty.
 
 =====================================================  ==================================================================================
 item                                                   reason
 =====================================================  ==================================================================================
-fixed-point loss at BG2 Zc = 52 (``make ber``)         Met by 4 mdB only: 0.196 dB against the 0.2 dB target with 18 active rows at rv 0, which is within the run-to-run spread of 1,000 blocks. Stale reads of the layered schedule at small row counts cost 0.167 dB of it. A shorter read-to-write loop (9 cycles instead of 11) would cut the stale reads from 48 to 44 per iteration.
-UCI rate recovery area and timing                      One ``pud_uci_rr`` synthesizes to about 461,000 cells, three quarters of them the segment buffers, which sit in flops because each bank is under the macro threshold. Alone at the slow corner it misses 2.5 ns by 4 ps (``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``), from the input slice's lane count to the triangle bounds. Two attempts have been made.
-engine timing before layout                            ``pud_ldpc_engine`` meets 2.5 ns by synthesis's layout estimate (81 ps spare), but the unbuffered netlist misses by 211 ps on register fanout (the APP read address to 61 loads, the channel buffer's accumulator clear). Synthesis merges the duplicated registers that would split it, so a keep setting is needed. Three attempts have been made.
-engine size                                            ``pud_ldpc_engine.v`` is past the 600-line split rule, and ``pud_bg_rom.v`` holds three modules.
-mutant M18                                             Listed in ``dv/mutants/known.tsv``. It looks equivalent at the unit boundary, because a write-back command is pushed with the last line of its burst, but no proof has been run, and ``harq_quiesce_write`` does not kill it.
-coverage outside CI                                    ``make coverage`` takes about 15 minutes, and CI does not run it yet. Its last run, on the tree before the last engine timing change, gave 99.6% of lines and 99.3% of branches, and 24 of 25 cover points. ``c_quiesce_with_reads`` was missed because ``harq_quiesce_read``, which hits it, had not yet been added to the coverage table.
-routed ``pud_ulsch_rr`` equivalence                    One layout run of the unit was proved equal to its RTL and a clean rerun was not (a difference at ``s_llr_ready``), although the routed netlist passes the unit test. Unresolved.
-full-size layout                                       Only ``pud_crc_deseg`` and ``pud_ulsch_rr`` have been placed and routed. The other units and the top have been synthesized only.
-front end descriptor rate                              One descriptor is fetched and derived at a time, about 240 cycles a job, which stalls the LLR input on very short jobs.
+fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
+UCI rate recovery timing before layout                 ``pud_uci_rr`` meets 2.5 ns by synthesis's layout estimate (2 ps spare), but the netlist before layout buffering misses by 60 ps at 3 endpoints of the triangle chunk loop (``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``). Registering the buffer state and keeping running sums of the column window were tried, and each time the worst path moved (-120 ps, and -55 ps into the input slice). Two attempts have been made.
+UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
+top timing before layout                               ``make synth`` of the whole top misses 2.5 ns before buffering by 301 ps (large) and 321 ps (small), and meets it by synthesis's layout estimate (+47 ps and +9 ps). The failing paths are the UCI rate recovery's triangle bounds, the front end's divider operands, the ingest plan's class totals, the demultiplexer's pick counters, the engine's read and channel buffer registers, and the CRC and desegmentation drop flag. Most of them pass in their unit alone. Measured on the tree before the last merges.
+``pud_uci_rr`` layout                                  Misses hold at the fast corner by 2.3 ps (``st1_values_reg`` to ``sty_values_reg``) after two attempts. Its equivalence check gave no answer near ``done_slot``, where a five-entry ``pud_fifo`` reads past its end (next line). It has no netlist test yet.
+FIFO and RAM wrapper reads past the end                ``pud_fifo`` with a depth that is not a power of two reads ``mem`` past its end after a power-up without reset, and so does ``pud_ram_1r1w`` with one macro row, whose row register can name a row that does not exist. Neither can happen after a reset, but either can stop the equivalence check closing.
+engine layout at 32 lanes                              ``make pnr-engine_lanes`` misses hold at the fast corner by 2.2 ps on the write address of one check-row register-file tile. The equivalence check was inconclusive without a named reset and again with ``rst_n`` held for 8 cycles, where it used up its budget. The engine's netlist test does not compile, because ``tb_engine`` reads internal registers by name.
+top layout                                             The top has been synthesized whole but laid out only unit by unit.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``.
+netlist unit tests                                     The HARQ netlist runs only ``harq_r1``, because its reset and quiesce cases read the reorder buffer. The register file's netlist runs a register-map test rather than ``tb_regs``.
+engine stop bound proof                                Proved only with abstract engines (``cb_sched``). The real engine is checked by ``pud_engine_stop_chk`` in every simulation. A SymbiYosys run was not reached: the engine does not elaborate below 32 lanes, read_slang stops at a function variable of ``pud_ldpc_rem``, and Yosys's own reader had not prepared the 32-lane design after 10 minutes.
+random mix coverage of errors                          HARQ write error responses and descriptor read errors are not in the random job mix, because the model has no option for them. They are covered by ``regs_top_ulsch`` and the unit tests.
+front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
