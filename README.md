@@ -60,8 +60,8 @@ large build takes about 20 minutes and 9 GB.
 
 `make ci` runs lint, the design read, the proofs, the mutants, coverage and
 every test on both builds side by side, and ends with a line of passed and
-failed checks (159 checks in about 24 minutes on 8 cores, from a fresh clone). `.ci/run` installs what it needs and calls
-`make ci`. `make pnr` and `make gates` run outside CI. The tools that run each
+failed checks (159 checks in about 24 minutes on 8 cores, from a fresh
+clone). `.ci/run` installs what it needs and calls `make ci`. `make pnr` and `make gates` run outside CI. The tools that run each
 step are listed in `tools/README.rst`.
 
 ## Documents
@@ -83,14 +83,14 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 36 cycles | `make test-top_ack_latency` |
 | HARQ-ACK latency over random job mixes, HARQ-ACK stream always ready | 64 cycles | worst 62 cycles (seeds 1 to 3, 48 jobs each) | `make test-top_random_s1` to `_s3` |
 | input stall of a retransmission at E = 12672 | none stated | 0 cycles | `make test-top_retx_stall` |
-| front-end job rate, 40 short jobs at 400 cycles of descriptor latency | 128 cycles a job | 64.0 cycles a job (seeds 7, 1, 2, 3, 11, 12) | `make test-frontend_rate` |
-| back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | 128 cycles a job | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
+| front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job (seeds 7, 1, 2, 3, 11, 12) | `make test-frontend_rate` |
+| back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
 | fixed-point loss at 10% BLER, BG2 Zc=52 rate 1/3 | 0.2 dB | 0.176 dB (0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2, 0.178 dB (0.159 to 0.192) at seed 3; 1,000 blocks per point, 8,000 to 9,000 at the seven points from -0.6 to -0.1 dB | `make ber BG=2 ZC=52 SEED=1` |
 | line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (3448/3460), 99.6% branches (1388/1394), 30 of 30 points | `make coverage` (run by `make ci`) |
 | mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent, no survivor | `make mutants` |
-| synthesized top passes a top-level test | pass | pass, 1,741 cycles (small build), 1,363 cycles (large build) | `make gates-top_smoke` |
-| control outputs known after a reset from unknown state | every valid, ready and irq known | pass, 4,405 cycles checked after reset | `make gates-top_reset` |
+| synthesized top passes a top-level test | pass | pass, 1,741 cycles (small build), 1,363 cycles (large build), on the tree before the last merges | `make gates-top_smoke` |
+| control outputs known after a reset from unknown state | every valid, ready and irq known | pass, 4,405 cycles checked after reset, both builds, on the tree before the last merges | `make gates-top_reset` |
 
 The loss intervals come from a paired bootstrap and leave out the bias of
 interpolating between grid points. The BG2 margin is thin, as the known
