@@ -11,16 +11,9 @@ module pud_ldpc_rem (
     output wire [8:0] rem
 );
 
-  function [12:0] reduce;
-    input [12:0] x;
-    input [3:0] a;
-    input [3:0] m;
-    reg [12:0] step;
-    begin
-      step = {9'd0, a} << m;
-      reduce = (x >= step) ? x - step : x;
-    end
-  endfunction
+  // The subtractions are written out rather than called as a function,
+  // because a function shared by three processes reads as a variable driven
+  // from each of them in some front ends.
 
   // Stage 1
   reg [12:0] x1;
@@ -31,9 +24,9 @@ module pud_ldpc_rem (
 
   always @* begin
     x1 = {4'd0, v >> tz};
-    x1 = reduce(x1, odd, 4'd8);
-    x1 = reduce(x1, odd, 4'd7);
-    x1 = reduce(x1, odd, 4'd6);
+    if (x1 >= ({9'd0, odd} << 8)) x1 = x1 - ({9'd0, odd} << 8);
+    if (x1 >= ({9'd0, odd} << 7)) x1 = x1 - ({9'd0, odd} << 7);
+    if (x1 >= ({9'd0, odd} << 6)) x1 = x1 - ({9'd0, odd} << 6);
   end
 
   always @(posedge clk) begin
@@ -52,9 +45,9 @@ module pud_ldpc_rem (
 
   always @* begin
     x2 = x1_reg;
-    x2 = reduce(x2, odd1_reg, 4'd5);
-    x2 = reduce(x2, odd1_reg, 4'd4);
-    x2 = reduce(x2, odd1_reg, 4'd3);
+    if (x2 >= ({9'd0, odd1_reg} << 5)) x2 = x2 - ({9'd0, odd1_reg} << 5);
+    if (x2 >= ({9'd0, odd1_reg} << 4)) x2 = x2 - ({9'd0, odd1_reg} << 4);
+    if (x2 >= ({9'd0, odd1_reg} << 3)) x2 = x2 - ({9'd0, odd1_reg} << 3);
   end
 
   always @(posedge clk) begin
@@ -70,9 +63,9 @@ module pud_ldpc_rem (
 
   always @* begin
     x3 = x2_reg;
-    x3 = reduce(x3, odd2_reg, 4'd2);
-    x3 = reduce(x3, odd2_reg, 4'd1);
-    x3 = reduce(x3, odd2_reg, 4'd0);
+    if (x3 >= ({9'd0, odd2_reg} << 2)) x3 = x3 - ({9'd0, odd2_reg} << 2);
+    if (x3 >= ({9'd0, odd2_reg} << 1)) x3 = x3 - ({9'd0, odd2_reg} << 1);
+    if (x3 >= ({9'd0, odd2_reg} << 0)) x3 = x3 - ({9'd0, odd2_reg} << 0);
   end
 
   always @(posedge clk) begin

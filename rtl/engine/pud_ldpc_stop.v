@@ -148,12 +148,39 @@ module pud_ldpc_stop #(
     end
   endfunction
 
+  // Limit of the written column
+  // The select is decoded over the 22 entries, so a column index past them
+  // (a parity column, which is never kept) reads 0 rather than past the array.
+  reg [ZC_W-1:0] write_limit;
+  integer limit_index;
+
+  always @* begin
+    write_limit = {ZC_W{1'b0}};
+    for (limit_index = 0; limit_index < 22; limit_index = limit_index + 1) begin
+      if (app_write_col[4:0] == limit_index[4:0]) write_limit = hd_limit_reg[limit_index];
+    end
+  end
+
   always @(posedge clk) begin
     if (app_write && app_write_col < {2'd0, kb}) begin
       hard_reg[app_write_col*Z_LANES+:Z_LANES] <= (loading ? app_write_hard : s2_hard) &
-          lane_mask(hd_limit_reg[app_write_col[4:0]]);
+          lane_mask(write_limit);
     end
     if (hard_clear) hard_reg <= 0;
+  end
+
+  // Snapshot column for the CRC
+  // The count passes the last column by one when a run ends, so the select is
+  // decoded over the 22 columns and gives 0 there instead of a read past the
+  // snapshot. The CRC takes no column then.
+  reg [Z_LANES-1:0] crc_col_select;
+  integer snap_index;
+
+  always @* begin
+    crc_col_select = {Z_LANES{1'b0}};
+    for (snap_index = 0; snap_index < 22; snap_index = snap_index + 1) begin
+      if (crc_col_reg == snap_index[4:0]) crc_col_select = snap_reg[snap_index*Z_LANES+:Z_LANES];
+    end
   end
 
   always @(posedge clk) begin
@@ -175,7 +202,7 @@ module pud_ldpc_stop #(
       end
     end
     if (s3_iter_end_reg) snap_reg <= hard_reg;
-    crc_col_data <= snap_reg[crc_col_reg*Z_LANES+:Z_LANES];
+    crc_col_data <= crc_col_select;
   end
 
   pud_ldpc_crc #(
