@@ -14,3 +14,29 @@ bind pud_ldpc_engine pud_engine_stop_chk u_engine_stop_chk (
     .stat_valid (stat_valid),
     .stat_iters (stat_iters)
 );
+
+// Stop decision on every stop unit
+bind pud_ldpc_stop pud_ldpc_stop_chk u_stop_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .load_done     (load_done),
+    .kb            (kb),
+    .iter_limit    (iter_limit),
+    .es_syn        (es_syn),
+    .es_crc        (es_crc),
+    .window_opening(window_opening),
+    .r5_layer_done (r5_layer_done),
+    .r5_par        (r5_par),
+    .parity_fail   (parity_fail),
+    .s1_valid      (s1_valid),
+    .s1_flipped    (s1_flipped),
+    .s1_iter_end   (s1_iter_end),
+    .s1_iter       (s1_iter),
+    .close_valid   (close_valid),
+    .close_par     (close_par),
+    .crc_pass      (crc_pass),
+    .crc_busy      (crc_run_reg || crc_col_valid || u_crc.fold_valid_reg),
+    .stop          (stop),
+    .stop_code     (stop_code),
+    .stop_iters    (stop_iters)
+);

@@ -21,6 +21,7 @@
 ../checkers/pud_shift_chk.sv
 ../checkers/pud_engine_chk.sv
 ../checkers/pud_engine_stop_chk.sv
+../checkers/pud_ldpc_stop_chk.sv
 ../checkers/pud_engine_bind.sv
 ../checkers/pud_engine_stop_bind.sv
 tb_engine.sv
