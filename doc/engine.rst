@@ -373,3 +373,9 @@ the end of one layer's write order and the start of the next, once with the
 two writes a cycle apart and once two cycles apart, so that the forwarding
 into the re-read is exercised. It also starts each iteration with an idle
 slot.
+
+The stop decision is proved twice, on the stop unit alone for every iteration
+limit and on the whole engine at 32 lanes for small blocks, and a bound
+checker on the stop unit (``pud_ldpc_stop_chk``) asserts the same rules in
+every simulation. The verification chapter describes both under "Engine stop
+bound".

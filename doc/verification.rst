@@ -139,6 +139,12 @@ Proofs
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
      - unbounded (PDR)
+   * - ``engine_stop``
+     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63, with the read and write streams free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration ITER_LIMIT - 1, at every clean syndrome with ES_SYN and every passing CRC with ES_CRC, with the code and iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
+     - k-induction, unbounded (depth 4), 15 s
+   * - ``engine_bound``
+     - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
+     - bounded, 236 steps, every block decided by step 234 (asserted), 3 min
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
@@ -209,14 +215,50 @@ At the end of a run it prints the least slack seen against the bound. It was
 ``engine_large`` and 929 in ``top_smoke``. With the 58 cut to 30, ``engine``
 fails on block 5 (BG1, every row, three iterations).
 
-A bounded SymbiYosys run of the stop logic on the real engine was tried and
-not reached, so the bound on the real engine is checked in simulation only.
-The channel buffer places 256-bit lines and needs at least 32 lanes, so the
-engine does not elaborate at 8 or 16. At 32 lanes, read_slang stops at a
-function variable of ``pud_ldpc_rem`` that it takes as driven twice, and
-Yosys's own reader had not finished preparing the design after 10 minutes,
-before any solver step. A block of BG2 with four rows and one iteration needs
-about 230 steps, far beyond what the solver reaches on a design of this size.
+Two SymbiYosys runs prove the stop logic itself. ``engine_stop`` takes
+``pud_ldpc_stop`` alone at 2 lanes and drives its inputs from a harness that
+keeps the orders of the read and write streams and nothing more:
+
+* iteration j's syndrome window opens after iteration j - 1's and only once
+  iteration j - 2 has ended, and never with ITER_LIMIT iterations opened,
+* iterations end in order, each after its window opened, and the close of a
+  window comes one cycle before its iteration's end,
+* two iteration ends are at least Kb + 8 cycles apart (an iteration has at
+  least 36 edges),
+* a layer of iteration j - 2 never finishes in the cycle where window j opens,
+* the command fields hold from the load end to the stop, and the next load
+  ends at least 8 cycles after a stop.
+
+Layer parities, sign flips, the CRC result and all data are free. The
+harness keeps its own syndrome windows and decision points, and the proof
+closes by k-induction with invariants that tie the unit's counters and
+windows to them. ``pud_ldpc_stop_chk``, bound into every stop unit, asserts
+the same decision rules and every order above in each engine and top-level
+simulation. With the decision point moved one cycle early, the same harness
+fails at step 35.
+
+``engine_bound`` elaborates the whole engine at 32 lanes. The syndrome, the
+sign flips, the CRC result, the entry table's shifts and columns, and every
+memory of the data path are cut points, so the proof keeps the command queue,
+the channel buffer's control, the load, the active layer list, both
+sequencers, the row queues' levels and the write pipeline's control. One
+command and its line are sent at reset, and the graph, row count, iteration
+limit and early-stop enables are chosen freely. The 54 cycles are the engine
+chapter's budget counted from the load end: 5 cycles to the first read slot,
+at most 40 cycles of write tail after the last read slot, Kb + 8 cycles to the
+decision and one to ``stat_valid``. With the early stops off, BG1 at 4 rows
+and one iteration is the last to raise ``stat_valid``, at step 232 of the
+run, 140 cycles after its load end against a bound of 164, which is also the
+least slack (24 cycles) of the blocks covered. An assertion that the block
+has decided by step 234 keeps a change that slows the engine from passing
+unnoticed. With no idle allowance and a tail of 32 the run fails at step 155
+(BG2, 4 rows, one iteration, 79 cycles against 78). The ``wide`` task of the same file adds
+BG1 at 5 and 6 rows and BG2 with three iterations at 262 steps, where BG2
+at 6 rows and three iterations is the last, at step 257 (181 cycles, bound
+238). It passed in 6 minutes of solver time and is not part of
+``make formal``. Blocks with more rows or iterations need a depth that does
+not finish in CI, and they are checked by ``pud_engine_stop_chk`` in
+simulation only.
 
 Mutants
 -------

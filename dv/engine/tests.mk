@@ -48,19 +48,21 @@ formal-shift:
 	  status=$$?; grep "DONE" $(ENGINE_BUILD)/formal/sby.log; \
 	  [ $$status -eq 0 ] && [ $$(grep -c "DONE (PASS" $(ENGINE_BUILD)/formal/sby.log) -eq 2 ]
 
-# Stop decision of the stop unit, unbounded by k-induction, with a second run
-# whose decision delay is one cycle short, which must fail
-FORMAL_JOBS += engine_stop
+# Stop decision of the stop unit, unbounded by k-induction, and the whole
+# engine's stop bound at 32 lanes, bounded. Each has a second run with its
+# decision delay or its bound cut short, which must fail.
+FORMAL_JOBS += engine_stop engine_bound
 ENGINE_FORMAL_SBY_engine_stop := stop
+ENGINE_FORMAL_SBY_engine_bound := engine
 
-.PHONY: formal-engine_stop
-formal-engine_stop:
+.PHONY: formal-engine_stop formal-engine_bound
+formal-engine_stop formal-engine_bound:
 	@mkdir -p $(ENGINE_BUILD)/formal
 	@sby=$(ENGINE_FORMAL_SBY_$(@:formal-%=%)); fail=0; \
 	  for task in prove weak; do \
 	    sby -f -d $(abspath $(ENGINE_BUILD))/formal/$${sby}_$$task formal/engine/$$sby.sby $$task \
 	      > $(ENGINE_BUILD)/formal/$${sby}_$$task.log 2>&1; \
-	    grep -E "failed assertion|DONE" $(ENGINE_BUILD)/formal/$${sby}_$$task.log; \
+	    grep -E "failed assertion|asserted in frame|DONE" $(ENGINE_BUILD)/formal/$${sby}_$$task.log; \
 	  done; \
 	  grep -q "DONE (PASS, rc=0)" $(ENGINE_BUILD)/formal/$${sby}_prove.log || fail=1; \
 	  grep -q "DONE (FAIL, rc=0)" $(ENGINE_BUILD)/formal/$${sby}_weak.log || fail=1; \
