@@ -155,6 +155,15 @@ valid bit that is set by its first write and cleared when the line is
 sent, and a line whose valid bit is clear is read as zeros. The valid bit is
 also the touched flag.
 
+The forwarding matches and the valid-bit lookup are made in the read stage,
+against the operations then in the capture and the add stages, and registered,
+so the capture stage only selects among the forwarded words, the RAM word and
+zero. A valid bit set by the write in the read cycle is missed by that lookup,
+but the same write is forwarded, which takes precedence. The write line of
+the add stage is also registered as a group one-hot and a member one-hot of
+32 lines, and each valid bit is set from the AND of one bit of each, which
+keeps the 396-way decode off the line registers that the compares use.
+
 Two code-block buffers alternate. A block claims a free buffer when its first
 run is issued, and the buffer is handed to the readout when the block's last
 write is done. The readout sends one line per cycle through a four-entry

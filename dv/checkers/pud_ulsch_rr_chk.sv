@@ -50,7 +50,10 @@ module pud_ulsch_rr_chk #(
     input wire       forward_even_now,
     input wire       forward_even_last,
     input wire       forward_odd_now,
-    input wire       forward_odd_last
+    input wire       forward_odd_last,
+    input wire       capture_valid,
+    input wire       match_even_now,
+    input wire       match_odd_now
 );
 
   default clocking cb @(posedge clk);
@@ -127,6 +130,12 @@ module pud_ulsch_rr_chk #(
   assert property (idle |-> !m_cbl_valid)
   else $error("pud_ulsch_rr: idle with a line waiting");
 
+  // Matches made a stage early agree with the pipeline they forward from
+  a_forward_early :
+  assert property (capture_valid |-> forward_even_now == match_even_now &&
+                   forward_odd_now == match_odd_now)
+  else $error("pud_ulsch_rr: early forwarding match disagrees with the add stage");
+
   c_split_run :
   cover property (op_valid && second);
   c_straddle :
@@ -185,7 +194,12 @@ bind pud_ulsch_rr pud_ulsch_rr_chk #(
     .forward_even_now (u_cbuf.forward_even_now),
     .forward_even_last(u_cbuf.forward_even_last),
     .forward_odd_now  (u_cbuf.forward_odd_now),
-    .forward_odd_last (u_cbuf.forward_odd_last)
+    .forward_odd_last (u_cbuf.forward_odd_last),
+    .capture_valid    (u_cbuf.d2_valid_reg),
+    .match_even_now   (u_cbuf.write_even_en && u_cbuf.d3_buffer_reg == u_cbuf.d2_buffer_reg &&
+                       u_cbuf.d3_line_even_reg == u_cbuf.d2_line_even_reg),
+    .match_odd_now    (u_cbuf.write_odd_en && u_cbuf.d3_buffer_reg == u_cbuf.d2_buffer_reg &&
+                       u_cbuf.d3_line_odd_reg == u_cbuf.d2_line_odd_reg)
 );
 
 bind pud_ulsch_rr pud_stream_chk #(

@@ -3,7 +3,9 @@
 // Each of the two buffers is an even-line and an odd-line RAM with a valid
 // bit per line. A run is a read-modify-write of at most one line per bank
 // over four stages, with writes of the two previous cycles forwarded into
-// the capture stage. A finished buffer is read out one line per cycle.
+// the capture stage. The forwarding matches and the valid-bit lookup are
+// made at the operation stage and registered, so the capture stage only
+// selects. A finished buffer is read out one line per cycle.
 `include "pud_defs.vh"
 
 // The FIFO status outputs that we do not need are left open.
@@ -41,6 +43,9 @@ module pud_ulsch_rr_cbuf (
   localparam NLINES_W = `PUD_NLINES_W;
   localparam BANK_LINES = 396;
   localparam BANK_ADDR_W = 9;
+  localparam MEMBER_W = 5;
+  localparam MEMBERS = 2 ** MEMBER_W;
+  localparam GROUPS = (BANK_LINES + MEMBERS - 1) / MEMBERS;
   localparam OUT_DEPTH = 4;
   localparam OUT_W = LINE_W + 2;
   localparam REQ_W = 1 + NLINES_W;
@@ -96,6 +101,12 @@ module pud_ulsch_rr_cbuf (
   reg  [      LANES-1:0] d2_mask_even_reg;
   reg  [      LANES-1:0] d2_mask_odd_reg;
   reg  [     LINE_W-1:0] d2_rotated_reg;
+  reg                    d2_hit_even_now_reg;
+  reg                    d2_hit_even_last_reg;
+  reg                    d2_hit_odd_now_reg;
+  reg                    d2_hit_odd_last_reg;
+  reg                    d2_stored_even_reg;
+  reg                    d2_stored_odd_reg;
   reg                    d2_block_end_reg;
   reg  [   NLINES_W-1:0] d2_nlines_reg;
 
@@ -104,6 +115,10 @@ module pud_ulsch_rr_cbuf (
   reg                    d3_buffer_reg;
   reg  [   NLINES_W-1:0] d3_line_even_reg;
   reg  [   NLINES_W-1:0] d3_line_odd_reg;
+  reg  [     GROUPS-1:0] d3_group_even_reg;
+  reg  [     GROUPS-1:0] d3_group_odd_reg;
+  reg  [    MEMBERS-1:0] d3_member_even_reg;
+  reg  [    MEMBERS-1:0] d3_member_odd_reg;
   reg  [      LANES-1:0] d3_mask_even_reg;
   reg  [      LANES-1:0] d3_mask_odd_reg;
   reg  [     LINE_W-1:0] d3_rotated_reg;
@@ -113,13 +128,7 @@ module pud_ulsch_rr_cbuf (
   reg  [   NLINES_W-1:0] d3_nlines_reg;
 
   // Previous cycle's writes
-  reg                    last_even_valid_reg;
-  reg                    last_even_buffer_reg;
-  reg  [   NLINES_W-1:0] last_even_line_reg;
   reg  [     LINE_W-1:0] last_even_data_reg;
-  reg                    last_odd_valid_reg;
-  reg                    last_odd_buffer_reg;
-  reg  [   NLINES_W-1:0] last_odd_line_reg;
   reg  [     LINE_W-1:0] last_odd_data_reg;
 
   reg  [ BANK_LINES-1:0] line_valid_reg                                   [0:3];
@@ -149,31 +158,51 @@ module pud_ulsch_rr_cbuf (
   wire write_even_en = d3_valid_reg && (|d3_mask_even_reg);
   wire write_odd_en = d3_valid_reg && (|d3_mask_odd_reg);
 
-  // Forwarding into the capture stage
-  wire forward_even_now = write_even_en && (d3_buffer_reg == d2_buffer_reg) &&
-      (d3_line_even_reg == d2_line_even_reg);
-  wire forward_even_last = last_even_valid_reg && (last_even_buffer_reg == d2_buffer_reg) &&
-      (last_even_line_reg == d2_line_even_reg);
-  wire forward_odd_now = write_odd_en && (d3_buffer_reg == d2_buffer_reg) &&
-      (d3_line_odd_reg == d2_line_odd_reg);
-  wire forward_odd_last = last_odd_valid_reg && (last_odd_buffer_reg == d2_buffer_reg) &&
-      (last_odd_line_reg == d2_line_odd_reg);
+  // Valid bits to set. The write lines are predecoded into a group and a
+  // member one-hot a stage early, so the line registers do not drive a
+  // 396-way decoder besides the forwarding compares.
+  wire [BANK_LINES-1:0] set_even;
+  wire [BANK_LINES-1:0] set_odd;
+  generate
+    for (g = 0; g < BANK_LINES; g = g + 1) begin : g_set
+      assign set_even[g] = d3_group_even_reg[g/MEMBERS] && d3_member_even_reg[g%MEMBERS];
+      assign set_odd[g]  = d3_group_odd_reg[g/MEMBERS] && d3_member_odd_reg[g%MEMBERS];
+    end
+  endgenerate
+
+  // Forwarding matches, one stage ahead
+  wire hit_even_now = d2_valid_reg && (|d2_mask_even_reg) && (d2_buffer_reg == op_buffer) &&
+      (d2_line_even_reg == line_even);
+  wire hit_even_last = write_even_en && (d3_buffer_reg == op_buffer) &&
+      (d3_line_even_reg == line_even);
+  wire hit_odd_now = d2_valid_reg && (|d2_mask_odd_reg) && (d2_buffer_reg == op_buffer) &&
+      (d2_line_odd_reg == line_odd);
+  wire hit_odd_last = write_odd_en && (d3_buffer_reg == op_buffer) && (d3_line_odd_reg == line_odd);
 
   // Valid bits padded to the index range, the pad reads as untouched
   wire [2**BANK_ADDR_W-1:0] valid_even = {
-    {(2 ** BANK_ADDR_W - BANK_LINES) {1'b0}}, line_valid_reg[{d2_buffer_reg, 1'b0}]
+    {(2 ** BANK_ADDR_W - BANK_LINES) {1'b0}}, line_valid_reg[{op_buffer, 1'b0}]
   };
   wire [2**BANK_ADDR_W-1:0] valid_odd = {
-    {(2 ** BANK_ADDR_W - BANK_LINES) {1'b0}}, line_valid_reg[{d2_buffer_reg, 1'b1}]
+    {(2 ** BANK_ADDR_W - BANK_LINES) {1'b0}}, line_valid_reg[{op_buffer, 1'b1}]
   };
-  wire stored_even = valid_even[d2_line_even_reg[NLINES_W-1:1]];
-  wire stored_odd = valid_odd[d2_line_odd_reg[NLINES_W-1:1]];
+
+  // A valid bit set by the write in this cycle is missed here, but that
+  // write is the one forwarded as last, which takes precedence.
+  wire stored_even = valid_even[line_even[NLINES_W-1:1]];
+  wire stored_odd = valid_odd[line_odd[NLINES_W-1:1]];
+
+  // Forwarding into the capture stage
+  wire forward_even_now = d2_hit_even_now_reg;
+  wire forward_even_last = d2_hit_even_last_reg;
+  wire forward_odd_now = d2_hit_odd_now_reg;
+  wire forward_odd_last = d2_hit_odd_last_reg;
   wire [LINE_W-1:0] base_even = forward_even_now ? write_even :
       forward_even_last ? last_even_data_reg :
-      stored_even ? ram_rd_data[{d2_buffer_reg, 1'b0}] : {LINE_W{1'b0}};
+      d2_stored_even_reg ? ram_rd_data[{d2_buffer_reg, 1'b0}] : {LINE_W{1'b0}};
   wire [LINE_W-1:0] base_odd = forward_odd_now ? write_odd :
       forward_odd_last ? last_odd_data_reg :
-      stored_odd ? ram_rd_data[{d2_buffer_reg, 1'b1}] : {LINE_W{1'b0}};
+      d2_stored_odd_reg ? ram_rd_data[{d2_buffer_reg, 1'b1}] : {LINE_W{1'b0}};
 
   // Readout
   wire request_valid;
@@ -255,10 +284,14 @@ module pud_ulsch_rr_cbuf (
   always @(posedge clk) begin
     if (!rst_n) begin
       d2_valid_reg <= 1'b0;
+      d2_hit_even_now_reg <= 1'b0;
+      d2_hit_even_last_reg <= 1'b0;
+      d2_hit_odd_now_reg <= 1'b0;
+      d2_hit_odd_last_reg <= 1'b0;
+      d2_stored_even_reg <= 1'b0;
+      d2_stored_odd_reg <= 1'b0;
       d3_valid_reg <= 1'b0;
       d3_block_end_reg <= 1'b0;
-      last_even_valid_reg <= 1'b0;
-      last_odd_valid_reg <= 1'b0;
       for (bank = 0; bank < 4; bank = bank + 1) line_valid_reg[bank] <= {BANK_LINES{1'b0}};
       read_active_reg <= 1'b0;
       read_buffer_reg <= 1'b0;
@@ -272,16 +305,20 @@ module pud_ulsch_rr_cbuf (
       free_buffer_reg <= 1'b0;
     end else begin
       d2_valid_reg <= op_valid;
+      d2_hit_even_now_reg <= hit_even_now;
+      d2_hit_even_last_reg <= hit_even_last;
+      d2_hit_odd_now_reg <= hit_odd_now;
+      d2_hit_odd_last_reg <= hit_odd_last;
+      d2_stored_even_reg <= stored_even;
+      d2_stored_odd_reg <= stored_odd;
       d3_valid_reg <= d2_valid_reg;
       d3_block_end_reg <= d2_valid_reg && d2_block_end_reg;
-      last_even_valid_reg <= write_even_en;
-      last_odd_valid_reg <= write_odd_en;
 
       // Valid bits set on write and cleared on readout
       if (write_even_en)
-        line_valid_reg[{d3_buffer_reg, 1'b0}][d3_line_even_reg[NLINES_W-1:1]] <= 1'b1;
+        line_valid_reg[{d3_buffer_reg, 1'b0}] <= line_valid_reg[{d3_buffer_reg, 1'b0}] | set_even;
       if (write_odd_en)
-        line_valid_reg[{d3_buffer_reg, 1'b1}][d3_line_odd_reg[NLINES_W-1:1]] <= 1'b1;
+        line_valid_reg[{d3_buffer_reg, 1'b1}] <= line_valid_reg[{d3_buffer_reg, 1'b1}] | set_odd;
       if (read_issue) begin
         line_valid_reg[{read_buffer_reg, read_line_reg[0]}][read_line_reg[NLINES_W-1:1]] <= 1'b0;
       end
@@ -322,17 +359,17 @@ module pud_ulsch_rr_cbuf (
     d3_buffer_reg <= d2_buffer_reg;
     d3_line_even_reg <= d2_line_even_reg;
     d3_line_odd_reg <= d2_line_odd_reg;
+    d3_group_even_reg <= {{(GROUPS - 1) {1'b0}}, 1'b1} << d2_line_even_reg[NLINES_W-1:MEMBER_W+1];
+    d3_group_odd_reg <= {{(GROUPS - 1) {1'b0}}, 1'b1} << d2_line_odd_reg[NLINES_W-1:MEMBER_W+1];
+    d3_member_even_reg <= {{(MEMBERS - 1) {1'b0}}, 1'b1} << d2_line_even_reg[MEMBER_W:1];
+    d3_member_odd_reg <= {{(MEMBERS - 1) {1'b0}}, 1'b1} << d2_line_odd_reg[MEMBER_W:1];
     d3_mask_even_reg <= d2_mask_even_reg;
     d3_mask_odd_reg <= d2_mask_odd_reg;
     d3_rotated_reg <= d2_rotated_reg;
     d3_base_even_reg <= base_even;
     d3_base_odd_reg <= base_odd;
     d3_nlines_reg <= d2_nlines_reg;
-    last_even_buffer_reg <= d3_buffer_reg;
-    last_even_line_reg <= d3_line_even_reg;
     last_even_data_reg <= write_even;
-    last_odd_buffer_reg <= d3_buffer_reg;
-    last_odd_line_reg <= d3_line_odd_reg;
     last_odd_data_reg <= write_odd;
   end
 
