@@ -302,7 +302,17 @@ chain. Its dividend is the plan's UL-SCH RE sum, which equals G / (NL QM)
 for every job that passes the plan totals check. The three UCI units start
 once the header is loaded and finish within 15 cycles. From the pop to its
 records, a job without UL-SCH or a rejected one takes 24 cycles, a one-block
-job 43 (rv 0) or 52 (rv above 0), and a segmented job up to 80.
+job 44 (rv 0) or 53 (rv above 0), and a segmented job up to 81.
+
+Every step is kept to about one add, compare or small product, so no path
+chains them. When NCB is known we register the product m Ncb for the k0
+division and the per-job terms FS + F, ``Ncb - 1 + 2 Zc``, ``2 Zc - 1`` and
+``F + 2 Zc - 1``. NF_LEN and K0NF then take one compare against FS, one
+against FS + F and one subtract side by side. The last-column dividends take
+two cycles, the sums ``K0NF + E0`` and ``K0NF + E1`` in the first, and the
+compare against NF_LEN and FS with the matching add in the second. In the
+UCI units the ``16 K < 9 E_UCI`` half of the n1 rule is registered together
+with the logarithms.
 
 Records
 -------

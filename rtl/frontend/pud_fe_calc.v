@@ -73,10 +73,11 @@ module pud_fe_calc (
   localparam [4:0] ST_K0_WAIT = 5'd15;
   localparam [4:0] ST_K0NF = 5'd16;
   localparam [4:0] ST_ROWS_START = 5'd17;
-  localparam [4:0] ST_ROWS_WAIT = 5'd18;
-  localparam [4:0] ST_ADDR = 5'd19;
-  localparam [4:0] ST_UCI_WAIT = 5'd20;
-  localparam [4:0] ST_PUSH = 5'd21;
+  localparam [4:0] ST_ROWS_ISSUE = 5'd18;
+  localparam [4:0] ST_ROWS_WAIT = 5'd19;
+  localparam [4:0] ST_ADDR = 5'd20;
+  localparam [4:0] ST_UCI_WAIT = 5'd21;
+  localparam [4:0] ST_PUSH = 5'd22;
 
   localparam DIVIDEND_W = 22;
   localparam DIVISOR_W = 16;
@@ -182,6 +183,13 @@ module pud_fe_calc (
   reg  [   `PUD_K_W-1:0] f_reg;
   reg  [ `PUD_NCB_W-1:0] ncb_reg;
   reg  [ `PUD_NCB_W-1:0] fs_reg;
+  reg  [ `PUD_NCB_W-1:0] fend_reg;
+  reg  [           20:0] k0_scaled_reg;
+  reg  [           15:0] ncb_end_reg;
+  reg  [           15:0] pad_low_reg;
+  reg  [           15:0] pad_high_reg;
+  reg  [           21:0] reach_sum0_reg;
+  reg  [           21:0] reach_sum1_reg;
   reg  [ `PUD_NCB_W-1:0] nf_len_reg;
   reg  [   `PUD_E_W-1:0] e0_reg;
   reg  [   `PUD_E_W-1:0] e1_reg;
@@ -359,37 +367,35 @@ module pud_fe_calc (
   wire [15:0] n_full = {9'd0, columns_total} * {7'd0, zc_reg};
   wire [15:0] two_zc = {6'd0, zc_reg, 1'b0};
 
-  // Filler bits below a circular-buffer position
-  function [`PUD_NCB_W-1:0] fillers_below;
+  // A circular-buffer position with the filler bits below it removed. Three
+  // compares and a subtract run side by side instead of one chain, with the
+  // filler end (fs + F) registered beforehand.
+  function [`PUD_NCB_W-1:0] without_fillers;
     input [`PUD_NCB_W-1:0] position;
     input [`PUD_NCB_W-1:0] filler_start;
+    input [`PUD_NCB_W-1:0] filler_end;
     input [`PUD_K_W-1:0] filler_count;
-    reg [`PUD_NCB_W-1:0] past;
     begin
-      past = (position > filler_start) ? position - filler_start : {`PUD_NCB_W{1'b0}};
-      fillers_below = (past > {1'b0, filler_count}) ? {1'b0, filler_count} : past;
+      if (position <= filler_start) without_fillers = position;
+      else if (position > filler_end) without_fillers = position - {1'b0, filler_count};
+      else without_fillers = filler_start;
     end
   endfunction
 
-  // Highest position a transmission of e values reaches, plus 2 Zc
+  // Highest position a transmission reaches, plus 2 Zc, from the sum k0nf + e.
+  // The three outcomes use per-job terms registered earlier (ncb - 1 + 2 Zc,
+  // 2 Zc - 1 and F + 2 Zc - 1), so each is one compare or one add deep.
   function [21:0] reach_end;
-    input [`PUD_E_W-1:0] e;
-    input [`PUD_NCB_W-1:0] k0nf;
+    input [21:0] sum;
     input [`PUD_NCB_W-1:0] nf_len;
-    input [`PUD_NCB_W-1:0] ncb;
     input [`PUD_NCB_W-1:0] filler_start;
-    input [`PUD_K_W-1:0] filler_count;
-    input [15:0] punctured;
-    reg [21:0] last;
+    input [15:0] ncb_end;
+    input [15:0] pad_low;
+    input [15:0] pad_high;
     begin
-      last = {7'd0, k0nf} + {1'b0, e} - 22'd1;
-      if ({7'd0, k0nf} + {1'b0, e} > {7'd0, nf_len}) begin
-        reach_end = {7'd0, ncb} - 22'd1 + {6'd0, punctured};
-      end else if (last < {7'd0, filler_start}) begin
-        reach_end = last + {6'd0, punctured};
-      end else begin
-        reach_end = last + {8'd0, filler_count} + {6'd0, punctured};
-      end
+      if (sum > {7'd0, nf_len}) reach_end = {6'd0, ncb_end};
+      else if (sum <= {7'd0, filler_start}) reach_end = sum + {6'd0, pad_low};
+      else reach_end = sum + {6'd0, pad_high};
     end
   endfunction
 
@@ -481,7 +487,8 @@ module pud_fe_calc (
         ST_K0: state_reg <= ST_K0_WAIT;
         ST_K0_WAIT: if (div_done) state_reg <= ST_K0NF;
         ST_K0NF: state_reg <= ST_ROWS_START;
-        ST_ROWS_START: if (split_seen_reg) state_reg <= ST_ROWS_WAIT;
+        ST_ROWS_START: if (split_seen_reg) state_reg <= ST_ROWS_ISSUE;
+        ST_ROWS_ISSUE: state_reg <= ST_ROWS_WAIT;
         ST_ROWS_WAIT: if (div_done) state_reg <= ST_ADDR;
         ST_ADDR: state_reg <= ST_UCI_WAIT;
         ST_UCI_WAIT: begin
@@ -523,14 +530,15 @@ module pud_fe_calc (
       ST_K0: begin
         div_start    = 1'b1;
         div_steps    = STEPS_K0;
-        div_dividend = {1'b0, {15'd0, rv_m} * {6'd0, ncb_reg}};
+        div_dividend = {1'b0, k0_scaled_reg};
         div_divisor  = n_full;
       end
-      ST_ROWS_START: begin
-        div_start    = split_seen_reg;
-        div_steps    = STEPS_COLUMN;
-        div_dividend = reach_end(e0_reg, k0nf_reg, nf_len_reg, ncb_reg, fs_reg, f_reg, two_zc);
-        div_divisor  = {7'd0, zc_reg};
+      ST_ROWS_ISSUE: begin
+        div_start = 1'b1;
+        div_steps = STEPS_COLUMN;
+        div_dividend =
+            reach_end(reach_sum0_reg, nf_len_reg, fs_reg, ncb_end_reg, pad_low_reg, pad_high_reg);
+        div_divisor = {7'd0, zc_reg};
       end
       default: ;
     endcase
@@ -548,11 +556,12 @@ module pud_fe_calc (
         split_dividend = {6'd0, ulsch_res_reg};
         split_divisor  = {8'd0, c_reg[7:0]};
       end
-      ST_ROWS_START: begin
-        split_start    = split_seen_reg;
-        split_steps    = STEPS_COLUMN;
-        split_dividend = reach_end(e1_reg, k0nf_reg, nf_len_reg, ncb_reg, fs_reg, f_reg, two_zc);
-        split_divisor  = {7'd0, zc_reg};
+      ST_ROWS_ISSUE: begin
+        split_start = 1'b1;
+        split_steps = STEPS_COLUMN;
+        split_dividend =
+            reach_end(reach_sum1_reg, nf_len_reg, fs_reg, ncb_end_reg, pad_low_reg, pad_high_reg);
+        split_divisor = {7'd0, zc_reg};
       end
       default: ;
     endcase
@@ -576,14 +585,23 @@ module pud_fe_calc (
         ncb_reg <= ((d_nref != {`PUD_NCB_W{1'b0}}) && ({1'b0, d_nref} < n_full)) ? d_nref :
                    n_full[`PUD_NCB_W-1:0];
         fs_reg <= {1'b0, kp_reg} - two_zc[`PUD_NCB_W-1:0];
+        fend_reg <= {1'b0, k_full} - two_zc[`PUD_NCB_W-1:0];
         f_reg <= k_full - kp_reg;
       end
       ST_NFLEN: begin
-        nf_len_reg <= ncb_reg - fillers_below(ncb_reg, fs_reg, f_reg);
-        k0_reg     <= {`PUD_NCB_W{1'b0}};
+        nf_len_reg    <= without_fillers(ncb_reg, fs_reg, fend_reg, f_reg);
+        k0_reg        <= {`PUD_NCB_W{1'b0}};
+        k0_scaled_reg <= {15'd0, rv_m} * {6'd0, ncb_reg};
+        ncb_end_reg   <= {1'b0, ncb_reg} + two_zc - 16'd1;
+        pad_low_reg   <= two_zc - 16'd1;
+        pad_high_reg  <= {2'd0, f_reg} + two_zc - 16'd1;
       end
       ST_K0_WAIT:   if (div_done) k0_reg <= k0_now;
-      ST_K0NF:      k0nf_reg <= k0_reg - fillers_below(k0_reg, fs_reg, f_reg);
+      ST_K0NF:      k0nf_reg <= without_fillers(k0_reg, fs_reg, fend_reg, f_reg);
+      ST_ROWS_START: begin
+        reach_sum0_reg <= {7'd0, k0nf_reg} + {1'b0, e0_reg};
+        reach_sum1_reg <= {7'd0, k0nf_reg} + {1'b0, e1_reg};
+      end
       ST_ROWS_WAIT: begin
         if (div_done) begin
           rows0_reg <= d_combine ? rows_max : (e0_reg == {`PUD_E_W{1'b0}}) ? ROWS_MIN : row_count(

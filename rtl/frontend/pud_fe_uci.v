@@ -37,6 +37,7 @@ module pud_fe_uci (
   reg [         4:0] e_log2_reg;
   reg [         4:0] k_log2_reg;
   reg [         3:0] n_reg;
+  reg                k_short_reg;
   reg [         1:0] rm_type_reg;
   reg [         7:0] tri_reg;
   reg [         2:0] tri_bit_reg;
@@ -59,10 +60,12 @@ module pud_fe_uci (
   wire [3:0] crc_bits = (obits_reg >= 11'd20) ? 4'd11 : 4'd6;
   wire split = (obits_reg >= 11'd1013) || (obits_reg >= 11'd360 && g_reg >= 21'd1088);
 
-  // Rule of 5.3.1.2 for n1, with 2^(e-1) scaled to avoid fractions
-  wire [24:0] half_power = 25'd1 << (e_log2_reg - 5'd1);
-  wire                short_len = ({1'b0, e_reg, 3'd0} <= half_power * 25'd9) &&
-      ({9'd0, k_reg, 4'd0} < e_reg * 25'd9);
+  // Rule of 5.3.1.2 for n1, with 2^(e-1) scaled to avoid fractions. The
+  // K / E part is registered a state early, and 9 x 2^(e-1) is formed as
+  // two shifts, because its bits never overlap.
+  wire [4:0] half_log2 = e_log2_reg - 5'd1;
+  wire [24:0] nine_half_power = (25'd8 << half_log2) | (25'd1 << half_log2);
+  wire short_len = ({1'b0, e_reg, 3'd0} <= nine_half_power) && k_short_reg;
   wire [4:0] n1 = short_len ? e_log2_reg - 5'd1 : e_log2_reg;
   wire [4:0] n2 = k_log2_reg + 5'd3;
   wire [4:0] n_min12 = (n1 < n2) ? n1 : n2;
@@ -102,8 +105,9 @@ module pud_fe_uci (
         e_reg <= split ? {1'b0, g_reg[`PUD_E_W-1:1]} : g_reg;
       end
       ST_LOG: begin
-        e_log2_reg <= ceil_log2(e_reg);
-        k_log2_reg <= ceil_log2({9'd0, k_reg});
+        e_log2_reg  <= ceil_log2(e_reg);
+        k_log2_reg  <= ceil_log2({9'd0, k_reg});
+        k_short_reg <= {9'd0, k_reg, 4'd0} < e_reg * 25'd9;
       end
       ST_LENGTH: begin
         n_reg       <= n_final;
