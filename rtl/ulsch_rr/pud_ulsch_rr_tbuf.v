@@ -100,6 +100,15 @@ module pud_ulsch_rr_tbuf #(
   wire last_block = block_reg == c_reg - 1'b1;
   wire [4:0] nsym_last = esel_reg ? nlast1_reg : nlast0_reg;
 
+  // Remainder after a piece that does not end the block. Such a piece takes
+  // every available LLR, at most 16, so we subtract on the low five bits and
+  // only pick the high part or its decrement, which keeps the 21-bit borrow
+  // chain off the path from the group count.
+  wire [5:0] rem_low_after = {1'b0, rem_reg[4:0]} - available[5:0];
+  wire [`PUD_E_W-6:0] rem_high = rem_reg[`PUD_E_W-1:5];
+  wire [`PUD_E_W-6:0] rem_high_less = rem_high - 1'b1;
+  wire [`PUD_E_W-1:0] rem_after = {rem_low_after[5] ? rem_high_less : rem_high, rem_low_after[4:0]};
+
   // Ready depends on registers and the group count only. Near the end of a
   // half we ask for the next half as well, whether or not this piece spills.
   wire near_end = (offset_reg + 8'd16) > half_size;
@@ -252,7 +261,7 @@ module pud_ulsch_rr_tbuf #(
       end
 
       if (fire) begin
-        rem_reg <= rem_reg - {{(`PUD_E_W - 8) {1'b0}}, take};
+        rem_reg <= rem_after;
 
         // Block end
         if (end_block) begin
