@@ -16,10 +16,12 @@ module pud_fifo #(
 );
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam ENTRIES = 1 << PTR_W;
   localparam [PTR_W-1:0] PTR_LAST = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [LEVEL_W-1:0] LEVEL_FULL = DEPTH[LEVEL_W-1:0];
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
+  wire [WIDTH-1:0] read_word[0:ENTRIES-1];
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [LEVEL_W-1:0] level_reg;
@@ -29,15 +31,41 @@ module pud_fifo #(
 
   assign s_ready = rst_n && (level_reg != LEVEL_FULL);
   assign m_valid = rst_n && (level_reg != 0);
-  assign m_data = mem[rd_ptr_reg];
+  assign m_data = read_word[rd_ptr_reg];
   assign level = level_reg;
 
+  // A pointer past the last entry, which only a power-up without reset gives,
+  // wraps on its next step like the last one
   function [PTR_W-1:0] ptr_inc;
     input [PTR_W-1:0] ptr;
     begin
-      ptr_inc = (ptr == PTR_LAST) ? {PTR_W{1'b0}} : ptr + 1'b1;
+      ptr_inc = (ptr >= PTR_LAST) ? {PTR_W{1'b0}} : ptr + 1'b1;
     end
   endfunction
+
+  // Entry that a read index names; one past the end drops the select bits of
+  // the missing half at each level of the mux tree
+  function integer fold_index;
+    input integer index;
+    integer bit_pos;
+    begin
+      fold_index = 0;
+      for (bit_pos = PTR_W - 1; bit_pos >= 0; bit_pos = bit_pos - 1) begin
+        if (index[bit_pos] && (fold_index + (1 << bit_pos) < DEPTH)) begin
+          fold_index = fold_index + (1 << bit_pos);
+        end
+      end
+    end
+  endfunction
+
+  // Read mux padded to a power of two, so every pointer value reads a real
+  // entry at no more mux than the plain read
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_read
+      assign read_word[entry] = mem[fold_index(entry)];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (push) mem[wr_ptr_reg] <= s_data;

@@ -31,14 +31,39 @@ module pud_ram_1r1w #(
   localparam PAD_W = COLS * TILE_WIDTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
+  // Entry that a read index names when the entries are not a power of two.
+  // An index past the end drops the select bits of the missing half at each
+  // level of the mux tree, so every index reads a real entry and the padded
+  // mux is no larger than a plain read.
+  function integer fold_index;
+    input integer index;
+    input integer index_w;
+    input integer entries;
+    integer bit_pos;
+    begin
+      fold_index = 0;
+      for (bit_pos = index_w - 1; bit_pos >= 0; bit_pos = bit_pos - 1) begin
+        if (index[bit_pos] && (fold_index + (1 << bit_pos) < entries)) begin
+          fold_index = fold_index + (1 << bit_pos);
+        end
+      end
+    end
+  endfunction
+
   generate
     if (!USE_MACRO) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
+      wire [WIDTH-1:0] read_word[0:(1<<ADDR_W)-1];
+
+      genvar word;
+      for (word = 0; word < (1 << ADDR_W); word = word + 1) begin : g_read
+        assign read_word[word] = mem[fold_index(word, ADDR_W, DEPTH)];
+      end
 
       always @(posedge clk) begin
         if (wr_en) mem[wr_addr] <= wr_data;
-        if (rd_en) rd_data_reg <= mem[rd_addr];
+        if (rd_en) rd_data_reg <= read_word[rd_addr];
       end
 
       assign rd_data = rd_data_reg;
@@ -47,25 +72,36 @@ module pud_ram_1r1w #(
       wire [PAD_W-1:0] row_data[0:ROWS-1];
       wire [ROW_W-1:0] wr_row;
       wire [ROW_W-1:0] rd_row;
-      reg  [ROW_W-1:0] rd_row_reg;
       wire [TILE_ADDR_W-1:0] wr_tile_addr;
       wire [TILE_ADDR_W-1:0] rd_tile_addr;
 
-      // Tile select
+      // Tile select; the row of the last read picks the output, and with one
+      // row there is nothing to pick
       if (ROWS > 1) begin : g_rows
+        reg [ROW_W-1:0] rd_row_reg;
+        wire [PAD_W-1:0] row_word[0:(1<<ROW_W)-1];
+
         assign wr_row = wr_addr[ADDR_W-1:TILE_ADDR_W];
         assign rd_row = rd_addr[ADDR_W-1:TILE_ADDR_W];
         assign wr_tile_addr = wr_addr[TILE_ADDR_W-1:0];
         assign rd_tile_addr = rd_addr[TILE_ADDR_W-1:0];
+
+        always @(posedge clk) begin
+          if (rd_en) rd_row_reg <= rd_row;
+        end
+
+        genvar pick;
+        for (pick = 0; pick < (1 << ROW_W); pick = pick + 1) begin : g_pick
+          assign row_word[pick] = row_data[fold_index(pick, ROW_W, ROWS)];
+        end
+
+        assign rd_data = row_word[rd_row_reg][WIDTH-1:0];
       end else begin : g_one_row
         assign wr_row = {ROW_W{1'b0}};
         assign rd_row = {ROW_W{1'b0}};
         assign wr_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
         assign rd_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
-      end
-
-      always @(posedge clk) begin
-        if (rd_en) rd_row_reg <= rd_row;
+        assign rd_data = row_data[0][WIDTH-1:0];
       end
 
       genvar row;
@@ -111,8 +147,6 @@ module pud_ram_1r1w #(
           end
         end
       end
-
-      assign rd_data = row_data[rd_row_reg][WIDTH-1:0];
     end
   endgenerate
 
