@@ -250,12 +250,14 @@ A unit passes when all of the following hold:
   in any state,
 * a testbench passes on the routed netlist from unknown values, with the cell
   models and a bound checker from ``dv/gates/`` that asserts every control
-  output is known once reset ends. This is the unit's own testbench, except
-  for ``pud_regs``, whose testbench reads internal registers. Its netlist runs
-  ``dv/gates/tb_regs_gates.sv`` instead, which checks reset values, masks and
-  write rules against the register map. The HARQ testbench runs only the
-  ``harq_r1`` case on a netlist, because its reset and quiesce cases look at
-  the reorder buffer's outstanding flag.
+  output is known once reset ends. This is the unit's own testbench, built
+  with ``PUD_NETLIST`` defined, which leaves out the few checks that need
+  internal state. In ``tb_regs`` these are the bound checker's stale-event
+  switch and the saturation of a counter preset near its top, and in
+  ``tb_harq`` the count of write commands that ``harq_write_wait`` makes. The
+  HARQ netlist runs ``harq_r1`` and every reset and quiesce case, where the
+  testbench takes the read bursts still open at the AXI port in place of the
+  reorder buffer's outstanding flag.
 
 Memory macros are placed in rows along the bottom and the top of the core, and
 M5 is blocked over the pin edge of each macro so that the router reaches the
@@ -270,9 +272,11 @@ cell count of ``pud_cb_sched`` and ``pud_harq``.
 A read past the end of a vector is a case the equivalence check cannot close.
 It is x in simulation and a free choice in synthesis, so if any state reaches
 it, even one that only a power-up without reset gives, the netlist and the RTL
-differ. Synthesis warns of every such read. The RAM wrapper still has one:
-with a single row of macros, its one-bit row register can name a second row
-that does not exist until the first read loads it.
+differ. Synthesis warns of every such read, and the FIFO and RAM wrappers
+give it none. A FIFO pointer past the last entry wraps on its next step, a
+read of an array whose entries are not a power of two goes through a mux
+padded with copies of real entries, and a RAM with one row of macros has no
+row register at all.
 
 .. list-table::
    :header-rows: 1

@@ -46,10 +46,12 @@ module tb_harq;
   logic [LINE_W-1:0] wdata, rdata;
   logic [LINE_W/8-1:0] wstrb;
 
-  // The reorder buffer's outstanding flag exists only in RTL, so a netlist run
-  // takes the modes that do not look at it
+  // Reads outstanding. The RTL run takes the reorder buffer's own flag. A
+  // netlist has none, so there the bursts still open at the AR and R
+  // channels stand in for it.
+  logic port_reads_open;
 `ifdef PUD_NETLIST
-  wire rob_outstanding = 1'b0;
+  wire rob_outstanding = port_reads_open;
 `else
   wire rob_outstanding = u_dut.u_rob.outstanding;
 `endif
@@ -267,7 +269,9 @@ module tb_harq;
     end
   endtask
 
-  // Block record driver
+  // Block record driver. The test sequence writes the enables with
+  // nonblocking assignments, so the unit and the drivers see a change at the
+  // same clock edge, in RTL and in a netlist alike.
   int blk_index;
   bit blk_show;
   bit blk_enable;
@@ -436,13 +440,38 @@ module tb_harq;
     end
   end
 
-  // Write commands that wait with the line queue and completions empty
+  // Read bursts open at the port, by ID, from AR acceptance to the last R
+  // beat; the memory model drops its bursts in its own reset, and a stray R
+  // beat finds no burst open
+  int bursts_open[1<<ID_W];
+
+  always @(posedge clk) begin
+    if (!mem_rst_n) begin
+      foreach (bursts_open[id]) bursts_open[id] <= 0;
+    end else begin
+      foreach (bursts_open[id]) begin
+        automatic bit opened = arvalid && arready && arid == id;
+        automatic bit closed = rvalid && rready && rlast && rid == id && bursts_open[id] > 0;
+        bursts_open[id] <= bursts_open[id] + int'(opened) - int'(closed);
+      end
+    end
+  end
+
+  always_comb begin
+    port_reads_open = 1'b0;
+    foreach (bursts_open[id]) if (bursts_open[id] != 0) port_reads_open = 1'b1;
+  end
+
+  // Write commands that wait with the line queue and completions empty; the
+  // queue state is internal, so a netlist does not count them
   int command_waits;
 
+`ifndef PUD_NETLIST
   always @(posedge clk) begin
     if (rst_n && u_dut.u_wr.cmd_valid && !u_dut.u_wr.wq_valid && !u_dut.u_wr.comp_valid)
       command_waits <= command_waits + 1;
   end
+`endif
 
   task automatic reset_dut(bit with_memory);
     rst_n <= 1'b0;
@@ -504,7 +533,7 @@ module tb_harq;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
 `ifdef PUD_NETLIST
-    if (mode != "normal" && mode != "perf") $fatal(1, "mode %s needs the RTL's reorder buffer", mode);
+    if (mode == "write_wait") $fatal(1, "mode %s counts the write queue's internal state", mode);
 `endif
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
@@ -518,14 +547,14 @@ module tb_harq;
     cycle = 0;
     first_fire = -1;
     last_fire = 0;
-    blk_enable = 1'b1;
-    cbl_enable = 1'b1;
+    blk_enable <= 1'b1;
+    cbl_enable <= 1'b1;
     wait_cycles(4);
 
     if (mode == "reset_keep" || mode == "reset_mem") begin
       // Prefetch only, then reset with reads in flight
       load("pre_", 1'b1);
-      cbl_enable = 1'b0;
+      cbl_enable <= 1'b0;
       release_reset();
       waited = 0;
       while (!(rvalid && rready) && waited < 5000) begin
@@ -538,7 +567,7 @@ module tb_harq;
         errors++;
       end
       reset_dut(mode == "reset_mem");
-      cbl_enable = 1'b1;
+      cbl_enable <= 1'b1;
     end else if (mode == "quiesce") begin
       load("pre_", 1'b1);
       release_reset();
@@ -672,19 +701,19 @@ module tb_harq;
       while ($fscanf(fd, "%h %h\n", addr, word) == 2) u_mem.poke(addr, word);
       $fclose(fd);
     end
-    if (cbl_delay > 0) cbl_enable = 1'b0;
+    if (cbl_delay > 0) cbl_enable <= 1'b0;
     if (mode == "reset_keep") begin
       // Old responses reuse IDs that new reads would get, so they drain first
-      blk_enable = 1'b0;
+      blk_enable <= 1'b0;
       release_reset();
       wait_cycles(lat_max * 2 + 600);
-      blk_enable = 1'b1;
+      blk_enable <= 1'b1;
     end else begin
       release_reset();
     end
     if (cbl_delay > 0) begin
       wait_cycles(cbl_delay);
-      cbl_enable = 1'b1;
+      cbl_enable <= 1'b1;
     end
     check_main(1'b1);
 

@@ -3,7 +3,13 @@
 
 module tb_regs;
 
+  // A netlist is the unit synthesized alone, with its default of one idle
+  // input and no parameters left to set
+`ifdef PUD_NETLIST
+  localparam IDLE_W = 1;
+`else
   localparam IDLE_W = 3;
+`endif
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -64,12 +70,16 @@ module tb_regs;
   reg  [IDLE_W-1:0] unit_idle = {IDLE_W{1'b1}};
   wire        irq;
 
-  pud_regs #(
+  pud_regs
+`ifndef PUD_NETLIST
+  #(
       .ENGINES  (2),
       .LLR_LANES(16),
       .Z_LANES  (384),
       .IDLE_W   (IDLE_W)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk), .rst_n(rst_n),
       .s_axil_awvalid(awvalid), .s_axil_awready(awready), .s_axil_awaddr(awaddr),
       .s_axil_awprot(3'd0), .s_axil_wvalid(wvalid), .s_axil_wready(wready),
@@ -91,6 +101,9 @@ module tb_regs;
       .tb_slot(tb_slot), .tb_status(tb_status), .blk_valid(blk_valid), .blk_iters(blk_iters),
       .blk_early(blk_early), .unit_idle(unit_idle), .irq(irq)
   );
+
+  // Both halves of a write are held, so it takes effect in this cycle
+  wire write_held = rst_n && !awready && !wready;
 
   // Bus tasks with random gaps between address and data
   task automatic axil_write(input [11:0] addr, input [31:0] data);
@@ -407,7 +420,9 @@ module tb_regs;
     expect_reg(STAT_FRAME, 32'd1, "STAT_FRAME_ERR");
 
     // Events for a slot with no job in flight are dropped
+`ifndef PUD_NETLIST
     dut.u_regs_chk.stale_allowed = 1'b1;
+`endif
     harq_done(4'd11, 8'h04);
     ingest_error(4'd11, 8'h02);
     uci_done(0, 4'd11);
@@ -415,7 +430,9 @@ module tb_regs;
     status[0] = 1'b1;
     tb_done(4'd11, status);
     @(negedge clk);
+`ifndef PUD_NETLIST
     dut.u_regs_chk.stale_allowed = 1'b0;
+`endif
     report_job(4'd11, 16'h8888, 1'b0, 8'd0, 5'b10001);
     repeat (5) @(posedge clk);
     expect_reg(LEVEL, 32'd0, "stale ACK and HARQ events do not count");
@@ -432,7 +449,7 @@ module tb_regs;
     fork
       axil_write(IRQ_STATUS, 32'hF);
       begin
-        while (!(dut.aw_full_reg && dut.w_full_reg)) @(negedge clk);
+        while (!write_held) @(negedge clk);
         desc_stray = 1'b1;
         @(negedge clk);
         desc_stray = 1'b0;
@@ -464,7 +481,9 @@ module tb_regs;
     expect_reg(STAT_STRAY, 32'd3, "STAT_STRAY");
     expect_reg(STAT_FRAME, 32'd2, "STAT_FRAME_ERR with a drop");
 
-    // Saturation
+    // Saturation, from a counter preset near the top; a netlist has no
+    // counter to preset, and counting there takes 2^26 blocks
+`ifndef PUD_NETLIST
     @(negedge clk);
     dut.stat_reg[3] = 32'hFFFF_FFF0;
     blk_valid = 1'b1;
@@ -472,12 +491,13 @@ module tb_regs;
     @(negedge clk);
     blk_valid = 1'b0;
     expect_reg(STAT_ITERS, 32'hFFFF_FFFF, "STAT_ITERS saturates");
+`endif
 
     // A clear meeting an increment leaves the counter at 0
     fork
       axil_write(STAT_CLEAR, 32'h1);
       begin
-        while (!(dut.aw_full_reg && dut.w_full_reg)) @(negedge clk);
+        while (!write_held) @(negedge clk);
         blk_valid = 1'b1;
         blk_iters = 6'd5;
         @(negedge clk);
@@ -501,7 +521,7 @@ module tb_regs;
     fork
       axil_write(POP, 32'h1);
       begin
-        while (!(dut.aw_full_reg && dut.w_full_reg)) @(negedge clk);
+        while (!write_held) @(negedge clk);
         araddr = 12'h040;
         arvalid = 1'b1;
         rready = 1'b1;
@@ -523,13 +543,13 @@ module tb_regs;
     // Quiesce with two jobs whose parts never arrive
     report_job(4'd13, 16'h6666, 1'b0, 8'd0, 5'b00001);
     report_job(4'd14, 16'h7777, 1'b0, 8'd0, 5'b11000);
-    unit_idle = 3'b101;
+    unit_idle = {IDLE_W{1'b1}} >> 1;
     axil_write(IRQ_STATUS, 32'hF);
     axil_write(CTRL, 32'h2);
     repeat (5) @(posedge clk);
     expect_reg(LEVEL, 32'd0, "no forced completion while a unit is busy");
     expect_reg(STATUS, {23'd0, 5'd2, 4'd0}, "STATUS busy while quiescing");
-    unit_idle = 3'b111;
+    unit_idle = {IDLE_W{1'b1}};
     repeat (5) @(posedge clk);
     expect_reg(LEVEL, 32'd2, "jobs in flight complete on quiesce");
     expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'h10, 16'h6666}, 32'd0, 32'd0, "aborted job");
