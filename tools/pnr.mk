@@ -117,14 +117,17 @@ $(call pnr_dir,uci_demux)/gates/uci_demux.stim: dv/uci_demux/gen_uci_demux.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --lanes 16 --seed $(SEED) --stim $@ --exp $(basename $@).exp
 
+# The HARQ netlist runs the main case and every reset and quiesce case, with the settings of the unit's own tests
 pnr_gate_tb_harq := tb_harq
 pnr_gate_files_harq := dv/models/fakeregfile_128x64.v dv/common/pud_axi_mem.sv dv/harq/tb_harq.sv
-pnr_gate_args_harq = +dir=$(call pnr_dir,harq)/gates/vec +mode=normal +lat_min=1 +lat_max=400
-pnr_gate_vec_harq = $(call pnr_dir,harq)/gates/vec/blocks.txt
+pnr_gate_cases_harq := harq_r1 harq_reset_keep harq_reset_mem harq_quiesce harq_quiesce_write harq_quiesce_read
+pnr_gate_args_harq = +dir=$(call pnr_dir,harq)/gates/$(word 1,$($(1)_ARGS)) +mode=$(word 2,$($(1)_ARGS)) \
+  $(wordlist 3,20,$($(1)_ARGS))
+pnr_gate_vec_harq = $(foreach c,$(pnr_gate_cases_harq),$(call pnr_dir,harq)/gates/$(word 1,$($(c)_ARGS))/blocks.txt)
 
-$(call pnr_dir,harq)/gates/vec/blocks.txt: dv/harq/harq_ref.py
+$(call pnr_dir,harq)/gates/%/blocks.txt: dv/harq/harq_ref.py
 	@mkdir -p $(dir $@)
-	$(PYTHON) $< --test r1 --seed $(SEED) --out $(dir $@)
+	$(PYTHON) $< --test $* --seed $(SEED) --out $(dir $@)
 
 pnr_gate_tb_frontend := tb_frontend
 pnr_gate_files_frontend := dv/models/fakeregfile_128x64.v dv/frontend/tb_frontend.sv
@@ -135,9 +138,8 @@ $(call pnr_dir,frontend)/gates/vec/desc.hex: dv/frontend/gen_fe.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --seed $(SEED) --jobs 160 --out $(dir $@)
 
-# The register file's own testbench reads internal registers, so its netlist takes a register-map test
-pnr_gate_tb_regs := tb_regs_gates
-pnr_gate_files_regs := dv/gates/tb_regs_gates.sv
+pnr_gate_tb_regs := tb_regs
+pnr_gate_files_regs := dv/regs/tb_regs.sv
 pnr_gate_args_regs :=
 pnr_gate_vec_regs :=
 
@@ -154,11 +156,13 @@ pnr_gate_vec_ulsch_rr = $(ULSCH_RR_VEC)/sizes.hex
 $(addprefix pnr-gates-,$(PNR_UNITS)): pnr-gates-%: $$(pnr_gate_vec_$$*)
 	@test -n "$(pnr_gate_tb_$*)" || { echo "no unit test runs on the netlist of $*"; exit 1; }
 	@mkdir -p $(call pnr_dir,$*)/gates
-	cd $(call pnr_dir,$*)/gates && poppy sim --top $(pnr_gate_tb_$*) --timescale 1ns/1ps --seed $(SEED) -nospecify +define+PUD_NETLIST \
+	cd $(call pnr_dir,$*)/gates && status=0; \
+	$(foreach c,$(or $(pnr_gate_cases_$*),sim),echo "netlist test $(c)"; \
+	  poppy sim --top $(pnr_gate_tb_$*) --timescale 1ns/1ps --seed $(SEED) -nospecify +define+PUD_NETLIST \
 	  +incdir+$(CURDIR)/rtl/include $(addprefix -v ,$(wildcard $(PNR_CELL_MODELS)/*RVT*.v) $(PNR_CELL_MODELS)/empty.v) \
 	  $(call pnr_results,$*)/6_final.v $(CURDIR)/dv/checkers/pud_stream_chk.sv \
-	  $(wildcard $(CURDIR)/dv/gates/pud_$*_known.sv) $(addprefix $(CURDIR)/,$(pnr_gate_files_$*)) $(pnr_gate_args_$*) \
-	  > sim.log 2>&1; status=$$?; tail -n 5 sim.log; exit $$status
+	  $(wildcard $(CURDIR)/dv/gates/pud_$*_known.sv) $(addprefix $(CURDIR)/,$(pnr_gate_files_$*)) \
+	  $(call pnr_gate_args_$*,$(c)) > $(c).log 2>&1 || status=1; tail -n 3 $(c).log;) exit $$status
 	@test -f dv/gates/pud_$*_known.sv || { echo "no check of known outputs after reset for $*"; exit 1; }
 
 # Cells, macros, area, slack at both corners, routing faults, equivalence and run time
