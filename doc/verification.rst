@@ -49,6 +49,7 @@ Unit tests
 tests                            scope
 ===============================  ================================================================
 ``common``                       FIFO, skid buffer and both RAM wrappers (flop and macro form) against references, reset in traffic
+``common_power``                 FIFOs of depth 3, 5 and 6 and both RAM wrappers from states that only a power-up without reset gives: every read pointer, address and row register value reads a stored word, and a pointer past the end steps back to entry 0
 ``ingest``, ``ingest_small``     every framing case, descrambling against py3gpp's PRBS, leftover beats after reset and after an early ``tlast``, quiesce
 ``ingest_rate``, ``_small``      back-to-back jobs of one-beat symbols with no stall at any symbol start (R11)
 ``ingest_random``                the ingest from a random register state
