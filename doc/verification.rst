@@ -302,14 +302,14 @@ row register at all.
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 10,998
-     - 18,071
+     - 11,045
+     - 17,853
      - 0
-     - +207.5 / +79.1
-     - +1100.3 / +9.3
+     - +869.9 / +79.4
+     - +1161.6 / +10.0
      - 0
      - proved
-     - passed (register map)
+     - passed (``regs``)
    * - ``pud_ingest``
      - 14,929
      - 21,995
@@ -320,14 +320,14 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,518
-     - 45,914
+     - 20,505
+     - 44,095
      - 21
-     - +346.7 / +39.9
-     - +1036.9 / +3.9
+     - +467.3 / +71.3
+     - +1030.3 / +3.0
      - 0
      - proved
-     - passed (``harq_r1``)
+     - passed (``harq_r1``, both reset and all three quiesce cases)
    * - ``pud_uci_demux``
      - 46,229
      - 69,023
@@ -375,6 +375,10 @@ row register at all.
      - passed (``ulsch_rr_large``)
 
 Routed cells leave out fill and tap cells, and every run used seed 7.
+``pud_cb_sched``, ``pud_regs``, ``pud_harq`` and ``pud_ulsch_rr`` were laid out
+again with the wrappers that read only real entries and the netlist modes of
+their testbenches. ``pud_harq`` ends hold repair at the fast corner with 3.0 ps,
+short of the 10 ps that the repair aims at, but not negative.
 ``pud_frontend`` and ``pud_uci_rr`` were laid out from their reworked RTL (the
 overlapped descriptor fetch, and the UCI buffers in register-file macros),
 before they were merged, so their rows come from the units' own branches
@@ -382,8 +386,9 @@ with the same flow files. ``pud_uci_rr`` misses hold at the fast
 corner by 2.3 ps on one register-to-register path of its segment buffer
 (``st1_values_reg`` to ``sty_values_reg``), after two attempts. Its
 equivalence check ends with no answer at ``done_slot``, near a read past the
-end of a five-entry FIFO (``pud_fifo`` reads ``mem`` at a three-bit pointer),
-which is the case described above. It has no netlist test yet. The engine
+end of a five-entry FIFO (``pud_fifo`` read ``mem`` at a three-bit pointer).
+The FIFO no longer reads past its end, but the unit has not been laid out
+again since. It has no netlist test yet. The engine
 (``pud_ldpc_engine``, about 508,000 cells at 384 lanes) is laid out at 32
 lanes, as the section below describes, and the top has not been laid out.
 
