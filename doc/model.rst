@@ -127,10 +127,29 @@ kind             damage
 ===============  ==================================================================
 
 ``--harq-error JOB:BLOCK:LINE`` makes the HARQ read of one line by one
-combining job fail. The block then takes the old values of that line as
-zeros and marks the job with HARQ_AXI. ``harq_rerr.txt`` names each failing
-read by its line address and by its count among the run's reads of that
-line (1 for the first), so the memory model can answer it with SLVERR.
+combining job fail with SLVERR. The block then takes the old values of that
+line as zeros and marks the job with HARQ_AXI.
+
+``--axi-error`` gives one AXI transfer of a job an error response, SLVERR
+unless the option ends in ``:decerr``, and can be given several times:
+
+===============================  ==========================================================================
+form                             transfer
+===============================  ==========================================================================
+``JOB:desc:BEAT``                beat 1 to 63 of the job's descriptor read, so the job is rejected with DESC_AXI
+``JOB:harq-read:BLOCK:LINE``     the read of one line by a combining job, taken as zeros
+``JOB:harq-write:BLOCK:BURST``   one burst that the job writes back (burst ``b`` holds lines ``16 b`` on)
+===============================  ==========================================================================
+
+A job with a failed HARQ read or write is marked with HARQ_AXI and still
+decodes and sends its TB. The model follows the testbench's memory, which
+writes a burst answered with SLVERR and drops one answered with DECERR, so a
+later job on the region combines with what the memory holds. Beat 0 of a
+descriptor is refused, because it carries TAG and PART1 and the
+specification does not say what the record of such a job holds.
+``axi_err.txt`` names each failing transfer by its address and by its count
+among the run's transfers to that address (1 for the first), so the memory
+models can answer exactly that transfer.
 
 The damage is placed at symbol boundaries, so the block sees the same LLRs
 and erasures in both builds. Only the count of dropped beats can differ, and
@@ -142,7 +161,7 @@ Random mixes
 
 ``--random N`` writes one run of N jobs whose parameters are drawn job by job
 from ``--seed``, and ignores the code, UCI, allocation, channel, sequence,
-decoder and error options. With ``--profile mix`` (the default) each job
+decoder and error options other than ``--axi-error``. With ``--profile mix`` (the default) each job
 draws:
 
 * a UCI-only job about one time in eight, otherwise a new TB or, four times
@@ -176,6 +195,20 @@ error in its closing comment lines. Large TBs are drawn at Qm of 4 and more
 on 11 or more symbols, so that a run of 48 jobs stays within a few minutes
 of simulation.
 
+``--axi-errors`` adds AXI error responses to the draw, each SLVERR or
+DECERR with equal odds, on jobs that carry no other error, never the last:
+
+* 1 to 3 beats (1 to 63) of the descriptor read, 8 times in a hundred;
+* 1 or 2 of the bursts that a job with UL-SCH writes back, 22 times in a
+  hundred;
+* 1 to 3 lines, or every line of one burst one time in four, of the reads
+  of a combining job, 15 times in a hundred.
+
+These come from a generator of their own, so the jobs, their other errors
+and the old memory contents are those of the same seed without the option.
+Errors that ``--axi-error`` gives are added first, and the draw passes over
+their jobs.
+
 ``--profile short`` writes back-to-back UCI-only jobs and one-PRB UL-SCH jobs
 of BG2 at lifting sizes 3 to 8, half of each, at high SNR.
 
@@ -206,7 +239,7 @@ file                      line
 ``stats.txt``             expected statistics counter after the run: ``name value``
 ``harq_before.txt``       HARQ memory line before the run: ``address data`` (10, 64 digits)
 ``harq_after.txt``        HARQ memory line after the run, same format
-``harq_rerr.txt``         HARQ read that gets SLVERR: ``address count`` (10, 4 digits)
+``axi_err.txt``           failing AXI transfer: ``port address count resp`` (1, 10, 4, 1 digits)
 ========================  ===========================================================================
 
 The keys of ``job.txt`` come in this order:
@@ -244,6 +277,12 @@ the testbench loads it into its memory model. Lines that a new transmission
 overwrites start with random values, so a stale value shows. The after file
 holds the same addresses and must match the memory model at the end of the
 run.
+
+In ``axi_err.txt`` the port is 0 for a beat of the descriptor master (its
+8-byte address), 1 for a HARQ read (the line address) and 2 for a HARQ write
+(the address of the burst), and the response is 2 for SLVERR and 3 for
+DECERR. The count of a descriptor beat is always 1, because the ring is
+larger than the run and each descriptor is read once.
 
 ``stats.txt`` gives the counters that a run started after reset must end
 with, in the order jobs, blocks, crc_fail, iters, early_stop, frame_err16,

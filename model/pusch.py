@@ -39,6 +39,22 @@ def harq_error(text):
     return job, block, line
 
 
+def axi_error(text):
+    fields = text.split(":")
+    resp = session_module.RESPONSES["slverr"]
+    if fields[-1].lower() in session_module.RESPONSES:
+        resp = session_module.RESPONSES[fields.pop().lower()]
+    try:
+        if len(fields) == 3 and fields[1] == "desc":
+            return session_module.AxiError(int(fields[0], 0), "desc", int(fields[2], 0), resp=resp)
+        if len(fields) == 4 and fields[1] in ("harq-read", "harq-write"):
+            return session_module.AxiError(int(fields[0], 0), fields[1], int(fields[3], 0), int(fields[2], 0), resp)
+    except ValueError:
+        pass
+    raise argparse.ArgumentTypeError(f"expected JOB:desc:BEAT, JOB:harq-read:BLOCK:LINE or "
+                                     f"JOB:harq-write:BLOCK:BURST, each with :slverr or :decerr optional, not {text}")
+
+
 def parse(argv):
     ap = argparse.ArgumentParser(
         description="Generate a job descriptor, an LLR stream and every expected output "
@@ -122,15 +138,25 @@ def parse(argv):
     err.add_argument("--harq-error", type=harq_error, action="append", default=[], metavar="JOB:BLOCK:LINE",
                      help="the HARQ read of this line by this combining job gets an error response; "
                      "may be given more than once")
+    err.add_argument("--axi-error", type=axi_error, action="append", default=[],
+                     metavar="JOB:KIND:...[:RESP]",
+                     help="an error response on one AXI transfer of a job: JOB:desc:BEAT (beat 1 to 63 of its "
+                     "descriptor read), JOB:harq-read:BLOCK:LINE (a combining job's read of that line) or "
+                     "JOB:harq-write:BLOCK:BURST (a burst that the job writes), with RESP slverr (default) or "
+                     "decerr, where a DECERR write leaves the memory unchanged; also used with --random; "
+                     "may be given more than once")
 
     rand = ap.add_argument_group("random mix")
     rand.add_argument("--random", type=int, default=0, metavar="JOBS",
                       help="write one run of JOBS jobs whose parameters are drawn job by job from --seed; "
-                      "the code, UCI, allocation, channel, sequence, decoder and error options above are "
-                      "then not used")
+                      "the code, UCI, allocation, channel, sequence, decoder and error options above, "
+                      "--axi-error aside, are then not used")
     rand.add_argument("--profile", choices=mix.PROFILES, default="mix",
                       help="with --random: the full parameter range with errors (mix), or back-to-back "
                       "UCI-only and one-PRB UL-SCH jobs (short)")
+    rand.add_argument("--axi-errors", action="store_true",
+                      help="with --random: also draw AXI error responses on descriptor reads, HARQ reads "
+                      "and HARQ writes of jobs that carry no other error")
 
     ap.add_argument("--out", default="vec", help="output folder")
     return ap.parse_args(argv)
@@ -147,11 +173,13 @@ def main(argv=None):
         bypass=args.bypass, nref=args.nref, iter_limit=args.iter_limit, offset=args.offset,
         es_syn=not args.no_es_syn, es_crc=not args.no_es_crc, rnti=args.rnti, nid=args.nid,
         llr_scale=args.llr_scale, noiseless=args.noiseless, decode=not args.no_decode,
-        bad_desc=args.bad_desc, frame_errors=args.frame_error, harq_errors=args.harq_error, betas=args.beta, alpha=args.alpha,
+        bad_desc=args.bad_desc, frame_errors=args.frame_error, harq_errors=args.harq_error,
+        axi_errors=args.axi_error, betas=args.beta, alpha=args.alpha,
     )
     try:
         if args.random:
-            run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode)
+            run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode,
+                            axi_errors=args.axi_errors, chosen=args.axi_error)
         else:
             run = session_module.build(settings)
     except ValueError as exc:

@@ -5,6 +5,12 @@
 // one ID stay in order. A write burst lands in memory when its B response is
 // sent, and B responses of different IDs may pass each other, as they can
 // behind an interconnect. Reset clears the channels and keeps the contents.
+//
+// An error response can be set on a line for every read (set_read_error), on
+// a burst for every write that touches the line (set_write_error), or on one
+// transfer only (fail_read, fail_write), named by its address and its count
+// among the transfers to that address since reset. A write answered with
+// DECERR is not written, one answered with SLVERR is.
 module pud_axi_mem #(
     parameter ADDR_W = 40,
     parameter DATA_W = 256,
@@ -70,7 +76,7 @@ module pud_axi_mem #(
     logic [ADDR_W-1:0] addr;
     int                beats;
     int                sent;
-    bit                error;
+    logic [1:0]        resp;
   } wburst_t;
 
   typedef struct {
@@ -80,6 +86,16 @@ module pud_axi_mem #(
     bit              old;
     int              seq;
   } bresp_t;
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int                count;
+    logic [1:0]        resp;
+  } fail_t;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   typedef struct {
     int                seq;
@@ -94,6 +110,10 @@ module pud_axi_mem #(
   logic [DATA_W-1:0] mem[logic [ADDR_W-1:0]];
   bit read_error[logic [ADDR_W-1:0]];
   bit write_error[logic [ADDR_W-1:0]];
+  fail_t read_fails[$];
+  fail_t write_fails[$];
+  int reads_seen[logic [ADDR_W-1:0]];
+  int writes_seen[logic [ADDR_W-1:0]];
 
   beat_t rq[$];
   wburst_t wq[$];
@@ -125,6 +145,29 @@ module pud_axi_mem #(
     write_error[line_of(addr)] = 1;
   endfunction
 
+  function automatic void fail_read(logic [ADDR_W-1:0] addr, int count, logic [1:0] resp);
+    read_fails.push_back('{line_of(addr), count, resp});
+  endfunction
+
+  function automatic void fail_write(logic [ADDR_W-1:0] addr, int count, logic [1:0] resp);
+    write_fails.push_back('{line_of(addr), count, resp});
+  endfunction
+
+  function automatic int reads_of(logic [ADDR_W-1:0] addr);
+    return reads_seen.exists(line_of(addr)) ? reads_seen[line_of(addr)] : 0;
+  endfunction
+
+  function automatic int writes_of(logic [ADDR_W-1:0] addr);
+    return writes_seen.exists(line_of(addr)) ? writes_seen[line_of(addr)] : 0;
+  endfunction
+
+  // Response of the transfer that has just been counted at an address
+  function automatic logic [1:0] scheduled(ref fail_t fails[$], input logic [ADDR_W-1:0] addr,
+                                           input int count);
+    foreach (fails[i]) if (fails[i].addr == addr && fails[i].count == count) return fails[i].resp;
+    return RESP_OKAY;
+  endfunction
+
   function automatic bit chance(int percent);
     return ($urandom_range(99) < percent);
   endfunction
@@ -133,15 +176,17 @@ module pud_axi_mem #(
     return now + longint'($urandom_range(max_latency, min_latency));
   endfunction
 
-  // Apply a staged burst, oldest beat first
-  function automatic void commit(int seq);
+  // Apply a staged burst, oldest beat first, or drop it
+  function automatic void commit(int seq, bit drop);
     for (int i = 0; i < staged.size();) begin
       if (staged[i].seq == seq) begin
-        logic [DATA_W-1:0] word = peek(staged[i].addr);
-        for (int j = 0; j < BYTES; j++) begin
-          if (staged[i].strb[j]) word[j*8+:8] = staged[i].data[j*8+:8];
+        if (!drop) begin
+          logic [DATA_W-1:0] word = peek(staged[i].addr);
+          for (int j = 0; j < BYTES; j++) begin
+            if (staged[i].strb[j]) word[j*8+:8] = staged[i].data[j*8+:8];
+          end
+          poke(staged[i].addr, word);
         end
-        poke(staged[i].addr, word);
         staged.delete(i);
       end else begin
         i++;
@@ -172,6 +217,8 @@ module pud_axi_mem #(
       s_wready <= 1'b0;
       bq.delete();
       staged.delete();
+      reads_seen.delete();
+      writes_seen.delete();
       burst_seq = 0;
       s_rvalid <= 1'b0;
       s_bvalid <= 1'b0;
@@ -204,13 +251,11 @@ module pud_axi_mem #(
           beat.last = (b == int'(s_arlen));
           beat.due  = due;
           beat.old  = 0;
-          if (read_error.exists(a)) begin
-            beat.resp = 2'b10;
-            beat.data = {DATA_W / 32{$urandom()}};
-          end else begin
-            beat.resp = 2'b00;
-            beat.data = peek(a);
-          end
+          reads_seen[a] = reads_of(a) + 1;
+          beat.resp = scheduled(read_fails, a, reads_seen[a]);
+          if (beat.resp == RESP_OKAY && read_error.exists(a)) beat.resp = RESP_SLVERR;
+          if (beat.resp != RESP_OKAY) beat.data = {DATA_W / 32{$urandom()}};
+          else beat.data = peek(a);
           rq.push_back(beat);
         end
       end
@@ -263,7 +308,8 @@ module pud_axi_mem #(
         w.addr = line_of(s_awaddr);
         w.beats = int'(s_awlen) + 1;
         w.sent = 0;
-        w.error = 0;
+        writes_seen[w.addr] = writes_of(w.addr) + 1;
+        w.resp = scheduled(write_fails, w.addr, writes_seen[w.addr]);
         wq.push_back(w);
       end
       if (s_wvalid && s_wready) begin
@@ -271,13 +317,13 @@ module pud_axi_mem #(
         automatic wbeat_t beat = '{burst_seq, a, s_wdata, s_wstrb};
         if (s_wstrb == '0) w_beats_quiet <= w_beats_quiet + 1;
         staged.push_back(beat);
-        if (write_error.exists(a)) wq[0].error = 1;
+        if (write_error.exists(a) && wq[0].resp == RESP_OKAY) wq[0].resp = RESP_SLVERR;
         wq[0].sent++;
         if (s_wlast != (wq[0].sent == wq[0].beats)) $error("pud_axi_mem: wlast on the wrong beat");
         if (wq[0].sent == wq[0].beats) begin
           bresp_t b;
           b.id   = wq[0].id;
-          b.resp = wq[0].error ? 2'b10 : 2'b00;
+          b.resp = wq[0].resp;
           b.due  = latency();
           b.old  = 0;
           b.seq  = burst_seq;
@@ -312,7 +358,7 @@ module pud_axi_mem #(
           s_bid <= bq[pick].id;
           s_bresp <= bq[pick].resp;
           b_old <= bq[pick].old;
-          commit(bq[pick].seq);
+          commit(bq[pick].seq, bq[pick].resp == RESP_DECERR);
           bq.delete(pick);
         end else if (strays_b_left > 0 && chance(2)) begin
           s_bvalid <= 1'b1;

@@ -39,7 +39,8 @@ module tb_top;
   localparam CTRL_QUIESCE = 32'h2;
   localparam STATUS_QUIESCED = 32'h2;
   localparam COMP_ABORT = 32'h1 << (16 + `PUD_ERR_ABORT);
-  localparam COMP_NO_LATENCY = 8'h1 << `PUD_ERR_DESC | 8'h1 << `PUD_ERR_FRAME;
+  localparam COMP_NO_LATENCY = 8'h1 << `PUD_ERR_DESC | 8'h1 << `PUD_ERR_FRAME |
+      8'h1 << `PUD_ERR_DESC_AXI;
   localparam IRQ_COMPLETION = 32'h1;
   localparam IRQ_ERROR = 32'h2;
 
@@ -680,12 +681,41 @@ module tb_top;
     llr_enable = 1'b1;
   endtask
 
+  // IRQ_STATUS, read ahead of record `taken` while `level` records have
+  // entered the FIFO. Every record before it entered ahead of the last
+  // clearing write, so ERROR needs an error flag on this record or on one
+  // behind it. When the FIFO was seen empty after that write (`fresh`),
+  // this record entered after it and must have set COMPLETION, and ERROR
+  // when it has an error flag.
+  function automatic void check_irq_status(input int taken, input int level,
+                                           input logic [31:0] status, input bit fresh);
+    bit flagged = 1'b0;
+    for (int r = taken; r < taken + level && 4 * r < comp_words.size(); r++)
+      if (comp_words[4*r][23:16] != 0) flagged = 1'b1;
+    if ((status & IRQ_ERROR) && !flagged) begin
+      errors++;
+      $error("IRQ_STATUS.ERROR set before completion %0d, %s", taken,
+             "but no record since the last clear has an error flag");
+    end
+    if (fresh && !(status & IRQ_COMPLETION)) begin
+      errors++;
+      $error("IRQ_STATUS.COMPLETION clear with completion %0d in the FIFO", taken);
+    end
+    if (fresh && comp_words[4*taken][23:16] != 0 && !(status & IRQ_ERROR)) begin
+      errors++;
+      $error("IRQ_STATUS.ERROR clear with completion %0d in the FIFO, whose error flags are %h",
+             taken, comp_words[4*taken][23:16]);
+    end
+  endfunction
+
   // Completion records in ring order; returns early at the reset point
   task automatic collect_completions(output bit interrupted);
     logic [31:0] level;
     logic [31:0] word;
+    logic [31:0] irq_status;
     int records;
     int taken = 0;
+    bit fresh = 1'b1;
     records = comp_words.size() / 4;
     interrupted = 1'b0;
     while (taken < records) begin
@@ -697,9 +727,13 @@ module tb_top;
       end
       axil_read(REG_COMP_LEVEL, level);
       if (level[4:0] == 0) begin
+        fresh = 1'b1;
         repeat (16) @(negedge clk);
         continue;
       end
+      axil_read(REG_IRQ_STATUS, irq_status);
+      axil_read(REG_COMP_LEVEL, level);
+      check_irq_status(taken, int'(level[4:0]), irq_status, fresh);
       for (int w = 0; w < 4; w++) begin
         axil_read(REG_COMP_DATA0 + 12'(4 * w), word);
         if (word !== comp_words[4*taken+w]) begin
@@ -710,6 +744,7 @@ module tb_top;
       end
       axil_write(REG_COMP_POP, 1);
       axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
+      fresh = 1'b0;
       taken++;
       comp_taken_now = taken;
     end
@@ -736,6 +771,24 @@ module tb_top;
 
   // AXI master rules of the interface chapter
 
+  // The model lists every line of every block of the run's accepted jobs,
+  // so a HARQ burst that reaches any other line belongs to no job.
+  bit harq_owned[logic [`PUD_ADDR_W-1:0]];
+
+  function automatic void check_harq_lines(input string kind, input logic [`PUD_ADDR_W-1:0] addr,
+                                           input logic [7:0] len);
+    for (int b = 0; b <= int'(len); b++) begin
+      logic [`PUD_ADDR_W-1:0] line;
+      line = addr + `PUD_ADDR_W'(b * `PUD_LINE_W / 8);
+      if (!harq_owned.exists(line)) begin
+        protocol_errors++;
+        $error("HARQ %s burst at %h reaches line %h, which no job of the run owns", kind, addr,
+               line);
+        return;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (harq_read_busy[i]) harq_read_busy[i] <= 1'b0;
@@ -752,6 +805,10 @@ module tb_top;
                  m_axi_desc_araddr, m_axi_desc_arlen, m_axi_desc_arsize, m_axi_desc_arburst);
         end
       end
+      if (m_axi_harq_arvalid && m_axi_harq_arready)
+        check_harq_lines("read", m_axi_harq_araddr, m_axi_harq_arlen);
+      if (m_axi_harq_awvalid && m_axi_harq_awready)
+        check_harq_lines("write", m_axi_harq_awaddr, m_axi_harq_awlen);
       if (m_axi_harq_arvalid && m_axi_harq_arready) begin
         if (m_axi_harq_arsize !== 3'd5 || m_axi_harq_arburst !== `PUD_AXI_BURST_INCR ||
             m_axi_harq_arlen > `PUD_HARQ_BURST - 1 || harq_read_busy[m_axi_harq_arid]) begin
@@ -783,63 +840,58 @@ module tb_top;
     end
   end
 
-  // HARQ reads that get SLVERR. Each is named by its line and by its count
-  // among the run's reads of that line, so we count the lines of every
-  // accepted AR and arm the memory model's error on a line only for the
-  // read that must fail. Arming happens at the falling edge, away from the
-  // memory model's capture at the rising edge.
-  logic [`PUD_ADDR_W-1:0] rerr_addr[$];
-  int rerr_count[$];
-  int line_reads[logic [`PUD_ADDR_W-1:0]];
-  bit harq_ar_taken = 1'b0;
-  logic [`PUD_ADDR_W-1:0] harq_ar_addr;
-  int harq_ar_beats;
+  // Injected error responses. Each names one transfer by its address and
+  // by its count among the run's transfers to that address, and the memory
+  // models count them from reset.
+  localparam PORT_DESC_R = 0;
+  localparam PORT_HARQ_R = 1;
+  localparam PORT_HARQ_B = 2;
+  int axi_err_port[$];
+  logic [`PUD_ADDR_W-1:0] axi_err_addr[$];
+  int axi_err_count[$];
 
-  always @(posedge clk) begin
-    harq_ar_taken <= rst_n && m_axi_harq_arvalid && m_axi_harq_arready;
-    harq_ar_addr  <= m_axi_harq_araddr;
-    harq_ar_beats <= int'(m_axi_harq_arlen) + 1;
-  end
-
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      line_reads.delete();
-    end else if (harq_ar_taken) begin
-      for (int b = 0; b < harq_ar_beats; b++) begin
-        logic [`PUD_ADDR_W-1:0] line;
-        line = (harq_ar_addr & ~`PUD_ADDR_W'(`PUD_LINE_W / 8 - 1)) + `PUD_ADDR_W'(b * `PUD_LINE_W / 8);
-        line_reads[line] = line_reads.exists(line) ? line_reads[line] + 1 : 1;
-      end
-    end
-    arm_read_errors();
-  end
-
-  function automatic int reads_of(input logic [`PUD_ADDR_W-1:0] line);
-    return line_reads.exists(line) ? line_reads[line] : 0;
-  endfunction
-
-  function automatic void arm_read_errors();
-    bit armed[logic [`PUD_ADDR_W-1:0]];
-    foreach (rerr_addr[i]) if (reads_of(rerr_addr[i]) + 1 == rerr_count[i]) armed[rerr_addr[i]] = 1'b1;
-    foreach (rerr_addr[i]) begin
-      if (armed.exists(rerr_addr[i])) u_harq_mem.set_read_error(rerr_addr[i]);
-      else if (u_harq_mem.read_error.exists(rerr_addr[i])) u_harq_mem.read_error.delete(rerr_addr[i]);
-    end
-  endfunction
-
-  task automatic read_errors_file();
+  task automatic read_axi_errors();
     int fd;
+    int port;
     logic [`PUD_ADDR_W-1:0] a;
     int count;
-    rerr_addr.delete();
-    rerr_count.delete();
-    fd = $fopen(path("harq_rerr.txt"), "r");
-    if (fd == 0) return;
-    while ($fscanf(fd, "%h %h", a, count) == 2) begin
-      rerr_addr.push_back(a);
-      rerr_count.push_back(count);
+    logic [1:0] resp;
+    axi_err_port.delete();
+    axi_err_addr.delete();
+    axi_err_count.delete();
+    fd = $fopen(path("axi_err.txt"), "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path("axi_err.txt"));
+    while ($fscanf(fd, "%h %h %h %h", port, a, count, resp) == 4) begin
+      axi_err_port.push_back(port);
+      axi_err_addr.push_back(a);
+      axi_err_count.push_back(count);
+      case (port)
+        PORT_DESC_R: u_desc_mem.fail_read(a, count, resp);
+        PORT_HARQ_R: u_harq_mem.fail_read(a, count, resp);
+        PORT_HARQ_B: u_harq_mem.fail_write(a, count, resp);
+        default: $fatal(1, "axi_err.txt: unknown port %0d", port);
+      endcase
     end
     $fclose(fd);
+  endtask
+
+  // Every injected error must have met its transfer
+  task automatic check_axi_errors_used();
+    foreach (axi_err_addr[i]) begin
+      int seen;
+      case (axi_err_port[i])
+        PORT_DESC_R: seen = u_desc_mem.reads_of(axi_err_addr[i]);
+        PORT_HARQ_R: seen = u_harq_mem.reads_of(axi_err_addr[i]);
+        default: seen = u_harq_mem.writes_of(axi_err_addr[i]);
+      endcase
+      if (seen < axi_err_count[i]) begin
+        errors++;
+        $error("%s %h was %0s %0d times, so its error response %0d never happened",
+               axi_err_port[i] == PORT_DESC_R ? "descriptor beat" : "HARQ line",
+               axi_err_addr[i], axi_err_port[i] == PORT_HARQ_B ? "written" : "read", seen,
+               axi_err_count[i]);
+      end
+    end
   endtask
 
   // Progress of long runs
@@ -1194,7 +1246,8 @@ module tb_top;
     read_words("comp.txt", comp_words);
     read_lines("harq_before.txt", harq_before_addr, harq_before_data);
     read_lines("harq_after.txt", harq_after_addr, harq_after_data);
-    read_errors_file();
+    foreach (harq_before_addr[i]) harq_owned[harq_before_addr[i]] = 1'b1;
+    read_axi_errors();
     if (desc_words.size() != jobs * DESC_WORDS) $fatal(1, "desc.txt holds %0d words", desc_words.size());
     if (expect_tb == 0) begin
       errors++;
@@ -1233,16 +1286,11 @@ module tb_top;
     // Drain and final state
     while (!(llr_done && ack_done && csi1_done && csi2_done && tb_done)) @(negedge clk);
     repeat (500) @(negedge clk);
-    expect_register(REG_STATUS, 32'h1, 32'h1);
+    // IDLE, not QUIESCED, no job in flight
+    expect_register(REG_STATUS, 32'h1F3, 32'h1);
     expect_register(REG_STAT_JOBS, 32'hFFFF_FFFF, comp_words.size() / 4);
     if (check_stats) check_statistics();
-    foreach (rerr_addr[i]) begin
-      if (reads_of(rerr_addr[i]) < rerr_count[i]) begin
-        errors++;
-        $error("HARQ line %h was read %0d times, so its read error %0d never happened",
-               rerr_addr[i], reads_of(rerr_addr[i]), rerr_count[i]);
-      end
-    end
+    check_axi_errors_used();
     if (comp_words.size() > 0 && !irq_seen) begin
       errors++;
       $error("irq never rose");

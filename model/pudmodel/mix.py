@@ -265,12 +265,68 @@ def _reject(rng, desc):
     return kind
 
 
-def build(seed, count, profile="mix", decode=True):
-    """A session of `count` jobs (part-1 passes included) drawn from `seed`."""
+def _written_bursts(job):
+    """(block, burst) of every HARQ write burst of a job, from its own LLRs."""
+    result = receiver.run_job(job.desc, job.llrs, {}, decode=False)
+    first = receiver.block_address(job.desc, 0)
+    burst_bytes = session.LINE_BYTES * receiver.HARQ_BURST_LINES
+    bursts = []
+    for address in result.writes:
+        block, offset = divmod(address - first, nrcore.HARQ_CB_STRIDE)
+        bursts.append((block, offset // burst_bytes))
+    return bursts
+
+
+def _response(rng):
+    return _pick(rng, (receiver.RESP_SLVERR, receiver.RESP_DECERR))
+
+
+def _draw_axi_errors(rng, run, busy):
+    """AXI error responses on jobs that carry no other error, never the last.
+    They are drawn from their own generator, so the jobs and their other
+    errors are those of the run without them."""
+    errors = []
+    for index in range(len(run.jobs) - 1):
+        if index in busy:
+            continue
+        desc = run.jobs[index].desc
+        setup = receiver.derive(desc)
+        roll = rng.random()
+        if roll < 0.08:
+            beats = rng.choice(np.arange(1, 64), size=int(rng.integers(1, 4)), replace=False)
+            errors += [session.AxiError(index, "desc", int(beat), resp=_response(rng)) for beat in sorted(beats)]
+        elif roll < 0.30 and setup.ulsch is not None:
+            bursts = _written_bursts(run.jobs[index])
+            if not bursts:
+                continue
+            picks = rng.choice(len(bursts), size=min(len(bursts), int(rng.integers(1, 3))), replace=False)
+            for pick in sorted(picks):
+                block, burst = bursts[int(pick)]
+                errors.append(session.AxiError(index, "harq-write", burst, block, _response(rng)))
+        elif roll < 0.45 and setup.ulsch is not None and desc.combine:
+            p = setup.ulsch
+            block = int(rng.integers(p.c))
+            if rng.random() < 0.25:
+                # every line of one burst
+                burst = int(rng.integers(-(-p.nlines // receiver.HARQ_BURST_LINES)))
+                lines = range(receiver.HARQ_BURST_LINES * burst,
+                              min(p.nlines, receiver.HARQ_BURST_LINES * (burst + 1)))
+            else:
+                lines = sorted(rng.choice(p.nlines, size=min(p.nlines, int(rng.integers(1, 4))), replace=False))
+            code = _response(rng)
+            errors += [session.AxiError(index, "harq-read", int(line), block, code) for line in lines]
+    return errors
+
+
+def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=()):
+    """A session of `count` jobs (part-1 passes included) drawn from `seed`.
+    With `axi_errors`, AXI error responses are drawn as well, and `chosen`
+    adds errors on chosen jobs (session.AxiError)."""
     if profile not in PROFILES:
         raise ValueError(f"unknown profile {profile}")
     rng = np.random.default_rng(seed)
-    settings = session.Settings(seed=seed, decode=decode, bad_desc=[], frame_errors=[], harq_errors=[])
+    settings = session.Settings(seed=seed, decode=decode, bad_desc=[], frame_errors=[], harq_errors=[],
+                                axi_errors=list(chosen))
     run = session.Session(settings=settings, betas=plan.BETAS)
     chains = {}
     tb_count = 0
@@ -321,6 +377,11 @@ def build(seed, count, profile="mix", decode=True):
                 line = int(rng.integers(p.nlines))
                 settings.harq_errors.append((index, block, line))
                 notes.append(f"job {index} HARQ read error at block {block} line {line}")
+    if axi_errors:
+        busy = set(settings.bad_desc) | {e[0] for e in settings.frame_errors} | {e[0] for e in settings.harq_errors}
+        busy |= {e.job for e in settings.axi_errors}
+        settings.axi_errors += _draw_axi_errors(np.random.default_rng([seed, 0xA7E]), run, busy)
+    notes += [e.text() for e in settings.axi_errors]
     run.notes = notes
 
     # A framing error that the two builds would see differently is dropped

@@ -14,6 +14,11 @@ ERR_HARQ_AXI = 2
 ERR_DESC_AXI = 3
 ERR_ABORT = 4
 
+# AXI error responses, and the lines of a HARQ burst
+RESP_SLVERR = 2
+RESP_DECERR = 3
+HARQ_BURST_LINES = 16
+
 CLASSES = ("ack", "csi1", "csi2")
 
 
@@ -286,11 +291,22 @@ def block_address(desc, r):
     return (desc.harq_base + desc.process * desc.proc_stride + r * nrcore.HARQ_CB_STRIDE) % (1 << 40)
 
 
-def harq_combine(memory, desc, p, blocks, read_errors=()):
+def written_bursts(desc, p, blocks):
+    """Burst indices that the job writes back, per block: every burst of a new
+    transmission, and of a combining one every burst with a touched line."""
+    count = -(-p.nlines // HARQ_BURST_LINES)
+    if not desc.combine:
+        return [list(range(count)) for _ in blocks]
+    return [[b for b in range(count) if touched[HARQ_BURST_LINES * b:HARQ_BURST_LINES * (b + 1)].any()]
+            for _, touched in blocks]
+
+
+def harq_combine(memory, desc, p, blocks, read_errors=(), dropped_writes=()):
     """Update the HARQ memory and return the engine input of every block.
 
     Lines whose address is in `read_errors` return an error response and
-    are taken as zeros.
+    are taken as zeros. Bursts whose address is in `dropped_writes` never
+    reach the memory (the memory model answers them with DECERR).
     """
     inputs = []
     zero = np.zeros(32, dtype=np.int64)
@@ -299,6 +315,12 @@ def harq_combine(memory, desc, p, blocks, read_errors=()):
         padded = np.zeros(p.nlines * nrcore.LINE_VALUES, dtype=np.int64)
         padded[:p.nf_len] = new
         lines_new = padded.reshape(p.nlines, nrcore.LINE_VALUES)
+
+        def store(line, values):
+            burst = base + 32 * HARQ_BURST_LINES * (line // HARQ_BURST_LINES)
+            if burst not in dropped_writes:
+                memory[base + 32 * line] = values.copy()
+
         if desc.combine:
             old = np.stack([
                 zero if base + 32 * line in read_errors
@@ -310,11 +332,11 @@ def harq_combine(memory, desc, p, blocks, read_errors=()):
             flat[p.nf_len:] = 0
             total = flat.reshape(p.nlines, -1)
             for line in np.nonzero(touched)[0]:
-                memory[base + 32 * int(line)] = total[line].copy()
+                store(int(line), total[line])
             inputs.append(flat[:p.nf_len])
         else:
             for line in range(p.nlines):
-                memory[base + 32 * line] = lines_new[line].copy()
+                store(line, lines_new[line])
             inputs.append(padded[:p.nf_len])
     return inputs
 
@@ -383,6 +405,7 @@ class JobResult:
     engine_inputs: list = field(default_factory=list)
     flags: int = 0
     decoded: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
 
 
 def completion_record(desc, errors, tb_present, status):
@@ -393,9 +416,20 @@ def completion_record(desc, errors, tb_present, status):
     return [word0, word1, word2, 0]
 
 
-def run_job(desc, llrs, memory, decode=True, frame_error=False, read_errors=()):
-    """Process one job. `memory` maps line addresses to 32 values and is updated."""
-    job = derive(desc)
+def fetch_failed(desc):
+    """Set-up of a job whose descriptor read saw an error response. It is
+    rejected with DESC_AXI alone, whatever the descriptor holds."""
+    return JobSetup(desc=desc, errors=1 << ERR_DESC_AXI)
+
+
+def run_job(desc, llrs, memory, decode=True, frame_error=False, read_errors=(), write_errors=None,
+            fetch_error=False):
+    """Process one job. `memory` maps line addresses to 32 values and is updated.
+
+    `write_errors` maps the address of a burst that the job writes to the
+    error response it gets, and a DECERR burst leaves the memory as it was.
+    """
+    job = fetch_failed(desc) if fetch_error else derive(desc)
     if job.errors:
         return JobResult(job, {}, None, 0, completion_record(desc, job.errors, False, 0))
     result = JobResult(job, {}, None, 0, None)
@@ -406,12 +440,23 @@ def run_job(desc, llrs, memory, decode=True, frame_error=False, read_errors=()):
         if name == "csi2" and desc.part1:
             continue
         result.uci[name] = uci_recover(streams[name][0], streams[name][1], job.uci[name], desc.qm)
+    write_errors = write_errors or {}
     if job.has_ulsch:
         p = job.ulsch
         result.blocks = ulsch_recover(streams["ulsch"][0], p, desc.qm)
-        result.engine_inputs = harq_combine(memory, desc, p, result.blocks, read_errors)
-        if read_errors and desc.combine:
+        written = written_bursts(desc, p, result.blocks)
+        result.writes = [block_address(desc, r) + 32 * HARQ_BURST_LINES * b
+                         for r, bursts in enumerate(written) for b in bursts]
+        missing = set(write_errors) - set(result.writes)
+        if missing:
+            raise ValueError(f"job with tag {desc.tag:#x} writes no burst at "
+                             + ", ".join(f"{a:#x}" for a in sorted(missing)))
+        dropped = {a for a, resp in write_errors.items() if resp == RESP_DECERR}
+        result.engine_inputs = harq_combine(memory, desc, p, result.blocks, read_errors, dropped)
+        if (read_errors and desc.combine) or write_errors:
             result.flags |= 1 << ERR_HARQ_AXI
+    elif write_errors:
+        raise ValueError(f"job with tag {desc.tag:#x} has no UL-SCH and writes no HARQ burst")
     result.record = completion_record(desc, result.flags, job.has_ulsch, 0)
     if decode:
         decode_job(result)

@@ -10,6 +10,36 @@ from .descriptor import Descriptor
 RING_BASE = 0x0000100000
 HARQ_BASE = 0x0100000000
 FIRST_TAG = 0x100
+DESC_BYTES = 512
+DESC_BEAT_BYTES = 8
+LINE_BYTES = 32
+
+# Ports of axi_err.txt
+PORT_DESC_R = 0
+PORT_HARQ_R = 1
+PORT_HARQ_B = 2
+
+AXI_ERROR_KINDS = ("desc", "harq-read", "harq-write")
+RESPONSES = {"slverr": receiver.RESP_SLVERR, "decerr": receiver.RESP_DECERR}
+
+
+@dataclass(frozen=True)
+class AxiError:
+    """An error response on one AXI transfer of one job: a descriptor beat
+    (`index` is the beat), a HARQ read line or a HARQ write burst (`index` is
+    the line or burst of block `block`)."""
+    job: int
+    kind: str
+    index: int
+    block: int = 0
+    resp: int = receiver.RESP_SLVERR
+
+    def text(self):
+        resp = "DECERR" if self.resp == receiver.RESP_DECERR else "SLVERR"
+        if self.kind == "desc":
+            return f"job {self.job} descriptor read error {resp} at beat {self.index}"
+        what = "line" if self.kind == "harq-read" else "burst"
+        return f"job {self.job} HARQ {self.kind[5:]} error {resp} at block {self.block} {what} {self.index}"
 
 
 @dataclass
@@ -49,6 +79,7 @@ class Settings:
     alpha: float = plan.ALPHA
     bad_desc: list = None
     harq_errors: list = None
+    axi_errors: list = None
     frame_errors: list = None
     noiseless: bool = False
     decode: bool = True
@@ -77,10 +108,15 @@ class Session:
     beat_counts: dict = field(default_factory=dict)
     streams: dict = field(default_factory=dict)
     dropped: dict = field(default_factory=dict)
-    read_errors: list = field(default_factory=list)
+    axi_errors: list = field(default_factory=list)
     n_prb: int = 0
     betas: tuple = ()
     notes: list = field(default_factory=list)
+
+    @property
+    def read_errors(self):
+        """Failing HARQ reads as (line address, count among the reads of that line)."""
+        return [(address, count) for port, address, count, _ in self.axi_errors if port == PORT_HARQ_R]
 
     @property
     def ring_size(self):
@@ -116,7 +152,9 @@ class Session:
             if job.result.record[0] >> 16 & (1 << receiver.ERR_FRAME):
                 text += " framing_error"
             if job.result.record[0] >> 16 & (1 << receiver.ERR_HARQ_AXI):
-                text += " harq_read_error"
+                text += " harq_axi_error"
+            if job.result.record[0] >> 16 & (1 << receiver.ERR_DESC_AXI):
+                text += " descriptor_read_error"
             if setup.ulsch is not None:
                 p = setup.ulsch
                 text += (
@@ -146,7 +184,7 @@ class Session:
             ("frame_err16", frame_jobs + self.dropped.get(16, 0)),
             ("frame_err8", frame_jobs + self.dropped.get(8, 0)),
             ("desc_err", sum(1 for f in flags if f & 1 << receiver.ERR_DESC)),
-            ("axi_err", len(self.read_errors)),
+            ("axi_err", len(self.axi_errors)),
             ("stray", 0),
         ]
 
@@ -223,7 +261,30 @@ def build(settings):
 
     for job_index in s.bad_desc or []:
         session.jobs[job_index].desc.magic = 0x5A
+    session.notes = [e.text() for e in s.axi_errors or []]
     return finish(session, rng)
+
+
+def _check_axi_errors(errors, jobs, setups):
+    for e in errors:
+        if not 0 <= e.job < len(jobs):
+            raise ValueError(f"AXI error on job {e.job}, but the run has {len(jobs)} jobs")
+        if e.kind not in AXI_ERROR_KINDS or e.resp not in RESPONSES.values():
+            raise ValueError(f"unknown AXI error {e}")
+        if e.kind == "desc":
+            # Beat 0 carries TAG and PART1, which the record of the job would
+            # then have to take from an error beat
+            if not 1 <= e.index < DESC_BYTES // DESC_BEAT_BYTES:
+                raise ValueError(f"job {e.job}: a descriptor read error needs a beat of 1 to 63")
+            continue
+        p = setups[e.job].ulsch
+        if p is None:
+            raise ValueError(f"job {e.job} is rejected or has no UL-SCH, so it makes no HARQ access")
+        if e.kind == "harq-read" and not jobs[e.job].desc.combine:
+            raise ValueError(f"job {e.job} does not combine, so it reads no HARQ line")
+        count = p.nlines if e.kind == "harq-read" else -(-p.nlines // receiver.HARQ_BURST_LINES)
+        if not (0 <= e.block < p.c and 0 <= e.index < count):
+            raise ValueError(f"job {e.job} has no {e.kind[5:]} {e.index} in block {e.block}")
 
 
 def finish(session, rng):
@@ -231,11 +292,21 @@ def finish(session, rng):
     session, which must already hold their descriptors and LLRs."""
     s = session.settings
     memory = {}
-    session.read_errors = []
+    session.axi_errors = []
+    errors = [AxiError(job, "harq-read", line, block) for job, block, line in s.harq_errors or []]
+    errors += list(s.axi_errors or [])
+    fetch_errors = {e.job for e in errors if e.kind == "desc"}
+    setups = []
+    for index, job in enumerate(session.jobs):
+        setup = receiver.derive(job.desc)
+        if setup.errors and index not in (s.bad_desc or []):
+            raise ValueError(f"job {index} would be rejected by the front end (for example a polar "
+                             "segment above 8192 LLRs); change the UCI sizes or --beta")
+        setups.append(receiver.fetch_failed(job.desc) if index in fetch_errors else setup)
+    _check_axi_errors(errors, session.jobs, setups)
 
     # HARQ memory before the run: old contents of every region a job touches
-    for job in session.jobs:
-        setup = receiver.derive(job.desc)
+    for job, setup in zip(session.jobs, setups):
         if setup.ulsch is None:
             continue
         for r in range(setup.ulsch.c):
@@ -254,11 +325,6 @@ def finish(session, rng):
     damage = {}
     for job_index, kind, symbol in s.frame_errors or []:
         damage.setdefault(job_index, []).append((kind, symbol))
-    setups = [receiver.derive(job.desc) for job in session.jobs]
-    for index, setup in enumerate(setups):
-        if setup.errors and index not in (s.bad_desc or []):
-            raise ValueError(f"job {index} would be rejected by the front end (for example a polar "
-                             "segment above 8192 LLRs); change the UCI sizes or --beta")
     descs = [job.desc for job in session.jobs]
     seen = None
     for lanes in vectors.LLR_BUILDS:
@@ -284,15 +350,25 @@ def finish(session, rng):
             raise ValueError(f"the stream ends inside job {index}")
         return taken.llrs, taken.frame_error
 
-    # Failing HARQ reads, each named by its line address and by how many
-    # reads of that line the run has made up to it
+    # Every failing transfer is named by its address and by its count among
+    # the run's transfers to that address (1 for the first): lines for HARQ
+    # reads, bursts for HARQ writes, beats for descriptor reads, which the
+    # ring makes once each.
+    for e in errors:
+        if e.kind == "desc":
+            address = RING_BASE + DESC_BYTES * e.job + DESC_BEAT_BYTES * e.index
+            entry = (PORT_DESC_R, address, 1, e.resp)
+            if entry[:2] not in [x[:2] for x in session.axi_errors]:
+                session.axi_errors.append(entry)
     failing = {}
-    for job_index, block, line in s.harq_errors or []:
-        desc = session.jobs[job_index].desc
-        setup = setups[job_index]
-        if not (desc.combine and setup.ulsch is not None and block < setup.ulsch.c and line < setup.ulsch.nlines):
-            raise ValueError(f"job {job_index} reads no line {line} of block {block}")
-        failing.setdefault(job_index, set()).add(receiver.block_address(desc, block) + 32 * line)
+    write_failing = {}
+    for e in errors:
+        base = receiver.block_address(session.jobs[e.job].desc, e.block)
+        if e.kind == "harq-read":
+            failing.setdefault(e.job, {})[base + LINE_BYTES * e.index] = e.resp
+        elif e.kind == "harq-write":
+            address = base + LINE_BYTES * receiver.HARQ_BURST_LINES * e.index
+            write_failing.setdefault(e.job, {})[address] = e.resp
     reads = {}
     for job_index, job in enumerate(session.jobs):
         setup = setups[job_index]
@@ -303,14 +379,22 @@ def finish(session, rng):
             for line in range(setup.ulsch.nlines):
                 address = base + 32 * line
                 reads[address] = reads.get(address, 0) + 1
-                if address in failing.get(job_index, ()):
-                    session.read_errors.append((address, reads[address]))
+                if address in failing.get(job_index, {}):
+                    resp = failing[job_index][address]
+                    session.axi_errors.append((PORT_HARQ_R, address, reads[address], resp))
 
     # The HARQ memory never depends on the decoder, so the engine runs last
+    writes = {}
     for index, job in enumerate(session.jobs):
         llrs, framing = job_input(index)
+        job_writes = write_failing.get(index, {})
         job.result = receiver.run_job(job.desc, llrs, memory, decode=False, frame_error=framing,
-                                      read_errors=failing.get(index, set()))
+                                      read_errors=set(failing.get(index, {})), write_errors=job_writes,
+                                      fetch_error=index in fetch_errors)
+        for address in job.result.writes:
+            writes[address] = writes.get(address, 0) + 1
+            if address in job_writes:
+                session.axi_errors.append((PORT_HARQ_B, address, writes[address], job_writes[address]))
     decode = s.decode
     if not decode:
         session.decode_error = "not requested"

@@ -120,9 +120,9 @@ def write_all(folder, session):
                 beats.extend(uci_beats(job.desc.tag, segment, values))
         write_beats(os.path.join(folder, f"{name}.txt"), beats, 5, 8, 64)
     write_memory(os.path.join(folder, "harq_before.txt"), session.memory_before)
-    with open(os.path.join(folder, "harq_rerr.txt"), "w") as out:
-        for address, occurrence in session.read_errors:
-            out.write(f"{_hex(address, 10)} {occurrence:04x}\n")
+    with open(os.path.join(folder, "axi_err.txt"), "w") as out:
+        for port, address, occurrence, resp in session.axi_errors:
+            out.write(f"{port:x} {_hex(address, 10)} {occurrence:04x} {resp:x}\n")
     write_memory(os.path.join(folder, "harq_after.txt"), session.memory_after)
     if session.decoded:
         beats = []

@@ -198,7 +198,7 @@ def test_command_line_writes_every_file(tmp_path):
     done = subprocess.run(cmd, capture_output=True, text=True, check=True)
     assert done.stdout.startswith("wrote 1 job")
     for name in ("job.txt", "desc.txt", "llr16.txt", "llr8.txt", "ack.txt", "csi1.txt", "csi2.txt",
-                 "tb.txt", "comp.txt", "harq_before.txt", "harq_after.txt", "harq_rerr.txt"):
+                 "tb.txt", "comp.txt", "harq_before.txt", "harq_after.txt", "axi_err.txt"):
         assert (out / name).exists(), name
     keys = dict(line.split() for line in (out / "job.txt").read_text().splitlines() if not line.startswith("#"))
     assert int(keys["llr_beats16"], 16) == len((out / "llr16.txt").read_text().splitlines())
@@ -300,3 +300,60 @@ def test_failed_harq_read_is_taken_as_zeros():
     assert np.array_equal(sess.memory_after[address], new[96:128])
     assert np.array_equal(second.result.engine_inputs[0][96:128], new[96:128])
     assert not np.array_equal(second.result.engine_inputs[0][64:96], new[64:96])
+
+
+def test_failed_harq_writes_mark_the_job_and_decerr_writes_nothing():
+    base = dict(bg=2, zc=52, qm=4, rv_seq=[0, 2], snr=30.0, decode=False)
+    clean = run(**base)
+    first = receiver.block_address(clean.jobs[0].desc, 0)
+    retx = clean.jobs[1].result.writes[0]
+    errors = [session.AxiError(0, "harq-write", 1, 0, receiver.RESP_DECERR),
+              session.AxiError(1, "harq-write", (retx - first) // 512, 0, receiver.RESP_SLVERR)]
+    sess = run(**base, axi_errors=errors)
+    assert sess.axi_errors == [(session.PORT_HARQ_B, first + 512, 1, receiver.RESP_DECERR),
+                               (session.PORT_HARQ_B, retx, 2, receiver.RESP_SLVERR)]
+    for job in sess.jobs:
+        assert job.result.record[0] >> 16 & 0xFF == 1 << receiver.ERR_HARQ_AXI
+    assert dict(sess.statistics())["axi_err"] == 2
+
+    # The second job reads back the old values of the dropped burst
+    new, touched = sess.jobs[1].result.blocks[0]
+    for line in range(16, min(32, clean.jobs[0].result.setup.ulsch.nlines)):
+        old = sess.memory_before[first + 32 * line]
+        expect = np.clip(old + np.pad(new, (0, 32))[32 * line:32 * line + 32], -127, 127)
+        expect[max(0, new.size - 32 * line):] = 0
+        assert np.array_equal(sess.jobs[1].result.engine_inputs[0][32 * line:32 * line + 32],
+                              expect[:max(0, min(32, new.size - 32 * line))])
+        if not touched[line]:
+            assert np.array_equal(sess.memory_after[first + 32 * line], old)
+
+    # The SLVERR burst is written as if it had passed
+    for line in range(16):
+        address = retx + 32 * line
+        assert np.array_equal(sess.memory_after[address], clean.memory_after[address])
+
+
+def test_failed_descriptor_read_rejects_the_job_alone():
+    base = dict(bg=2, zc=52, jobs=3, combine_seq=[0, 0, 0], process_seq=[0, 1, 2], ack=4, csi1=12, snr=30.0,
+                bad_desc=[2])
+    errors = [session.AxiError(1, "desc", 5, resp=receiver.RESP_DECERR),
+              session.AxiError(1, "desc", 63), session.AxiError(2, "desc", 1)]
+    sess = run(**base, axi_errors=errors)
+    flags = [job.result.record[0] >> 16 & 0xFF for job in sess.jobs]
+    assert flags == [0, 1 << receiver.ERR_DESC_AXI, 1 << receiver.ERR_DESC_AXI]
+    assert [job.result.record[0] & 0xFFFF for job in sess.jobs] == [job.desc.tag for job in sess.jobs]
+    assert sess.jobs[1].result.uci == {} and sess.jobs[1].result.tb_bits is None
+    stats = dict(sess.statistics())
+    assert stats["desc_err"] == 0 and stats["axi_err"] == 3 and stats["jobs"] == 3
+    ring = session.RING_BASE + session.DESC_BYTES
+    assert [e[:2] for e in sess.axi_errors] == [(0, ring + 40), (0, ring + 504), (0, ring + 512 + 8)]
+    # The rejected job's region is not in the memory image, so any access to it shows
+    assert receiver.block_address(sess.jobs[1].desc, 0) not in sess.memory_before
+    assert sess.jobs[0].result.status & 1
+
+
+@pytest.mark.parametrize("error", [session.AxiError(0, "desc", 0), session.AxiError(0, "harq-read", 0),
+                                   session.AxiError(1, "harq-write", 0, 3), session.AxiError(2, "desc", 1)])
+def test_impossible_axi_errors_are_refused(error):
+    with pytest.raises(ValueError):
+        run(bg=2, zc=52, rv_seq=[0, 2], decode=False, axi_errors=[error])

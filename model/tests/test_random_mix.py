@@ -111,3 +111,32 @@ def test_ci_seeds_cover_the_drawn_ranges(runs):
     for key in ("crc_fail", "part1", "uci_only", "qm_change", "reject", "harq_error"):
         assert True in seen[key], key
     assert len(seen["frame"]) >= 3
+
+
+@pytest.fixture(scope="module")
+def error_runs():
+    return [mix.build(seed, CI_JOBS, decode=False, axi_errors=True) for seed in (1, 2)]
+
+
+def test_axi_errors_leave_the_jobs_of_the_run(runs, error_runs):
+    for plain, run in zip(runs, error_runs):
+        assert [job.desc for job in plain.jobs] == [job.desc for job in run.jobs]
+        assert plain.settings.frame_errors == run.settings.frame_errors
+        assert plain.settings.bad_desc == run.settings.bad_desc
+        assert all(np.array_equal(a[3], b[3]) for a, b in zip(plain.streams[16], run.streams[16]))
+
+
+def test_axi_errors_of_the_ci_seeds(error_runs):
+    kinds = set()
+    for run in error_runs:
+        assert run.jobs[-1].result.record[0] >> 16 & 0xFF == 0
+        other = set(run.settings.bad_desc) | {e[0] for e in run.settings.frame_errors}
+        for e in run.settings.axi_errors:
+            assert e.job not in other and e.job < len(run.jobs) - 1
+            kinds.add((e.kind, e.resp))
+            flags = run.jobs[e.job].result.record[0] >> 16 & 0xFF
+            bit = receiver.ERR_DESC_AXI if e.kind == "desc" else receiver.ERR_HARQ_AXI
+            assert flags == 1 << bit
+        assert dict(run.statistics())["axi_err"] == len(run.axi_errors)
+    assert kinds == {(kind, resp) for kind in ("desc", "harq-read", "harq-write")
+                     for resp in (receiver.RESP_SLVERR, receiver.RESP_DECERR)}
