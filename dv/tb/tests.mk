@@ -100,6 +100,32 @@ $(foreach s,$(TOP_RANDOM_SEEDS),$(eval test-top_random_s$(s): override SEED := $
 TESTS += $(addprefix top_random_s,$(TOP_RANDOM_SEEDS))
 $(eval $(call top_random_test,$(SEED),top_random))
 
+# AXI error responses. In the directed case a new transmission loses one
+# write burst (DECERR, so the memory keeps its old values) and gets SLVERR on
+# another, its retransmission reads that burst back and gets DECERR and
+# SLVERR on two reads, and a descriptor read fails on two beats ahead of a
+# clean job. The random mixes add such errors to the mixes of top_random_s1
+# and _s2, on jobs that carry no other error, with the same jobs, other
+# errors and testbench rates.
+TB_AXI_ERRORS := --bg 2 --zc 52 --jobs 4 --combine-seq 0,1,0,0 --rv-seq 0,2,0,0 --process-seq 0,0,1,1 \
+  --ack 4 --csi1 12 --axi-error 0:harq-write:0:1:decerr --axi-error 0:harq-write:0:3 \
+  --axi-error 1:harq-read:0:5:decerr --axi-error 1:harq-read:0:20 --axi-error 2:desc:7 --axi-error 2:desc:40:decerr
+$(eval $(call top_test,axi_errors,$(TB_AXI_ERRORS),+check_stats))
+
+TOP_RANDOM_ERR_SEEDS := 1 2
+
+define top_random_err_test
+.PHONY: test-top_random_err_s$(1)
+test-top_random_err_s$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_err_s$(1)
+	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --axi-errors --seed $(1) --out $(BUILD_DIR)/tb/random_err_s$(1)/vec > $(BUILD_DIR)/tb/random_err_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_err_s$(1)/model.log; exit 1; }
+	$$(call sim_test,top_random_err_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_err_s$(1)/vec) +seed=$(1) $(TOP_RANDOM_OPTS) $(TB_OPTS))
+endef
+
+$(foreach s,$(TOP_RANDOM_ERR_SEEDS),$(eval $(call top_random_err_test,$(s))))
+$(foreach s,$(TOP_RANDOM_ERR_SEEDS),$(eval test-top_random_err_s$(s): override SEED := $(s)))
+TESTS += $(addprefix top_random_err_s,$(TOP_RANDOM_ERR_SEEDS))
+
 # Back-to-back short jobs (UCI-only and one-PRB UL-SCH) behind descriptors
 # that take exactly 400 cycles, at most 128 cycles a job at the LLR input.
 # The small build is left out because its stream stalls mostly inside
