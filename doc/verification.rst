@@ -145,10 +145,10 @@ Proofs
      - unbounded (PDR)
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63, with the read and write streams free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration ITER_LIMIT - 1, at every clean syndrome with ES_SYN and every passing CRC with ES_CRC, with the code and iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
-     - k-induction, unbounded (depth 4), 15 s
+     - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
    * - ``engine_bound``
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
-     - bounded, 236 steps, every block decided by step 234 (asserted), 3 min
+     - bounded, 236 steps, every block decided by step 234 (asserted), 4 min
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
@@ -181,8 +181,8 @@ Engine stop bound
 The scheduler proof above runs with abstract engines, so the real engine has a
 checker of its own, ``pud_engine_stop_chk``. It is bound into every
 ``pud_ldpc_engine``, so it runs in the engine tests and in every top-level
-test. It watches only the engine's ports, so it does not depend on how the
-engine is split into modules. Blocks are numbered in command order. A block starts at
+test. It watches the engine's ports and one signal of its top module, so it
+does not depend on how the engine is split into modules. Blocks are numbered in command order. A block starts at
 the last of three events:
 
 * its last ``ld`` line, plus the fill lag of the channel buffer,
@@ -219,6 +219,12 @@ At the end of a run it prints the least slack seen against the bound. It was
 ``engine_large`` and 929 in ``top_smoke``. With the 58 cut to 30, ``engine``
 fails on block 5 (BG1, every row, three iterations).
 
+The checker also takes the engine's load end (``load_done`` of its top
+module) and asserts from it the bound that ``engine_bound`` proves below,
+``ITER_LIMIT x (E_rows + 12) + Kb + 54`` cycles to ``stat_valid`` and at least
+``ITERS x E_rows + Kb + 9``. With the 54 cut to 25, ``engine`` fails on
+block 5.
+
 Two SymbiYosys runs prove the stop logic itself. ``engine_stop`` takes
 ``pud_ldpc_stop`` alone at 2 lanes and drives its inputs from a harness that
 keeps the orders of the read and write streams and nothing more:
@@ -239,7 +245,9 @@ closes by k-induction with invariants that tie the unit's counters and
 windows to them. ``pud_ldpc_stop_chk``, bound into every stop unit, asserts
 the same decision rules and every order above in each engine and top-level
 simulation. With the decision point moved one cycle early, the same harness
-fails at step 35.
+fails at step 35, and a cover run of it reaches a stop at the limit after
+three iterations, a syndrome stop after two, a CRC stop after one and a
+decision that lets the block go on.
 
 ``engine_bound`` elaborates the whole engine at 32 lanes. The syndrome, the
 sign flips, the CRC result, the entry table's shifts and columns, and every

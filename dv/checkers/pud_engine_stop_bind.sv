@@ -12,7 +12,8 @@ bind pud_ldpc_engine pud_engine_stop_chk u_engine_stop_chk (
     .m_dec_ready(m_dec_ready),
     .m_dec_last (m_dec_last),
     .stat_valid (stat_valid),
-    .stat_iters (stat_iters)
+    .stat_iters (stat_iters),
+    .load_done  (load_done)
 );
 
 // Stop decision on every stop unit

@@ -6,12 +6,15 @@
 // (whose output buffer the block before it waits for). The decision must then
 // come within ITER_LIMIT x (edges of its active rows + 12) + N_col + Kb +
 // STOP_MARGIN cycles of that start, and no earlier than one pass over its
-// active edges.
+// active edges. From the engine's own load end it must come within
+// ITER_LIMIT x (edges + 12) + Kb + LOAD_MARGIN cycles, the bound of the
+// formal proof.
 `include "pud_defs.vh"
 
 module pud_engine_stop_chk #(
     parameter STOP_MARGIN = 58,
-    parameter FILL_MARGIN = 8
+    parameter FILL_MARGIN = 8,
+    parameter LOAD_MARGIN = 54
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -25,7 +28,8 @@ module pud_engine_stop_chk #(
     input wire                   m_dec_ready,
     input wire                   m_dec_last,
     input wire                   stat_valid,
-    input wire [`PUD_ITER_W-1:0] stat_iters
+    input wire [`PUD_ITER_W-1:0] stat_iters,
+    input wire                   load_done
 );
 
   localparam SLOTS = 8;
@@ -64,6 +68,8 @@ module pud_engine_stop_chk #(
   wire [TIME_W-1:0] cmd_bound = cmd_iter_limit * (cmd_edges + IDLE_LIMIT) + cmd_columns + cmd_kb + STOP_MARGIN;
   wire [TIME_W-1:0] cmd_least = cmd_columns + cmd_edges;
   wire [TIME_W-1:0] cmd_fill_lag = cmd_columns + FILL_MARGIN;
+  wire [TIME_W-1:0] cmd_load_bound = cmd_iter_limit * (cmd_edges + IDLE_LIMIT) + cmd_kb + LOAD_MARGIN;
+  wire [TIME_W-1:0] cmd_load_least = cmd_kb + 8;
 
   // Event counts and times
   reg [TIME_W-1:0] now_reg;
@@ -74,6 +80,11 @@ module pud_engine_stop_chk #(
   reg [TIME_W-1:0] bound[0:SLOTS-1];
   reg [TIME_W-1:0] least[0:SLOTS-1];
   reg [TIME_W-1:0] fill_lag[0:SLOTS-1];
+  reg [TIME_W-1:0] load_bound[0:SLOTS-1];
+  reg [TIME_W-1:0] load_least[0:SLOTS-1];
+  reg [8:0] edges[0:SLOTS-1];
+  reg decoding_reg;
+  reg [TIME_W-1:0] load_time_reg;
   reg [`PUD_ITER_W-1:0] iter_limit[0:SLOTS-1];
   reg [TIME_W-1:0] loaded_time[0:SLOTS-1];
   reg [TIME_W-1:0] decided_time_reg;
@@ -120,12 +131,22 @@ module pud_engine_stop_chk #(
       drained_count_reg <= {COUNT_W{1'b0}};
       decided_time_reg  <= {TIME_W{1'b0}};
       slack_reg         <= {TIME_W{1'b1}};
+      decoding_reg      <= 1'b0;
     end else begin
+      if (load_done) begin
+        decoding_reg  <= 1'b1;
+        load_time_reg <= now_reg;
+      end else if (stat_valid) begin
+        decoding_reg <= 1'b0;
+      end
       now_reg <= now_reg + 1'b1;
       if (cmd_take) begin
         bound[cmd_count_reg[SLOT_W-1:0]]      <= cmd_bound;
         least[cmd_count_reg[SLOT_W-1:0]]      <= cmd_least;
         fill_lag[cmd_count_reg[SLOT_W-1:0]]   <= cmd_fill_lag;
+        load_bound[cmd_count_reg[SLOT_W-1:0]] <= cmd_load_bound;
+        load_least[cmd_count_reg[SLOT_W-1:0]] <= cmd_load_least;
+        edges[cmd_count_reg[SLOT_W-1:0]]      <= cmd_edges;
         iter_limit[cmd_count_reg[SLOT_W-1:0]] <= cmd_iter_limit;
         cmd_count_reg                         <= cmd_count_reg + 1'b1;
       end
@@ -165,6 +186,21 @@ module pud_engine_stop_chk #(
       stat_valid |-> stat_iters >= 1 && stat_iters <= head_iter_limit)
   else $error("engine stop: block %0d ran %0d iterations, limit %0d", head, stat_iters,
                head_iter_limit);
+
+  // From the load end, as the formal proof counts it
+  wire [TIME_W-1:0] load_elapsed = now_reg - load_time_reg;
+
+  a_stop_from_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding_reg |-> load_elapsed <= load_bound[head_slot])
+  else $error("engine stop: block %0d undecided %0d cycles after its load end, bound %0d",
+               head, load_elapsed, load_bound[head_slot]);
+
+  a_stop_from_load_least :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_valid |-> load_elapsed > stat_iters * edges[head_slot] + load_least[head_slot])
+  else $error("engine stop: block %0d decided %0d cycles after its load end, under %0d passes",
+               head, load_elapsed, stat_iters);
 
   a_blocks_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_count_reg - drained_count_reg <= SLOTS)

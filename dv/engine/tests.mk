@@ -49,21 +49,32 @@ formal-shift:
 	  [ $$status -eq 0 ] && [ $$(grep -c "DONE (PASS" $(ENGINE_BUILD)/formal/sby.log) -eq 2 ]
 
 # Stop decision of the stop unit, unbounded by k-induction, and the whole
-# engine's stop bound at 32 lanes, bounded. Each has a second run with its
-# decision delay or its bound cut short, which must fail.
+# engine's stop bound at 32 lanes, bounded. Each has a run with its decision
+# delay or its bound cut short, which must fail, and the stop unit a cover
+# run that reaches every kind of decision. The runs of a job go side by side.
 FORMAL_JOBS += engine_stop engine_bound
 ENGINE_FORMAL_SBY_engine_stop := stop
 ENGINE_FORMAL_SBY_engine_bound := engine
+ENGINE_FORMAL_TASKS_engine_stop := prove weak cover
+ENGINE_FORMAL_TASKS_engine_bound := prove weak
+ENGINE_FORMAL_DONE_prove := DONE (PASS, rc=0)
+ENGINE_FORMAL_DONE_cover := DONE (PASS, rc=0)
+ENGINE_FORMAL_DONE_weak := DONE (FAIL, rc=0)
 
 .PHONY: formal-engine_stop formal-engine_bound
-formal-engine_stop formal-engine_bound:
+formal-engine_stop formal-engine_bound: formal-%:
 	@mkdir -p $(ENGINE_BUILD)/formal
-	@sby=$(ENGINE_FORMAL_SBY_$(@:formal-%=%)); fail=0; \
-	  for task in prove weak; do \
-	    sby -f -d $(abspath $(ENGINE_BUILD))/formal/$${sby}_$$task formal/engine/$$sby.sby $$task \
-	      > $(ENGINE_BUILD)/formal/$${sby}_$$task.log 2>&1; \
-	    grep -E "failed assertion|asserted in frame|DONE" $(ENGINE_BUILD)/formal/$${sby}_$$task.log; \
-	  done; \
-	  grep -q "DONE (PASS, rc=0)" $(ENGINE_BUILD)/formal/$${sby}_prove.log || fail=1; \
-	  grep -q "DONE (FAIL, rc=0)" $(ENGINE_BUILD)/formal/$${sby}_weak.log || fail=1; \
-	  exit $$fail
+	@for task in $(ENGINE_FORMAL_TASKS_$*); do \
+	  sby -f -d $(abspath $(ENGINE_BUILD))/formal/$(ENGINE_FORMAL_SBY_$*)_$$task \
+	    formal/engine/$(ENGINE_FORMAL_SBY_$*).sby $$task \
+	    > $(ENGINE_BUILD)/formal/$(ENGINE_FORMAL_SBY_$*)_$$task.log 2>&1 & \
+	done; wait
+	@fail=0; for task in $(ENGINE_FORMAL_TASKS_$*); do \
+	  log=$(ENGINE_BUILD)/formal/$(ENGINE_FORMAL_SBY_$*)_$$task.log; \
+	  grep -E "failed assertion|asserted in frame|Reached cover|DONE" $$log; \
+	  case $$task in \
+	    prove) grep -qF "$(ENGINE_FORMAL_DONE_prove)" $$log || fail=1 ;; \
+	    cover) grep -qF "$(ENGINE_FORMAL_DONE_cover)" $$log || fail=1 ;; \
+	    *) grep -qF "$(ENGINE_FORMAL_DONE_weak)" $$log || fail=1 ;; \
+	  esac; \
+	done; exit $$fail

@@ -1,6 +1,7 @@
 [tasks]
 prove
 weak
+cover
 
 [options]
 prove: mode prove
@@ -8,13 +9,17 @@ prove: depth 4
 weak: mode bmc
 weak: depth 40
 weak: expect fail
+cover: mode cover
+cover: depth 80
 
 [engines]
 prove: smtbmc yices
 weak: smtbmc yices
+cover: smtbmc yices
 
 [script]
 prove: read_slang -I. pud_crc_rom.v pud_ldpc_crc.v pud_ldpc_stop.v stop_formal.sv --top stop_formal
+cover: read_slang -I. pud_crc_rom.v pud_ldpc_crc.v pud_ldpc_stop.v stop_formal.sv --top stop_formal
 weak: read_slang -I. -DSTOP_WEAK_DELAY pud_crc_rom.v pud_ldpc_crc.v pud_ldpc_stop.v stop_formal.sv --top stop_formal
 hierarchy -top stop_formal
 proc

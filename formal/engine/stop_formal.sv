@@ -287,4 +287,14 @@ module stop_formal (
     end
   end
 
+  // Each kind of decision is reached
+  always @(*) begin
+    if (rst_n) begin
+      cover (stop && stop_code == `PUD_STOP_LIMIT && stop_iters == 6'd3);
+      cover (stop && stop_code == `PUD_STOP_SYNDROME && stop_iters == 6'd2);
+      cover (stop && stop_code == `PUD_STOP_CRC && stop_iters == 6'd1);
+      cover (busy_reg && due && !stop);
+    end
+  end
+
 endmodule
