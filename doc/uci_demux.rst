@@ -42,7 +42,7 @@ port                       dir    meaning
 
 The parameters are ``LLR_LANES`` (16 or 8), ``CLASS_DEPTH`` (8, groups per
 class queue and beats in the beat queue), ``SYM_DEPTH`` (16, plan records)
-and ``LANE_DEPTH`` (8, lane entries). The widths of the plan fields and
+and ``LANE_DEPTH`` (16, lane entries). The widths of the plan fields and
 totals default to those of ``pud_defs.vh`` and are parameters only so that
 the proof can shrink them.
 
@@ -135,6 +135,17 @@ cycles, so the input runs at half rate. A beat from the ingest reaches the
 HARQ-ACK output 3 cycles after it appears on the beat link when its lane
 classes are ready, which they are whenever the classifier is ahead.
 
+Each rule takes two classifier stages. The first works out, for every gap
+below ``LLR_LANES / 2``, which candidates that gap would pick, how many, and
+the gap after the group. It needs only the candidate ranks, the member count
+and the step, and it meets small constant tables in an AND-OR. The second
+stage selects one row by the current gap and steps the gap and the count,
+so the loop that carries a rule from one group to the next is a row select
+and a 12-bit subtract. Each rule takes its candidates from a register that
+the stage before has already masked. A beat reaches the lane queue 11 cycles
+after the beat former takes it, and the lane queue has 16 entries, so the
+classifier keeps one beat per cycle with room to run ahead.
+
 Results
 -------
 
@@ -144,14 +155,15 @@ Slow-corner synthesis of ``pud_uci_demux`` alone in the large build, at the
 ==========================  ============
 figure                      value
 ==========================  ============
-cells                       46,229
-registers                   11,081
-worst setup slack           +130 ps
+cells                       53,571
+registers                   13,178
+worst setup slack           +232 ps
 ==========================  ============
 
 The queues hold most of the registers: four class queues of 8 groups, the
-beat queue, the plan queue and the lane queue. The latest path is the count
-loop of a pick stage.
+beat queue, the plan queue and the lane queue. The latest path runs from
+the lane queue into the class counters of the data path. The rule stages
+met a 1.9 ns probe clock.
 
 Conservation
 ------------
@@ -161,8 +173,9 @@ ULSCH rules. Erasures are extra zero LLRs and come only from HARQ-ACK REs of
 a small payload, P per such RE.
 
 ``formal/uci_demux/conserve.sby`` proves this with SymbiYosys in two
-bounded tasks at ``LLR_LANES = 4``, of 20 cycles (class) and 18 cycles
-(route). Together they cover the
+bounded tasks at ``LLR_LANES = 4``, of 26 cycles (class, with 8 lane
+entries) and 18 cycles (route). The last lane entry of the largest job the
+class task allows leaves in cycle 19. Together they cover the
 whole unit, because the classifier and the data path meet only at the lane
 queue.
 

@@ -102,7 +102,7 @@ module class_formal #(
 
   pud_uci_class #(
       .LLR_LANES (LANES),
-      .LANE_DEPTH(4),
+      .LANE_DEPTH(8),
       .SYM_W     (SYM_W),
       .RE_W      (RE_W),
       .TOTAL_W   (8)

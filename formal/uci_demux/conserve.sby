@@ -6,7 +6,7 @@ class
 route: mode bmc
 route: depth 18
 class: mode bmc
-class: depth 20
+class: depth 26
 
 [engines]
 smtbmc bitwuzla

@@ -7,7 +7,7 @@
 // REs back onto lanes and mark the final group of each class.
 module pud_uci_class #(
     parameter LLR_LANES = 16,
-    parameter LANE_DEPTH = 8,
+    parameter LANE_DEPTH = 16,
     parameter CNT_W = $clog2(LLR_LANES + 1),
     parameter SYM_W = 17,
     parameter RE_W = 12,
@@ -298,7 +298,8 @@ module pud_uci_class #(
     else if (beat_go) g0_pay_reg <= beat_pay;
   end
 
-  // Pick stages
+  // Pick stages. Each rule takes two stages, its table stage (t) and then
+  // the group register of the next rule (g).
   wire [N_W-1:0] g0_n = g0_pay_reg[F_CNT-1:F_N];
   reg [GROUP-1:0] g0_all;
   integer j;
@@ -313,70 +314,105 @@ module pud_uci_class #(
       .GROUP(GROUP),
       .RE_W (RE_W)
   ) u_pick_rsv (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (g0_valid_reg),
-      .next_valid  (beat_go && !split_reg),
-      .next_restart(at_sym_start),
-      .next_cnt    (beat_params[P_RSV_CNT+:RE_W]),
-      .in_step     (g0_pay_reg[F_PARAMS+P_RSV_D+:RE_W]),
-      .in_cand     (g0_small ? g0_all : {GROUP{1'b0}}),
-      .out_pick    (rsv_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (g0_valid_reg),
+      .in_restart(g0_pay_reg[F_RESTART]),
+      .in_cnt    (g0_pay_reg[F_PARAMS+P_RSV_CNT+:RE_W]),
+      .in_step   (g0_pay_reg[F_PARAMS+P_RSV_D+:RE_W]),
+      .in_cand   (g0_small ? g0_all : {GROUP{1'b0}}),
+      .out_pick  (rsv_pick)
   );
+
+  reg             t0_valid_reg;
+  reg [PAY_W-1:0] t0_pay_reg;
+  reg [GROUP-1:0] t0_all_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) t0_valid_reg <= 1'b0;
+    else t0_valid_reg <= g0_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (g0_valid_reg) begin
+      t0_pay_reg <= g0_pay_reg;
+      t0_all_reg <= g0_all;
+    end
+  end
 
   reg             g1_valid_reg;
   reg [PAY_W-1:0] g1_pay_reg;
   reg [GROUP-1:0] g1_all_reg;
   reg [GROUP-1:0] g1_rsv_reg;
+  reg [GROUP-1:0] g1_cand_reg;
+
+  wire            t0_small = t0_pay_reg[F_SMALL];
 
   always @(posedge clk) begin
     if (!rst_n) g1_valid_reg <= 1'b0;
-    else g1_valid_reg <= g0_valid_reg;
+    else g1_valid_reg <= t0_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (g0_valid_reg) begin
-      g1_pay_reg <= g0_pay_reg;
-      g1_all_reg <= g0_all;
+    if (t0_valid_reg) begin
+      g1_pay_reg <= t0_pay_reg;
+      g1_all_reg <= t0_all_reg;
       g1_rsv_reg <= rsv_pick;
+      g1_cand_reg <= t0_small ? rsv_pick : t0_all_reg;
     end
   end
 
-  wire             g1_small = g1_pay_reg[F_SMALL];
   wire [GROUP-1:0] ack_pick;
 
   pud_uci_pick #(
       .GROUP(GROUP),
       .RE_W (RE_W)
   ) u_pick_ack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (g1_valid_reg),
-      .next_valid  (g0_valid_reg),
-      .next_restart(g0_pay_reg[F_RESTART]),
-      .next_cnt    (g0_pay_reg[F_PARAMS+P_ACK_CNT+:RE_W]),
-      .in_step     (g1_pay_reg[F_PARAMS+P_ACK_D+:RE_W]),
-      .in_cand     (g1_small ? g1_rsv_reg : g1_all_reg),
-      .out_pick    (ack_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (g1_valid_reg),
+      .in_restart(g1_pay_reg[F_RESTART]),
+      .in_cnt    (g1_pay_reg[F_PARAMS+P_ACK_CNT+:RE_W]),
+      .in_step   (g1_pay_reg[F_PARAMS+P_ACK_D+:RE_W]),
+      .in_cand   (g1_cand_reg),
+      .out_pick  (ack_pick)
   );
 
-  reg             g2_valid_reg;
-  reg [PAY_W-1:0] g2_pay_reg;
-  reg [GROUP-1:0] g2_all_reg;
-  reg [GROUP-1:0] g2_rsv_reg;
-  reg [GROUP-1:0] g2_ack_reg;
+  reg             t1_valid_reg;
+  reg [PAY_W-1:0] t1_pay_reg;
+  reg [GROUP-1:0] t1_all_reg;
+  reg [GROUP-1:0] t1_rsv_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) g2_valid_reg <= 1'b0;
-    else g2_valid_reg <= g1_valid_reg;
+    if (!rst_n) t1_valid_reg <= 1'b0;
+    else t1_valid_reg <= g1_valid_reg;
   end
 
   always @(posedge clk) begin
     if (g1_valid_reg) begin
-      g2_pay_reg <= g1_pay_reg;
-      g2_all_reg <= g1_all_reg;
-      g2_rsv_reg <= g1_rsv_reg;
-      g2_ack_reg <= ack_pick;
+      t1_pay_reg <= g1_pay_reg;
+      t1_all_reg <= g1_all_reg;
+      t1_rsv_reg <= g1_rsv_reg;
+    end
+  end
+
+  reg             g2_valid_reg;
+  reg [PAY_W-1:0] g2_pay_reg;
+  reg [GROUP-1:0] g2_all_reg;
+  reg [GROUP-1:0] g2_ack_reg;
+  reg [GROUP-1:0] g2_cand_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) g2_valid_reg <= 1'b0;
+    else g2_valid_reg <= t1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (t1_valid_reg) begin
+      g2_pay_reg <= t1_pay_reg;
+      g2_all_reg  <= t1_all_reg;
+      g2_ack_reg  <= ack_pick;
+      g2_cand_reg <= t1_all_reg & ~t1_rsv_reg & ~ack_pick;
     end
   end
 
@@ -386,34 +422,56 @@ module pud_uci_class #(
       .GROUP(GROUP),
       .RE_W (RE_W)
   ) u_pick_csi1 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (g2_valid_reg),
-      .next_valid  (g1_valid_reg),
-      .next_restart(g1_pay_reg[F_RESTART]),
-      .next_cnt    (g1_pay_reg[F_PARAMS+P_CSI1_CNT+:RE_W]),
-      .in_step     (g2_pay_reg[F_PARAMS+P_CSI1_D+:RE_W]),
-      .in_cand     (g2_all_reg & ~g2_rsv_reg & ~g2_ack_reg),
-      .out_pick    (csi1_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (g2_valid_reg),
+      .in_restart(g2_pay_reg[F_RESTART]),
+      .in_cnt    (g2_pay_reg[F_PARAMS+P_CSI1_CNT+:RE_W]),
+      .in_step   (g2_pay_reg[F_PARAMS+P_CSI1_D+:RE_W]),
+      .in_cand   (g2_cand_reg),
+      .out_pick  (csi1_pick)
   );
+
+  reg             t2_valid_reg;
+  reg [PAY_W-1:0] t2_pay_reg;
+  reg [GROUP-1:0] t2_all_reg;
+  reg [GROUP-1:0] t2_ack_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) t2_valid_reg <= 1'b0;
+    else t2_valid_reg <= g2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (g2_valid_reg) begin
+      t2_pay_reg <= g2_pay_reg;
+      t2_all_reg <= g2_all_reg;
+      t2_ack_reg <= g2_ack_reg;
+    end
+  end
 
   reg             g3_valid_reg;
   reg [PAY_W-1:0] g3_pay_reg;
   reg [GROUP-1:0] g3_all_reg;
   reg [GROUP-1:0] g3_ack_reg;
   reg [GROUP-1:0] g3_csi1_reg;
+  reg [GROUP-1:0] g3_cand_reg;
+
+  wire            t2_small = t2_pay_reg[F_SMALL];
+  wire [GROUP-1:0] t2_ack_big = t2_small ? {GROUP{1'b0}} : t2_ack_reg;
 
   always @(posedge clk) begin
     if (!rst_n) g3_valid_reg <= 1'b0;
-    else g3_valid_reg <= g2_valid_reg;
+    else g3_valid_reg <= t2_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (g2_valid_reg) begin
-      g3_pay_reg  <= g2_pay_reg;
-      g3_all_reg  <= g2_all_reg;
-      g3_ack_reg  <= g2_ack_reg;
+    if (t2_valid_reg) begin
+      g3_pay_reg  <= t2_pay_reg;
+      g3_all_reg  <= t2_all_reg;
+      g3_ack_reg  <= t2_ack_reg;
       g3_csi1_reg <= csi1_pick;
+      g3_cand_reg <= t2_all_reg & ~csi1_pick & ~t2_ack_big;
     end
   end
 
@@ -425,26 +483,89 @@ module pud_uci_class #(
       .GROUP(GROUP),
       .RE_W (RE_W)
   ) u_pick_csi2 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (g3_valid_reg),
-      .next_valid  (g2_valid_reg),
-      .next_restart(g2_pay_reg[F_RESTART]),
-      .next_cnt    (g2_pay_reg[F_PARAMS+P_CSI2_CNT+:RE_W]),
-      .in_step     (g3_pay_reg[F_PARAMS+P_CSI2_D+:RE_W]),
-      .in_cand     (g3_all_reg & ~g3_csi1_reg & ~g3_ack_big),
-      .out_pick    (csi2_pick)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (g3_valid_reg),
+      .in_restart(g3_pay_reg[F_RESTART]),
+      .in_cnt    (g3_pay_reg[F_PARAMS+P_CSI2_CNT+:RE_W]),
+      .in_step   (g3_pay_reg[F_PARAMS+P_CSI2_D+:RE_W]),
+      .in_cand   (g3_cand_reg),
+      .out_pick  (csi2_pick)
   );
 
+  // Lane to RE map of the beat, formed here so the lane stage is only a select
+  localparam LANE_IDX_W = $clog2(L);
+  wire [CNT_W-1:0] g3_cnt = g3_pay_reg[F_STARTS-1:F_CNT];
+  wire [L-1:0] g3_starts = g3_pay_reg[F_NEW-1:F_STARTS];
+  reg [L*LANE_IDX_W-1:0] lane_select;
+  reg [L-1:0] lane_carry;
+  reg [L-1:0] lane_live;
+  reg [IDX_W-1:0] seen;
+  reg [IDX_W-1:0] first_half_seen;
+  reg [IDX_W-1:0] lane_seen;
+  reg [LANE_IDX_W-1:0] seen_re;
+  integer map_lane;
+
+  // Starts so far, counted in each half of the beat and then joined, which
+  // halves the carry chain
+  always @* begin
+    seen = {IDX_W{1'b0}};
+    first_half_seen = {IDX_W{1'b0}};
+    for (map_lane = 0; map_lane < L; map_lane = map_lane + 1) begin
+      if (map_lane == GROUP) begin
+        first_half_seen = seen;
+        seen = {IDX_W{1'b0}};
+      end
+      seen = seen + {{(IDX_W - 1) {1'b0}}, g3_starts[map_lane]};
+      lane_seen = (map_lane < GROUP) ? seen : (first_half_seen + seen);
+      seen_re = lane_seen[LANE_IDX_W-1:0] - 1'b1;
+      lane_select[LANE_IDX_W*map_lane+:LANE_IDX_W] = seen_re;
+      lane_carry[map_lane] = (lane_seen == {IDX_W{1'b0}});
+      lane_live[map_lane] = (map_lane < g3_cnt);
+    end
+  end
+  wire [LANE_IDX_W-1:0] g3_last_re = g3_pay_reg[F_NEW+:LANE_IDX_W] - 1'b1;
+
+  reg                    t3_valid_reg;
+  reg [       PAY_W-1:0] t3_pay_reg;
+  reg [       GROUP-1:0] t3_all_reg;
+  reg [       GROUP-1:0] t3_ack_reg;
+  reg [       GROUP-1:0] t3_csi1_reg;
+  reg [       GROUP-1:0] t3_ack_big_reg;
+  reg [L*LANE_IDX_W-1:0] t3_select_reg;
+  reg [           L-1:0] t3_carry_reg;
+  reg [           L-1:0] t3_live_reg;
+  reg [  LANE_IDX_W-1:0] t3_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) t3_valid_reg <= 1'b0;
+    else t3_valid_reg <= g3_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (g3_valid_reg) begin
+      t3_pay_reg     <= g3_pay_reg;
+      t3_all_reg     <= g3_all_reg;
+      t3_ack_reg     <= g3_ack_reg;
+      t3_csi1_reg    <= g3_csi1_reg;
+      t3_ack_big_reg <= g3_ack_big;
+      t3_select_reg  <= lane_select;
+      t3_carry_reg   <= lane_carry;
+      t3_live_reg    <= lane_live;
+      t3_last_reg    <= g3_last_re;
+    end
+  end
+
   // RE routes of the group
-  wire g3_part1 = g3_pay_reg[F_PART1];
-  wire g3_ulsch = g3_pay_reg[F_ULSCH];
-  wire [GROUP-1:0] re_ack = g3_ack_reg;
-  wire [GROUP-1:0] re_csi1 = g3_csi1_reg;
-  wire [GROUP-1:0] re_csi2 = g3_part1 ? {GROUP{1'b0}} : csi2_pick;
-  wire [GROUP-1:0] re_ulsch = (g3_part1 || !g3_ulsch) ? {GROUP{1'b0}} :
-      (g3_all_reg & ~g3_csi1_reg & ~csi2_pick & ~g3_ack_big);
-  wire [GROUP-1:0] re_zero = g3_small ? g3_ack_reg : {GROUP{1'b0}};
+  wire t3_small = t3_pay_reg[F_SMALL];
+  wire t3_part1 = t3_pay_reg[F_PART1];
+  wire t3_ulsch = t3_pay_reg[F_ULSCH];
+  wire [GROUP-1:0] re_ack = t3_ack_reg;
+  wire [GROUP-1:0] re_csi1 = t3_csi1_reg;
+  wire [GROUP-1:0] re_csi2 = t3_part1 ? {GROUP{1'b0}} : csi2_pick;
+  wire [GROUP-1:0] re_ulsch = (t3_part1 || !t3_ulsch) ? {GROUP{1'b0}} :
+      (t3_all_reg & ~t3_csi1_reg & ~csi2_pick & ~t3_ack_big_reg);
+  wire [GROUP-1:0] re_zero = t3_small ? t3_ack_reg : {GROUP{1'b0}};
 
   // Stage 4: whole beat of RE routes
   reg g4_valid_reg;
@@ -453,8 +574,8 @@ module pud_uci_class #(
   reg [5*GROUP-1:0] first_half_reg;
 
   wire [5*GROUP-1:0] group_routes = {re_zero, re_ulsch, re_csi2, re_csi1, re_ack};
-  wire g3_beat_end = g3_pay_reg[F_BEAT_END];
-  wire g3_split = g3_pay_reg[F_SPLIT];
+  wire t3_beat_end = t3_pay_reg[F_BEAT_END];
+  wire t3_split = t3_pay_reg[F_SPLIT];
 
   // Routes are kept class by class, RE r of class c at bit c*L + r
   reg [5*L-1:0] beat_routes;
@@ -462,7 +583,7 @@ module pud_uci_class #(
   always @* begin
     beat_routes = {5 * L{1'b0}};
     for (c = 0; c < 5; c = c + 1) begin
-      if (g3_split) begin
+      if (t3_split) begin
         beat_routes[c*L+:GROUP] = first_half_reg[c*GROUP+:GROUP];
         beat_routes[c*L+GROUP+:GROUP] = group_routes[c*GROUP+:GROUP];
       end else begin
@@ -473,31 +594,8 @@ module pud_uci_class #(
 
   always @(posedge clk) begin
     if (!rst_n) g4_valid_reg <= 1'b0;
-    else g4_valid_reg <= g3_valid_reg && g3_beat_end;
+    else g4_valid_reg <= t3_valid_reg && t3_beat_end;
   end
-
-  // Lane to RE map of the beat, formed here so the next stage is only a select
-  localparam LANE_IDX_W = $clog2(L);
-  wire [CNT_W-1:0] g3_cnt = g3_pay_reg[F_STARTS-1:F_CNT];
-  wire [L-1:0] g3_starts = g3_pay_reg[F_NEW-1:F_STARTS];
-  reg [L*LANE_IDX_W-1:0] lane_select;
-  reg [L-1:0] lane_carry;
-  reg [L-1:0] lane_live;
-  reg [IDX_W-1:0] seen;
-  reg [LANE_IDX_W-1:0] seen_re;
-  integer map_lane;
-  always @* begin
-    seen = {IDX_W{1'b0}};
-    seen_re = {LANE_IDX_W{1'b0}};
-    for (map_lane = 0; map_lane < L; map_lane = map_lane + 1) begin
-      seen = seen + {{(IDX_W - 1) {1'b0}}, g3_starts[map_lane]};
-      seen_re = seen[LANE_IDX_W-1:0] - 1'b1;
-      lane_select[LANE_IDX_W*map_lane+:LANE_IDX_W] = seen_re;
-      lane_carry[map_lane] = (seen == {IDX_W{1'b0}});
-      lane_live[map_lane] = (map_lane < g3_cnt);
-    end
-  end
-  wire [LANE_IDX_W-1:0] g3_last_re = g3_pay_reg[F_NEW+:LANE_IDX_W] - 1'b1;
 
   reg [L*LANE_IDX_W-1:0] g4_select_reg;
   reg [L-1:0] g4_carry_reg;
@@ -505,14 +603,14 @@ module pud_uci_class #(
   reg [LANE_IDX_W-1:0] g4_last_reg;
 
   always @(posedge clk) begin
-    if (g3_valid_reg && !g3_beat_end) first_half_reg <= group_routes;
-    if (g3_valid_reg && g3_beat_end) begin
-      g4_pay_reg    <= g3_pay_reg;
+    if (t3_valid_reg && !t3_beat_end) first_half_reg <= group_routes;
+    if (t3_valid_reg && t3_beat_end) begin
+      g4_pay_reg    <= t3_pay_reg;
       g4_routes_reg <= beat_routes;
-      g4_select_reg <= lane_select;
-      g4_carry_reg  <= lane_carry;
-      g4_live_reg   <= lane_live;
-      g4_last_reg   <= g3_last_re;
+      g4_select_reg <= t3_select_reg;
+      g4_carry_reg  <= t3_carry_reg;
+      g4_live_reg   <= t3_live_reg;
+      g4_last_reg   <= t3_last_reg;
     end
   end
 

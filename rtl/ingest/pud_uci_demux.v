@@ -14,7 +14,7 @@ module pud_uci_demux #(
     parameter LLR_LANES = `PUD_LLR_LANES,
     parameter CLASS_DEPTH = 8,
     parameter SYM_DEPTH = 16,
-    parameter LANE_DEPTH = 8,
+    parameter LANE_DEPTH = 16,
     parameter SYM_W = `PUD_SYM_LLR_W,
     parameter RE_W = `PUD_RE_W,
     parameter TOTAL_W = `PUD_E_W,

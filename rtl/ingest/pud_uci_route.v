@@ -107,18 +107,28 @@ module pud_uci_route #(
 
   assign lane_pop = beat_valid && lane_valid;
 
-  // Output slot of every lane of a class, and the class count
+  // Output slot of every lane of a class, and the class count. The counts
+  // are a log-depth scan rather than a running sum, because this stage also
+  // carries the lane queue read.
   function [L*CNT_W+CNT_W-1:0] slots_of;
     input [L-1:0] lanes;
-    reg [CNT_W-1:0] next_slot;
+    reg [L*CNT_W-1:0] upto;
     integer lane;
+    integer span;
     begin
-      next_slot = {CNT_W{1'b0}};
       for (lane = 0; lane < L; lane = lane + 1) begin
-        slots_of[CNT_W*lane+:CNT_W] = next_slot;
-        next_slot = next_slot + {{(CNT_W - 1) {1'b0}}, lanes[lane]};
+        upto[CNT_W*lane+:CNT_W] = {{(CNT_W - 1) {1'b0}}, lanes[lane]};
       end
-      slots_of[L*CNT_W+:CNT_W] = next_slot;
+      for (span = 1; span < L; span = span * 2) begin
+        for (lane = L - 1; lane >= span; lane = lane - 1) begin
+          upto[CNT_W*lane+:CNT_W] = upto[CNT_W*lane+:CNT_W] + upto[CNT_W*(lane-span)+:CNT_W];
+        end
+      end
+      slots_of[0+:CNT_W] = {CNT_W{1'b0}};
+      for (lane = 1; lane < L; lane = lane + 1) begin
+        slots_of[CNT_W*lane+:CNT_W] = upto[CNT_W*(lane-1)+:CNT_W];
+      end
+      slots_of[L*CNT_W+:CNT_W] = upto[CNT_W*(L-1)+:CNT_W];
     end
   endfunction
 
