@@ -57,10 +57,18 @@ The planner takes one record per cycle. For a job without DRAIN it pops the
 ``ijob`` record and then the job's symbol records up to the one with LAST set.
 For every symbol it issues the symbol's start offset to the jump-ahead
 pipeline, pushes NLLR and LAST into the symbol queue and pushes a plan record
-to the demultiplexer. At the end of the job it pushes a job record into its
-own job queue and one to the demultiplexer. A DRAIN job has no symbol
-records, and its job record goes only into the job queue. A job therefore
-takes NSYM + 2 planner cycles.
+to the demultiplexer. After the last symbol it spends two cycles on the class
+totals below, first the products by the low and high three bits of
+``LLR_PER_RE`` and then their sum, so no multiply sits in front of a queue
+write. It then pushes a job record into its own job queue and one to the
+demultiplexer. A DRAIN job has no symbol records, and its job record goes
+only into the job queue. A job therefore takes NSYM + 4 planner cycles.
+
+The planner steps to the next symbol only while the symbol queue and the
+demultiplexer's plan queue both have room. Both readies come straight from
+registers, which follow their queue's level one cycle ahead and equal the
+queue's own ready in every cycle (the checker asserts this), because that
+step enables the offset and sum registers and both queue writes.
 
 The demultiplexer's job record carries the class totals in LLRs. With
 ``P = LLR_PER_RE`` and sums over the job's symbols:
@@ -214,13 +222,13 @@ Slow-corner synthesis of ``pud_ingest`` alone in the large build, at the
 ==========================  ============
 figure                      value
 ==========================  ============
-cells                       14,924
-registers                   3,351
-worst setup slack           +130 ps
+cells                       15,126
+registers                   3,437
+worst setup slack           +415 ps
 ==========================  ============
 
-The jump-ahead pipeline holds about half of the registers. The latest path
-forms the class totals of a finished job.
+The jump-ahead pipeline holds about half of the registers. The latest paths
+are the partial products of the class totals.
 
 Verification
 ------------
@@ -254,4 +262,6 @@ test                     content
 root. The bound checker ``pud_ingest_chk`` asserts that ``tready`` is low in
 reset, that a beat is committed only with credit and reaches the link two
 cycles later, that lanes past the count are zero, that no -128 leaves the
-unit and that the state queue never overflows.
+unit and that the state queue never overflows. ``pud_room_chk`` asserts that
+the registered readies of the symbol queue and the plan queue equal the
+queues' own.

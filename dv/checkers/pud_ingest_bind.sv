@@ -77,3 +77,21 @@ bind pud_uci_demux pud_stream_chk #(
     .ready(m_ulsch_ready),
     .data ({m_ulsch_last, m_ulsch_cnt, m_ulsch_data})
 );
+
+bind pud_ingest pud_room_chk #(
+    .NAME("pud_ingest symbol queue")
+) u_sym_room_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .room       (sym_room_reg),
+    .queue_ready(sym_queue_ready)
+);
+
+bind pud_uci_demux pud_room_chk #(
+    .NAME("pud_uci_demux plan queue")
+) u_plan_room_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .room       (plan_room_reg),
+    .queue_ready(plan_push_ready)
+);

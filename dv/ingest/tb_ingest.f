@@ -12,6 +12,7 @@
 ../checkers/pud_fifo_chk.sv
 ../checkers/pud_common_bind.sv
 ../checkers/pud_ingest_chk.sv
+../checkers/pud_room_chk.sv
 ../checkers/pud_uci_demux_chk.sv
 ../checkers/pud_ingest_bind.sv
 tb_ingest.sv

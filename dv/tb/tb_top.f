@@ -13,6 +13,7 @@ dv/checkers/pud_frontend_chk.sv
 dv/checkers/pud_harq_chk.sv
 dv/checkers/pud_harq_wr_chk.sv
 dv/checkers/pud_ingest_chk.sv
+dv/checkers/pud_room_chk.sv
 dv/checkers/pud_regs_chk.sv
 dv/checkers/pud_shift_chk.sv
 dv/checkers/pud_stream_chk.sv

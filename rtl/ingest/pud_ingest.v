@@ -215,6 +215,18 @@ module pud_ingest #(
   wire                   state_push_ready;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The symbol queue's ready comes from a register that follows the queue
+  // level a cycle ahead, because it gates the planner's symbol step and every
+  // write behind it. The queue's own ready is only watched by the checker.
+  localparam SYM_LEVEL_W = $clog2(SYM_DEPTH + 1);
+  localparam [SYM_LEVEL_W-1:0] SYM_FULL = SYM_DEPTH[SYM_LEVEL_W-1:0];
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire                   sym_queue_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [SYM_LEVEL_W-1:0] sym_level;
+  reg                    sym_room_reg;
+
   pud_fifo #(
       .WIDTH(SYM_W + 1),
       .DEPTH(SYM_DEPTH)
@@ -222,13 +234,23 @@ module pud_ingest #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(sym_push),
-      .s_ready(sym_push_ready),
+      .s_ready(sym_queue_ready),
       .s_data ({sym_push_last, sym_push_nllr}),
       .m_valid(sym_valid),
       .m_ready(sym_pop),
       .m_data ({sym_last, sym_nllr}),
-      .level  ()
+      .level  (sym_level)
   );
+
+  wire [SYM_LEVEL_W-1:0] sym_level_next = sym_level + {{(SYM_LEVEL_W - 1) {1'b0}}, sym_push && sym_push_ready}
+      - {{(SYM_LEVEL_W - 1) {1'b0}}, sym_valid && sym_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) sym_room_reg <= 1'b1;
+    else sym_room_reg <= (sym_level_next != SYM_FULL);
+  end
+
+  assign sym_push_ready = rst_n && sym_room_reg;
 
   pud_fifo #(
       .WIDTH(STATE_W),

@@ -3,8 +3,9 @@
 // Reads each job's ijob record and symbol records ahead of the LLR stream.
 // Every symbol gets its Gold sequence start offset sent to the jump-ahead
 // pipeline, its length queued for the streamer and its plan forwarded to the
-// demultiplexer. After the job's last symbol the class totals are formed and
-// the job records go out to the streamer and the demultiplexer together.
+// demultiplexer. After the job's last symbol the class totals are formed in
+// two cycles, and then the job records go out to the streamer and the
+// demultiplexer together.
 `include "pud_defs.vh"
 
 module pud_ingest_plan #(
@@ -79,6 +80,7 @@ module pud_ingest_plan #(
 
   reg                       active_reg;
   reg                       final_reg;
+  reg  [               1:0] totals_state_reg;
   reg  [   `PUD_SLOT_W-1:0] slot_reg;
   reg                       bypass_reg;
   reg                       part1_reg;
@@ -107,7 +109,7 @@ module pud_ingest_plan #(
 
   wire take_ijob = s_ijob_valid && s_ijob_ready;
   wire take_srec = s_srec_valid && s_srec_ready;
-  wire push_final = rst_n && final_reg && m_job_ready && m_djob_ready;
+  wire push_final = rst_n && final_reg && (totals_state_reg == TOTALS_DONE) && m_job_ready && m_djob_ready;
 
   // UL-SCH REs of the symbol
   wire [`PUD_RE_W-1:0] ack_in_data = small_reg ? {`PUD_RE_W{1'b0}} : srec_ack_cnt;
@@ -178,21 +180,72 @@ module pud_ingest_plan #(
   assign m_job_drain  = drain_push;
   assign m_job_bypass = drain_push ? 1'b0 : bypass_reg;
 
-  wire [`PUD_E_W-1:0] per_re = {{(`PUD_E_W - 6) {1'b0}}, llr_per_re_reg};
-  wire [`PUD_E_W-1:0] ack_total = per_re * ack_sum_reg;
-  wire [`PUD_E_W-1:0] csi1_total = per_re * csi1_sum_reg;
-  wire [`PUD_E_W-1:0] csi2_total = per_re * csi2_sum_reg;
-  wire [`PUD_E_W-1:0] ulsch_total = per_re * ulsch_sum_reg;
+  // Class totals, two cycles after the last symbol: the products by the low
+  // and high halves of LLR_PER_RE, then their sum. The split keeps each step
+  // short, because the per-RE factor fans out to all four classes.
+  localparam [1:0] TOTALS_PART = 2'd0;
+  localparam [1:0] TOTALS_SUM = 2'd1;
+  localparam [1:0] TOTALS_DONE = 2'd2;
+  localparam PART_W = SUM_W + 3;
+  localparam HIGH_W = `PUD_E_W - 3;
+
+  wire [        2:0] per_re_low = llr_per_re_reg[2:0];
+  wire [        2:0] per_re_high = llr_per_re_reg[5:3];
+  reg  [ PART_W-1:0] ack_low_reg;
+  reg  [ HIGH_W-1:0] ack_high_reg;
+  reg  [ PART_W-1:0] csi1_low_reg;
+  reg  [ HIGH_W-1:0] csi1_high_reg;
+  reg  [ PART_W-1:0] csi2_low_reg;
+  reg  [ HIGH_W-1:0] csi2_high_reg;
+  reg  [ PART_W-1:0] ulsch_low_reg;
+  reg  [ HIGH_W-1:0] ulsch_high_reg;
+  reg  [`PUD_E_W-1:0] ack_total_reg;
+  reg  [`PUD_E_W-1:0] csi1_total_reg;
+  reg  [`PUD_E_W-1:0] csi2_total_reg;
+  reg  [`PUD_E_W-1:0] ulsch_total_reg;
+
+  function [`PUD_E_W-1:0] total_of;
+    input [PART_W-1:0] low;
+    input [HIGH_W-1:0] high;
+    begin
+      total_of = {{(`PUD_E_W - PART_W) {1'b0}}, low} + {high, 3'd0};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) totals_state_reg <= TOTALS_PART;
+    else if (push_final) totals_state_reg <= TOTALS_PART;
+    else if (final_reg && totals_state_reg != TOTALS_DONE) totals_state_reg <= totals_state_reg + 2'd1;
+  end
+
+  always @(posedge clk) begin
+    if (final_reg && totals_state_reg == TOTALS_PART) begin
+      ack_low_reg    <= {{(PART_W - 3) {1'b0}}, per_re_low} * {3'd0, ack_sum_reg};
+      ack_high_reg   <= {{(HIGH_W - 3) {1'b0}}, per_re_high} * {2'd0, ack_sum_reg};
+      csi1_low_reg   <= {{(PART_W - 3) {1'b0}}, per_re_low} * {3'd0, csi1_sum_reg};
+      csi1_high_reg  <= {{(HIGH_W - 3) {1'b0}}, per_re_high} * {2'd0, csi1_sum_reg};
+      csi2_low_reg   <= {{(PART_W - 3) {1'b0}}, per_re_low} * {3'd0, csi2_sum_reg};
+      csi2_high_reg  <= {{(HIGH_W - 3) {1'b0}}, per_re_high} * {2'd0, csi2_sum_reg};
+      ulsch_low_reg  <= {{(PART_W - 3) {1'b0}}, per_re_low} * {3'd0, ulsch_sum_reg};
+      ulsch_high_reg <= {{(HIGH_W - 3) {1'b0}}, per_re_high} * {2'd0, ulsch_sum_reg};
+    end
+    if (final_reg && totals_state_reg == TOTALS_SUM) begin
+      ack_total_reg   <= total_of(ack_low_reg, ack_high_reg);
+      csi1_total_reg  <= total_of(csi1_low_reg, csi1_high_reg);
+      csi2_total_reg  <= total_of(csi2_low_reg, csi2_high_reg);
+      ulsch_total_reg <= total_of(ulsch_low_reg, ulsch_high_reg);
+    end
+  end
 
   assign m_djob_valid = push_final;
   assign m_djob_llr_per_re = llr_per_re_reg;
   assign m_djob_part1 = part1_reg;
   assign m_djob_ulsch = ulsch_reg;
   assign m_djob_ack_small = small_reg;
-  assign m_djob_g_ack = ack_total;
-  assign m_djob_g_csi1 = csi1_total;
-  assign m_djob_g_csi2 = part1_reg ? {`PUD_E_W{1'b0}} : csi2_total;
-  assign m_djob_g_ulsch = (part1_reg || !ulsch_reg) ? {`PUD_E_W{1'b0}} : ulsch_total;
+  assign m_djob_g_ack = ack_total_reg;
+  assign m_djob_g_csi1 = csi1_total_reg;
+  assign m_djob_g_csi2 = part1_reg ? {`PUD_E_W{1'b0}} : csi2_total_reg;
+  assign m_djob_g_ulsch = (part1_reg || !ulsch_reg) ? {`PUD_E_W{1'b0}} : ulsch_total_reg;
 
   assign busy = active_reg || final_reg;
 

@@ -103,7 +103,18 @@ module pud_uci_demux #(
   localparam PLAN_W = SYM_W + 8 * RE_W + 1;
   localparam DJOB_W = 6 + 3 + 4 * TOTAL_W;
 
-  // Plan and job queues
+  // Plan and job queues. The plan queue's ready comes from a register that
+  // follows the queue level a cycle ahead, because it gates the planner's
+  // symbol step and every write behind it. The queue's own ready is only
+  // watched by the checker.
+  localparam PLAN_LEVEL_W = $clog2(SYM_DEPTH + 1);
+  localparam [PLAN_LEVEL_W-1:0] PLAN_FULL = SYM_DEPTH[PLAN_LEVEL_W-1:0];
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire              plan_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [PLAN_LEVEL_W-1:0] plan_level;
+  reg               plan_room_reg;
   wire              plan_valid;
   wire              plan_pop;
   wire [PLAN_W-1:0] plan_head;
@@ -118,7 +129,7 @@ module pud_uci_demux #(
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(s_plan_valid),
-      .s_ready(s_plan_ready),
+      .s_ready(plan_push_ready),
       .s_data({
         s_plan_last,
         s_plan_csi2_d,
@@ -134,8 +145,20 @@ module pud_uci_demux #(
       .m_valid(plan_valid),
       .m_ready(plan_pop),
       .m_data(plan_head),
-      .level()
+      .level(plan_level)
   );
+
+  wire plan_push = s_plan_valid && s_plan_ready;
+  wire plan_taken = plan_valid && plan_pop;
+  wire [PLAN_LEVEL_W-1:0] plan_level_next = plan_level + {{(PLAN_LEVEL_W - 1) {1'b0}}, plan_push}
+      - {{(PLAN_LEVEL_W - 1) {1'b0}}, plan_taken};
+
+  always @(posedge clk) begin
+    if (!rst_n) plan_room_reg <= 1'b1;
+    else plan_room_reg <= (plan_level_next != PLAN_FULL);
+  end
+
+  assign s_plan_ready = rst_n && plan_room_reg;
 
   pud_fifo #(
       .WIDTH(DJOB_W),
