@@ -77,6 +77,13 @@ module pud_ingest_plan #(
 
   localparam [OFFSET_W-1:0] GOLD_NC = 1600;
   localparam SUM_W = 16;
+  localparam PART_W = SUM_W + 3;
+  localparam HIGH_W = `PUD_E_W - 3;
+
+  // Class total steps
+  localparam [1:0] TOTALS_PART = 2'd0;
+  localparam [1:0] TOTALS_SUM = 2'd1;
+  localparam [1:0] TOTALS_DONE = 2'd2;
 
   reg                       active_reg;
   reg                       final_reg;
@@ -183,22 +190,17 @@ module pud_ingest_plan #(
   // Class totals, two cycles after the last symbol: the products by the low
   // and high halves of LLR_PER_RE, then their sum. The split keeps each step
   // short, because the per-RE factor fans out to all four classes.
-  localparam [1:0] TOTALS_PART = 2'd0;
-  localparam [1:0] TOTALS_SUM = 2'd1;
-  localparam [1:0] TOTALS_DONE = 2'd2;
-  localparam PART_W = SUM_W + 3;
-  localparam HIGH_W = `PUD_E_W - 3;
 
-  wire [        2:0] per_re_low = llr_per_re_reg[2:0];
-  wire [        2:0] per_re_high = llr_per_re_reg[5:3];
-  reg  [ PART_W-1:0] ack_low_reg;
-  reg  [ HIGH_W-1:0] ack_high_reg;
-  reg  [ PART_W-1:0] csi1_low_reg;
-  reg  [ HIGH_W-1:0] csi1_high_reg;
-  reg  [ PART_W-1:0] csi2_low_reg;
-  reg  [ HIGH_W-1:0] csi2_high_reg;
-  reg  [ PART_W-1:0] ulsch_low_reg;
-  reg  [ HIGH_W-1:0] ulsch_high_reg;
+  wire [         2:0] per_re_low = llr_per_re_reg[2:0];
+  wire [         2:0] per_re_high = llr_per_re_reg[5:3];
+  reg  [  PART_W-1:0] ack_low_reg;
+  reg  [  HIGH_W-1:0] ack_high_reg;
+  reg  [  PART_W-1:0] csi1_low_reg;
+  reg  [  HIGH_W-1:0] csi1_high_reg;
+  reg  [  PART_W-1:0] csi2_low_reg;
+  reg  [  HIGH_W-1:0] csi2_high_reg;
+  reg  [  PART_W-1:0] ulsch_low_reg;
+  reg  [  HIGH_W-1:0] ulsch_high_reg;
   reg  [`PUD_E_W-1:0] ack_total_reg;
   reg  [`PUD_E_W-1:0] csi1_total_reg;
   reg  [`PUD_E_W-1:0] csi2_total_reg;
@@ -215,7 +217,8 @@ module pud_ingest_plan #(
   always @(posedge clk) begin
     if (!rst_n) totals_state_reg <= TOTALS_PART;
     else if (push_final) totals_state_reg <= TOTALS_PART;
-    else if (final_reg && totals_state_reg != TOTALS_DONE) totals_state_reg <= totals_state_reg + 2'd1;
+    else if (final_reg && totals_state_reg != TOTALS_DONE)
+      totals_state_reg <= totals_state_reg + 2'd1;
   end
 
   always @(posedge clk) begin

@@ -340,13 +340,13 @@ module pud_uci_class #(
     end
   end
 
-  reg             g1_valid_reg;
-  reg [PAY_W-1:0] g1_pay_reg;
-  reg [GROUP-1:0] g1_all_reg;
-  reg [GROUP-1:0] g1_rsv_reg;
-  reg [GROUP-1:0] g1_cand_reg;
+  reg              g1_valid_reg;
+  reg  [PAY_W-1:0] g1_pay_reg;
+  reg  [GROUP-1:0] g1_all_reg;
+  reg  [GROUP-1:0] g1_rsv_reg;
+  reg  [GROUP-1:0] g1_cand_reg;
 
-  wire            t0_small = t0_pay_reg[F_SMALL];
+  wire             t0_small = t0_pay_reg[F_SMALL];
 
   always @(posedge clk) begin
     if (!rst_n) g1_valid_reg <= 1'b0;
@@ -355,9 +355,9 @@ module pud_uci_class #(
 
   always @(posedge clk) begin
     if (t0_valid_reg) begin
-      g1_pay_reg <= t0_pay_reg;
-      g1_all_reg <= t0_all_reg;
-      g1_rsv_reg <= rsv_pick;
+      g1_pay_reg  <= t0_pay_reg;
+      g1_all_reg  <= t0_all_reg;
+      g1_rsv_reg  <= rsv_pick;
       g1_cand_reg <= t0_small ? rsv_pick : t0_all_reg;
     end
   end
@@ -409,7 +409,7 @@ module pud_uci_class #(
 
   always @(posedge clk) begin
     if (t1_valid_reg) begin
-      g2_pay_reg <= t1_pay_reg;
+      g2_pay_reg  <= t1_pay_reg;
       g2_all_reg  <= t1_all_reg;
       g2_ack_reg  <= ack_pick;
       g2_cand_reg <= t1_all_reg & ~t1_rsv_reg & ~ack_pick;
@@ -450,14 +450,14 @@ module pud_uci_class #(
     end
   end
 
-  reg             g3_valid_reg;
-  reg [PAY_W-1:0] g3_pay_reg;
-  reg [GROUP-1:0] g3_all_reg;
-  reg [GROUP-1:0] g3_ack_reg;
-  reg [GROUP-1:0] g3_csi1_reg;
-  reg [GROUP-1:0] g3_cand_reg;
+  reg              g3_valid_reg;
+  reg  [PAY_W-1:0] g3_pay_reg;
+  reg  [GROUP-1:0] g3_all_reg;
+  reg  [GROUP-1:0] g3_ack_reg;
+  reg  [GROUP-1:0] g3_csi1_reg;
+  reg  [GROUP-1:0] g3_cand_reg;
 
-  wire            t2_small = t2_pay_reg[F_SMALL];
+  wire             t2_small = t2_pay_reg[F_SMALL];
   wire [GROUP-1:0] t2_ack_big = t2_small ? {GROUP{1'b0}} : t2_ack_reg;
 
   always @(posedge clk) begin
@@ -524,18 +524,18 @@ module pud_uci_class #(
       lane_live[map_lane] = (map_lane < g3_cnt);
     end
   end
-  wire [LANE_IDX_W-1:0] g3_last_re = g3_pay_reg[F_NEW+:LANE_IDX_W] - 1'b1;
+  wire [  LANE_IDX_W-1:0] g3_last_re = g3_pay_reg[F_NEW+:LANE_IDX_W] - 1'b1;
 
-  reg                    t3_valid_reg;
-  reg [       PAY_W-1:0] t3_pay_reg;
-  reg [       GROUP-1:0] t3_all_reg;
-  reg [       GROUP-1:0] t3_ack_reg;
-  reg [       GROUP-1:0] t3_csi1_reg;
-  reg [       GROUP-1:0] t3_ack_big_reg;
-  reg [L*LANE_IDX_W-1:0] t3_select_reg;
-  reg [           L-1:0] t3_carry_reg;
-  reg [           L-1:0] t3_live_reg;
-  reg [  LANE_IDX_W-1:0] t3_last_reg;
+  reg                     t3_valid_reg;
+  reg  [       PAY_W-1:0] t3_pay_reg;
+  reg  [       GROUP-1:0] t3_all_reg;
+  reg  [       GROUP-1:0] t3_ack_reg;
+  reg  [       GROUP-1:0] t3_csi1_reg;
+  reg  [       GROUP-1:0] t3_ack_big_reg;
+  reg  [L*LANE_IDX_W-1:0] t3_select_reg;
+  reg  [           L-1:0] t3_carry_reg;
+  reg  [           L-1:0] t3_live_reg;
+  reg  [  LANE_IDX_W-1:0] t3_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) t3_valid_reg <= 1'b0;

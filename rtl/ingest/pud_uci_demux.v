@@ -111,16 +111,16 @@ module pud_uci_demux #(
   localparam [PLAN_LEVEL_W-1:0] PLAN_FULL = SYM_DEPTH[PLAN_LEVEL_W-1:0];
 
   // verilator lint_off UNUSEDSIGNAL
-  wire              plan_push_ready;
+  wire                    plan_push_ready;
   // verilator lint_on UNUSEDSIGNAL
   wire [PLAN_LEVEL_W-1:0] plan_level;
-  reg               plan_room_reg;
-  wire              plan_valid;
-  wire              plan_pop;
-  wire [PLAN_W-1:0] plan_head;
-  wire              djob_valid;
-  wire              djob_pop;
-  wire [DJOB_W-1:0] djob_head;
+  reg                     plan_room_reg;
+  wire                    plan_valid;
+  wire                    plan_pop;
+  wire [      PLAN_W-1:0] plan_head;
+  wire                    djob_valid;
+  wire                    djob_pop;
+  wire [      DJOB_W-1:0] djob_head;
 
   pud_fifo #(
       .WIDTH(PLAN_W),

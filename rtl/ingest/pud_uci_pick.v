@@ -147,12 +147,12 @@ module pud_uci_pick #(
     end
   end
 
-  wire            short_step = (in_step < GROUP_RE);
-  wire [RE_W-1:0] members_re = {{(RE_W - RANK_W) {1'b0}}, members};
+  wire                short_step = (in_step < GROUP_RE);
+  wire    [ RE_W-1:0] members_re = {{(RE_W - RANK_W) {1'b0}}, members};
 
   // Step column, one-hot
-  reg  [GROUP-1:0] column_hot;
-  integer          column;
+  reg     [GROUP-1:0] column_hot;
+  integer             column;
   always @* begin
     for (column = 0; column < GROUP; column = column + 1) begin
       column_hot[column] = short_step ? (in_step[SLOT_W-1:0] == column[SLOT_W-1:0]) : (column == 0);
@@ -161,12 +161,12 @@ module pud_uci_pick #(
 
   // Table columns of this step. They hang off the step register alone, in
   // parallel with the ranks, so the rank side only meets them in an AND-OR.
-  reg  [GROUP*GROUP-1:0] grid_at;
-  reg  [GROUP*ROW_W-1:0] ahead_at;
-  reg  [GROUP*TOTALS*RANK_W-1:0] count_at;
-  reg  [GROUP*TOTALS*RANK_W-1:0] gap_at;
-  integer                row;
-  integer                value;
+  reg     [        GROUP*GROUP-1:0] grid_at;
+  reg     [        GROUP*ROW_W-1:0] ahead_at;
+  reg     [GROUP*TOTALS*RANK_W-1:0] count_at;
+  reg     [GROUP*TOTALS*RANK_W-1:0] gap_at;
+  integer                           row;
+  integer                           value;
   always @* begin
     grid_at  = {GROUP * GROUP{1'b0}};
     ahead_at = {GROUP * ROW_W{1'b0}};
@@ -192,13 +192,13 @@ module pud_uci_pick #(
 
   // Table rows, one per gap below GROUP. A short step keeps the gap below the
   // step, so the whole walk of such a step sits in these rows.
-  reg  [GROUP*GROUP-1:0] row_aligned;
-  reg  [GROUP*ROW_W-1:0] row_ahead;
-  reg  [      ROW_W-1:0] row_count;
-  reg  [      ROW_W-1:0] row_gap;
-  reg  [     RANK_W-1:0] this_rank;
-  reg                    rank_hit;
-  integer                j;
+  reg     [GROUP*GROUP-1:0] row_aligned;
+  reg     [GROUP*ROW_W-1:0] row_ahead;
+  reg     [      ROW_W-1:0] row_count;
+  reg     [      ROW_W-1:0] row_gap;
+  reg     [     RANK_W-1:0] this_rank;
+  reg                       rank_hit;
+  integer                   j;
   always @* begin
     row_aligned = {GROUP * GROUP{1'b0}};
     row_ahead   = {GROUP * ROW_W{1'b0}};
@@ -224,15 +224,15 @@ module pud_uci_pick #(
   end
 
   // Table stage
-  reg                    table_valid_reg;
-  reg                    short_reg;
-  reg  [     RANK_W-1:0] members_reg;
-  reg  [       RE_W-1:0] members_re_reg;
-  reg  [       RE_W-1:0] step_after_reg;
-  reg  [GROUP*GROUP-1:0] row_aligned_reg;
-  reg  [GROUP*ROW_W-1:0] row_ahead_reg;
-  reg  [      ROW_W-1:0] row_count_reg;
-  reg  [      ROW_W-1:0] row_gap_reg;
+  reg                   table_valid_reg;
+  reg                   short_reg;
+  reg [     RANK_W-1:0] members_reg;
+  reg [       RE_W-1:0] members_re_reg;
+  reg [       RE_W-1:0] step_after_reg;
+  reg [GROUP*GROUP-1:0] row_aligned_reg;
+  reg [GROUP*ROW_W-1:0] row_ahead_reg;
+  reg [      ROW_W-1:0] row_count_reg;
+  reg [      ROW_W-1:0] row_gap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) table_valid_reg <= 1'b0;
@@ -253,8 +253,8 @@ module pud_uci_pick #(
   end
 
   // Row select by the current gap
-  reg  [RE_W-1:0] gap_reg;
-  reg  [RE_W-1:0] left_reg;
+  reg [RE_W-1:0] gap_reg;
+  reg [RE_W-1:0] left_reg;
 
   wire [SLOT_W-1:0] slot = gap_reg[SLOT_W-1:0];
   wire [RANK_W-1:0] gap_low = gap_reg[RANK_W-1:0];
