@@ -222,8 +222,8 @@ Slow-corner synthesis of ``pud_ingest`` alone in the large build, at the
 ==========================  ============
 figure                      value
 ==========================  ============
-cells                       15,126
-registers                   3,437
+cells                       15,516
+registers                   3,586
 worst setup slack           +415 ps
 ==========================  ============
 

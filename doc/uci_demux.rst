@@ -155,15 +155,15 @@ Slow-corner synthesis of ``pud_uci_demux`` alone in the large build, at the
 ==========================  ============
 figure                      value
 ==========================  ============
-cells                       53,571
-registers                   13,178
-worst setup slack           +232 ps
+cells                       53,147
+registers                   13,179
+worst setup slack           +445 ps
 ==========================  ============
 
 The queues hold most of the registers: four class queues of 8 groups, the
-beat queue, the plan queue and the lane queue. The latest path runs from
-the lane queue into the class counters of the data path. The rule stages
-met a 1.9 ns probe clock.
+beat queue, the plan queue and the lane queue. The latest path is the beat
+former's symbol count into the first group register. The whole unit also
+met a 1.9 ns clock in a trial synthesis.
 
 Conservation
 ------------
