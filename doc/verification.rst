@@ -107,6 +107,9 @@ test                         case
 ``top_throughput``           large build, BG1 Zc = 384, every row, 8 full iterations, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
+``top_axi_errors``          a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
+``top_random_err_s1``       the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats, HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
+``top_random_err_s2``       the same on the mix of ``top_random_s2``
 ``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
 ``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
@@ -302,14 +305,14 @@ row register at all.
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 10,998
-     - 18,071
+     - 11,045
+     - 17,853
      - 0
-     - +207.5 / +79.1
-     - +1100.3 / +9.3
+     - +869.9 / +79.4
+     - +1161.6 / +10.0
      - 0
      - proved
-     - passed (register map)
+     - passed (``regs``)
    * - ``pud_ingest``
      - 14,929
      - 21,995
@@ -320,14 +323,14 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,518
-     - 45,914
+     - 20,505
+     - 44,095
      - 21
-     - +346.7 / +39.9
-     - +1036.9 / +3.9
+     - +467.3 / +71.3
+     - +1030.3 / +3.0
      - 0
      - proved
-     - passed (``harq_r1``)
+     - passed (``harq_r1``, both reset and all three quiesce cases)
    * - ``pud_uci_demux``
      - 46,229
      - 69,023
@@ -375,6 +378,10 @@ row register at all.
      - passed (``ulsch_rr_large``)
 
 Routed cells leave out fill and tap cells, and every run used seed 7.
+``pud_cb_sched``, ``pud_regs``, ``pud_harq`` and ``pud_ulsch_rr`` were laid out
+again with the wrappers that read only real entries and the netlist modes of
+their testbenches. ``pud_harq`` ends hold repair at the fast corner with 3.0 ps,
+short of the 10 ps that the repair aims at, but not negative.
 ``pud_frontend`` and ``pud_uci_rr`` were laid out from their reworked RTL (the
 overlapped descriptor fetch, and the UCI buffers in register-file macros),
 before they were merged, so their rows come from the units' own branches
@@ -382,8 +389,9 @@ with the same flow files. ``pud_uci_rr`` misses hold at the fast
 corner by 2.3 ps on one register-to-register path of its segment buffer
 (``st1_values_reg`` to ``sty_values_reg``), after two attempts. Its
 equivalence check ends with no answer at ``done_slot``, near a read past the
-end of a five-entry FIFO (``pud_fifo`` reads ``mem`` at a three-bit pointer),
-which is the case described above. It has no netlist test yet. The engine
+end of a five-entry FIFO (``pud_fifo`` read ``mem`` at a three-bit pointer).
+The FIFO no longer reads past its end, but the unit has not been laid out
+again since. It has no netlist test yet. The engine
 (``pud_ldpc_engine``, about 508,000 cells at 384 lanes) is laid out at 32
 lanes, as the section below describes, and the top has not been laid out.
 
