@@ -264,21 +264,52 @@ a bank conflict. Only the last few columns of a triangle are short enough for
 a group to span more than four columns, and such a group takes a second
 cycle.
 
-The ingest keeps in registers the bounds of the current and the next four
-columns, that is the number of LLRs from its position to the end of each,
-and a window with the lengths of the four columns after those. The window
-shifts by the number of columns a chunk completes, and the lengths that
-enter it are formed from the registered distances to the last column and to
-column cE, so no column length is computed inside the loop from one chunk
-to the next. Every new bound is formed in parallel for each source of the
-take (the lanes left, the rest of the segment, the column limit) and each
-number of completed columns, and only then selected. A take cut by the
-column limit always completes exactly the limited number of columns, and a
-bound checker asserts this. A chunk also stops at the end of a segment, and
-at a group boundary when the other buffer is still being flushed. After the
-end of segment 0 the loop registers are loaded for segment 1 in a stall
-cycle of their own, which keeps the late end-of-segment decision off their
-inputs.
+The ingest follows the segment in positions rather than in rows and
+columns. It keeps the position of the next LLR and, as positions, a window
+with the start of the current column and the ends of it and the next seven
+columns, together with the lengths of the four columns after those. The
+column lengths follow from the shape (the first cE + 1 columns hold T - m
+LLRs, the columns up to m hold T - m - 1, and column ``j > m`` holds T - j),
+so they never grow, and four columns hold at most 512 LLRs. Positions and
+ends are therefore kept modulo 1024, and every difference of them is exact.
+For example E = 20 gives the ends 0, 5, 10, 14, 17, 19 and 20, and a first
+group of 16 LLRs completes three columns and stops at row 2 of column 3.
+
+In each cycle the ingest subtracts the position from the first four ends,
+which gives the distance to the end of each column, and compares the lanes
+left in the group with every distance in parallel. The take is the lanes
+left, or the distance to the column limit when that is shorter. The
+completed columns form a thermometer code, because the ends never decrease,
+and its edge is the shift of the window. A chunk stops after four columns,
+and at a group boundary when the other buffer is still being flushed. The
+ends add up to E, so the segment ends with the chunk that completes column
+T - 1.
+
+The decision drives only the position, the column index, a few group flags
+and a registered copy of the shift. The window itself shifts a cycle later,
+by an AND-OR selection with that registered select, and the chunk in
+between reads its first five ends through the same selection. The ends
+that enter the window are the last end plus running sums of the registered
+lengths, and the lengths that enter are formed from the column index, both
+from registers. We chose this split because with the whole window behind
+the late select, the unbuffered netlist missed the clock on the fanout of
+that select.
+
+The input slice hands a group over as soon as the ingest runs and holds no
+other group. A group that the chunk does not finish stays in a hold
+register with its lanes left, so the slice's ready never waits for the
+chunk decision. The chunk is registered with its lane offsets, its take,
+its first row and its distances, and its lanes are mapped to staging rows,
+columns and banks in the next cycle, where the banks are written. This
+keeps the 16 lanes off the nets of the decision.
+
+At setup the ingest forms the lengths of the first twelve columns and then
+the first window. These lengths stay in their registers for the whole job,
+so after the end of segment 0 the window is loaded again from them for
+segment 1, in a stall cycle of its own, which keeps the late end-of-segment
+decision off the loop registers. The bound checker compares the steps of the
+window with the column lengths of the shape, checks that the position lies
+in the current column, and checks that every segment ends at position E.
 
 A row is complete once its last LLR in the group has been written. Rows
 complete from the bottom of the triangle upwards, so the flush walks the rows
@@ -288,7 +319,10 @@ descriptor (buffer, group, top row, ``S_top + 16 g`` and the last columns of
 the top two rows) is prepared while the group's first columns are written.
 The flush keeps the next two rows and their last columns in registers and
 compares them with the write position of the ingest, which is delayed to
-match the bank write, so the decision starts from registers.
+match the bank write, so the decision starts from registers. The
+descriptors wait in a queue of two entries with read and write pointers, so
+the end of a group moves only the read pointer and the entries load on the
+early push.
 
 The banks are read a cycle after the decision, from four address and enable
 registers, one per bank phase (bank index less column, modulo 4). Row ``i``

@@ -109,18 +109,20 @@ module pud_uci_rr_tri_chk #(
     input wire [          6:0] wr_row     [0:LLR_LANES-1],
     input wire [          3:0] wr_col     [0:LLR_LANES-1],
     input wire                 wr_buf     [0:LLR_LANES-1],
+    input wire [          3:0] wr_bank_low[0:LLR_LANES-1],
     input wire [          1:0] buf_busy,
     input wire                 running,
     input wire                 restart,
     input wire [          7:0] t,
     input wire [          7:0] ie,
     input wire [          7:0] ce,
+    input wire [         13:0] e,
     input wire [          7:0] col,
-    input wire [         31:0] window,
+    input wire [          9:0] pos,
+    input wire [          9:0] ends       [0:4],
     input wire                 chunk,
     input wire                 avail_first,
-    input wire                 rest_first,
-    input wire [          2:0] cols_done,
+    input wire                 seg_done,
     input wire [          2:0] limit_cols
 );
 
@@ -138,32 +140,39 @@ module pud_uci_rr_tri_chk #(
     end
   endfunction
 
-  // Registered lengths of columns col + 5 to col + 8, except in the cycle
-  // that reloads them for a new segment
-  reg [31:0] window_expect;
+  // The window steps of the ends (positions modulo 1024) follow the shape,
+  // except in the cycle that reloads them for a new segment
+  reg window_ok;
+  integer step;
 
   always @(*) begin
-    window_expect = {
-      length({1'b0, col} + 9'd8, t, ie, ce),
-      length({1'b0, col} + 9'd7, t, ie, ce),
-      length({1'b0, col} + 9'd6, t, ie, ce),
-      length({1'b0, col} + 9'd5, t, ie, ce)
-    };
+    window_ok = 1'b1;
+    for (step = 0; step < 4; step = step + 1) begin
+      if (ends[step+1] - ends[step] != {2'd0, length({1'b0, col} + step[8:0], t, ie, ce)})
+        window_ok = 1'b0;
+    end
   end
 
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n) running && !restart |-> window == window_expect)
-  else $error("uci_rr: column length window out of step at column %0d", col);
+  assert property (@(posedge clk) disable iff (!rst_n) running && !restart |-> window_ok)
+  else $error("uci_rr: column end window out of step at column %0d", col);
 
-  // A take cut by the column limit completes exactly the limited columns
-  wire limit_cut = chunk && !avail_first && !rest_first;
+  // The position lies inside the current column, or at its start past the
+  // last column
+  wire [9:0] row = pos - ends[0];
 
-  a_limit_cut :
-  assert property (@(posedge clk) disable iff (!rst_n) limit_cut |-> cols_done == limit_cols)
-  else $error("uci_rr: take cut at %0d columns completes %0d", limit_cols, cols_done);
+  a_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !restart |-> row < ends[1] - ends[0] || (row == 0 && col >= t))
+  else $error("uci_rr: position %0d outside column %0d", pos, col);
+
+  // Every segment ends at E
+  a_segment_end :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_done |=> pos == e[9:0])
+  else $error("uci_rr: segment ended at position %0d", pos);
 
   c_limit_short :
-  cover property (@(posedge clk) disable iff (!rst_n) limit_cut && limit_cols != 3'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) chunk && !avail_first && limit_cols != 3'd4);
 
   // Staging writes of one cycle never share a bank, and land in a claimed buffer
   reg [5:0] bank_a;
@@ -180,6 +189,10 @@ module pud_uci_rr_tri_chk #(
           assert (buf_busy[wr_buf[first]])
           else $error("uci_rr: staging write into a free buffer");
           low = wr_row[first][3:0] + wr_col[first];
+          a_bank_key :
+          assert (wr_bank_low[first] == low)
+          else $error("uci_rr: lane %0d maps to bank %0d, row and column give %0d", first,
+                      wr_bank_low[first], low);
           bank_a = {wr_col[first][1:0], low};
           for (second = first + 1; second < LLR_LANES; second = second + 1) begin
             low = wr_row[second][3:0] + wr_col[second];

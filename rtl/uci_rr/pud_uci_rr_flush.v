@@ -132,43 +132,46 @@ module pud_uci_rr_flush (
     };
   end
 
-  // Two-entry descriptor queue that shifts, so the head is a register and
-  // the flush decision does not pass through a read multiplexer
-  reg               head_valid_reg;
-  reg  [DESC_W-1:0] head_reg;
-  reg               next_valid_reg;
-  reg  [DESC_W-1:0] next_reg;
-  wire              desc_valid = head_valid_reg;
+  // Two-entry descriptor queue with pointers, so the late end of a group
+  // only moves the read pointer and the wide entries load on the early push
+  reg  [DESC_W-1:0] desc_mem_reg [0:1];
+  reg  [       1:0] desc_full_reg;
+  reg               desc_wr_reg;
+  reg               desc_rd_reg;
+  wire              desc_valid = desc_full_reg[desc_rd_reg];
   wire              desc_pop;
-  wire [DESC_W-1:0] desc_data = head_reg;
+  wire [DESC_W-1:0] desc_data = desc_mem_reg[desc_rd_reg];
   // At most two groups are open, so the queue never overflows and its ready
   // is only watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  wire              desc_ready = !next_valid_reg;
+  wire              desc_ready = !desc_full_reg[desc_wr_reg];
+  // Top row and last columns of the entry that becomes the head when the
+  // current one leaves
+  wire [DESC_W-1:0] load_entry = desc_full_reg[!desc_rd_reg] ? desc_mem_reg[!desc_rd_reg] :
+      desc2_data_reg;
+  wire [       7:0] load_top = load_entry[37:30];
+  wire [      15:0] load_ends = load_entry[15:0];
   // verilator lint_on UNUSEDSIGNAL
-  wire [DESC_W-1:0] load_data = next_valid_reg ? next_reg : desc2_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_valid_reg <= 1'b0;
-      next_valid_reg <= 1'b0;
+      desc_full_reg <= 2'b00;
+      desc_wr_reg   <= 1'b0;
+      desc_rd_reg   <= 1'b0;
     end else begin
-      if (desc_pop || !head_valid_reg) begin
-        head_valid_reg <= next_valid_reg || desc2_valid_reg;
-        next_valid_reg <= next_valid_reg && desc2_valid_reg;
-      end else if (desc2_valid_reg) begin
-        next_valid_reg <= 1'b1;
+      if (desc2_valid_reg) begin
+        desc_full_reg[desc_wr_reg] <= 1'b1;
+        desc_wr_reg <= !desc_wr_reg;
+      end
+      if (desc_pop) begin
+        desc_full_reg[desc_rd_reg] <= 1'b0;
+        desc_rd_reg <= !desc_rd_reg;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (desc_pop || !head_valid_reg) begin
-      head_reg <= load_data;
-      if (next_valid_reg && desc2_valid_reg) next_reg <= desc2_data_reg;
-    end else if (desc2_valid_reg) begin
-      next_reg <= desc2_data_reg;
-    end
+    if (desc2_valid_reg) desc_mem_reg[desc_wr_reg] <= desc2_data_reg;
   end
 
   // Flush of the oldest group
@@ -218,11 +221,13 @@ module pud_uci_rr_flush (
   wire [7:0] end_b = end_b_reg;
   wire pos_here = pos_valid && (pos_buf == fl_buf);
   wire done_a = row_complete(row_a, end_a, closed[fl_buf], pos_here, pos_col, pos_row);
-  wire done_b = row_complete(row_b, end_b, closed[fl_buf], pos_here, pos_col, pos_row);
+  // Row b is row a less one, so its row test needs no subtraction
+  wire done_b = closed[fl_buf] || (pos_here && ((pos_col > end_b) ||
+                                                (pos_col == end_b && pos_row >= row_a)));
   wire fl_go = desc_valid && run_allow && !end_pending_reg;
   wire flush_a = fl_go && done_a;
   wire flush_b = flush_a && (row_a != 8'd0) && done_b;
-  wire group_done = flush_a && (flush_b ? (row_b == 8'd0) : (row_a == 8'd0));
+  wire group_done = flush_a && ((row_a == 8'd0) || (row_a == 8'd1 && done_b));
 
   assign desc_pop = group_done;
   assign buf_release = {group_done && fl_buf, group_done && !fl_buf};
@@ -250,10 +255,10 @@ module pud_uci_rr_flush (
   wire [7:0] end_down3 = row_end(row_a - 8'd3, fl_t, fl_ie, fl_ce, group_last);
 
   always @(posedge clk) begin
-    if (desc_pop || !head_valid_reg) begin
-      row_a_reg <= load_data[37:30];
-      end_a_reg <= load_data[15:8];
-      end_b_reg <= load_data[7:0];
+    if (desc_pop || !desc_valid) begin
+      row_a_reg <= load_top;
+      end_a_reg <= load_ends[15:8];
+      end_b_reg <= load_ends[7:0];
     end else if (flush_b) begin
       row_a_reg <= row_a - 8'd2;
       end_a_reg <= end_down2;

@@ -72,11 +72,10 @@ module pud_uci_rr_tri #(
   reg                   seg_first_reg;
   reg                   restart_reg;
   reg [            7:0] col_reg;
-  reg [            7:0] row_reg;
   reg                   group_open_reg;
   reg                   sbuf_reg;
   reg [      CNT_W-1:0] lane_start_reg;
-  reg                   fresh_reg;
+  reg                   holding_reg;
   reg [      CNT_W-1:0] left_reg;
   reg [            1:0] buf_busy_reg;
 
@@ -137,205 +136,179 @@ module pud_uci_rr_tri #(
     end
   endfunction
 
-  // Chunk of the current group, at most four columns. The bounds of the
-  // current and the next four columns (the lanes up to the end of each, from
-  // the current position) are kept in registers, so the loop from one chunk
-  // to the next holds only the comparisons, the take and one subtraction.
-  reg [9:0] bound_reg[1:5];
-  reg [9:0] base_bound_reg[1:5];
-  reg [13:0] seg_rest_reg;
-  reg [4:0] seg_low_reg;
+  // Column ends. The ingest keeps the segment position and, as positions,
+  // a window with the start of the current column and the ends of it and the
+  // next seven columns, and the lengths of the four columns after those. A
+  // chunk compares the lanes left with the distances to the first four ends.
+  // The window shift that the chunk chooses is only registered, and applied
+  // to the window in the next cycle by a multiplexer with a registered
+  // select, so the decision drives a few flops rather than the whole window.
+  // Four columns hold at most 512 LLRs, so positions are kept modulo 1024 and
+  // every difference of them is exact.
+  localparam POS_W = 10;
+  localparam ENDS = 5;
+  localparam WIN = 9;
+  localparam LENS = 4;
+  localparam [8:0] NEW_LEN_COL = WIN + LENS - 1;
 
-  // Distances from the current column to the last column and to cE, kept as
-  // 9-bit two's complement numbers, give the lengths of the columns ahead
-  // without an adder on the column index
-  reg [8:0] to_t_reg;
-  reg [8:0] to_ce_reg;
-  reg [7:0] ahead[5:12];
-  integer ahead_index;
+  reg     [POS_W-1:0] pos_reg;
+  reg     [POS_W-1:0] win_end_reg   [0:WIN-1];
+  reg     [      7:0] win_len_reg   [0:LENS-1];
+  reg     [      7:0] win_col_reg;
+  reg     [      4:0] win_shift_reg;
+  reg     [      7:0] first_len_reg [0:WIN+LENS-2];
+  integer             index;
+  integer             advance;
 
-  function [7:0] ahead_len;
-    input [8:0] to_t;
-    input [8:0] to_ce;
-    input [3:0] distance;
-    input [7:0] ie;
-    reg [7:0] rest;
-    begin
-      rest = to_t[7:0] - {4'd0, distance};
-      if (to_t[8] || to_t[7:0] <= {4'd0, distance}) ahead_len = 8'd0;
-      else
-        ahead_len = ((rest < ie) ? rest : ie) + {7'd0, !to_ce[8] && to_ce[7:0] >= {4'd0, distance}};
-    end
-  endfunction
+  // Window of the current column, after the registered shift
+  reg     [POS_W-1:0] end_now       [0:ENDS-1];
 
   always @(*) begin
-    for (ahead_index = 5; ahead_index <= 12; ahead_index = ahead_index + 1) begin
-      ahead[ahead_index] = ahead_len(to_t_reg, to_ce_reg, ahead_index[3:0], ie_reg);
-    end
-  end
-
-  wire             running = active_reg && (setup_reg == 3'd0);
-  wire [      9:0] bound1 = bound_reg[1];
-  wire [      9:0] bound2 = bound_reg[2];
-  wire [      9:0] bound3 = bound_reg[3];
-  wire [      9:0] bound4 = bound_reg[4];
-  wire [      3:0] local_col = col_reg[3:0];
-  wire [      4:0] to_group_end = 5'd16 - local_col;
-  wire             cur_buf = group_open_reg ? sbuf_reg : !sbuf_reg;
-  wire             need_open = !group_open_reg;
-  wire             next_busy = buf_busy_reg[!cur_buf];
-  wire             seg_first = seg_first_reg;
-  // Lanes left in the group: all of a fresh group, else a registered count
-  wire [CNT_W-1:0] avail = fresh_reg ? s_cnt : left_reg;
-
-  // The take is the least of the lanes left, the rest of the segment (held
-  // as min(rest, 31)) and the column limit. The columns it completes come
-  // from the same comparisons, in parallel.
-  reg  [      2:0] limit_cols;
-  reg  [      9:0] col_limit;
-
-  always @(*) begin
-    limit_cols = 3'd4;
-    if (next_busy && to_group_end <= 5'd3) limit_cols = to_group_end[2:0];
-    case (limit_cols)
-      3'd1: col_limit = bound1;
-      3'd2: col_limit = bound2;
-      3'd3: col_limit = bound3;
-      default: col_limit = bound4;
-    endcase
-  end
-
-  wire stall = (need_open && buf_busy_reg[cur_buf]) || (seg_first && !m_seg_ready) || restart_reg;
-  wire [9:0] avail_ten = {{(10 - CNT_W) {1'b0}}, avail};
-  wire [9:0] seg_ten = {5'd0, seg_low_reg};
-  // Compare against every bound and select by the limit afterwards, so the
-  // buffer state that sets the limit runs beside the comparators
-  wire [4:1] avail_within = {
-    avail_ten <= bound4, avail_ten <= bound3, avail_ten <= bound2, avail_ten <= bound1
-  };
-  wire [4:1] rest_within = {
-    seg_ten <= bound4, seg_ten <= bound3, seg_ten <= bound2, seg_ten <= bound1
-  };
-  wire [4:1] limit_pick = {
-    limit_cols == 3'd4, limit_cols == 3'd3, limit_cols == 3'd2, limit_cols == 3'd1
-  };
-  wire avail_first = (avail_ten <= seg_ten) && |(avail_within & limit_pick);
-  wire rest_first = |(rest_within & limit_pick);
-  // verilator lint_off UNUSEDSIGNAL
-  // Never above the lanes left in the group
-  wire [9:0] take_min = avail_first ? avail_ten : rest_first ? seg_ten : col_limit;
-  // verilator lint_on UNUSEDSIGNAL
-  reg [2:0] cols_done;
-
-  always @(*) begin
-    cols_done = 3'd0;
-    if (avail_ten >= bound1 && seg_ten >= bound1) cols_done = 3'd1;
-    if (avail_ten >= bound2 && seg_ten >= bound2 && limit_cols >= 3'd2) cols_done = 3'd2;
-    if (avail_ten >= bound3 && seg_ten >= bound3 && limit_cols >= 3'd3) cols_done = 3'd3;
-    if (avail_ten >= bound4 && seg_ten >= bound4 && limit_cols >= 3'd4) cols_done = 3'd4;
-  end
-
-  wire [CNT_W-1:0] take = (discard_reg) ? avail : stall ? {CNT_W{1'b0}} : take_min[CNT_W-1:0];
-  wire [9:0] take_wide = {{(10 - CNT_W) {1'b0}}, take};
-  wire do_chunk = running && s_valid && !discard_reg && !stall;
-  wire beat_done = running && s_valid && (take == avail);
-  wire seg_done_now = do_chunk && ({{(5 - CNT_W + 1) {1'b0}}, take} == {1'b0, seg_low_reg});
-
-  assign s_ready = beat_done;
-  assign job_in_done = beat_done && s_last;
-  assign m_seg_valid = do_chunk && seg_first;
-  assign m_seg_data = {
-    seg_reg, seg_reg == two_seg_reg, nlog2_reg, e_reg, rm_type_reg, tag_reg, slot_reg
-  };
-
-  // Position after the chunk
-  reg [9:0] done_bound;
-
-  always @(*) begin
-    case (cols_done)
-      3'd1: done_bound = bound1;
-      3'd2: done_bound = bound2;
-      3'd3: done_bound = bound3;
-      default: done_bound = bound4;
-    endcase
-  end
-
-  wire [7:0] col_after = col_reg + {5'd0, cols_done};
-  // Bounds after the chunk: bound j of the next chunk is reach(k + j - 1) less
-  // the take, k being the columns completed and reach(m) the lanes from the
-  // current position to the end of column col + m. The lengths of columns
-  // col + 5 to col + 8 are kept in a registered window that shifts by k, so
-  // the column lengths are formed outside the loop.
-  reg [7:0] window_reg[5:8];
-  reg [7:0] base_window_reg[5:8];
-  reg [7:0] window_after[5:8];
-  reg [9:0] reach[0:8];
-  reg [9:0] bound_after[1:5];
-  integer bound_index;
-  integer advance;
-
-  always @(*) begin
-    for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
-      window_after[bound_index] = ahead[bound_index];
-      for (advance = 1; advance <= 4; advance = advance + 1) begin
-        if (cols_done == advance[2:0]) window_after[bound_index] = ahead[advance+bound_index];
-      end
-    end
-  end
-
-  // Each bound is formed for every advance and every source of the take in
-  // parallel, and only then selected, to keep the late lane count and the
-  // column limit off the subtractor inputs. A take cut by the column limit
-  // always completes exactly limit_cols columns, so that case is formed per
-  // limit from the registered bounds.
-  reg [9:0] less_avail[0:24];
-  reg [9:0] less_rest[0:24];
-  reg [9:0] less_limit[0:19];
-  reg [9:0] limit_after[1:5];
-  integer limit;
-
-  always @(*) begin
-    for (bound_index = 0; bound_index <= 4; bound_index = bound_index + 1) begin
-      reach[bound_index] = bound_reg[bound_index+1];
-    end
-    reach[5] = bound_reg[5] + {2'd0, window_reg[5]};
-    reach[6] = bound_reg[5] + ({2'd0, window_reg[5]} + {2'd0, window_reg[6]});
-    reach[7] = reach[6] + {2'd0, window_reg[7]};
-    reach[8] = reach[6] + ({2'd0, window_reg[7]} + {2'd0, window_reg[8]});
-
-    for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
+    for (index = 0; index < ENDS; index = index + 1) begin
+      end_now[index] = {POS_W{1'b0}};
       for (advance = 0; advance <= 4; advance = advance + 1) begin
-        less_avail[bound_index*5+advance-5] = reach[advance+bound_index-1] - avail_ten;
-        less_rest[bound_index*5+advance-5]  = reach[advance+bound_index-1] - seg_ten;
-      end
-      for (limit = 1; limit <= 4; limit = limit + 1) begin
-        less_limit[limit*5+bound_index-6] = reach[limit+bound_index-1] - bound_reg[limit];
+        end_now[index] = end_now[index] |
+            ({POS_W{win_shift_reg[advance]}} & win_end_reg[index+advance]);
       end
     end
+  end
 
-    for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
-      limit_after[bound_index] = less_limit[bound_index+14];
-      for (limit = 1; limit <= 3; limit = limit + 1) begin
-        if (limit_cols == limit[2:0]) limit_after[bound_index] = less_limit[limit*5+bound_index-6];
-      end
-      bound_after[bound_index] = limit_after[bound_index];
-      for (advance = 0; advance <= 4; advance = advance + 1) begin
-        if (cols_done == advance[2:0]) begin
-          if (avail_first) bound_after[bound_index] = less_avail[bound_index*5+advance-5];
-          else if (rest_first) bound_after[bound_index] = less_rest[bound_index*5+advance-5];
-        end
-      end
+  // Distances from the position to the ends of columns col to col + 3
+  reg [POS_W-1:0] bound[1:4];
+
+  always @(*) begin
+    for (index = 1; index <= 4; index = index + 1) begin
+      bound[index] = end_now[index] - pos_reg;
     end
   end
 
   // verilator lint_off UNUSEDSIGNAL
   // Rows stay below 128
-  wire [9:0] row_wide = (cols_done == 3'd0) ? {2'd0, row_reg} + take_wide : take_wide - done_bound;
+  wire [POS_W-1:0] row_full = pos_reg - end_now[0];
   // verilator lint_on UNUSEDSIGNAL
-  wire [7:0] row_after = row_wide[7:0];
-  wire left_group = (col_after[7:4] != col_reg[7:4]);
-  wire into_next = (to_group_end <= 5'd3) && (take_wide > ((to_group_end == 5'd1) ? bound1 :
-                                                      (to_group_end == 5'd2) ? bound2 : bound3));
+  wire [      7:0] row_now = row_full[7:0];
+
+  // Ends of the four columns after the stored window, from its last end and
+  // the registered lengths, and the lengths of the four columns after those
+  reg  [      7:0] new_len       [0:LENS-1];
+  reg  [POS_W-1:0] fresh_end     [1:LENS];
+  wire [      9:0] len_pair_low = {2'd0, win_len_reg[0]} + {2'd0, win_len_reg[1]};
+  wire [      9:0] len_pair_high = {2'd0, win_len_reg[2]} + {2'd0, win_len_reg[3]};
+  wire [      9:0] len_three = len_pair_low + {2'd0, win_len_reg[2]};
+  wire [      9:0] len_four = len_pair_low + len_pair_high;
+
+  always @(*) begin
+    for (index = 0; index < LENS; index = index + 1) begin
+      new_len[index] = col_len({1'b0, win_col_reg} + NEW_LEN_COL + index[8:0], t_reg, ie_reg,
+                               ce_reg);
+    end
+    fresh_end[1] = win_end_reg[WIN-1] + {2'd0, win_len_reg[0]};
+    fresh_end[2] = win_end_reg[WIN-1] + len_pair_low;
+    fresh_end[3] = win_end_reg[WIN-1] + len_three;
+    fresh_end[4] = win_end_reg[WIN-1] + len_four;
+  end
+
+  // Chunk of the current group, at most four columns
+  wire             running = active_reg && (setup_reg == 3'd0);
+  wire [      3:0] local_col = col_reg[3:0];
+  wire [      4:0] to_group_end = 5'd16 - {1'b0, local_col};
+  wire             cur_buf = group_open_reg ? sbuf_reg : !sbuf_reg;
+  wire             need_open = !group_open_reg;
+  wire             next_busy = buf_busy_reg[!cur_buf];
+  wire             seg_first = seg_first_reg;
+  // A group is taken from the input slice as soon as the ingest runs and
+  // holds no other, so the slice's ready never waits for the chunk decision.
+  // A group that the chunk does not finish is held here with its lanes left.
+  reg  [LLR_LANES*`PUD_LLR_W-1:0] hold_data_reg;
+  reg                             hold_last_reg;
+  wire                            beat_valid = holding_reg || s_valid;
+  wire [LLR_LANES*`PUD_LLR_W-1:0] beat_data = holding_reg ? hold_data_reg : s_data;
+  wire                            beat_last = holding_reg ? hold_last_reg : s_last;
+  wire [               CNT_W-1:0] avail = holding_reg ? left_reg : s_cnt;
+  wire [POS_W-1:0] avail_wide = {{(POS_W - CNT_W) {1'b0}}, avail};
+
+  // The chunk stops at the group end while the other buffer is still
+  // flushed, else after at most four columns
+  reg  [      2:0] limit_cols;
+  reg  [POS_W-1:0] limit_bound;
+  reg  [      4:1] limit_pick;
+
+  always @(*) begin
+    limit_cols = 3'd4;
+    if (next_busy && to_group_end <= 5'd3) limit_cols = to_group_end[2:0];
+    for (index = 1; index <= 4; index = index + 1) begin
+      limit_pick[index] = (limit_cols == index[2:0]);
+    end
+    case (limit_cols)
+      3'd1: limit_bound = bound[1];
+      3'd2: limit_bound = bound[2];
+      3'd3: limit_bound = bound[3];
+      default: limit_bound = bound[4];
+    endcase
+  end
+
+  // Column T - 1 and the first column of the next group, as chunk columns
+  wire [8:0] to_last = {1'b0, t_reg} - {1'b0, col_reg};
+  reg  [4:1] last_pick;
+  reg  [4:1] beyond_pick;
+
+  always @(*) begin
+    for (index = 1; index <= 4; index = index + 1) begin
+      last_pick[index]   = (to_last == index[8:0]);
+      beyond_pick[index] = (to_group_end == index[4:0]);
+    end
+  end
+
+  // Comparisons of the lanes left with every end, in parallel
+  reg [4:1] avail_reach;
+  reg [4:1] avail_past;
+  reg [4:1] limit_past;
+
+  always @(*) begin
+    for (index = 1; index <= 4; index = index + 1) begin
+      avail_reach[index] = (avail_wide >= bound[index]);
+      avail_past[index]  = (avail_wide > bound[index]);
+      limit_past[index]  = (limit_bound > bound[index]);
+    end
+  end
+
+  // The take is the lanes left, or the distance to the limit when that is
+  // shorter. Completed columns form a thermometer code, since the ends never
+  // decrease, and its edge selects the shift of the window.
+  wire avail_first = |(~avail_past & limit_pick);
+  reg [4:1] col_done;
+  reg [4:0] shift_pick;
+
+  always @(*) begin
+    for (index = 1; index <= 4; index = index + 1) begin
+      col_done[index] = (index[2:0] <= limit_cols) && (!avail_first || avail_reach[index]);
+    end
+    shift_pick[0] = !col_done[1];
+    for (index = 1; index <= 3; index = index + 1) begin
+      shift_pick[index] = col_done[index] && !col_done[index+1];
+    end
+    shift_pick[4] = col_done[4];
+  end
+
+  wire stall = (need_open && buf_busy_reg[cur_buf]) || (seg_first && !m_seg_ready) || restart_reg;
+  wire do_chunk = running && beat_valid && !discard_reg && !stall;
+  wire beat_done = running && beat_valid && (discard_reg || (!stall && avail_first));
+  wire [CNT_W-1:0] take = discard_reg ? avail : stall ? {CNT_W{1'b0}} :
+      avail_first ? avail : limit_bound[CNT_W-1:0];
+  // The column ends add up to E, so the chunk that completes column T - 1
+  // ends the segment
+  wire seg_done_now = do_chunk && |(col_done & last_pick);
+
+  assign s_ready = running && !holding_reg;
+  assign job_in_done = beat_done && beat_last;
+  assign m_seg_valid = do_chunk && seg_first;
+  assign m_seg_data = {
+    seg_reg, seg_reg == two_seg_reg, nlog2_reg, e_reg, rm_type_reg, tag_reg, slot_reg
+  };
+
+  // Group changes of the chunk
+  wire left_group = |(col_done & beyond_pick);
+  wire into_next = |(beyond_pick & (avail_first ? avail_past : limit_past));
   wire open_now = do_chunk && (need_open || into_next);
   wire open_buf = need_open ? cur_buf : !cur_buf;
   wire [2:0] open_group = need_open ? col_reg[6:4] : col_reg[6:4] + 3'd1;
@@ -354,6 +327,50 @@ module pud_uci_rr_tri #(
     end
   end
 
+  // Stored window after the registered shift, an AND-OR selection
+  reg [POS_W-1:0] end_line     [0:WIN+LENS-1];
+  reg [      7:0] len_line     [0:2*LENS-1];
+  reg [POS_W-1:0] win_end_next [0:WIN-1];
+  reg [      7:0] win_len_next [0:LENS-1];
+  reg [      7:0] win_col_next;
+  reg [      7:0] col_after;
+
+  always @(*) begin
+    for (index = 0; index < WIN; index = index + 1) begin
+      end_line[index] = win_end_reg[index];
+    end
+    for (index = 1; index <= LENS; index = index + 1) begin
+      end_line[WIN+index-1] = fresh_end[index];
+    end
+    for (index = 0; index < LENS; index = index + 1) begin
+      len_line[index] = win_len_reg[index];
+      len_line[LENS+index] = new_len[index];
+    end
+
+    for (index = 0; index < WIN; index = index + 1) begin
+      win_end_next[index] = {POS_W{1'b0}};
+    end
+    for (index = 0; index < LENS; index = index + 1) begin
+      win_len_next[index] = 8'd0;
+    end
+    win_col_next = 8'd0;
+    col_after = 8'd0;
+    for (advance = 0; advance <= 4; advance = advance + 1) begin
+      for (index = 0; index < WIN; index = index + 1) begin
+        win_end_next[index] = win_end_next[index] |
+            ({POS_W{win_shift_reg[advance]}} & end_line[index+advance]);
+      end
+      for (index = 0; index < LENS; index = index + 1) begin
+        win_len_next[index] = win_len_next[index] |
+            ({8{win_shift_reg[advance]}} & len_line[index+advance]);
+      end
+      win_col_next = win_col_next | ({8{win_shift_reg[advance]}} & (win_col_reg + advance[7:0]));
+      col_after = col_after | ({8{shift_pick[advance]}} & (col_reg + advance[7:0]));
+    end
+  end
+
+  wire [POS_W-1:0] pos_after = avail_first ? pos_reg + avail_wide : pos_reg + limit_bound;
+
   // Ingest registers
   wire [1:0] buf_release;
 
@@ -366,11 +383,12 @@ module pud_uci_rr_tri #(
       seg_first_reg <= 1'b1;
       restart_reg <= 1'b0;
       col_reg <= 8'd0;
-      row_reg <= 8'd0;
+      pos_reg <= {POS_W{1'b0}};
+      win_shift_reg <= 5'b00001;
       group_open_reg <= 1'b0;
       sbuf_reg <= 1'b1;
       lane_start_reg <= {CNT_W{1'b0}};
-      fresh_reg <= 1'b1;
+      holding_reg <= 1'b0;
       left_reg <= {CNT_W{1'b0}};
       buf_busy_reg <= 2'b00;
     end else begin
@@ -380,16 +398,14 @@ module pud_uci_rr_tri #(
         seg_reg <= 1'b0;
         discard_reg <= 1'b0;
         seg_first_reg <= 1'b1;
-        col_reg <= 8'd0;
-        row_reg <= 8'd0;
         group_open_reg <= 1'b0;
       end else if (setup_reg != 3'd0) begin
         setup_reg <= setup_reg - 3'd1;
       end
 
-      if (running && s_valid) begin
+      if (running && beat_valid) begin
         lane_start_reg <= beat_done ? {CNT_W{1'b0}} : lane_start_reg + take;
-        fresh_reg <= beat_done;
+        holding_reg <= !beat_done;
         left_reg <= avail - take;
         if (job_in_done) active_reg <= 1'b0;
       end
@@ -399,19 +415,26 @@ module pud_uci_rr_tri #(
       // end off their inputs
       restart_reg <= seg_done_now;
 
+      if (setup_reg == 3'd1 || restart_reg) begin
+        col_reg <= 8'd0;
+        pos_reg <= {POS_W{1'b0}};
+        win_shift_reg <= 5'b00001;
+      end else if (do_chunk) begin
+        col_reg <= col_after;
+        pos_reg <= pos_after;
+        win_shift_reg <= shift_pick;
+      end else begin
+        win_shift_reg <= 5'b00001;
+      end
+
       if (do_chunk) begin
         group_open_reg <= group_open_after;
         sbuf_reg <= sbuf_after;
         seg_first_reg <= seg_done_now;
-        col_reg <= col_after;
-        row_reg <= row_after;
         if (seg_done_now) begin
           seg_reg <= 1'b1;
           if (seg_reg || !two_seg_reg) discard_reg <= 1'b1;
         end
-      end else if (restart_reg) begin
-        col_reg <= 8'd0;
-        row_reg <= 8'd0;
       end
 
       buf_busy_reg <= (buf_busy_reg & ~buf_release) |
@@ -419,117 +442,136 @@ module pud_uci_rr_tri #(
     end
   end
 
-  // Bounds at the start of a segment, formed at setup
-  wire [13:0] seg_rest_after = seg_rest_reg - {{(14 - CNT_W) {1'b0}}, take};
-  reg [7:0] first_len_reg[0:8];
-  reg [9:0] first_bound[1:5];
+  // Window at the start of a segment: the lengths of the first twelve
+  // columns at setup, then the running sums of the first eight in a balanced
+  // tree
+  reg [POS_W-1:0] first_end  [0:WIN-1];
+  reg [POS_W-1:0] first_pair [0:3];
+  reg [POS_W-1:0] first_half [0:1];
+  reg [POS_W-1:0] first_three[0:1];
 
   always @(posedge clk) begin
     if (setup_reg == 3'd2) begin
-      for (bound_index = 0; bound_index <= 8; bound_index = bound_index + 1) begin
-        first_len_reg[bound_index] <= col_len(bound_index[8:0], t_reg, ie_reg, ce_reg);
+      for (index = 0; index < WIN + LENS - 1; index = index + 1) begin
+        first_len_reg[index] <= col_len(index[8:0], t_reg, ie_reg, ce_reg);
       end
     end
   end
 
   always @(*) begin
-    first_bound[1] = {2'd0, first_len_reg[0]};
-    for (bound_index = 2; bound_index <= 5; bound_index = bound_index + 1) begin
-      first_bound[bound_index] = first_bound[bound_index-1] + {2'd0, first_len_reg[bound_index-1]};
+    for (index = 0; index < 4; index = index + 1) begin
+      first_pair[index] = {2'd0, first_len_reg[2*index]} + {2'd0, first_len_reg[2*index+1]};
     end
+    first_half[0] = first_pair[0] + first_pair[1];
+    first_half[1] = first_pair[2] + first_pair[3];
+    first_three[0] = first_pair[0] + {2'd0, first_len_reg[2]};
+    first_three[1] = first_pair[2] + {2'd0, first_len_reg[6]};
+    first_end[0] = {POS_W{1'b0}};
+    first_end[1] = {2'd0, first_len_reg[0]};
+    first_end[2] = first_pair[0];
+    first_end[3] = first_three[0];
+    first_end[4] = first_half[0];
+    first_end[5] = first_half[0] + {2'd0, first_len_reg[4]};
+    first_end[6] = first_half[0] + first_pair[2];
+    first_end[7] = first_half[0] + first_three[1];
+    first_end[8] = first_half[0] + first_half[1];
+  end
+
+  // The lengths stay from setup, so the second segment starts from the same
+  // window. Without a chunk the pending shift is still applied, and none
+  // follows.
+  always @(posedge clk) begin
+    if (setup_reg == 3'd1 || restart_reg) begin
+      for (index = 0; index < WIN; index = index + 1) begin
+        win_end_reg[index] <= first_end[index];
+      end
+      for (index = 0; index < LENS; index = index + 1) begin
+        win_len_reg[index] <= first_len_reg[WIN-1+index];
+      end
+      win_col_reg <= 8'd0;
+    end else begin
+      for (index = 0; index < WIN; index = index + 1) begin
+        win_end_reg[index] <= win_end_next[index];
+      end
+      for (index = 0; index < LENS; index = index + 1) begin
+        win_len_reg[index] <= win_len_next[index];
+      end
+      win_col_reg <= win_col_next;
+    end
+  end
+
+  // The chunk is registered with its distances, and its lanes are mapped to
+  // staging rows and columns in the write cycle. This keeps the 16 lanes off
+  // the nets of the decision.
+  reg                  chunk_valid_reg;
+  reg [ LLR_LANES-1:0] chunk_lane_reg;
+  reg [     CNT_W-1:0] chunk_rel_reg   [0:LLR_LANES-1];
+  reg [     CNT_W-1:0] chunk_take_reg;
+  reg [           4:0] chunk_bound_reg [1:3];
+  reg [           6:0] chunk_base_reg  [0:3];
+  reg [           3:0] chunk_key_reg   [0:3];
+  reg [           3:0] chunk_col_reg;
+  reg                  chunk_buf_reg;
+  reg [`PUD_LLR_W-1:0] wr_value_reg    [0:LLR_LANES-1];
+  integer              lane;
+
+  always @(posedge clk) begin
+    if (!rst_n) chunk_valid_reg <= 1'b0;
+    else chunk_valid_reg <= do_chunk;
   end
 
   always @(posedge clk) begin
-    if (setup_reg == 3'd1) begin
-      for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
-        base_bound_reg[bound_index] <= first_bound[bound_index];
-        bound_reg[bound_index] <= first_bound[bound_index];
-      end
-      for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
-        base_window_reg[bound_index] <= first_len_reg[bound_index];
-        window_reg[bound_index] <= first_len_reg[bound_index];
-      end
-      seg_rest_reg <= e_reg;
-      seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
-      to_t_reg <= {1'b0, t_reg};
-      to_ce_reg <= {1'b0, ce_reg};
-    end else if (restart_reg) begin
-      for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
-        bound_reg[bound_index] <= base_bound_reg[bound_index];
-      end
-      for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
-        window_reg[bound_index] <= base_window_reg[bound_index];
-      end
-      seg_rest_reg <= e_reg;
-      seg_low_reg <= (e_reg < 14'd31) ? e_reg[4:0] : 5'd31;
-      to_t_reg <= {1'b0, t_reg};
-      to_ce_reg <= {1'b0, ce_reg};
-    end else if (do_chunk) begin
-      to_t_reg  <= to_t_reg - {6'd0, cols_done};
-      to_ce_reg <= to_ce_reg - {6'd0, cols_done};
-      for (bound_index = 1; bound_index <= 5; bound_index = bound_index + 1) begin
-        bound_reg[bound_index] <= bound_after[bound_index];
-      end
-      for (bound_index = 5; bound_index <= 8; bound_index = bound_index + 1) begin
-        window_reg[bound_index] <= window_after[bound_index];
-      end
-      seg_rest_reg <= seg_rest_after;
-      seg_low_reg  <= (seg_rest_after < 14'd31) ? seg_rest_after[4:0] : 5'd31;
+    if (!holding_reg) begin
+      hold_data_reg <= s_data;
+      hold_last_reg <= s_last;
     end
   end
 
-  // Lane targets of the chunk
-  reg [LLR_LANES-1:0] lane_write;
-  reg [6:0] lane_row[0:LLR_LANES-1];
-  reg [3:0] lane_col[0:LLR_LANES-1];
-  reg lane_buf[0:LLR_LANES-1];
-  reg [CNT_W-1:0] rel;
-  reg [9:0] rel_wide;
-  reg [2:0] lane_cols;
-  reg [9:0] lane_bound;
-  // verilator lint_off UNUSEDSIGNAL
-  reg [9:0] lane_row_wide;
-  // verilator lint_on UNUSEDSIGNAL
-  reg [4:0] col_sum;
-  integer lane;
+  // A distance of 31 or more reaches no lane, so it is kept saturated
+  always @(posedge clk) begin
+    for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
+      chunk_lane_reg[lane] <= (lane[CNT_W-1:0] >= lane_start_reg);
+      chunk_rel_reg[lane]  <= lane[CNT_W-1:0] - lane_start_reg;
+    end
+    chunk_take_reg  <= take;
+    chunk_col_reg   <= local_col;
+    chunk_buf_reg   <= cur_buf;
+    // Row and low bank index of a lane are its offset plus a base and a key
+    // per chunk column, so the bank is known without the full row
+    chunk_base_reg[0] <= row_now[6:0];
+    chunk_key_reg[0] <= row_now[3:0] + local_col;
+    for (index = 1; index <= 3; index = index + 1) begin
+      chunk_bound_reg[index] <= (bound[index] >= 10'd31) ? 5'd31 : bound[index][4:0];
+      chunk_base_reg[index] <= 7'd0 - bound[index][6:0];
+      chunk_key_reg[index] <= local_col + index[3:0] - bound[index][3:0];
+    end
+    for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
+      wr_value_reg[lane] <= beat_data[lane*`PUD_LLR_W+:`PUD_LLR_W];
+    end
+  end
+
+  // Lane targets, from the offset of each lane in the chunk
+  reg [LLR_LANES-1:0] wr_lane;
+  reg [          6:0] wr_row        [0:LLR_LANES-1];
+  reg [          3:0] wr_col        [0:LLR_LANES-1];
+  reg                 wr_buf        [0:LLR_LANES-1];
+  reg [          3:0] wr_bank_low   [0:LLR_LANES-1];
+  reg [          4:0] rel_wide;
+  reg [          2:0] lane_cols;
+  reg [          4:0] col_sum;
 
   always @(*) begin
     for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
-      rel = lane[CNT_W-1:0] - lane_start_reg;
-      lane_write[lane] = do_chunk && (lane[CNT_W-1:0] >= lane_start_reg) && (rel < take);
-      rel_wide = {{(10 - CNT_W) {1'b0}}, rel};
-      lane_cols = {2'd0, rel_wide >= bound1} + {2'd0, rel_wide >= bound2} +
-          {2'd0, rel_wide >= bound3};
-      case (lane_cols)
-        3'd1: lane_bound = bound1;
-        3'd2: lane_bound = bound2;
-        default: lane_bound = bound3;
-      endcase
-      lane_row_wide = (lane_cols == 3'd0) ? {2'd0, row_reg} + rel_wide : rel_wide - lane_bound;
-      lane_row[lane] = lane_row_wide[6:0];
-      col_sum = {1'b0, local_col} + {2'd0, lane_cols};
-      lane_col[lane] = col_sum[3:0];
-      lane_buf[lane] = col_sum[4] ? !cur_buf : cur_buf;
-    end
-  end
-
-  reg [LLR_LANES-1:0] wr_lane_reg;
-  reg [6:0] wr_row_reg[0:LLR_LANES-1];
-  reg [3:0] wr_col_reg[0:LLR_LANES-1];
-  reg wr_buf_reg[0:LLR_LANES-1];
-  reg [`PUD_LLR_W-1:0] wr_value_reg[0:LLR_LANES-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) wr_lane_reg <= {LLR_LANES{1'b0}};
-    else wr_lane_reg <= lane_write;
-  end
-
-  always @(posedge clk) begin
-    for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
-      wr_row_reg[lane]   <= lane_row[lane];
-      wr_col_reg[lane]   <= lane_col[lane];
-      wr_buf_reg[lane]   <= lane_buf[lane];
-      wr_value_reg[lane] <= s_data[lane*`PUD_LLR_W+:`PUD_LLR_W];
+      rel_wide = {{(5 - CNT_W) {1'b0}}, chunk_rel_reg[lane]};
+      wr_lane[lane] = chunk_valid_reg && chunk_lane_reg[lane] &&
+          (chunk_rel_reg[lane] < chunk_take_reg);
+      lane_cols = {2'd0, rel_wide >= chunk_bound_reg[1]} + {2'd0, rel_wide >= chunk_bound_reg[2]} +
+          {2'd0, rel_wide >= chunk_bound_reg[3]};
+      wr_row[lane] = chunk_base_reg[lane_cols[1:0]] + {2'd0, rel_wide};
+      wr_bank_low[lane] = chunk_key_reg[lane_cols[1:0]] + rel_wide[3:0];
+      col_sum = {1'b0, chunk_col_reg} + {2'd0, lane_cols};
+      wr_col[lane] = col_sum[3:0];
+      wr_buf[lane] = col_sum[4] ? !chunk_buf_reg : chunk_buf_reg;
     end
   end
 
@@ -556,7 +598,7 @@ module pud_uci_rr_tri #(
   always @(posedge clk) begin
     pos_buf_reg <= sbuf_reg;
     pos_col_reg <= col_reg;
-    pos_row_reg <= row_reg;
+    pos_row_reg <= row_now;
   end
 
   // Staging banks
@@ -566,7 +608,6 @@ module pud_uci_rr_tri #(
   reg [BANKS-1:0] bank_rd_en;
   reg [5:0] bank_rd_addr[0:BANKS-1];
   wire [`PUD_LLR_W-1:0] bank_rd_data[0:BANKS-1];
-  reg [3:0] lane_bank_low;
   integer bank;
 
   always @(*) begin
@@ -575,10 +616,9 @@ module pud_uci_rr_tri #(
       bank_wr_addr[bank] = 6'd0;
       bank_wr_data[bank] = {`PUD_LLR_W{1'b0}};
       for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
-        lane_bank_low = wr_row_reg[lane][3:0] + wr_col_reg[lane];
-        if (wr_lane_reg[lane] && {wr_col_reg[lane][1:0], lane_bank_low} == bank[5:0]) begin
+        if (wr_lane[lane] && {wr_col[lane][1:0], wr_bank_low[lane]} == bank[5:0]) begin
           bank_wr_en[bank]   = 1'b1;
-          bank_wr_addr[bank] = {wr_buf_reg[lane], wr_row_reg[lane][6:2]};
+          bank_wr_addr[bank] = {wr_buf[lane], wr_row[lane][6:2]};
           bank_wr_data[bank] = wr_value_reg[lane];
         end
       end
