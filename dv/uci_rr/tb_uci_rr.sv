@@ -38,10 +38,15 @@ module tb_uci_rr;
   reg                             quiesce = 1'b0;
   wire                            idle;
 
-  pud_uci_rr #(
+  // A netlist has its parameters built in
+  pud_uci_rr
+`ifndef PUD_NETLIST
+  #(
       .LLR_LANES(LLR_LANES),
       .UCI_LANES(UCI_LANES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_job_valid  (s_job_valid),
