@@ -51,4 +51,7 @@ ifeq ($(PNR_UNIT),uci_rr)
 # 192 register files take three quarters of the area, and their rows need a taller core
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
+# Routing took 12 ps of hold off a flop-to-flop path of the segment pipeline
+# at the fast corner, so hold is repaired with more room
+export HOLD_SLACK_MARGIN = 30
 endif
