@@ -149,6 +149,14 @@ pnr_gate_tb_ulsch_rr := tb_ulsch_rr
 pnr_gate_files_ulsch_rr := dv/models/fakeregfile_128x64.v dv/ulsch_rr/tb_ulsch_rr.sv
 pnr_gate_args_ulsch_rr = -GLLR_LANES=16 +vec=$(ULSCH_RR_VEC)
 pnr_gate_vec_ulsch_rr = $(ULSCH_RR_VEC)/sizes.hex
+pnr_gate_tb_uci_rr := tb_uci_rr
+pnr_gate_files_uci_rr := dv/models/fakeregfile_64x64.v dv/models/fakeregfile_32x46.v dv/uci_rr/tb_uci_rr.sv
+pnr_gate_args_uci_rr = +vec=$(call pnr_dir,uci_rr)/gates/vec +gaps=50 +stall=60
+pnr_gate_vec_uci_rr = $(call pnr_dir,uci_rr)/gates/vec/jobs.memh
+
+$(call pnr_dir,uci_rr)/gates/vec/jobs.memh: dv/uci_rr/gen_uci_rr.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --suite mixed --lanes 16 --seed $(SEED) --out $(dir $@)
 
 .SECONDEXPANSION:
 $(addprefix pnr-gates-,$(PNR_UNITS)): pnr-gates-%: $$(pnr_gate_vec_$$*)
