@@ -231,6 +231,7 @@ module pud_uci_rr_tri #(
   // flushed, else after at most four columns
   reg  [      2:0] limit_cols;
   reg  [POS_W-1:0] limit_bound;
+  reg  [POS_W-1:0] limit_end;
   reg  [      4:1] limit_pick;
 
   always @(*) begin
@@ -240,10 +241,22 @@ module pud_uci_rr_tri #(
       limit_pick[index] = (limit_cols == index[2:0]);
     end
     case (limit_cols)
-      3'd1: limit_bound = bound[1];
-      3'd2: limit_bound = bound[2];
-      3'd3: limit_bound = bound[3];
-      default: limit_bound = bound[4];
+      3'd1: begin
+        limit_bound = bound[1];
+        limit_end = end_now[1];
+      end
+      3'd2: begin
+        limit_bound = bound[2];
+        limit_end = end_now[2];
+      end
+      3'd3: begin
+        limit_bound = bound[3];
+        limit_end = end_now[3];
+      end
+      default: begin
+        limit_bound = bound[4];
+        limit_end = end_now[4];
+      end
     endcase
   end
 
@@ -369,7 +382,7 @@ module pud_uci_rr_tri #(
     end
   end
 
-  wire [POS_W-1:0] pos_after = avail_first ? pos_reg + avail_wide : pos_reg + limit_bound;
+  wire [POS_W-1:0] pos_after = avail_first ? pos_reg + avail_wide : limit_end;
 
   // Ingest registers
   wire [1:0] buf_release;
@@ -507,7 +520,7 @@ module pud_uci_rr_tri #(
   reg [ LLR_LANES-1:0] chunk_lane_reg;
   reg [     CNT_W-1:0] chunk_rel_reg   [0:LLR_LANES-1];
   reg [     CNT_W-1:0] chunk_take_reg;
-  reg [           4:0] chunk_bound_reg [1:3];
+  reg [ LLR_LANES-1:0] chunk_past_reg  [1:3];
   reg [           6:0] chunk_base_reg  [0:3];
   reg [           3:0] chunk_key_reg   [0:3];
   reg [           3:0] chunk_col_reg;
@@ -527,7 +540,17 @@ module pud_uci_rr_tri #(
     end
   end
 
-  // A distance of 31 or more reaches no lane, so it is kept saturated
+  // Lanes past the end of each chunk column, from the lane where the column
+  // ends. A distance of 31 or more reaches no lane, so it is saturated.
+  reg [5:0] column_end_lane[1:3];
+
+  always @(*) begin
+    for (index = 1; index <= 3; index = index + 1) begin
+      column_end_lane[index] = {{(6 - CNT_W) {1'b0}}, lane_start_reg} +
+          ((bound[index] >= 10'd31) ? 6'd31 : {1'b0, bound[index][4:0]});
+    end
+  end
+
   always @(posedge clk) begin
     for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
       chunk_lane_reg[lane] <= (lane[CNT_W-1:0] >= lane_start_reg);
@@ -541,7 +564,9 @@ module pud_uci_rr_tri #(
     chunk_base_reg[0] <= row_now[6:0];
     chunk_key_reg[0] <= row_now[3:0] + local_col;
     for (index = 1; index <= 3; index = index + 1) begin
-      chunk_bound_reg[index] <= (bound[index] >= 10'd31) ? 5'd31 : bound[index][4:0];
+      for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
+        chunk_past_reg[index][lane] <= ({1'b0, lane[4:0]} >= column_end_lane[index]);
+      end
       chunk_base_reg[index] <= 7'd0 - bound[index][6:0];
       chunk_key_reg[index] <= local_col + index[3:0] - bound[index][3:0];
     end
@@ -565,8 +590,8 @@ module pud_uci_rr_tri #(
       rel_wide = {{(5 - CNT_W) {1'b0}}, chunk_rel_reg[lane]};
       wr_lane[lane] = chunk_valid_reg && chunk_lane_reg[lane] &&
           (chunk_rel_reg[lane] < chunk_take_reg);
-      lane_cols = {2'd0, rel_wide >= chunk_bound_reg[1]} + {2'd0, rel_wide >= chunk_bound_reg[2]} +
-          {2'd0, rel_wide >= chunk_bound_reg[3]};
+      lane_cols = {2'd0, chunk_past_reg[1][lane]} + {2'd0, chunk_past_reg[2][lane]} +
+          {2'd0, chunk_past_reg[3][lane]};
       wr_row[lane] = chunk_base_reg[lane_cols[1:0]] + {2'd0, rel_wide};
       wr_bank_low[lane] = chunk_key_reg[lane_cols[1:0]] + rel_wide[3:0];
       col_sum = {1'b0, chunk_col_reg} + {2'd0, lane_cols};
