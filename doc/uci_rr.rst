@@ -196,7 +196,7 @@ block                  contents
 input slice            register slice with a registered ready on the class stream
 job queue              two job records
 fold path              position tables, a two-stage adder, 32 accumulators of 29 bits, two result entries
-triangle ingest        splits each group into chunks of at most four columns and writes them
+triangle ingest        splits each group into chunks of at most four columns, holds a group that takes more than one, and writes each chunk a cycle later
 staging buffer         64 banks of 64 x 8 bits, two buffers of 16 triangle columns
 flush                  picks up to two complete rows of a 16-column group per cycle and reads them a cycle later
 accumulate             bit selection, deinterleave and a read-modify-write, in four stages
@@ -483,7 +483,9 @@ The eight tests above pass in the simulator with the bound checkers on, at
 the default seed and at seeds 1 to 5, with every bank in its macro model.
 Verilator's ``-Wall`` lint and slang are clean for 16 and 8 input lanes, with
 every waiver commented in the source. The top-level smoke, customer, part-1,
-UCI quiesce and HARQ-ACK latency tests pass with this unit in both builds.
+2-bit HARQ-ACK on a hop boundary, UCI quiesce, HARQ-ACK latency and first
+random job mix tests pass with this unit in both builds, and the HARQ-ACK
+latency test measures 36 cycles in both.
 
 The unit alone was synthesized at the slow corner
 (``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``).
@@ -491,15 +493,33 @@ The unit alone was synthesized at the slow corner
 =====================================  ===========================================
 figure                                 value
 =====================================  ===========================================
-cells                                  71,772, of them 11,017 flops and 192 macros
-area                                   35,090 µm², of it 25,226 µm² in macros
-slack by synthesis's layout estimate   +2 ps
-slack of the unbuffered netlist        -60 ps, at 3 endpoints
+cells                                  70,596, of them 10,842 flops and 192 macros
+area                                   34,944 µm², of it 25,226 µm² in macros
+slack by synthesis's layout estimate   +164 ps
+slack of the unbuffered netlist        +120 ps
+=====================================  ===========================================
+
+The worst unbuffered paths are the flush's read address registers, each of
+which drives 16 staging macros. The chunk loop of the triangle ingest missed
+the clock by 60 ps here before its window moved to end positions and its
+shift to a registered select. Synthesized for the small build (with
+``PUD_SMALL`` defined, so 8 input lanes), the unbuffered netlist meets the
+clock by 120 ps as well.
+
+``make pnr-uci_rr`` placed and routed the unit from the same RTL.
+
+=====================================  ===========================================
+figure                                 value
+=====================================  ===========================================
+routed cells (no fill or tap)          137,914, with 192 macros
+die area                               128,764 µm²
+setup slack, slow and fast corner      +236.9 ps and +886.9 ps
+hold slack, slow and fast corner       +73.2 ps and +11.6 ps
+unrouted nets, router DRC violations   0 and 0
+equivalence of the routed netlist      proved (exit 0)
+netlist test                           ``uci_rr_mixed`` vectors pass from unknown values
+layout time                            1,347 s on four threads
 =====================================  ===========================================
 
 Before the banks moved into macros the unit took about 461,000 cells and
-66,000 µm². The unbuffered netlist still misses the clock on the chunk loop
-of the triangle ingest, from the buffer state through the take to the last
-bound register, because the chunk decision reaches the loop registers over
-nets of up to 35 loads that are not yet buffered. Every other path meets it. Place and route and equivalence checking have not been
-run on this unit yet.
+66,000 µm².
