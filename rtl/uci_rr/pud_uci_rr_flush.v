@@ -45,21 +45,21 @@ module pud_uci_rr_flush (
   // Group descriptors: the top row, its e index and the last columns of the
   // top two rows are prepared while the first columns of the group are
   // written
-  reg               desc0_valid_reg;
-  reg               desc0_buf_reg;
-  reg  [       2:0] desc0_group_reg;
-  reg  [       7:0] desc0_t_reg;
-  reg  [       7:0] desc0_ie_reg;
-  reg  [       7:0] desc0_ce_reg;
-  reg               desc1_valid_reg;
-  reg               desc1_buf_reg;
-  reg  [       2:0] desc1_group_reg;
-  reg  [       7:0] desc1_t_reg;
-  reg  [       7:0] desc1_ie_reg;
-  reg  [       7:0] desc1_ce_reg;
-  reg  [       7:0] desc1_top_reg;
-  reg               desc2_valid_reg;
-  reg  [DESC_W-1:0] desc2_data_reg;
+  reg              desc0_valid_reg;
+  reg              desc0_buf_reg;
+  reg [       2:0] desc0_group_reg;
+  reg [       7:0] desc0_t_reg;
+  reg [       7:0] desc0_ie_reg;
+  reg [       7:0] desc0_ce_reg;
+  reg              desc1_valid_reg;
+  reg              desc1_buf_reg;
+  reg [       2:0] desc1_group_reg;
+  reg [       7:0] desc1_t_reg;
+  reg [       7:0] desc1_ie_reg;
+  reg [       7:0] desc1_ce_reg;
+  reg [       7:0] desc1_top_reg;
+  reg              desc2_valid_reg;
+  reg [DESC_W-1:0] desc2_data_reg;
 
   function [7:0] row_end;
     input [7:0] row;
@@ -74,23 +74,23 @@ module pud_uci_rr_flush (
     end
   endfunction
 
-  wire [       7:0] group_first = {1'b0, desc0_group_reg, 4'd0};
-  wire [       7:0] top_full = desc0_t_reg - 8'd1 - group_first;
-  wire [       7:0] top_short = (top_full < desc0_ie_reg - 8'd1) ? top_full : desc0_ie_reg - 8'd1;
-  wire [       7:0] top_row = (desc0_ce_reg >= group_first) ? desc0_ie_reg : top_short;
-  wire [       8:0] top_factor = {desc1_t_reg, 1'b0} - desc1_top_reg + 9'd1;
+  wire [7:0] group_first = {1'b0, desc0_group_reg, 4'd0};
+  wire [7:0] top_full = desc0_t_reg - 8'd1 - group_first;
+  wire [7:0] top_short = (top_full < desc0_ie_reg - 8'd1) ? top_full : desc0_ie_reg - 8'd1;
+  wire [7:0] top_row = (desc0_ce_reg >= group_first) ? desc0_ie_reg : top_short;
+  wire [8:0] top_factor = {desc1_t_reg, 1'b0} - desc1_top_reg + 9'd1;
   // verilator lint_off UNUSEDSIGNAL
   // The product is even and below 2^15
-  wire [      16:0] top_product = {9'd0, desc1_top_reg} * {8'd0, top_factor};
-  wire [       7:0] last_col = desc1_t_reg - 8'd1;
+  wire [16:0] top_product = {9'd0, desc1_top_reg} * {8'd0, top_factor};
+  wire [7:0] last_col = desc1_t_reg - 8'd1;
   // verilator lint_on UNUSEDSIGNAL
-  wire [      13:0] top_e = top_product[14:1] + {7'd0, desc1_group_reg, 4'd0};
-  wire              desc1_last = (desc1_group_reg == last_col[6:4]);
-  wire [       7:0] desc1_group_last = {1'b0, desc1_group_reg, 4'hf};
-  wire [       7:0] top_end = row_end(
+  wire [13:0] top_e = top_product[14:1] + {7'd0, desc1_group_reg, 4'd0};
+  wire desc1_last = (desc1_group_reg == last_col[6:4]);
+  wire [7:0] desc1_group_last = {1'b0, desc1_group_reg, 4'hf};
+  wire [7:0] top_end = row_end(
       desc1_top_reg, desc1_t_reg, desc1_ie_reg, desc1_ce_reg, desc1_group_last
   );
-  wire [       7:0] below_end = row_end(
+  wire [7:0] below_end = row_end(
       desc1_top_reg - 8'd1, desc1_t_reg, desc1_ie_reg, desc1_ce_reg, desc1_group_last
   );
 
@@ -134,23 +134,23 @@ module pud_uci_rr_flush (
 
   // Two-entry descriptor queue with pointers, so the late end of a group
   // only moves the read pointer and the wide entries load on the early push
-  reg  [DESC_W-1:0] desc_mem_reg [0:1];
-  reg  [       1:0] desc_full_reg;
-  reg               desc_wr_reg;
-  reg               desc_rd_reg;
-  wire              desc_valid = desc_full_reg[desc_rd_reg];
-  wire              desc_pop;
+  reg [DESC_W-1:0] desc_mem_reg[0:1];
+  reg [1:0] desc_full_reg;
+  reg desc_wr_reg;
+  reg desc_rd_reg;
+  wire desc_valid = desc_full_reg[desc_rd_reg];
+  wire desc_pop;
   wire [DESC_W-1:0] desc_data = desc_mem_reg[desc_rd_reg];
   // At most two groups are open, so the queue never overflows and its ready
   // is only watched by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  wire              desc_ready = !desc_full_reg[desc_wr_reg];
+  wire desc_ready = !desc_full_reg[desc_wr_reg];
   // Top row and last columns of the entry that becomes the head when the
   // current one leaves
   wire [DESC_W-1:0] load_entry = desc_full_reg[!desc_rd_reg] ? desc_mem_reg[!desc_rd_reg] :
       desc2_data_reg;
-  wire [       7:0] load_top = load_entry[37:30];
-  wire [      15:0] load_ends = load_entry[15:0];
+  wire [7:0] load_top = load_entry[37:30];
+  wire [15:0] load_ends = load_entry[15:0];
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin

@@ -152,16 +152,18 @@ module pud_uci_rr_tri #(
   localparam [8:0] NEW_LEN_COL = WIN + LENS - 1;
 
   reg     [POS_W-1:0] pos_reg;
-  reg     [POS_W-1:0] win_end_reg   [0:WIN-1];
-  reg     [      7:0] win_len_reg   [0:LENS-1];
+  reg     [POS_W-1:0] win_end_reg   [     0:WIN-1];
+  reg     [      7:0] win_len_reg   [    0:LENS-1];
   reg     [      7:0] win_col_reg;
   reg     [      4:0] win_shift_reg;
   reg     [      7:0] first_len_reg [0:WIN+LENS-2];
+  reg     [      7:0] new_len       [    0:LENS-1];
+  reg     [POS_W-1:0] fresh_end     [      1:LENS];
   integer             index;
   integer             advance;
 
   // Window of the current column, after the registered shift
-  reg     [POS_W-1:0] end_now       [0:ENDS-1];
+  reg     [POS_W-1:0] end_now       [    0:ENDS-1];
 
   always @(*) begin
     for (index = 0; index < ENDS; index = index + 1) begin
@@ -190,8 +192,6 @@ module pud_uci_rr_tri #(
 
   // Ends of the four columns after the stored window, from its last end and
   // the registered lengths, and the lengths of the four columns after those
-  reg  [      7:0] new_len       [0:LENS-1];
-  reg  [POS_W-1:0] fresh_end     [1:LENS];
   wire [      9:0] len_pair_low = {2'd0, win_len_reg[0]} + {2'd0, win_len_reg[1]};
   wire [      9:0] len_pair_high = {2'd0, win_len_reg[2]} + {2'd0, win_len_reg[3]};
   wire [      9:0] len_three = len_pair_low + {2'd0, win_len_reg[2]};
@@ -199,8 +199,8 @@ module pud_uci_rr_tri #(
 
   always @(*) begin
     for (index = 0; index < LENS; index = index + 1) begin
-      new_len[index] = col_len({1'b0, win_col_reg} + NEW_LEN_COL + index[8:0], t_reg, ie_reg,
-                               ce_reg);
+      new_len[index] =
+          col_len({1'b0, win_col_reg} + NEW_LEN_COL + index[8:0], t_reg, ie_reg, ce_reg);
     end
     fresh_end[1] = win_end_reg[WIN-1] + {2'd0, win_len_reg[0]};
     fresh_end[2] = win_end_reg[WIN-1] + len_pair_low;
@@ -209,13 +209,14 @@ module pud_uci_rr_tri #(
   end
 
   // Chunk of the current group, at most four columns
-  wire             running = active_reg && (setup_reg == 3'd0);
-  wire [      3:0] local_col = col_reg[3:0];
-  wire [      4:0] to_group_end = 5'd16 - {1'b0, local_col};
-  wire             cur_buf = group_open_reg ? sbuf_reg : !sbuf_reg;
-  wire             need_open = !group_open_reg;
-  wire             next_busy = buf_busy_reg[!cur_buf];
-  wire             seg_first = seg_first_reg;
+  wire                            running = active_reg && (setup_reg == 3'd0);
+  wire [                     3:0] local_col = col_reg[3:0];
+  wire [                     4:0] to_group_end = 5'd16 - {1'b0, local_col};
+  wire                            cur_buf = group_open_reg ? sbuf_reg : !sbuf_reg;
+  wire                            need_open = !group_open_reg;
+  wire                            next_busy = buf_busy_reg[!cur_buf];
+  wire                            seg_first = seg_first_reg;
+
   // A group is taken from the input slice as soon as the ingest runs and
   // holds no other, so the slice's ready never waits for the chunk decision.
   // A group that the chunk does not finish is held here with its lanes left.
@@ -225,14 +226,14 @@ module pud_uci_rr_tri #(
   wire [LLR_LANES*`PUD_LLR_W-1:0] beat_data = holding_reg ? hold_data_reg : s_data;
   wire                            beat_last = holding_reg ? hold_last_reg : s_last;
   wire [               CNT_W-1:0] avail = holding_reg ? left_reg : s_cnt;
-  wire [POS_W-1:0] avail_wide = {{(POS_W - CNT_W) {1'b0}}, avail};
+  wire [               POS_W-1:0] avail_wide = {{(POS_W - CNT_W) {1'b0}}, avail};
 
   // The chunk stops at the group end while the other buffer is still
   // flushed, else after at most four columns
-  reg  [      2:0] limit_cols;
-  reg  [POS_W-1:0] limit_bound;
-  reg  [POS_W-1:0] limit_end;
-  reg  [      4:1] limit_pick;
+  reg  [                     2:0] limit_cols;
+  reg  [               POS_W-1:0] limit_bound;
+  reg  [               POS_W-1:0] limit_end;
+  reg  [                     4:1] limit_pick;
 
   always @(*) begin
     limit_cols = 3'd4;
@@ -243,19 +244,19 @@ module pud_uci_rr_tri #(
     case (limit_cols)
       3'd1: begin
         limit_bound = bound[1];
-        limit_end = end_now[1];
+        limit_end   = end_now[1];
       end
       3'd2: begin
         limit_bound = bound[2];
-        limit_end = end_now[2];
+        limit_end   = end_now[2];
       end
       3'd3: begin
         limit_bound = bound[3];
-        limit_end = end_now[3];
+        limit_end   = end_now[3];
       end
       default: begin
         limit_bound = bound[4];
-        limit_end = end_now[4];
+        limit_end   = end_now[4];
       end
     endcase
   end
@@ -342,9 +343,9 @@ module pud_uci_rr_tri #(
 
   // Stored window after the registered shift, an AND-OR selection
   reg [POS_W-1:0] end_line     [0:WIN+LENS-1];
-  reg [      7:0] len_line     [0:2*LENS-1];
-  reg [POS_W-1:0] win_end_next [0:WIN-1];
-  reg [      7:0] win_len_next [0:LENS-1];
+  reg [      7:0] len_line     [  0:2*LENS-1];
+  reg [POS_W-1:0] win_end_next [     0:WIN-1];
+  reg [      7:0] win_len_next [    0:LENS-1];
   reg [      7:0] win_col_next;
   reg [      7:0] col_after;
 
@@ -458,9 +459,9 @@ module pud_uci_rr_tri #(
   // Window at the start of a segment: the lengths of the first twelve
   // columns at setup, then the running sums of the first eight in a balanced
   // tree
-  reg [POS_W-1:0] first_end  [0:WIN-1];
-  reg [POS_W-1:0] first_pair [0:3];
-  reg [POS_W-1:0] first_half [0:1];
+  reg [POS_W-1:0] first_end[0:WIN-1];
+  reg [POS_W-1:0] first_pair[0:3];
+  reg [POS_W-1:0] first_half[0:1];
   reg [POS_W-1:0] first_three[0:1];
 
   always @(posedge clk) begin
@@ -475,19 +476,19 @@ module pud_uci_rr_tri #(
     for (index = 0; index < 4; index = index + 1) begin
       first_pair[index] = {2'd0, first_len_reg[2*index]} + {2'd0, first_len_reg[2*index+1]};
     end
-    first_half[0] = first_pair[0] + first_pair[1];
-    first_half[1] = first_pair[2] + first_pair[3];
+    first_half[0]  = first_pair[0] + first_pair[1];
+    first_half[1]  = first_pair[2] + first_pair[3];
     first_three[0] = first_pair[0] + {2'd0, first_len_reg[2]};
     first_three[1] = first_pair[2] + {2'd0, first_len_reg[6]};
-    first_end[0] = {POS_W{1'b0}};
-    first_end[1] = {2'd0, first_len_reg[0]};
-    first_end[2] = first_pair[0];
-    first_end[3] = first_three[0];
-    first_end[4] = first_half[0];
-    first_end[5] = first_half[0] + {2'd0, first_len_reg[4]};
-    first_end[6] = first_half[0] + first_pair[2];
-    first_end[7] = first_half[0] + first_three[1];
-    first_end[8] = first_half[0] + first_half[1];
+    first_end[0]   = {POS_W{1'b0}};
+    first_end[1]   = {2'd0, first_len_reg[0]};
+    first_end[2]   = first_pair[0];
+    first_end[3]   = first_three[0];
+    first_end[4]   = first_half[0];
+    first_end[5]   = first_half[0] + {2'd0, first_len_reg[4]};
+    first_end[6]   = first_half[0] + first_pair[2];
+    first_end[7]   = first_half[0] + first_three[1];
+    first_end[8]   = first_half[0] + first_half[1];
   end
 
   // The lengths stay from setup, so the second segment starts from the same
@@ -516,17 +517,17 @@ module pud_uci_rr_tri #(
   // The chunk is registered with its distances, and its lanes are mapped to
   // staging rows and columns in the write cycle. This keeps the 16 lanes off
   // the nets of the decision.
-  reg                  chunk_valid_reg;
-  reg [ LLR_LANES-1:0] chunk_lane_reg;
-  reg [     CNT_W-1:0] chunk_rel_reg   [0:LLR_LANES-1];
-  reg [     CNT_W-1:0] chunk_take_reg;
-  reg [ LLR_LANES-1:0] chunk_past_reg  [1:3];
-  reg [           6:0] chunk_base_reg  [0:3];
-  reg [           3:0] chunk_key_reg   [0:3];
-  reg [           3:0] chunk_col_reg;
-  reg                  chunk_buf_reg;
-  reg [`PUD_LLR_W-1:0] wr_value_reg    [0:LLR_LANES-1];
-  integer              lane;
+  reg                      chunk_valid_reg;
+  reg     [ LLR_LANES-1:0] chunk_lane_reg;
+  reg     [     CNT_W-1:0] chunk_rel_reg   [0:LLR_LANES-1];
+  reg     [     CNT_W-1:0] chunk_take_reg;
+  reg     [ LLR_LANES-1:0] chunk_past_reg  [          1:3];
+  reg     [           6:0] chunk_base_reg  [          0:3];
+  reg     [           3:0] chunk_key_reg   [          0:3];
+  reg     [           3:0] chunk_col_reg;
+  reg                      chunk_buf_reg;
+  reg     [`PUD_LLR_W-1:0] wr_value_reg    [0:LLR_LANES-1];
+  integer                  lane;
 
   always @(posedge clk) begin
     if (!rst_n) chunk_valid_reg <= 1'b0;
@@ -556,9 +557,9 @@ module pud_uci_rr_tri #(
       chunk_lane_reg[lane] <= (lane[CNT_W-1:0] >= lane_start_reg);
       chunk_rel_reg[lane]  <= lane[CNT_W-1:0] - lane_start_reg;
     end
-    chunk_take_reg  <= take;
-    chunk_col_reg   <= local_col;
-    chunk_buf_reg   <= cur_buf;
+    chunk_take_reg <= take;
+    chunk_col_reg <= local_col;
+    chunk_buf_reg <= cur_buf;
     // Row and low bank index of a lane are its offset plus a base and a key
     // per chunk column, so the bank is known without the full row
     chunk_base_reg[0] <= row_now[6:0];
@@ -568,7 +569,7 @@ module pud_uci_rr_tri #(
         chunk_past_reg[index][lane] <= ({1'b0, lane[4:0]} >= column_end_lane[index]);
       end
       chunk_base_reg[index] <= 7'd0 - bound[index][6:0];
-      chunk_key_reg[index] <= local_col + index[3:0] - bound[index][3:0];
+      chunk_key_reg[index]  <= local_col + index[3:0] - bound[index][3:0];
     end
     for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
       wr_value_reg[lane] <= beat_data[lane*`PUD_LLR_W+:`PUD_LLR_W];
@@ -577,10 +578,10 @@ module pud_uci_rr_tri #(
 
   // Lane targets, from the offset of each lane in the chunk
   reg [LLR_LANES-1:0] wr_lane;
-  reg [          6:0] wr_row        [0:LLR_LANES-1];
-  reg [          3:0] wr_col        [0:LLR_LANES-1];
-  reg                 wr_buf        [0:LLR_LANES-1];
-  reg [          3:0] wr_bank_low   [0:LLR_LANES-1];
+  reg [          6:0] wr_row     [0:LLR_LANES-1];
+  reg [          3:0] wr_col     [0:LLR_LANES-1];
+  reg                 wr_buf     [0:LLR_LANES-1];
+  reg [          3:0] wr_bank_low[0:LLR_LANES-1];
   reg [          4:0] rel_wide;
   reg [          2:0] lane_cols;
   reg [          4:0] col_sum;
