@@ -518,7 +518,7 @@ hold slack, slow and fast corner       +73.2 ps and +11.6 ps
 unrouted nets, router DRC violations   0 and 0
 equivalence of the routed netlist      proved (exit 0)
 netlist test                           ``uci_rr_mixed`` vectors pass from unknown values
-layout time                            1,347 s on four threads
+layout time                            481 s on four threads
 =====================================  ===========================================
 
 Before the banks moved into macros the unit took about 461,000 cells and
