@@ -109,7 +109,31 @@ test                         case
 ``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
 ``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
+``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
+``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
+``top_comp_full``            40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says
+``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
 ===========================  ======================================================================
+
+Each corner case and test obligation of the requirements maps to these tests.
+A case marked as partly covered says what is left.
+
+=================================================  ===============================================================================
+obligation                                         tests
+=================================================  ===============================================================================
+smallest and largest lifting sizes, both graphs    ``top_bg1_z2``, ``top_customer`` and ``top_throughput`` (BG1 Zc = 384), ``top_bg2_z3``, ``top_bg2_z384``. Partly at the top level: BG2 at Zc = 2 cannot come from a PUSCH TB and runs in ``engine`` only
+rv 3 wrapping through filler bits                  ``top_rv3_filler`` (A = 8048, F = 376, k0 = 21504 of Ncb = 25344, E = 24336, so the pass wraps and crosses the fillers), ``ulsch_rr_large``
+2-bit HARQ-ACK puncturing data on a hop boundary   ``top_ack2_hop`` (the first symbol after each hop's DMRS), ``top_ack2_hop_edge`` (the symbols either side of the boundary), ``uci_demux``
+retransmission at a different modulation order     ``top_qm_change`` (QPSK, then 16QAM combining), and the random mixes, which draw Qm for every transmission
+reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
+reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
+reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
+access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
+backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure`` and ``engine_large``
+errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq_stray``. HARQ write errors and descriptor read errors are not in the random mix
+random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
+assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
+=================================================  ===============================================================================
 
 Proofs
 ------

@@ -33,6 +33,16 @@ module tb_llr_source #(
   int                   index;
   int                   job;
 
+  // After a reset of the block alone we offer the rest of the open job and
+  // then start again from the first beat
+  bit                   rewind = 1'b0;
+  int                   leftover = 0;
+
+  task automatic rewind_at_job_start();
+    rewind   = 1'b1;
+    leftover = 0;
+  endtask
+
   function automatic int unsigned next_random();
     state = state ^ (state << 13);
     state = state ^ (state >> 17);
@@ -99,8 +109,19 @@ module tb_llr_source #(
       int next;
       next = index;
       if (m_axis_tvalid && m_axis_tready) begin
-        transfer_cycle.push_back(cycle);
+        if (rewind) leftover++;
+        else transfer_cycle.push_back(cycle);
         next = index + 1;
+      end
+      if (rewind && !(m_axis_tvalid && !m_axis_tready) &&
+          (next >= beat_data.size() || beat_user[next][1])) begin
+        rewind = 1'b0;
+        next = 0;
+        transfer_cycle.delete();
+        foreach (job_stalls[j]) begin
+          job_stalls[j]   = 0;
+          start_stalls[j] = 0;
+        end
       end
       if (m_axis_tvalid && !m_axis_tready) begin
         job_stalls[job_of_beat(index)]++;

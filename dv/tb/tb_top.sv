@@ -10,6 +10,7 @@ module tb_top;
   localparam DESC_WORDS = 128;
   localparam CLOCK_GHZ = 0.4;
   localparam HARQ_MAX_OUTSTANDING = 32;
+  localparam COMP_DEPTH = 16;
 
   // Register map
   localparam REG_ID = 12'h000;
@@ -50,6 +51,11 @@ module tb_top;
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The memories and the LLR source leave reset with the block, except in a
+  // reset of the block alone, where they keep running through it
+  bit partner_hold = 1'b0;
+  wire partner_rst_n = rst_n | partner_hold;
+
   // Options
   string vec_dir;
   int seed = 1;
@@ -73,6 +79,9 @@ module tb_top;
   int max_ack_latency = -1;
   int stall_job = -1;
   longint max_stall = -1;
+  int ring_slots = 0;
+  longint comp_hold = 0;
+  bit reset_alone = 1'b0;
 
   int errors = 0;
   int reset_errors = 0;
@@ -282,7 +291,68 @@ module tb_top;
       .irq               (irq)
   );
 
-  // Memories
+  // Memories, with one stray beat on each response channel offered through
+  // a reset of the block alone
+  localparam STRAY_HARQ_RID = 5;
+  localparam STRAY_HARQ_BID = 9;
+  logic desc_mem_rvalid;
+  logic [`PUD_DESC_ID_W-1:0] desc_mem_rid;
+  logic [1:0] desc_mem_rresp;
+  logic desc_mem_rlast;
+  logic harq_mem_rvalid;
+  logic [`PUD_HARQ_ID_W-1:0] harq_mem_rid;
+  logic [1:0] harq_mem_rresp;
+  logic harq_mem_rlast;
+  logic harq_mem_bvalid;
+  logic [`PUD_HARQ_ID_W-1:0] harq_mem_bid;
+  logic [1:0] harq_mem_bresp;
+  bit stray_desc_r = 1'b0;
+  bit stray_harq_r = 1'b0;
+  bit stray_harq_b = 1'b0;
+  int strays_offered = 0;
+  int strays_taken = 0;
+
+  assign m_axi_desc_rvalid = desc_mem_rvalid | stray_desc_r;
+  assign m_axi_desc_rid = stray_desc_r ? '0 : desc_mem_rid;
+  assign m_axi_desc_rresp = stray_desc_r ? `PUD_AXI_RESP_OKAY : desc_mem_rresp;
+  assign m_axi_desc_rlast = stray_desc_r ? 1'b1 : desc_mem_rlast;
+  assign m_axi_harq_rvalid = harq_mem_rvalid | stray_harq_r;
+  assign m_axi_harq_rid = stray_harq_r ? `PUD_HARQ_ID_W'(STRAY_HARQ_RID) : harq_mem_rid;
+  assign m_axi_harq_rresp = stray_harq_r ? `PUD_AXI_RESP_OKAY : harq_mem_rresp;
+  assign m_axi_harq_rlast = stray_harq_r ? 1'b1 : harq_mem_rlast;
+  assign m_axi_harq_bvalid = harq_mem_bvalid | stray_harq_b;
+  assign m_axi_harq_bid = stray_harq_b ? `PUD_HARQ_ID_W'(STRAY_HARQ_BID) : harq_mem_bid;
+  assign m_axi_harq_bresp = stray_harq_b ? `PUD_AXI_RESP_OKAY : harq_mem_bresp;
+
+  task automatic offer_strays();
+    stray_desc_r = 1'b1;
+    stray_harq_r = 1'b1;
+    stray_harq_b = 1'b1;
+    strays_offered += 3;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stray_desc_r && m_axi_desc_rready) begin
+        stray_desc_r <= 1'b0;
+        strays_taken++;
+      end
+      if (stray_harq_r && m_axi_harq_rready) begin
+        stray_harq_r <= 1'b0;
+        strays_taken++;
+      end
+      if (stray_harq_b && m_axi_harq_bready) begin
+        stray_harq_b <= 1'b0;
+        strays_taken++;
+      end
+    end
+    if ((stray_desc_r && desc_mem_rvalid) || (stray_harq_r && harq_mem_rvalid) ||
+        (stray_harq_b && harq_mem_bvalid)) begin
+      errors++;
+      $error("a memory response met a stray beat of the testbench");
+    end
+  end
+
   int desc_late_r;
   int desc_late_b;
   int desc_strays_r;
@@ -300,7 +370,7 @@ module tb_top;
       .ID_W  (`PUD_DESC_ID_W)
   ) u_desc_mem (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (partner_rst_n),
       .min_latency  (desc_latency_min),
       .max_latency  (desc_latency_max),
       .ready_percent(desc_ready_percent >= 0 ? desc_ready_percent : harq_ready_percent),
@@ -326,12 +396,12 @@ module tb_top;
       .s_arid       (m_axi_desc_arid),
       .s_araddr     (m_axi_desc_araddr),
       .s_arlen      (m_axi_desc_arlen),
-      .s_rvalid     (m_axi_desc_rvalid),
+      .s_rvalid     (desc_mem_rvalid),
       .s_rready     (m_axi_desc_rready),
-      .s_rid        (m_axi_desc_rid),
+      .s_rid        (desc_mem_rid),
       .s_rdata      (m_axi_desc_rdata),
-      .s_rresp      (m_axi_desc_rresp),
-      .s_rlast      (m_axi_desc_rlast),
+      .s_rresp      (desc_mem_rresp),
+      .s_rlast      (desc_mem_rlast),
       .late_r       (desc_late_r),
       .late_b       (desc_late_b),
       .strays_r_sent(desc_strays_r),
@@ -345,7 +415,7 @@ module tb_top;
       .ID_W  (`PUD_HARQ_ID_W)
   ) u_harq_mem (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (partner_rst_n),
       .min_latency  (1),
       .max_latency  (harq_latency_max),
       .ready_percent(harq_ready_percent),
@@ -362,21 +432,21 @@ module tb_top;
       .s_wdata      (m_axi_harq_wdata),
       .s_wstrb      (m_axi_harq_wstrb),
       .s_wlast      (m_axi_harq_wlast),
-      .s_bvalid     (m_axi_harq_bvalid),
+      .s_bvalid     (harq_mem_bvalid),
       .s_bready     (m_axi_harq_bready),
-      .s_bid        (m_axi_harq_bid),
-      .s_bresp      (m_axi_harq_bresp),
+      .s_bid        (harq_mem_bid),
+      .s_bresp      (harq_mem_bresp),
       .s_arvalid    (m_axi_harq_arvalid),
       .s_arready    (m_axi_harq_arready),
       .s_arid       (m_axi_harq_arid),
       .s_araddr     (m_axi_harq_araddr),
       .s_arlen      (m_axi_harq_arlen),
-      .s_rvalid     (m_axi_harq_rvalid),
+      .s_rvalid     (harq_mem_rvalid),
       .s_rready     (m_axi_harq_rready),
-      .s_rid        (m_axi_harq_rid),
+      .s_rid        (harq_mem_rid),
       .s_rdata      (m_axi_harq_rdata),
-      .s_rresp      (m_axi_harq_rresp),
-      .s_rlast      (m_axi_harq_rlast),
+      .s_rresp      (harq_mem_rresp),
+      .s_rlast      (harq_mem_rlast),
       .late_r       (harq_late_r),
       .late_b       (harq_late_b),
       .strays_r_sent(harq_strays_r),
@@ -404,7 +474,7 @@ module tb_top;
       .SALT (1)
   ) u_llr (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (partner_rst_n),
       .cycle        (cycle),
       .seed         (seed),
       .gap_percent  (llr_gap_percent),
@@ -572,9 +642,34 @@ module tb_top;
     $fclose(fd);
   endtask
 
+  // With +ring_slots=N the ring holds N descriptors and software posts job j
+  // into slot j mod N once the record of the job before it in that slot is
+  // popped, so the ring wraps and RING_TAIL moves while fetches are in flight.
+  int posted = 0;
+
+  task automatic post_descriptor(input int job);
+    longint slot_base;
+    slot_base = ring_base + 512 * (job % ring_slots);
+    for (int i = 0; i < DESC_WORDS / 2; i++)
+      u_desc_mem.poke(`PUD_ADDR_W'(slot_base + 8 * i),
+                      {desc_words[job*DESC_WORDS+2*i+1], desc_words[job*DESC_WORDS+2*i]});
+  endtask
+
+  task automatic post_descriptors(input int popped);
+    while (posted < jobs && posted < popped + ring_slots - 1) begin
+      post_descriptor(posted);
+      posted++;
+    end
+  endtask
+
   task automatic load_memories();
-    for (int i = 0; i < desc_words.size() / 2; i++)
-      u_desc_mem.poke(`PUD_ADDR_W'(ring_base + 8 * i), {desc_words[2*i+1], desc_words[2*i]});
+    if (ring_slots > 0) begin
+      posted = 0;
+      post_descriptors(0);
+    end else begin
+      for (int i = 0; i < desc_words.size() / 2; i++)
+        u_desc_mem.poke(`PUD_ADDR_W'(ring_base + 8 * i), {desc_words[2*i+1], desc_words[2*i]});
+    end
     for (int i = 0; i < harq_before_addr.size(); i++)
       u_harq_mem.poke(harq_before_addr[i], harq_before_data[i]);
   endtask
@@ -650,11 +745,19 @@ module tb_top;
   endtask
 
   // Reset ends at a falling edge with a register read already offered, so
-  // the first cycle out of reset carries an access.
+  // the first cycle out of reset carries an access. In a reset of the block
+  // alone the LLR source keeps offering the rest of its job, and a stray beat
+  // waits on each response channel, so those ports carry an access too.
   task automatic apply_reset();
     @(negedge clk);
     rst_n = 1'b0;
-    llr_enable = 1'b0;
+    if (partner_hold) begin
+      u_llr.rewind_at_job_start();
+      offer_strays();
+      llr_enable = 1'b1;
+    end else begin
+      llr_enable = 1'b0;
+    end
     s_axil_awvalid = 1'b0;
     s_axil_wvalid = 1'b0;
     s_axil_bready = 1'b0;
@@ -673,10 +776,10 @@ module tb_top;
     expect_register(REG_COMP_LEVEL, 32'h1F, 0);
     axil_write(REG_RING_BASE_LO, ring_base[31:0] & 32'hFFFF_FE00);
     axil_write(REG_RING_BASE_HI, 32'(ring_base[39:32]));
-    axil_write(REG_RING_SIZE, ring_size);
+    axil_write(REG_RING_SIZE, ring_slots > 0 ? ring_slots : ring_size);
     axil_write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR);
     axil_write(REG_CTRL, CTRL_ENABLE);
-    axil_write(REG_RING_TAIL, ring_tail);
+    axil_write(REG_RING_TAIL, ring_slots > 0 ? posted % ring_slots : ring_tail);
     llr_enable = 1'b1;
   endtask
 
@@ -688,6 +791,7 @@ module tb_top;
     int taken = 0;
     records = comp_words.size() / 4;
     interrupted = 1'b0;
+    if (comp_hold > 0) hold_full_fifo(records);
     while (taken < records) begin
       if (reset_beats > 0 && !reset_done && u_llr.transfer_cycle.size() >= reset_beats &&
           (!reset_on_reads || harq_reads_outstanding > 0)) begin
@@ -712,6 +816,38 @@ module tb_top;
       axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
       taken++;
       comp_taken_now = taken;
+      if (ring_slots > 0 && posted < jobs) begin
+        post_descriptors(taken);
+        axil_write(REG_RING_TAIL, posted % ring_slots);
+      end
+    end
+  endtask
+
+  // With +comp_hold=N software leaves the completion FIFO full for N cycles.
+  // No record may be lost and no further job may complete meanwhile.
+  task automatic hold_full_fifo(input int records);
+    logic [31:0] level;
+    logic [31:0] completed;
+    longint full_at;
+    if (records <= COMP_DEPTH) begin
+      errors++;
+      $error("+comp_hold needs more than %0d jobs, got %0d", COMP_DEPTH, records);
+      return;
+    end
+    do begin
+      repeat (16) @(negedge clk);
+      axil_read(REG_COMP_LEVEL, level);
+    end while (level[4:0] < COMP_DEPTH);
+    full_at = cycle;
+    repeat (comp_hold) @(negedge clk);
+    axil_read(REG_COMP_LEVEL, level);
+    axil_read(REG_STAT_JOBS, completed);
+    $display("completion FIFO full at cycle %0d and held %0d cycles: level %0d, STAT_JOBS %0d, LLR beats taken %0d",
+             full_at, comp_hold, level[4:0], completed, u_llr.transfer_cycle.size());
+    if (level[4:0] != COMP_DEPTH || completed != COMP_DEPTH) begin
+      errors++;
+      $error("after %0d cycles full the FIFO holds %0d records and %0d jobs have completed",
+             comp_hold, level[4:0], completed);
     end
   endtask
 
@@ -763,7 +899,9 @@ module tb_top;
         harq_read_busy[m_axi_harq_arid] <= 1'b1;
         change++;
       end
-      if (m_axi_harq_rvalid && m_axi_harq_rready && m_axi_harq_rlast) begin
+      // A stray R beat has no read to end
+      if (m_axi_harq_rvalid && m_axi_harq_rready && m_axi_harq_rlast &&
+          harq_read_busy[m_axi_harq_rid]) begin
         harq_read_busy[m_axi_harq_rid] <= 1'b0;
         change--;
       end
@@ -1062,6 +1200,9 @@ module tb_top;
              status);
       return;
     end
+    // Before a reset of the block alone the LLR source pauses once quiesced,
+    // so that part of its stream is still left when the reset ends
+    if (reset_alone) llr_enable = 1'b0;
     repeat (64) @(negedge clk);
     axil_read(REG_COMP_LEVEL, level);
     if (level[4:0] != 0) begin
@@ -1122,6 +1263,10 @@ module tb_top;
         end
       endcase
       if (addr == 12'hFFF) continue;
+      // Beats left over from the quiesced job and the stray beats of a reset
+      // of the block alone count on top of the model's figures
+      if (addr == REG_STAT_FRAME_ERR) value += u_llr.leftover;
+      if (addr == REG_STAT_STRAY) value += strays_offered;
       begin
         logic [31:0] data;
         axil_read(addr, data);
@@ -1188,6 +1333,12 @@ module tb_top;
     void'($value$plusargs("max_ack_latency=%d", max_ack_latency));
     void'($value$plusargs("stall_job=%d", stall_job));
     void'($value$plusargs("max_stall=%d", max_stall));
+    void'($value$plusargs("ring_slots=%d", ring_slots));
+    void'($value$plusargs("comp_hold=%d", comp_hold));
+    reset_alone = $test$plusargs("reset_alone");
+    if (ring_slots == 1 || (ring_slots > 0 && reset_beats > 0))
+      $fatal(1, "+ring_slots needs at least 2 slots and no reset");
+    if (reset_alone && !quiesce_first) $fatal(1, "+reset_alone needs +quiesce");
 
     read_job();
     read_words("desc.txt", desc_words);
@@ -1220,6 +1371,7 @@ module tb_top;
                harq_reads_outstanding);
       if (quiesce_first) quiesce_block();
       reset_done = 1'b1;
+      partner_hold = reset_alone;
       apply_reset();
       configure();
       collect_completions(interrupted);
@@ -1235,6 +1387,19 @@ module tb_top;
     repeat (500) @(negedge clk);
     expect_register(REG_STATUS, 32'h1, 32'h1);
     expect_register(REG_STAT_JOBS, 32'hFFFF_FFFF, comp_words.size() / 4);
+    if (reset_alone) begin
+      $display("reset of the block alone: %0d leftover LLR beats dropped, %0d of %0d stray beats taken",
+               u_llr.leftover, strays_taken, strays_offered);
+      if (strays_taken != strays_offered) begin
+        errors++;
+        $error("%0d of %0d stray beats were never taken", strays_offered - strays_taken,
+               strays_offered);
+      end
+      if (!check_stats) begin
+        errors++;
+        $error("+reset_alone needs +check_stats");
+      end
+    end
     if (check_stats) check_statistics();
     foreach (rerr_addr[i]) begin
       if (reads_of(rerr_addr[i]) < rerr_count[i]) begin
