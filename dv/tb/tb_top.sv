@@ -1171,6 +1171,10 @@ module tb_top;
     u_csi2.relaxed = 1'b1;
     u_tb.relaxed = 1'b1;
     axil_write(REG_CTRL, CTRL_ENABLE | CTRL_QUIESCE);
+    // Before a reset of the block alone the LLR source pauses, so the quiesce
+    // must finish without the rest of the stream, and part of the open job is
+    // still left when the reset ends
+    if (reset_alone) llr_enable = 1'b0;
     // The forced records are written just before QUIESCED rises, so the
     // FIFO is emptied once more after it.
     do begin
@@ -1200,9 +1204,6 @@ module tb_top;
              status);
       return;
     end
-    // Before a reset of the block alone the LLR source pauses once quiesced,
-    // so that part of its stream is still left when the reset ends
-    if (reset_alone) llr_enable = 1'b0;
     repeat (64) @(negedge clk);
     axil_read(REG_COMP_LEVEL, level);
     if (level[4:0] != 0) begin
@@ -1270,7 +1271,7 @@ module tb_top;
       begin
         logic [31:0] data;
         axil_read(addr, data);
-        $display("statistics: %s %0d (model %0d)", name, data, value);
+        $display("statistics: %s %0d (expected %0d)", name, data, value);
         if (data !== 32'(value)) begin
           errors++;
           $error("statistics counter %s reads %0d, expected %0d", name, data, value);
