@@ -890,7 +890,8 @@ module tb_top;
       end
       if (m_axi_harq_arvalid && m_axi_harq_arready) begin
         if (m_axi_harq_arsize !== 3'd5 || m_axi_harq_arburst !== `PUD_AXI_BURST_INCR ||
-            m_axi_harq_arlen > `PUD_HARQ_BURST - 1 || harq_read_busy[m_axi_harq_arid]) begin
+            m_axi_harq_arlen > `PUD_HARQ_BURST - 1 || m_axi_harq_araddr[8:0] !== 0 ||
+            harq_read_busy[m_axi_harq_arid]) begin
           protocol_errors++;
           $error("HARQ read id %h addr %h len %0d size %0d burst %b (id busy %b)",
                  m_axi_harq_arid, m_axi_harq_araddr, m_axi_harq_arlen, m_axi_harq_arsize,
@@ -905,11 +906,14 @@ module tb_top;
         harq_read_busy[m_axi_harq_rid] <= 1'b0;
         change--;
       end
+      // Every write uses ID 0, so the interconnect keeps writes in order
       if (m_axi_harq_awvalid && m_axi_harq_awready &&
-          (m_axi_harq_awsize !== 3'd5 || m_axi_harq_awburst !== `PUD_AXI_BURST_INCR)) begin
+          (m_axi_harq_awsize !== 3'd5 || m_axi_harq_awburst !== `PUD_AXI_BURST_INCR ||
+           m_axi_harq_awid !== 0 || m_axi_harq_awlen > `PUD_HARQ_BURST - 1 ||
+           m_axi_harq_awaddr[8:0] !== 0)) begin
         protocol_errors++;
-        $error("HARQ write addr %h size %0d burst %b", m_axi_harq_awaddr, m_axi_harq_awsize,
-               m_axi_harq_awburst);
+        $error("HARQ write id %h addr %h len %0d size %0d burst %b", m_axi_harq_awid,
+               m_axi_harq_awaddr, m_axi_harq_awlen, m_axi_harq_awsize, m_axi_harq_awburst);
       end
       harq_reads_outstanding <= harq_reads_outstanding + change;
       if (harq_reads_outstanding + change > harq_reads_peak)
