@@ -61,6 +61,14 @@ Accesses must be full-word, and ``wstrb`` is ignored. Every access gets an
 OKAY response, and addresses that hold no register read as 0.
 ``include/pud_regs.h`` gives the same map to software.
 
+The slave serves one read and one write at a time. A write may present its
+address and data in either order or together, and takes effect in the cycle
+after both have been accepted. A read returns the value that the register
+holds in the cycle its address is accepted, so a read accepted in the cycle
+in which a write takes effect returns the value before the write. An access
+offered while ``rst_n`` is low is accepted in the first cycle after the
+reset.
+
 ======  ===============  ======  ===========================================================
 offset  name             access  fields
 ======  ===============  ======  ===========================================================
@@ -94,6 +102,11 @@ offset  name             access  fields
 ======  ===============  ======  ===========================================================
 
 Statistics counters are 32 bits and saturate at their maximum.
+
+Jobs in flight (STATUS bits 8 to 4) counts the descriptor fetches issued less
+the completion records written. STATUS.IDLE is set when no job is in flight
+and every unit has finished its work, and STATUS.QUIESCED when IDLE and
+CTRL.QUIESCE are both set.
 
 Descriptor ring
 ---------------
@@ -299,7 +312,8 @@ polar-coded payload. Each value is the exact sum of every LLR that folds onto
 that position, saturated to [-127, 127]. Punctured polar positions are 0 and
 shortened ones are +127. A class whose payload is 0 has no packet. A part-1
 pass has no CSI part 2 packet. The HARQ-ACK class leaves within 64 cycles of
-the LLR beat that carries its last RE being accepted.
+the LLR beat that carries its last RE being accepted, while ``m_axis_ack`` is
+ready, whatever the readiness of the other streams.
 
 Transport block stream
 ----------------------
@@ -344,13 +358,21 @@ job with COMBINE reads every line, adds the new values to the old ones with
 saturation to [-127, 127], decodes the sum, and writes back the lines that the
 transmission reached. Lines it did not reach keep their contents.
 
-Reads are 16-beat bursts (the last burst of a block may be shorter), with up
-to 32 outstanding under distinct IDs, and responses may return in any order
-across IDs. Jobs that share a region behave as if each job's reads and writes
-happened in ring order: a combining job always sees the write-back of every
-earlier job on that region. An R or B beat whose ID has nothing outstanding is
-accepted, dropped and counted in STAT_STRAY. An error response on R or B marks
-the job with the HARQ_AXI flag, and a failed read is taken as zeros.
+Lines move in bursts of 16, counted from the start of the region, so burst
+``b`` of a block starts at byte ``512 b`` of its region and only the last
+burst of a block can be shorter. Up to 32 reads are outstanding under
+distinct IDs (0 to 31), and their responses may return in any order across
+IDs. Every write uses ID 0, so writes reach memory in the order they were
+issued and their B responses return in that order. In a written burst of a
+job with COMBINE, the lines that the transmission did not reach are sent with
+every strobe off, and a burst with no line that it reached is not written.
+
+Jobs that share a region behave as if each job's reads and writes happened in
+ring order: a combining job always sees the write-back of every earlier job
+on that region. An R or B beat whose ID has nothing outstanding is accepted,
+dropped and counted in STAT_STRAY. An error response on R or B marks the job
+with the HARQ_AXI flag, and an R beat with an error response is taken as a
+line of zeros, while the other lines of its burst are used as they arrive.
 
 Completion records
 ------------------
@@ -395,7 +417,9 @@ Quiesce and reset
 AXI has no abort, so software quiesces the block before a reset. Setting
 CTRL.QUIESCE stops descriptor fetches and new HARQ requests (AR and AW).
 Jobs already fetched still move through the block, so that every queue
-empties. Their LLRs are taken, UCI packets that have not started are
+empties. The quiesce does not wait for the LLR stream: beats that arrive
+during it are accepted and dropped, and a job whose beats have not all
+arrived completes with ABORT. UCI packets that have not started are
 dropped, and code blocks not yet given to an engine are dropped. The HARQ
 manager still takes every line. A burst whose read was issued combines as
 usual, and one whose read was not issued combines with old values of 0.
@@ -414,10 +438,14 @@ each of their processes again with a new transmission.
 
 A reset of the block alone is safe after a quiesce. Without one it is allowed
 only when the interconnect and the stream partners are reset together with
-the block. After reset the registers hold their reset values (CTRL = 0, the
-ring registers 0, the FIFO empty, the counters 0), the first job opens on the
-next job-start mark, and late R or B beats of requests from before the reset
-are dropped as strays.
+the block, because a late R beat of a read from before the reset cannot be
+told apart from the response to a new read with the same ID. After reset the
+registers hold their reset values (CTRL = 0, the ring registers 0, the FIFO
+empty, the counters 0). Every port may be offered a transfer from the first
+cycle after the reset. LLR beats up to the next job-start mark are accepted,
+dropped and counted in STAT_FRAME_ERR, and the first job opens on that mark.
+R and B beats whose ID has nothing outstanding are dropped and counted as
+strays.
 
 Where requests meet
 -------------------
@@ -425,11 +453,16 @@ Where requests meet
 ===============================================  ================================================================
 meeting                                          outcome
 ===============================================  ================================================================
+a register read and a write in one cycle         the read returns the value before the write
 RING_TAIL written while fetches are outstanding  they complete; the new tail is used for the next decision
+RING_HEAD reaches RING_SIZE                      the next fetch reads descriptor 0
 COMP_POP with an empty FIFO                      ignored
 a record enters the FIFO while COMP_POP pops     both happen; COMP_LEVEL is unchanged
+a job completes while the FIFO holds 16 records  it waits for a pop; COMP_LEVEL and STAT_JOBS stay at 16 and no record is lost
 STAT_CLEAR while a counter increments            the counter reads 0 afterwards
 CTRL.ENABLE cleared during fetches               they complete and their jobs run; no further fetch
-two jobs on one HARQ region                      ring order, as stated under HARQ soft buffer
+two jobs on one HARQ region                      ring order: a read is issued only after the last B response of every older job's write to the region
+R or B beat with nothing outstanding             accepted, dropped and counted in STAT_STRAY, also when offered from the first cycle after a reset
+quiesce while the LLR stream has stopped         the quiesce completes; the rest of the open job is dropped after the reset
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 ===============================================  ================================================================
