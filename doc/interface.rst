@@ -427,7 +427,9 @@ Nothing more is written to the HARQ buffer. Write bursts whose address was
 accepted finish with every strobe off, and R and B responses are drained
 until nothing is outstanding. Open output packets close at once with
 ``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
-error flag. STATUS.QUIESCED is then set.
+error flag. STATUS.QUIESCED is then set. It waits until the closing beat of
+every cut packet has been taken, so the stream partners must keep taking
+beats during a quiesce.
 
 After a quiesce the block must be reset before it runs jobs again. Clearing
 CTRL.QUIESCE without a reset does not resume normal operation, because units
@@ -464,5 +466,6 @@ CTRL.ENABLE cleared during fetches               they complete and their jobs ru
 two jobs on one HARQ region                      ring order: a read is issued only after the last B response of every older job's write to the region
 R or B beat with nothing outstanding             accepted, dropped and counted in STAT_STRAY, also when offered from the first cycle after a reset
 quiesce while the LLR stream has stopped         the quiesce completes; the rest of the open job is dropped after the reset
+quiesce while an output stream is stalled        STATUS.QUIESCED waits until the stream takes the closing beat of its cut packet
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 ===============================================  ================================================================

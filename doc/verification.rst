@@ -113,6 +113,7 @@ test                         case
 ``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
 ``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
 ``top_comp_full``            40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says
+``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
 ===========================  ======================================================================
 
@@ -126,7 +127,7 @@ smallest and largest lifting sizes, both graphs    ``top_bg1_z2``, ``top_custome
 rv 3 wrapping through filler bits                  ``top_rv3_filler`` (A = 8048, F = 376, k0 = 21504 of Ncb = 25344, E = 24336, so the pass wraps and crosses the fillers), ``ulsch_rr_large``
 2-bit HARQ-ACK puncturing data on a hop boundary   ``top_ack2_hop`` (the first symbol after each hop's DMRS), ``top_ack2_hop_edge`` (the symbols either side of the boundary), ``uci_demux``
 retransmission at a different modulation order     ``top_qm_change`` (QPSK, then 16QAM combining), and the random mixes, which draw Qm for every transmission
-reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
+reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``

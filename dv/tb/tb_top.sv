@@ -75,6 +75,7 @@ module tb_top;
   bit reset_on_reads = 1'b0;
   bit quiesce_first = 1'b0;
   longint quiesce_limit = 200000;
+  longint quiesce_stall = 0;
   real min_gbps = 0.0;
   int max_ack_latency = -1;
   int stall_job = -1;
@@ -1179,6 +1180,7 @@ module tb_top;
     // must finish without the rest of the stream, and part of the open job is
     // still left when the reset ends
     if (reset_alone) llr_enable = 1'b0;
+    if (quiesce_stall > 0) stall_outputs_in_quiesce();
     // The forced records are written just before QUIESCED rises, so the
     // FIFO is emptied once more after it.
     do begin
@@ -1228,12 +1230,43 @@ module tb_top;
       $error("no job completed with ABORT");
     end
     aborted_packets = u_ack.aborted + u_csi1.aborted + u_csi2.aborted + u_tb.aborted;
+    if (quiesce_stall > 0 && aborted_packets == 0) begin
+      errors++;
+      $error("the output stall of the quiesce held back no packet");
+    end
     $display("quiesced %0d cycles after the request: %0d jobs and %0d packets aborted",
              cycle - start, aborted_jobs, aborted_packets);
     u_ack.relaxed = 1'b0;
     u_csi1.relaxed = 1'b0;
     u_csi2.relaxed = 1'b0;
     u_tb.relaxed = 1'b0;
+  endtask
+
+  // With +quiesce_stall=N every output stream holds tready low for N cycles
+  // after the quiesce request, and no record is popped. Packets cut short by
+  // the quiesce close before STATUS.QUIESCED is set, so it must stay clear
+  // until the streams resume, and at least one packet must be aborted.
+  task automatic stall_outputs_in_quiesce();
+    int saved_ready;
+    int saved_ack_ready;
+    logic [31:0] status;
+    saved_ready = ready_percent;
+    saved_ack_ready = ack_ready_percent;
+    ready_percent = 0;
+    ack_ready_percent = 0;
+    for (longint waited = 0; waited < quiesce_stall; waited += 64) begin
+      repeat (64) @(negedge clk);
+      axil_read(REG_STATUS, status);
+      if (status & STATUS_QUIESCED) begin
+        errors++;
+        $error("STATUS.QUIESCED set while the output streams are stalled with a packet open");
+        break;
+      end
+    end
+    ready_percent = saved_ready;
+    ack_ready_percent = saved_ack_ready;
+    $display("output streams stalled %0d cycles after the quiesce request",
+             quiesce_stall);
   endtask
 
   // Every statistics counter against the model's stats.txt
@@ -1334,6 +1367,7 @@ module tb_top;
     reset_on_reads = $test$plusargs("reset_on_harq_reads");
     quiesce_first = $test$plusargs("quiesce");
     void'($value$plusargs("quiesce_limit=%d", quiesce_limit));
+    void'($value$plusargs("quiesce_stall=%d", quiesce_stall));
     void'($value$plusargs("min_gbps=%f", min_gbps));
     void'($value$plusargs("max_ack_latency=%d", max_ack_latency));
     void'($value$plusargs("stall_job=%d", stall_job));

@@ -121,12 +121,14 @@ endif
 # interface specification that the tests above leave open. A 2-bit HARQ-ACK
 # whose reserved REs sit in the symbols either side of the hop boundary, a
 # ring of five descriptors that software refills as records are popped, a
-# completion FIFO left full, and a quiesce followed by a reset of the block
-# alone, where the memories and the LLR source keep running through it.
+# completion FIFO left full, a quiesce whose output streams stall, and a
+# quiesce followed by a reset of the block alone, where the memories and the
+# LLR source keep running through it.
 TB_SHORT_RUN := --random 40 --profile short
 TB_ACK2_HOP_EDGE := --bg 2 --zc 20 --symbols 4 --ack 2 --hops 2 --csi1 6 --layers 2 --qm 4
 TB_RESET_ALONE := $(TB_SMALL) --jobs 24 --combine-seq 0,1,1 --rv-seq 0,2,3
 $(eval $(call top_test,ack2_hop_edge,$(TB_ACK2_HOP_EDGE),+check_stats))
 $(eval $(call top_test,ring_wrap,$(TB_SHORT_RUN),+ring_slots=5 +check_stats))
 $(eval $(call top_test,comp_full,$(TB_SHORT_RUN),+comp_hold=4000 +check_stats))
+$(eval $(call top_test,quiesce_stall,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +quiesce_stall=20000))
 $(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +reset_alone +check_stats))
