@@ -117,8 +117,8 @@ test-top_vec: $(TB_TOP_F)
 	$(call sim_test,top_vec,$(TB_TOP_F),tb_top,+vec=$(abspath $(VEC)) +seed=$(SEED) +check_stats $(TB_OPTS))
 endif
 
-# Release review: the requirements' corner cases and the meeting cases of the
-# interface specification that the tests above leave open. A 2-bit HARQ-ACK
+# Corner cases of the requirements and meeting cases of the interface
+# specification that the tests above leave open. A 2-bit HARQ-ACK
 # whose reserved REs sit in the symbols either side of the hop boundary, a
 # ring of five descriptors that software refills as records are popped, a
 # completion FIFO left full, a quiesce whose output streams stall, and a
