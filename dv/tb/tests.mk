@@ -144,7 +144,9 @@ test-top_vec: $(TB_TOP_F)
 endif
 
 # Corner cases of the requirements and meeting cases of the interface
-# specification that the tests above leave open. A 2-bit HARQ-ACK
+# specification that the tests above leave open. A polar HARQ-ACK of 151
+# bits at pi/2-BPSK with one layer, where the demultiplexer runs at half
+# rate, held to 64 cycles while the second job reads HARQ. A 2-bit HARQ-ACK
 # whose reserved REs sit in the symbols either side of the hop boundary, a
 # ring of five descriptors that software refills as records are popped, a
 # completion FIFO left full, a quiesce whose output streams stall, and a
@@ -152,7 +154,9 @@ endif
 # LLR source keep running through it.
 TB_SHORT_RUN := --random 40 --profile short
 TB_ACK2_HOP_EDGE := --bg 2 --zc 20 --symbols 4 --ack 2 --hops 2 --csi1 6 --layers 2 --qm 4
+TB_ACK_LATENCY_BPSK := --bg 2 --zc 104 --qm 1 --ack 151 --jobs 2 --rv-seq 0,2
 TB_RESET_ALONE := $(TB_SMALL) --jobs 24 --combine-seq 0,1,1 --rv-seq 0,2,3
+$(eval $(call top_test,ack_latency_bpsk,$(TB_ACK_LATENCY_BPSK),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
 $(eval $(call top_test,ack2_hop_edge,$(TB_ACK2_HOP_EDGE),+check_stats))
 $(eval $(call top_test,ring_wrap,$(TB_SHORT_RUN),+ring_slots=5 +check_stats))
 $(eval $(call top_test,comp_full,$(TB_SHORT_RUN),+comp_hold=4000 +check_stats))
