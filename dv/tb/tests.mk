@@ -162,3 +162,10 @@ $(eval $(call top_test,ring_wrap,$(TB_SHORT_RUN),+ring_slots=5 +check_stats))
 $(eval $(call top_test,comp_full,$(TB_SHORT_RUN),+comp_hold=4000 +check_stats))
 $(eval $(call top_test,quiesce_stall,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +quiesce_stall=20000))
 $(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +reset_alone +check_stats))
+
+# The random mix of seed 6, where a combining job takes a region last
+# written for a longer block, so the old line under its last line holds
+# values past Ncb - F that must be written back as 0
+$(eval $(call top_random_test,6,top_random_s6))
+$(eval test-top_random_s6: override SEED := 6)
+TESTS += top_random_s6
