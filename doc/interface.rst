@@ -96,7 +96,7 @@ offset  name             access  fields
 0x06C   STAT_ITERS       RO      decoder iterations
 0x070   STAT_EARLY_STOP  RO      code blocks that stopped on a clean syndrome or a passing CRC
 0x074   STAT_FRAME_ERR   RO      jobs with a framing error, plus beats dropped between jobs
-0x078   STAT_DESC_ERR    RO      jobs rejected for a descriptor error
+0x078   STAT_DESC_ERR    RO      jobs rejected by the descriptor checks (DESC)
 0x07C   STAT_AXI_ERR     RO      R beats and B responses with an error response, on either master
 0x080   STAT_STRAY       RO      R and B beats that matched nothing outstanding
 ======  ===============  ======  ===========================================================
@@ -232,7 +232,10 @@ or when RSV_CNT is not 0 in a job whose HARQ-ACK has more than 2 bits.
 A rejected job produces no output on any stream and no HARQ traffic. Its
 completion record carries the DESC error flag, and the job's LLR beats are
 still drained from the LLR stream. A descriptor read with an error response is
-treated the same way with the DESC_AXI flag.
+treated the same way with the DESC_AXI flag. The record's TAG and PART1
+fields are taken from the first beat as it arrived, so an error response on
+that beat leaves them undefined, and software must match such a record by its
+ring position (records complete in ring order).
 
 Derived parameters
 ~~~~~~~~~~~~~~~~~~
@@ -373,6 +376,10 @@ on that region. An R or B beat whose ID has nothing outstanding is accepted,
 dropped and counted in STAT_STRAY. An error response on R or B marks the job
 with the HARQ_AXI flag, and an R beat with an error response is taken as a
 line of zeros, while the other lines of its burst are used as they arrive.
+A write whose B response is an error is not retried, and the block does not
+know what the memory kept of it. Software must therefore treat the region of
+that process as lost and start the process again with a new transmission
+(COMBINE clear), as after an aborted job.
 
 Completion records
 ------------------

@@ -325,8 +325,9 @@ Receiver rules
 
 The receiver follows the interface chapter and the unit chapters, including
 the order of the clamped additions in UL-SCH rate recovery. Where they leave
-a value at the ports open, ``model/OPEN_QUESTIONS.rst`` gives the model's
-choice.
+a value at the ports undefined, the model refuses the case rather than guess
+one (an error response on a descriptor's first beat, whose TAG and PART1 the
+record then carries as they arrived).
 
 Fixed-point loss
 ----------------
