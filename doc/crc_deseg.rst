@@ -131,8 +131,12 @@ handled as the start of a new job. A packet whose job has already delivered
 all of its blocks finishes normally.
 
 ``idle`` is high when no packet is open, no beat or word is held in the
-pipeline and the output queue is empty. Dropping the tail of an aborted job
-does not hold ``idle`` low, because nothing of it is kept.
+pipeline, the output queue is empty and no ``tb_done_valid`` is pending.
+The report trails the closing beat by one cycle, and ``idle`` stays low
+through that cycle, because a quiesce forces the records of every job as
+soon as all units are idle and the report would otherwise meet the forced
+record of its own job. Dropping the tail of an aborted job does not hold
+``idle`` low, because nothing of it is kept.
 
 While ``rst_n`` is low, ``s_dec_ready``, ``m_axis_tb_tvalid`` and
 ``tb_done_valid`` are 0. Reset closes nothing. A packet that was open is

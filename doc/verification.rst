@@ -118,7 +118,7 @@ test                         case
 ``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
 ``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
 ``top_comp_full``            40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says
-``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT; fails on the small build, where a TB status meets the forced record of its job, see the known issues
+``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
 ===========================  ======================================================================
 

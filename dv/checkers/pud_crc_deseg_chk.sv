@@ -98,6 +98,12 @@ module pud_crc_deseg_chk (
   assert property (idle |-> !m_axis_tb_tvalid)
   else $error("pud_crc_deseg: idle with output waiting");
 
+  // A quiesce forces the records of every job once all units are idle, so a
+  // completion report must never leave while idle is asserted
+  a_idle_no_report :
+  assert property (idle |-> !tb_done_valid)
+  else $error("pud_crc_deseg: completion report while idle");
+
   c_abort :
   cover property (m_axis_tb_tvalid && m_axis_tb_tuser[`PUD_TB_USER_ABORT]);
   c_partial_keep :

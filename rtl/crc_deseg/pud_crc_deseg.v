@@ -523,8 +523,11 @@ module pud_crc_deseg (
     end
   end
 
+  // The completion report trails the closing beat by a cycle, so we stay busy
+  // until it has gone out. Otherwise a quiesce could force the record of the
+  // job in the same cycle and the report would meet a freed slot.
   assign idle = !in_valid_reg && !open_reg && !flush_reg && !word_valid_reg &&
-      !status_pending_reg && !out_valid;
+      !status_pending_reg && !out_valid && !done_valid_reg;
 
 endmodule
 
