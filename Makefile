@@ -167,8 +167,10 @@ model:
 # Fixed-point BLER against the floating-point layered decoder
 BER_JOBS ?= $(shell nproc)
 
+# BLOCKS and REFINE shorten a trial run; the loss is measured at the defaults
 ber:
-	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS)
+	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS) \
+	  $(if $(BLOCKS),--blocks $(BLOCKS)) $(if $(REFINE),--refine $(REFINE))
 
 clean:
 	rm -rf $(BUILD_DIR)
