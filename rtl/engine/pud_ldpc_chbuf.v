@@ -56,34 +56,75 @@ module pud_ldpc_chbuf #(
   reg [6:0] columns_reg;
 
   // Step of this cycle
-  // The distances to the column end, the block end and the gap are kept as
-  // registers next to lane_reg, so the step does not start with
-  // a subtract.
-  wire at_end = (to_end_reg == 15'd0);
-  wire at_gap = (gap_left_reg != 0) && (to_gap_reg == 15'd0);
-  wire [ZC_W-1:0] room = room_reg;
-  wire [5:0] line_left = 6'd32 - index_reg;
-  wire [14:0] to_end = to_end_reg;
-  wire [14:0] to_gap = to_gap_reg;
+  // The take is the least of the line, column, block and gap distances. The
+  // distances are registers and every pairwise compare and difference runs
+  // side by side, so the step is one compare deep instead of a chain of three.
+  localparam DIST_W = 15;
 
-  reg [14:0] take;
-  reg [13:0] skip;
-  always @* begin
-    take = {9'd0, line_left};
-    if ({{(15 - ZC_W) {1'b0}}, room} < take) take = {{(15 - ZC_W) {1'b0}}, room};
-    if (to_end < take) take = to_end;
-    if (gap_left_reg != 0 && to_gap < take) take = to_gap;
-    skip = (gap_left_reg < {{(14 - ZC_W) {1'b0}}, room}) ? gap_left_reg : {{(14 - ZC_W) {1'b0}}, room};
-  end
+  reg [5:0] line_left_reg;
+
+  wire at_end = (to_end_reg == 15'd0);
+  wire gap_open = (gap_left_reg != 14'd0);
+  wire at_gap = gap_open && (to_gap_reg == 15'd0);
+
+  wire [DIST_W-1:0] line_dist = {{(DIST_W - 6) {1'b0}}, line_left_reg};
+  wire [DIST_W-1:0] room_dist = {{(DIST_W - ZC_W) {1'b0}}, room_reg};
+  wire [DIST_W-1:0] end_dist = to_end_reg;
+  wire [DIST_W-1:0] gap_dist = to_gap_reg;
+  wire [DIST_W-1:0] gap_left_dist = {1'b0, gap_left_reg};
+
+  wire room_lt_line = (room_dist < line_dist);
+  wire line_lt_room = (line_dist < room_dist);
+  wire end_lt_line = (end_dist < line_dist);
+  wire line_lt_end = (line_dist < end_dist);
+  wire end_lt_room = (end_dist < room_dist);
+  wire room_lt_end = (room_dist < end_dist);
+  wire gap_lt_line = gap_open && (gap_dist < line_dist);
+  wire gap_lt_room = gap_open && (gap_dist < room_dist);
+  wire gap_lt_end = gap_open && (gap_dist < end_dist);
+
+  // One-hot choice, ties resolved as line, then room, then end, then gap
+  wire take_gap = gap_lt_line && gap_lt_room && gap_lt_end;
+  wire take_end = !take_gap && end_lt_line && end_lt_room;
+  wire take_room = !take_gap && !take_end && room_lt_line;
+  wire take_line = !take_gap && !take_end && !room_lt_line;
+
+  wire line_is_least = !room_lt_line && !end_lt_line && !gap_lt_line;
+  wire room_is_least = !line_lt_room && !end_lt_room && !gap_lt_room;
+  wire end_is_least = !line_lt_end && !room_lt_end && !gap_lt_end;
+
+  // The take never exceeds the 32 lanes of a line
+  localparam TAKE_W = (ZC_W > 6) ? ZC_W : 6;
+  wire [TAKE_W-1:0] take = ({TAKE_W{take_line}} & line_dist[TAKE_W-1:0]) |
+                           ({TAKE_W{take_room}} & room_dist[TAKE_W-1:0]) |
+                           ({TAKE_W{take_end}} & end_dist[TAKE_W-1:0]) |
+                           ({TAKE_W{take_gap}} & gap_dist[TAKE_W-1:0]);
+
+  // Distances after a take
+  wire [DIST_W-1:0] end_after_take = ({DIST_W{take_line}} & (end_dist - line_dist)) |
+                                     ({DIST_W{take_room}} & (end_dist - room_dist)) |
+                                     ({DIST_W{take_gap}} & (end_dist - gap_dist));
+  wire [DIST_W-1:0] gap_after_take = ({DIST_W{take_line}} & (gap_dist - line_dist)) |
+                                     ({DIST_W{take_room}} & (gap_dist - room_dist)) |
+                                     ({DIST_W{take_end}} & (gap_dist - end_dist));
+  wire [ZC_W-1:0] room_after_take = ({ZC_W{take_line}} & (room_reg - line_dist[ZC_W-1:0])) |
+                                    ({ZC_W{take_end}} & (room_reg - end_dist[ZC_W-1:0])) |
+                                    ({ZC_W{take_gap}} & (room_reg - gap_dist[ZC_W-1:0]));
+
+  // Filler skip, the lesser of the gap left and the room
+  wire gap_left_lt_room = (gap_left_dist < room_dist);
+  wire [ZC_W-1:0] skip = gap_left_lt_room ? gap_left_reg[ZC_W-1:0] : room_reg;
+  wire [13:0] gap_left_after_skip = gap_left_lt_room ? 14'd0 : gap_left_reg - {{(14 - ZC_W) {1'b0}}, room_reg};
+  wire [ZC_W-1:0] room_after_skip = gap_left_lt_room ? room_reg - gap_left_reg[ZC_W-1:0] : {ZC_W{1'b0}};
 
   wire work = (state_reg == S_FILL) && line_valid_reg;
   wire do_skip = work && !at_end && at_gap;
   wire do_take = work && !at_end && !at_gap;
-  wire [ZC_W-1:0] step = do_skip ? skip[ZC_W-1:0] : (do_take ? take[ZC_W-1:0] : {ZC_W{1'b0}});
-  wire [ZC_W:0] lane_next = lane_reg + step;
-  wire col_full = (step == room);
-  wire line_used = work && (at_end || (do_take && ((take == {9'd0, line_left}) ||
-                                                  (take == to_end))));
+  wire [ZC_W-1:0] step = do_skip ? skip : (do_take ? take[ZC_W-1:0] : {ZC_W{1'b0}});
+  wire [ZC_W-1:0] lane_next = lane_reg + step;
+  wire col_full = do_skip ? !gap_left_lt_room : (do_take ? room_is_least : (room_reg == {ZC_W{1'b0}}));
+  wire [ZC_W-1:0] room_next = do_skip ? room_after_skip : (do_take ? room_after_take : room_reg);
+  wire line_used = work && (at_end || (do_take && (line_is_least || end_is_least)));
   wire block_end = line_used && line_last_reg;
 
   // Incoming lines
@@ -113,7 +154,8 @@ module pud_ldpc_chbuf #(
   );
 
   // Placement, one cycle behind the step
-  wire flush = block_end && !col_full && (lane_next != 0);
+  // The lane sum is 0 only when both of its terms are
+  wire flush = block_end && !col_full && ((lane_reg != {ZC_W{1'b0}}) || (step != {ZC_W{1'b0}}));
   reg  place_valid_reg;
   reg  write_reg;
 
@@ -194,40 +236,44 @@ module pud_ldpc_chbuf #(
       to_gap_reg     <= 15'd0;
       gap_left_reg   <= 14'd0;
       index_reg      <= 6'd0;
+      line_left_reg  <= 6'd32;
     end else begin
       case (state_reg)
         S_IDLE: begin
           if (start) begin
-            state_reg    <= S_FILL;
-            col_reg      <= 7'd2;
-            lane_reg     <= {ZC_W{1'b0}};
-            room_reg     <= zc;
-            to_end_reg   <= nf_len;
-            to_gap_reg   <= {1'b0, kp} - {5'd0, zc, 1'b0};
-            gap_left_reg <= f;
-            zc_reg       <= zc;
-            index_reg    <= 6'd0;
+            state_reg     <= S_FILL;
+            col_reg       <= 7'd2;
+            lane_reg      <= {ZC_W{1'b0}};
+            room_reg      <= zc;
+            to_end_reg    <= nf_len;
+            to_gap_reg    <= {1'b0, kp} - {5'd0, zc, 1'b0};
+            gap_left_reg  <= f;
+            zc_reg        <= zc;
+            index_reg     <= 6'd0;
+            line_left_reg <= 6'd32;
           end
         end
         S_FILL: begin
-          if (do_skip) gap_left_reg <= gap_left_reg - skip;
+          if (do_skip) gap_left_reg <= gap_left_after_skip;
           if (do_take) begin
-            to_end_reg <= to_end_reg - take;
-            to_gap_reg <= to_gap_reg - take;
-            index_reg  <= index_reg + take[5:0];
+            to_end_reg    <= end_after_take;
+            to_gap_reg    <= gap_after_take;
+            index_reg     <= index_reg + take[5:0];
+            line_left_reg <= line_left_reg - take[5:0];
           end
           if (col_full) begin
             lane_reg <= {ZC_W{1'b0}};
             room_reg <= zc_reg;
             col_reg  <= col_reg + 7'd1;
           end else begin
-            lane_reg <= lane_next[ZC_W-1:0];
-            room_reg <= room_reg - step;
+            lane_reg <= lane_next;
+            room_reg <= room_next;
           end
           if (line_pop) begin
             line_valid_reg <= 1'b1;
             line_last_reg  <= fifo_m_data[256];
             index_reg      <= 6'd0;
+            line_left_reg  <= 6'd32;
           end else if (line_used) begin
             line_valid_reg <= 1'b0;
           end

@@ -179,7 +179,9 @@ module pud_ldpc_cnu #(
   reg [5:0] wq_base_reg;
   reg [5:0] wq_addr_reg;
 
-  wire [4:0] wv_degree = act_degree[wv_ai_reg*5+:5];
+  // Degrees padded to 64 layers, so the six-bit index never reads past them
+  wire [64*5-1:0] degree_list = {{(18 * 5) {1'b0}}, act_degree};
+  wire [4:0] wv_degree = degree_list[wv_ai_reg*5+:5];
   wire wv_layer_start = (wv_j_reg == 5'd0);
   wire wv_layer_end = (wv_j_reg == wv_degree - 5'd1);
 

@@ -45,7 +45,10 @@ module pud_ldpc_crc #(
   reg [23:0] table_reg[0:23];
   reg [4:0] fill_reg;
   integer b;
+  integer entry;
 
+  // Each entry is written from its neighbour by a constant index, so the fill
+  // never reads past the table.
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_reg <= 5'd24;
@@ -54,7 +57,9 @@ module pud_ldpc_crc #(
       sel_reg <= crc_sel;
       fill_reg <= 5'd1;
     end else if (fill_reg != 5'd24) begin
-      table_reg[fill_reg] <= times_x(table_reg[fill_reg-1], sel_reg);
+      for (entry = 1; entry < 24; entry = entry + 1) begin
+        if (fill_reg == entry[4:0]) table_reg[entry] <= times_x(table_reg[entry-1], sel_reg);
+      end
       fill_reg <= fill_reg + 5'd1;
     end
   end

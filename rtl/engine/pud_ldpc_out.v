@@ -43,7 +43,9 @@ module pud_ldpc_out #(
   wire beat_take = beat_valid && m_dec_ready;
   wire append = busy_reg && !all_in && (level_reg < 64);
 
-  wire [Z_LANES-1:0] column = bits_reg[col_reg*Z_LANES+:Z_LANES];
+  // Padded to the 32 columns that col_reg can name
+  wire [32*Z_LANES-1:0] bits_padded = {{(10 * Z_LANES) {1'b0}}, bits_reg};
+  wire [Z_LANES-1:0] column = bits_padded[col_reg*Z_LANES+:Z_LANES];
   wire [QUEUE_W-1:0] column_wide = {{64{1'b0}}, column} << level_reg;
 
   always @(posedge clk) begin

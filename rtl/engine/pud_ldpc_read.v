@@ -71,17 +71,29 @@ module pud_ldpc_read #(
 
   integer lane;
 
+  // Active layer lists padded to 64 entries
+  // The layer index is six bits wide, so every read of the lists stays inside
+  // them even from a state that no reset leads to.
+  localparam LIST_ENTRIES = 64;
+  wire [LIST_ENTRIES*6-1:0] list_row = {{((LIST_ENTRIES - 46) * 6) {1'b0}}, act_row};
+  wire [LIST_ENTRIES*9-1:0] list_entry = {{((LIST_ENTRIES - 46) * 9) {1'b0}}, act_entry};
+  wire [LIST_ENTRIES*5-1:0] list_count = {{((LIST_ENTRIES - 46) * 5) {1'b0}}, act_count};
+  wire [LIST_ENTRIES*5-1:0] list_degree = {{((LIST_ENTRIES - 46) * 5) {1'b0}}, act_degree};
+
   // Read sequencer: active layer, entry in layer, iteration
   reg fa_run_reg;
   reg [5:0] fa_ai_reg;
   reg [4:0] fa_e_reg;
   reg [5:0] fa_iter_reg;
 
-  wire fa_last_entry = (fa_e_reg == act_count[fa_ai_reg*5+:5] - 5'd1);
+  wire fa_last_entry = (fa_e_reg == list_count[fa_ai_reg*5+:5] - 5'd1);
   wire fa_last_layer = (fa_ai_reg == act_total - 6'd1);
 
   reg fb_valid_reg;
   reg [8:0] fb_addr_reg;
+  // The shift columns of the ROM take a kept copy of the address, so the
+  // address flops do not drive the whole table through one buffer tree.
+  (* keep *) reg [8:0] fb_shift_addr_reg;
   reg [5:0] fb_row_reg;
   reg [4:0] fb_degree_reg;
   reg [5:0] fb_iter_reg;
@@ -114,9 +126,10 @@ module pud_ldpc_read #(
       end
       fb_valid_reg <= fa_run_reg;
     end
-    fb_addr_reg            <= act_entry[fa_ai_reg*9+:9] + {4'd0, fa_e_reg};
-    fb_row_reg             <= act_row[fa_ai_reg*6+:6];
-    fb_degree_reg          <= act_degree[fa_ai_reg*5+:5];
+    fb_addr_reg            <= list_entry[fa_ai_reg*9+:9] + {4'd0, fa_e_reg};
+    fb_shift_addr_reg      <= list_entry[fa_ai_reg*9+:9] + {4'd0, fa_e_reg};
+    fb_row_reg             <= list_row[fa_ai_reg*6+:6];
+    fb_degree_reg          <= list_degree[fa_ai_reg*5+:5];
     fb_iter_reg            <= fa_iter_reg;
     fb_iter_first_slot_reg <= (fa_ai_reg == 6'd0) && (fa_e_reg == 5'd0);
     fb_iter_last_reg       <= fa_last_layer;
@@ -130,6 +143,16 @@ module pud_ldpc_read #(
   wire rom_last;
   wire [4:0] rom_write_slot;
   wire [8:0] rom_edge;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [71:0] rom_unused_shifts;
+  wire rom_unused_idle;
+  wire [6:0] rom_unused_col;
+  wire [4:0] rom_unused_pos;
+  wire rom_unused_first;
+  wire rom_unused_last;
+  wire [4:0] rom_unused_write_slot;
+  wire [8:0] rom_unused_edge;
+  // verilator lint_on UNUSEDSIGNAL
   wire [71:0] rom_shifts;
 
   pud_bg_entry_rom u_entry_rom (
@@ -142,8 +165,37 @@ module pud_ldpc_read #(
       .last      (rom_last),
       .write_slot(rom_write_slot),
       .edge_index(rom_edge),
+      .shifts    (rom_unused_shifts)
+  );
+
+  pud_bg_entry_rom u_shift_rom (
+      .bg        (bg),
+      .addr      (fb_shift_addr_reg),
+      .idle      (rom_unused_idle),
+      .col       (rom_unused_col),
+      .pos       (rom_unused_pos),
+      .first     (rom_unused_first),
+      .last      (rom_unused_last),
+      .write_slot(rom_unused_write_slot),
+      .edge_index(rom_unused_edge),
       .shifts    (rom_shifts)
   );
+
+  // Lifting set select, one-hot
+  // The set is fixed for a block and settles during the load, so a decoded
+  // register turns the pick of V into one AND-OR level after the ROM.
+  reg [7:0] ils_hot_reg;
+  reg [8:0] rom_v;
+  integer set;
+
+  always @(posedge clk) ils_hot_reg <= 8'd1 << ils;
+
+  always @* begin
+    rom_v = 9'd0;
+    for (set = 0; set < 8; set = set + 1) begin
+      rom_v = rom_v | ({9{ils_hot_reg[set]}} & rom_shifts[set*9+:9]);
+    end
+  end
 
   // Slot control word, carried from the ROM stage to the min finder
   localparam CTL_W = 52;
@@ -185,7 +237,7 @@ module pud_ldpc_read #(
   always @(posedge clk) begin
     if (!rst_n || flush) fc_ctl_reg <= {CTL_W{1'b0}};
     else fc_ctl_reg <= fc_ctl;
-    fc_v_reg <= rom_shifts[ils*9+:9];
+    fc_v_reg <= rom_v;
   end
 
   // Shift remainder, three cycles: fc_ctl_reg is slot r - 2
