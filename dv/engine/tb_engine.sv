@@ -170,6 +170,8 @@ module tb_engine;
   end
 
   // Read slots per iteration with every row active
+  // The count reads the engine's own registers, so a netlist run leaves it out.
+`ifndef PUD_NETLIST
   int slot_count = 0;
   int in_iter = 0;
   logic [`PUD_ECMD_W-1:0] cur_cmd;
@@ -202,6 +204,7 @@ module tb_engine;
       end
     end
   endtask
+`endif
 
   always @(posedge clk) begin
     if (stat_valid) $display("decode: %0d iterations in %0d cycles", stat_iters, stat_cycles);
@@ -232,6 +235,7 @@ module tb_engine;
       $error("engine not idle at the end");
       errors++;
     end
+`ifndef PUD_NETLIST
     $display("slots per iteration with all rows: BG1 %0d, BG2 %0d", max_slots[0], max_slots[1]);
     // the r2 schedule writes one column one and two cycles apart
     $display("re-reads forwarded from the write one cycle ahead: %0d, two cycles ahead: %0d",
@@ -241,6 +245,7 @@ module tb_engine;
       $error("no same-column writes one and two cycles apart");
       errors++;
     end
+`endif
     if (errors == 0) $display("engine test passed: %0d blocks", blocks.size());
     else $error("engine test failed: %0d errors", errors);
     $finish;
