@@ -92,8 +92,12 @@ module pud_ldpc_read #(
   reg fb_valid_reg;
   reg [8:0] fb_addr_reg;
   // The shift columns of the ROM take a kept copy of the address, so the
-  // address flops do not drive the whole table through one buffer tree.
+  // address flops do not drive the whole table through one buffer tree. The
+  // graph bit is copied next to each address as well, because the command
+  // register that holds it fans out across the whole engine.
   (* keep *) reg [8:0] fb_shift_addr_reg;
+  (* keep *) reg fb_bg_reg;
+  (* keep *) reg fb_shift_bg_reg;
   reg [5:0] fb_row_reg;
   reg [4:0] fb_degree_reg;
   reg [5:0] fb_iter_reg;
@@ -128,6 +132,8 @@ module pud_ldpc_read #(
     end
     fb_addr_reg            <= list_entry[fa_ai_reg*9+:9] + {4'd0, fa_e_reg};
     fb_shift_addr_reg      <= list_entry[fa_ai_reg*9+:9] + {4'd0, fa_e_reg};
+    fb_bg_reg              <= bg;
+    fb_shift_bg_reg        <= bg;
     fb_row_reg             <= list_row[fa_ai_reg*6+:6];
     fb_degree_reg          <= list_degree[fa_ai_reg*5+:5];
     fb_iter_reg            <= fa_iter_reg;
@@ -156,7 +162,7 @@ module pud_ldpc_read #(
   wire [71:0] rom_shifts;
 
   pud_bg_entry_rom u_entry_rom (
-      .bg        (bg),
+      .bg        (fb_bg_reg),
       .addr      (fb_addr_reg),
       .idle      (rom_idle),
       .col       (rom_col),
@@ -169,7 +175,7 @@ module pud_ldpc_read #(
   );
 
   pud_bg_entry_rom u_shift_rom (
-      .bg        (bg),
+      .bg        (fb_shift_bg_reg),
       .addr      (fb_shift_addr_reg),
       .idle      (rom_unused_idle),
       .col       (rom_unused_col),
