@@ -52,3 +52,9 @@ ifeq ($(PNR_UNIT),uci_rr)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 endif
+
+ifeq ($(PNR_UNIT),engine)
+# Routing took 12 ps off the placed hold slack of a check-row register file's
+# write address at the fast corner, so hold is repaired to 25 ps here
+export HOLD_SLACK_MARGIN = 25
+endif
