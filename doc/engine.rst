@@ -326,8 +326,21 @@ address from a copy of the load count, each driving the tiles alone. The two
 edge queue addresses are registers that follow the sums they stand for. The
 channel buffer's column clear is split into copies as well. The copies carry
 the ``keep`` attribute, because synthesis would otherwise join them with the
-registers they copy. None of this adds a cycle, so the read and write timeline
-of this chapter is the same with or without it.
+registers they copy. The shift columns of the entry ROM are a second instance
+of the ROM with its own copies of the address and the graph bit, and the
+lifting set is decoded one-hot into a register, so the pick of V after the
+ROM is one AND-OR level. The channel buffer keeps the lanes left in the
+current line as a register and compares the line, column, block and gap
+distances pairwise in parallel, with the difference for every possible take
+formed alongside, so its step is one compare deep. None of this adds a cycle,
+so the read and write timeline of this chapter is the same with or without
+it.
+
+The active layer lists and the output buffer's columns are padded with zeros
+up to the range of the index that selects from them (64 layers, 32 columns),
+and the CRC step table is filled entry by entry with constant indices. No
+read can then pass the end of an array, even from a state that no reset
+leads to, which the equivalence check of a netlist needs.
 
 Cycle budget
 ------------
