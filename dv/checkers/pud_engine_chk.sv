@@ -45,6 +45,10 @@ module pud_engine_chk #(
     input wire [               6:0] load_addr,
     input wire [               6:0] load_count,
     input wire [               7:0] clear_copies,
+    input wire [               7:0] fwd_near_copies,
+    input wire [               7:0] fwd_far_copies,
+    input wire [               5:0] line_left,
+    input wire [               5:0] line_index,
     input wire [               5:0] queue_rd_addr,
     input wire [               5:0] queue_rd_sum,
     input wire                      queue_wr_valid,
@@ -132,6 +136,21 @@ module pud_engine_chk #(
   a_clear_copies :
   assert property (@(posedge clk) disable iff (!rst_n) clear_copies == '0 || clear_copies == '1)
   else $error("engine: channel buffer clear copies differ: %b", $sampled(clear_copies));
+
+  a_forward_near_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_near_copies == {8{fwd_near}})
+  else $error("engine: early forward select %b differs from the compare %b",
+          $sampled(fwd_near_copies), $sampled(fwd_near));
+
+  a_forward_far_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_far_copies == {8{fwd_far}})
+  else $error("engine: early forward select %b differs from the compare %b",
+          $sampled(fwd_far_copies), $sampled(fwd_far));
+
+  a_line_left :
+  assert property (@(posedge clk) disable iff (!rst_n) line_left == 6'd32 - line_index)
+  else $error("engine: channel buffer lanes left %0d with line index %0d",
+          $sampled(line_left), $sampled(line_index));
 
   a_queue_read_address :
   assert property (@(posedge clk) disable iff (!rst_n) queue_rd_addr === queue_rd_sum)

@@ -189,9 +189,38 @@ module pud_ldpc_write #(
   assign app_b_rd_addr = reread_addr_reg;
 
   // w + 1: add and saturate
+  // The forwarding selects are compared a cycle early, on the columns that
+  // will be s1, s2 and s3, and held in kept copies per group of lanes. The
+  // select then leaves a register instead of a compare, and each copy drives
+  // only a share of the 10-bit lanes.
+  localparam FWD_COPIES = 8;
   wire [6:0] s1_col = w_col_reg[3];
-  wire [APP_VEC-1:0] s1_base = (s2_valid_reg && s2_col_reg == s1_col) ? s2_sum_reg :
-                               (s3_valid_reg && s3_col_reg == s1_col) ? s3_sum_reg : app_b_rd_data;
+  (* keep *) reg [FWD_COPIES-1:0] fwd_near_reg;
+  (* keep *) reg [FWD_COPIES-1:0] fwd_far_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fwd_near_reg <= {FWD_COPIES{1'b0}};
+      fwd_far_reg  <= {FWD_COPIES{1'b0}};
+    end else begin
+      fwd_near_reg <= {FWD_COPIES{w_valid_reg[2] && (w_col_reg[3] == w_col_reg[2])}};
+      fwd_far_reg  <= {FWD_COPIES{s2_valid_reg && (s2_col_reg == w_col_reg[2])}};
+    end
+  end
+
+  reg [APP_VEC-1:0] s1_base;
+
+  always @* begin
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      if (fwd_near_reg[lane%FWD_COPIES]) begin
+        s1_base[lane*APP_W+:APP_W] = s2_sum_reg[lane*APP_W+:APP_W];
+      end else if (fwd_far_reg[lane%FWD_COPIES]) begin
+        s1_base[lane*APP_W+:APP_W] = s3_sum_reg[lane*APP_W+:APP_W];
+      end else begin
+        s1_base[lane*APP_W+:APP_W] = app_b_rd_data[lane*APP_W+:APP_W];
+      end
+    end
+  end
   reg [APP_VEC-1:0] s1_sum;
   reg [Z_LANES-1:0] s1_flip;
   reg [10:0] s1_wide;
