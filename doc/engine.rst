@@ -332,7 +332,9 @@ lifting set is decoded one-hot into a register, so the pick of V after the
 ROM is one AND-OR level. The channel buffer keeps the lanes left in the
 current line as a register and compares the line, column, block and gap
 distances pairwise in parallel, with the difference for every possible take
-formed alongside, so its step is one compare deep. None of this adds a cycle,
+formed alongside, so its step is one compare deep. The re-read's forwarding
+selects compare the columns that will meet one cycle ahead and are held in
+eight kept copies, each driving a share of the lanes. None of this adds a cycle,
 so the read and write timeline of this chapter is the same with or without
 it.
 
