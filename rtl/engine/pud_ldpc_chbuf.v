@@ -111,6 +111,15 @@ module pud_ldpc_chbuf #(
                                     ({ZC_W{take_end}} & (room_reg - end_dist[ZC_W-1:0])) |
                                     ({ZC_W{take_gap}} & (room_reg - gap_dist[ZC_W-1:0]));
 
+  // Line position after a take
+  wire [5:0] line_left_after_take = ({6{take_room}} & (line_left_reg - room_dist[5:0])) |
+                                    ({6{take_end}} & (line_left_reg - end_dist[5:0])) |
+                                    ({6{take_gap}} & (line_left_reg - gap_dist[5:0]));
+  wire [5:0] index_after_take = ({6{take_line}} & (index_reg + line_dist[5:0])) |
+                                ({6{take_room}} & (index_reg + room_dist[5:0])) |
+                                ({6{take_end}} & (index_reg + end_dist[5:0])) |
+                                ({6{take_gap}} & (index_reg + gap_dist[5:0]));
+
   // Filler skip, the lesser of the gap left and the room
   wire gap_left_lt_room = (gap_left_dist < room_dist);
   wire [ZC_W-1:0] skip = gap_left_lt_room ? gap_left_reg[ZC_W-1:0] : room_reg;
@@ -163,8 +172,18 @@ module pud_ldpc_chbuf #(
   // Placement, one cycle behind the step
   // The lane sum is 0 only when both of its terms are
   wire flush = block_end && !col_full && ((lane_reg != {ZC_W{1'b0}}) || (step != {ZC_W{1'b0}}));
-  reg  place_valid_reg;
-  reg  write_reg;
+
+  // Column count at the block end, from registers alone
+  // At the block end the last column is counted when it is full or holds a
+  // lane. With a take this is a lane already placed, an empty room (the column
+  // is full) or a nonzero take, which needs only lanes left in the line,
+  // because the take is the least distance and the room is then nonzero. So
+  // the count does not wait for the compares.
+  wire [6:0] col_plus_one = col_reg + 7'd1;
+  wire count_last_column = (lane_reg != {ZC_W{1'b0}}) || (room_reg == {ZC_W{1'b0}}) ||
+                           (do_take && (line_left_reg != 6'd0));
+  reg place_valid_reg;
+  reg write_reg;
 
   // Column clear, one copy per group of lanes
   // The clear reaches every accumulator flop, so it is built as several
@@ -265,13 +284,13 @@ module pud_ldpc_chbuf #(
           if (do_take) begin
             to_end_reg    <= end_after_take;
             to_gap_reg    <= gap_after_take;
-            index_reg     <= index_reg + take[5:0];
-            line_left_reg <= line_left_reg - take[5:0];
+            index_reg     <= index_after_take;
+            line_left_reg <= line_left_after_take;
           end
           if (col_full) begin
             lane_reg <= {ZC_W{1'b0}};
             room_reg <= zc_reg;
-            col_reg  <= col_reg + 7'd1;
+            col_reg  <= col_plus_one;
           end else begin
             lane_reg <= lane_next;
             room_reg <= room_next;
@@ -286,7 +305,7 @@ module pud_ldpc_chbuf #(
           end
           if (block_end) begin
             state_reg   <= S_FULL;
-            columns_reg <= col_reg + ((col_full || flush) ? 7'd1 : 7'd0);
+            columns_reg <= count_last_column ? col_plus_one : col_reg;
           end
         end
         S_FULL: begin
