@@ -232,7 +232,8 @@ module pud_ldpc_write #(
       if ($signed(s1_wide) > $signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MAX;
       else if ($signed(s1_wide) < -$signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MIN;
       else s1_sum[lane*APP_W+:APP_W] = s1_wide[APP_W-1:0];
-      s1_flip[lane] = s1_sum[lane*APP_W+APP_W-1] ^ s1_base[lane*APP_W+APP_W-1];
+      // Saturation keeps the sign of the wide sum, so the flip skips the clamp
+      s1_flip[lane] = s1_wide[10] ^ s1_base[lane*APP_W+APP_W-1];
     end
   end
 
