@@ -392,7 +392,7 @@ equivalence check ends with no answer at ``done_slot``, near a read past the
 end of a five-entry FIFO (``pud_fifo`` read ``mem`` at a three-bit pointer).
 The FIFO no longer reads past its end, but the unit has not been laid out
 again since. It has no netlist test yet. The engine
-(``pud_ldpc_engine``, about 508,000 cells at 384 lanes) is laid out at 32
+(``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid out at 32
 lanes, as the section below describes, and the top has not been laid out.
 
 Synthesis
@@ -495,21 +495,28 @@ flow at 32 lanes (``ENGINE_PNR_LANES``), from the same configuration and SDC
 as the other units. It hands the flow the engine's top, its file list and the
 lane count, and then runs the same stages as ``make pnr-<unit>``: synthesis,
 layout, the equivalence check, the unit test on the netlist and the report.
-The split engine with its kept address copies gave these figures.
+The engine's hold is repaired to a 25 ps margin instead of the 10 ps of the
+other units (``syn/config.mk``), because routing took 12 ps off the placed
+figure of a check-row register-file address in an earlier run. The netlist
+test runs ``tb_engine`` with ``PUD_NETLIST`` defined, which leaves out the
+read slot count and the forwarding counts that read the engine's registers by
+name, on the ``lanes32`` vectors of ``dv/engine/gen_vectors.py``: twelve
+blocks of both graphs at lifting sizes from 2 to 32, some with a row subset,
+with early stop by syndrome and by CRC, against the model bit for bit. One
+output buffer of the routed netlist, changed to an inverter in a copy, fails
+it with 37 beat errors. The run at seed 7 gave these figures.
 
 ===============================  ==========================
-synthesized cells                62,317
-routed standard cells            94,744 (no fill or tap)
+synthesized cells                62,200
+routed standard cells            102,163 (no fill or tap)
 macros                           49 ``fakeregfile_128x64``
-WC setup / hold                  +360.6 ps / +69.5 ps
-BC setup / hold                  +1073.3 ps / -2.2 ps
+WC setup / hold                  +659.0 ps / +51.5 ps
+BC setup / hold                  +1086.5 ps / +11.0 ps
 unrouted nets, router DRC        0, 0
-layout time                      22 min on four threads
+equivalence                      proved
+netlist test                     passed, 12 blocks
+layout time                      6.4 min on four threads
 ===============================  ==========================
-
-The BC hold miss is on the write address of one check-row register-file tile.
-The equivalence check and the unit test on the netlist are open, and the known
-issues say why.
 
 Known issues
 ------------
