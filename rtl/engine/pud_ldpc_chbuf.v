@@ -130,6 +130,7 @@ module pud_ldpc_chbuf #(
   wire do_skip = work && !at_end && at_gap;
   wire do_take = work && !at_end && !at_gap;
   wire [ZC_W-1:0] step = do_skip ? skip : (do_take ? take[ZC_W-1:0] : {ZC_W{1'b0}});
+
   // Lane after the step, summed for every choice beside the compares. A lane
   // plus its take never passes Zc, so ZC_W bits hold it.
   wire [ZC_W-1:0] lane_after_take = ({ZC_W{take_line}} & (lane_reg + line_dist[ZC_W-1:0])) |
@@ -138,6 +139,7 @@ module pud_ldpc_chbuf #(
                                     ({ZC_W{take_gap}} & (lane_reg + gap_dist[ZC_W-1:0]));
   wire [ZC_W-1:0] lane_after_skip = lane_reg + (gap_left_lt_room ? gap_left_reg[ZC_W-1:0] : room_reg);
   wire [ZC_W-1:0] lane_next = do_skip ? lane_after_skip : (do_take ? lane_after_take : lane_reg);
+
   wire col_full = do_skip ? !gap_left_lt_room : (do_take ? room_is_least : (room_reg == {ZC_W{1'b0}}));
   wire [ZC_W-1:0] room_next = do_skip ? room_after_skip : (do_take ? room_after_take : room_reg);
   wire line_used = work && (at_end || (do_take && (line_is_least || end_is_least)));
