@@ -515,7 +515,7 @@ BC setup / hold                  +1086.5 ps / +11.0 ps
 unrouted nets, router DRC        0, 0
 equivalence                      proved
 netlist test                     passed, 12 blocks
-layout time                      6.4 min on four threads
+layout time                      5.9 min on four threads
 ===============================  ==========================
 
 Known issues
