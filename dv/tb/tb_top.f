@@ -8,11 +8,13 @@ dv/checkers/pud_cb_sched_chk.sv
 dv/checkers/pud_crc_deseg_chk.sv
 dv/checkers/pud_engine_chk.sv
 dv/checkers/pud_engine_stop_chk.sv
+dv/checkers/pud_ldpc_stop_chk.sv
 dv/checkers/pud_fifo_chk.sv
 dv/checkers/pud_frontend_chk.sv
 dv/checkers/pud_harq_chk.sv
 dv/checkers/pud_harq_wr_chk.sv
 dv/checkers/pud_ingest_chk.sv
+dv/checkers/pud_room_chk.sv
 dv/checkers/pud_regs_chk.sv
 dv/checkers/pud_shift_chk.sv
 dv/checkers/pud_stream_chk.sv

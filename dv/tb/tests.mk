@@ -142,3 +142,30 @@ test-top_vec: $(TB_TOP_F)
 	@test -f $(VEC)/job.txt || { echo "$(VEC) holds no job.txt; write it with model/pusch.py --out $(VEC)"; exit 1; }
 	$(call sim_test,top_vec,$(TB_TOP_F),tb_top,+vec=$(abspath $(VEC)) +seed=$(SEED) +check_stats $(TB_OPTS))
 endif
+
+# Corner cases of the requirements and meeting cases of the interface
+# specification that the tests above leave open. A polar HARQ-ACK of 151
+# bits at pi/2-BPSK with one layer, where the demultiplexer runs at half
+# rate, held to 64 cycles while the second job reads HARQ. A 2-bit HARQ-ACK
+# whose reserved REs sit in the symbols either side of the hop boundary, a
+# ring of five descriptors that software refills as records are popped, a
+# completion FIFO left full, a quiesce whose output streams stall, and a
+# quiesce followed by a reset of the block alone, where the memories and the
+# LLR source keep running through it.
+TB_SHORT_RUN := --random 40 --profile short
+TB_ACK2_HOP_EDGE := --bg 2 --zc 20 --symbols 4 --ack 2 --hops 2 --csi1 6 --layers 2 --qm 4
+TB_ACK_LATENCY_BPSK := --bg 2 --zc 104 --qm 1 --ack 151 --jobs 2 --rv-seq 0,2
+TB_RESET_ALONE := $(TB_SMALL) --jobs 24 --combine-seq 0,1,1 --rv-seq 0,2,3
+$(eval $(call top_test,ack_latency_bpsk,$(TB_ACK_LATENCY_BPSK),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
+$(eval $(call top_test,ack2_hop_edge,$(TB_ACK2_HOP_EDGE),+check_stats))
+$(eval $(call top_test,ring_wrap,$(TB_SHORT_RUN),+ring_slots=5 +check_stats))
+$(eval $(call top_test,comp_full,$(TB_SHORT_RUN),+comp_hold=4000 +check_stats))
+$(eval $(call top_test,quiesce_stall,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +quiesce_stall=20000))
+$(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +reset_alone +check_stats))
+
+# The random mix of seed 6, where a combining job takes a region last
+# written for a longer block, so the old line under its last line holds
+# values past Ncb - F that must be written back as 0
+$(eval $(call top_random_test,6,top_random_s6))
+$(eval test-top_random_s6: override SEED := 6)
+TESTS += top_random_s6
