@@ -55,3 +55,9 @@ export PLACE_DENSITY = 0.55
 # at the fast corner, so hold is repaired with more room
 export HOLD_SLACK_MARGIN = 30
 endif
+
+ifeq ($(PNR_UNIT),engine)
+# Routing took 12 ps off the placed hold slack of a check-row register file's
+# write address at the fast corner, so hold is repaired to 25 ps here
+export HOLD_SLACK_MARGIN = 25
+endif
