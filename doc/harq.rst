@@ -117,9 +117,14 @@ each queue. Two cycles later every value ``i`` of the line is
     ``out[i] = min(127, max(-127, old[i] + new[i]))``
 
 where ``old`` is the value read from memory, or 0 when the block has no
-COMBINE or the R beat of that line had an error response. A new transmission
-is therefore written as ``min(127, max(-127, new))``, which only matters for
-an input of -128. The rate recovery sends 0 for positions it did not reach.
+COMBINE or the R beat of that line had an error response. The rate recovery
+sends 0 for positions it did not reach, and -128 for the positions of the
+last line past the end of the block (NF_LEN). A new value of -128 gives
+``out[i] = 0`` whatever the old value, so those positions are written as 0
+even where a longer block left values in the region. For example, a block
+of NF_LEN = 1250 has NLINES = 40, and values 2 to 31 of line 39 come out as
+0. Other new values are never -128, so a new transmission is written as it
+arrives.
 
 Every combined line goes to ``m_ld`` in order, with ``last`` on line NLINES - 1.
 ``m_ld`` has a 4-line output queue.

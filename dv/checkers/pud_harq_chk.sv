@@ -182,6 +182,8 @@ module pud_harq_chk #(
       automatic int sum = int'($signed(old_line[i*8+:8])) + int'($signed(new_line[i*8+:8]));
       if (sum > 127) sum = 127;
       if (sum < -127) sum = -127;
+      // a new value of -128 marks a position past the block end
+      if (new_line[i*8+:8] == 8'h80) sum = 0;
       out[i*8+:8] = 8'(sum);
     end
     return out;

@@ -8,6 +8,8 @@ LINE_LLRS = 32
 LINE_BYTES = 32
 CB_STRIDE = 25600
 VALUE_MAX = 127
+# New value that the rate recovery sends past the block end
+BLOCK_END = -128
 
 
 def sat(value):
@@ -33,6 +35,7 @@ class Scenario:
     def __init__(self, rng):
         self.rng = rng
         self.blocks = []
+        self.lengths = []
         self.lines = []
         self.mem = {}
         self.mem_init = {}
@@ -49,11 +52,22 @@ class Scenario:
             if a not in self.mem_init:
                 self.mem_init[a] = pack(self.random_line())
 
-    def add_block(self, addr, nlines, combine, slot, touch_prob=0.7, last=1):
+    def add_block(self, addr, nlines, combine, slot, touch_prob=0.7, last=1, length=None,
+                  last_touched=None):
+        """Add a block of `length` values (all of its lines when None)."""
+        length = LINE_LLRS * nlines if length is None else length
+        assert LINE_LLRS * (nlines - 1) < length <= LINE_LLRS * nlines
         self.blocks.append((addr, nlines, combine, slot, last))
+        self.lengths.append(length)
         for line in range(nlines):
-            touched = 1 if (not combine or self.rng.random() < touch_prob) else 0
+            if line == nlines - 1 and last_touched is not None:
+                touched = int(last_touched or not combine)
+            else:
+                touched = 1 if (not combine or self.rng.random() < touch_prob) else 0
             values = self.random_line() if touched else [0] * LINE_LLRS
+            for lane in range(LINE_LLRS):
+                if LINE_LLRS * line + lane >= length:
+                    values[lane] = BLOCK_END
             self.lines.append((touched, pack(values)))
         self.fill_region(addr, nlines)
 
@@ -65,7 +79,7 @@ class Scenario:
         error_beats = 0
         job_failed = False
         cursor = 0
-        for addr, nlines, combine, slot, last in self.blocks:
+        for (addr, nlines, combine, slot, last), length in zip(self.blocks, self.lengths):
             failed = False
             for burst in range(0, nlines, 16):
                 burst_lines = range(burst, min(burst + 16, nlines))
@@ -83,7 +97,9 @@ class Scenario:
                             old = unpack(mem.get(a, 0))
                     else:
                         old = [0] * LINE_LLRS
-                    out = [sat(o + n) for o, n in zip(old, new)]
+                    # values past the block end are written as 0
+                    out = [0 if LINE_LLRS * line + i >= length else sat(o + n)
+                           for i, (o, n) in enumerate(zip(old, new))]
                     ld.append((1 if line == nlines - 1 else 0, pack(out)))
                     if touched or not combine:
                         mem[a] = pack(out)
@@ -154,6 +170,21 @@ def build(test, rng):
         for job in range(24):
             sc.add_block(region(job % 2, job % 3, 0), 1 if job % 4 else 17,
                          int(job >= 6 and rng.random() < 0.5), job % 16)
+    elif test == "tail":
+        # Blocks that end inside their last line, on regions whose lines hold
+        # old values everywhere, as if a longer block had been there
+        for job in range(6):
+            nlines = rng.randint(17, 40)
+            addr = region(job % 2, 0, 0)
+            for combine, touched in ((0, 1), (1, 1), (1, 0), (1, 1)):
+                length = LINE_LLRS * (nlines - 1) + rng.randint(1, LINE_LLRS - 1)
+                sc.add_block(addr, nlines, combine, (4 * job + combine) % 16,
+                             length=length, last_touched=touched)
+        for job in range(24):
+            nlines = rng.randint(1, 40)
+            length = LINE_LLRS * (nlines - 1) + rng.randint(1, LINE_LLRS)
+            sc.add_block(region(rng.randint(0, 1), rng.randint(0, 2), 0), nlines,
+                         int(rng.random() < 0.7), job % 16, length=length)
     elif test == "perf":
         sc.add_block(region(0, 0, 0), 792, 1, 1, touch_prob=0.5)
     else:

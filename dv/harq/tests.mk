@@ -5,7 +5,7 @@ HARQ_BUILD := $(BUILD_DIR)/harq
 # name, scenario, mode and memory settings
 HARQ_TESTS := harq_r1 harq_random harq_ooo harq_error harq_stray harq_reset_keep \
 	harq_reset_mem harq_quiesce harq_quiesce_write \
-	harq_quiesce_read harq_backpressure harq_perf harq_write_wait
+	harq_quiesce_read harq_backpressure harq_perf harq_write_wait harq_tail
 TESTS += $(HARQ_TESTS)
 
 harq_r1_ARGS := r1 normal +lat_min=1 +lat_max=400
@@ -19,6 +19,7 @@ harq_quiesce_ARGS := quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
 harq_quiesce_write_ARGS := quiesce_write quiesce_write +lat_min=50 +lat_max=400 +cbl_valid=3
 harq_quiesce_read_ARGS := quiesce_read quiesce_read +lat_min=50 +lat_max=400 +ready=20
 harq_backpressure_ARGS := backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
+harq_tail_ARGS := tail normal +lat_min=1 +lat_max=400
 harq_write_wait_ARGS := write_wait write_wait +lat_min=1 +lat_max=4 +ready=100 +cbl_valid=2
 harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200

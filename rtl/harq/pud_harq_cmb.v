@@ -79,12 +79,14 @@ module pud_harq_cmb #(
   localparam [CMD_LEVEL_W-1:0] CMD_FULL = CMD_DEPTH;
   localparam signed [8:0] VALUE_MAX = 9'sd127;
   localparam signed [8:0] VALUE_MIN = -9'sd127;
+  localparam [7:0] BLOCK_END = 8'h80;
 
   reg [NLINES_W-1:0] line_reg;
   reg [ID_W-1:0] id_reg;
 
   reg c1_valid_reg;
   reg [LINE_W-1:0] c1_new_reg;
+  reg [LINE_LLRS-1:0] c1_end_reg;
   reg c1_strobe_reg;
   reg c1_combine_reg;
   reg c1_block_last_reg;
@@ -174,9 +176,20 @@ module pud_harq_cmb #(
     else c1_valid_reg <= fire;
   end
 
+  // Values past the block end arrive as -128 and are written as 0, whatever
+  // the old line holds, because a region may last have held a longer block.
+  reg [LINE_LLRS-1:0] block_end;
+  integer end_lane;
+  always @(*) begin
+    for (end_lane = 0; end_lane < LINE_LLRS; end_lane = end_lane + 1) begin
+      block_end[end_lane] = (s_cbl_data[end_lane*8+:8] == BLOCK_END);
+    end
+  end
+
   always @(posedge clk) begin
     if (fire) begin
       c1_new_reg        <= s_cbl_data;
+      c1_end_reg        <= block_end;
       c1_strobe_reg     <= s_cbl_touched || !cmb_combine;
       c1_combine_reg    <= burst_read;
       c1_block_last_reg <= block_last;
@@ -199,7 +212,7 @@ module pud_harq_cmb #(
       end
       if (total > VALUE_MAX) total = VALUE_MAX;
       else if (total < VALUE_MIN) total = VALUE_MIN;
-      sum[lane*8+:8] = total[7:0];
+      sum[lane*8+:8] = c1_end_reg[lane] ? 8'd0 : total[7:0];
     end
   end
 
