@@ -115,10 +115,11 @@ Output lines
 
 For every code block, in stream order, the unit sends lines 0 to
 ``NLINES - 1`` in order. Line ``L`` carries values ``32 L`` to ``32 L + 31``,
-value ``32 L + k`` in bits ``8k + 7:8k``, and the values past NF_LEN in the
-last line are 0. ``m_cbl_touched`` is 1 when at least one LLR of this block
-landed in the line. An untouched line carries only zeros. ``m_cbl_last`` is
-set on line ``NLINES - 1``.
+value ``32 L + k`` in bits ``8k + 7:8k``. The values past NF_LEN in the
+last line are -128, a value that the accumulation never produces, and the
+HARQ manager writes them as 0 over whatever the region held. ``m_cbl_touched``
+is 1 when at least one LLR of this block landed in the line. An untouched
+line carries zeros below NF_LEN. ``m_cbl_last`` is set on line ``NLINES - 1``.
 
 Structure
 ---------

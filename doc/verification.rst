@@ -59,6 +59,7 @@ tests                            scope
 ``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
+``harq_tail``                    blocks that end inside their last line, on regions that hold old values there, combining or not and with the last line touched or not
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
@@ -114,7 +115,7 @@ test                         case
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
 ``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
 ``top_ack_latency_bpsk``     polar HARQ-ACK of 151 bits at pi/2-BPSK with one layer (E = 7089), where the demultiplexer runs at half rate, limit 64 cycles, the second job reading HARQ; fails on the large build (66 cycles), see the known issues
-``top_random_s6``            the random mix of seed 6, where a combining job finds a region last written for a longer block, so the old values past Ncb - F under its last line must be written back as 0; fails on both builds, see the known issues
+``top_random_s6``            the random mix of seed 6, where a combining job finds a region last written for a longer block, so the old values past Ncb - F under its last line must be written back as 0
 ``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
 ``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
 ``top_comp_full``            40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says

@@ -121,10 +121,24 @@ module pud_ulsch_rr_chk #(
   assert property (read_pending |-> out_level < 4)
   else $error("pud_ulsch_rr: output queue overrun");
 
-  // Untouched lines carry zeros
+  // Values of -128 mark the lanes past NF_LEN, so they only form a run at
+  // the top of a line, and an untouched line holds nothing else but zeros
+  function automatic bit end_run(input logic [`PUD_LINE_W-1:0] data, input bit untouched);
+    bit seen = 0;
+    for (int lane = 0; lane < `PUD_LINE_LLRS; lane++) begin
+      if (data[lane*8+:8] == 8'h80) seen = 1;
+      else if (seen || (untouched && data[lane*8+:8] != 8'h00)) return 0;
+    end
+    return 1;
+  endfunction
+
   a_untouched_zero :
-  assert property (m_cbl_valid && !m_cbl_touched |-> m_cbl_data == '0)
+  assert property (m_cbl_valid && !m_cbl_touched |-> end_run(m_cbl_data, 1'b1))
   else $error("pud_ulsch_rr: untouched line with data");
+
+  a_end_run :
+  assert property (m_cbl_valid && m_cbl_touched |-> end_run(m_cbl_data, 1'b0))
+  else $error("pud_ulsch_rr: -128 below the block end");
 
   a_idle_empty :
   assert property (idle |-> !m_cbl_valid)

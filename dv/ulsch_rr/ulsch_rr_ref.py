@@ -29,6 +29,8 @@ LJOB_FIELDS = (
 )
 LJOB_W = 142
 LINE_VALUES = 32
+# Value sent in the lanes of the last line past NF_LEN
+BLOCK_END = 0x80
 
 
 def pack_record(job):
@@ -124,6 +126,8 @@ def block_lines(values, touched, nlines):
             if p < len(values):
                 word |= (int(values[p]) & 0xFF) << (8 * lane)
                 hit = hit or bool(touched[p])
+            else:
+                word |= BLOCK_END << (8 * lane)
         lines.append((line == nlines - 1, hit, word))
     return lines
 

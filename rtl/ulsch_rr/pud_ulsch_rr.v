@@ -264,6 +264,7 @@ module pud_ulsch_rr #(
   wire [16*`PUD_LLR_W-1:0] op_values;
   wire                     op_block_end;
   wire [`PUD_NLINES_W-1:0] op_nlines;
+  wire [              4:0] op_tail;
   wire                     free_valid;
   wire                     free_buffer;
   wire                     drain_busy;
@@ -299,6 +300,7 @@ module pud_ulsch_rr #(
       .op_values_reg   (op_values),
       .op_block_end_reg(op_block_end),
       .op_nlines_reg   (op_nlines),
+      .op_tail_reg     (op_tail),
       .busy            (drain_busy)
   );
 
@@ -316,6 +318,7 @@ module pud_ulsch_rr #(
       .op_values      (op_values),
       .op_block_end   (op_block_end),
       .op_nlines      (op_nlines),
+      .op_tail        (op_tail),
       .m_cbl_valid    (m_cbl_valid),
       .m_cbl_ready    (m_cbl_ready),
       .m_cbl_data     (m_cbl_data),

@@ -24,6 +24,7 @@ module pud_ulsch_rr_cbuf (
     input wire [16*`PUD_LLR_W-1:0] op_values,
     input wire                     op_block_end,
     input wire [`PUD_NLINES_W-1:0] op_nlines,
+    input wire [              4:0] op_tail,
 
     // Lines to the HARQ manager
     output wire                   m_cbl_valid,
@@ -48,7 +49,9 @@ module pud_ulsch_rr_cbuf (
   localparam GROUPS = (BANK_LINES + MEMBERS - 1) / MEMBERS;
   localparam OUT_DEPTH = 4;
   localparam OUT_W = LINE_W + 2;
-  localparam REQ_W = 1 + NLINES_W;
+  localparam TAIL_W = 5;
+  localparam REQ_W = 1 + NLINES_W + TAIL_W;
+  localparam [LLR_W-1:0] BLOCK_END = 8'h80;
 
   function [LLR_W-1:0] sat_add;
     input [LLR_W-1:0] a;
@@ -109,6 +112,7 @@ module pud_ulsch_rr_cbuf (
   reg                    d2_stored_odd_reg;
   reg                    d2_block_end_reg;
   reg  [   NLINES_W-1:0] d2_nlines_reg;
+  reg  [     TAIL_W-1:0] d2_tail_reg;
 
   // Add and write stage
   reg                    d3_valid_reg;
@@ -126,6 +130,7 @@ module pud_ulsch_rr_cbuf (
   reg  [     LINE_W-1:0] d3_base_odd_reg;
   reg                    d3_block_end_reg;
   reg  [   NLINES_W-1:0] d3_nlines_reg;
+  reg  [     TAIL_W-1:0] d3_tail_reg;
 
   // Previous cycle's writes
   reg  [     LINE_W-1:0] last_even_data_reg;
@@ -212,6 +217,8 @@ module pud_ulsch_rr_cbuf (
   reg read_buffer_reg;
   reg [NLINES_W-1:0] read_line_reg;
   reg [NLINES_W-1:0] read_nlines_reg;
+  reg [TAIL_W-1:0] read_tail_reg;
+  reg [LANES-1:0] read_end_reg;
   reg read_pending_reg;
   reg read_bank_reg;
   reg read_touched_reg;
@@ -228,6 +235,19 @@ module pud_ulsch_rr_cbuf (
   wire read_touched = valid_read[read_line_reg[NLINES_W-1:1]];
   wire [LINE_W-1:0] read_data = ram_rd_data[{read_buffer_reg, read_bank_reg}];
 
+  // Lanes past NF_LEN in the last line carry -128, so that the HARQ manager
+  // writes them as 0 over whatever a longer block left there
+  wire [LANES-1:0] end_lanes = (read_final && (read_tail_reg != {TAIL_W{1'b0}})) ?
+      ({LANES{1'b1}} << read_tail_reg) : {LANES{1'b0}};
+  reg [LINE_W-1:0] read_line;
+  integer out_lane;
+  always @(*) begin
+    for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin
+      read_line[out_lane*LLR_W+:LLR_W] = read_end_reg[out_lane] ? BLOCK_END :
+          read_touched_reg ? read_data[out_lane*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+    end
+  end
+
   assign request_ready = rst_n && !read_active_reg;
 
   pud_fifo #(
@@ -238,7 +258,7 @@ module pud_ulsch_rr_cbuf (
       .rst_n  (rst_n),
       .s_valid(d3_valid_reg && d3_block_end_reg),
       .s_ready(),
-      .s_data ({d3_buffer_reg, d3_nlines_reg}),
+      .s_data ({d3_buffer_reg, d3_tail_reg, d3_nlines_reg}),
       .m_valid(request_valid),
       .m_ready(request_ready),
       .m_data (request_data),
@@ -297,6 +317,8 @@ module pud_ulsch_rr_cbuf (
       read_buffer_reg <= 1'b0;
       read_line_reg <= {NLINES_W{1'b0}};
       read_nlines_reg <= {NLINES_W{1'b0}};
+      read_tail_reg <= {TAIL_W{1'b0}};
+      read_end_reg <= {LANES{1'b0}};
       read_pending_reg <= 1'b0;
       read_bank_reg <= 1'b0;
       read_touched_reg <= 1'b0;
@@ -329,6 +351,7 @@ module pud_ulsch_rr_cbuf (
         read_active_reg <= 1'b1;
         read_buffer_reg <= request_data[REQ_W-1];
         read_nlines_reg <= request_data[NLINES_W-1:0];
+        read_tail_reg   <= request_data[NLINES_W+:TAIL_W];
         read_line_reg   <= {NLINES_W{1'b0}};
       end
       read_pending_reg <= read_issue;
@@ -336,6 +359,7 @@ module pud_ulsch_rr_cbuf (
         read_bank_reg <= read_line_reg[0];
         read_touched_reg <= read_touched;
         read_last_reg <= read_final;
+        read_end_reg <= end_lanes;
         read_line_reg <= read_line_reg + 1'b1;
         if (read_final) begin
           read_active_reg <= 1'b0;
@@ -356,6 +380,7 @@ module pud_ulsch_rr_cbuf (
     d2_rotated_reg <= rotated;
     d2_block_end_reg <= op_block_end;
     d2_nlines_reg <= op_nlines;
+    d2_tail_reg <= op_tail;
     d3_buffer_reg <= d2_buffer_reg;
     d3_line_even_reg <= d2_line_even_reg;
     d3_line_odd_reg <= d2_line_odd_reg;
@@ -369,6 +394,7 @@ module pud_ulsch_rr_cbuf (
     d3_base_even_reg <= base_even;
     d3_base_odd_reg <= base_odd;
     d3_nlines_reg <= d2_nlines_reg;
+    d3_tail_reg <= d2_tail_reg;
     last_even_data_reg <= write_even;
     last_odd_data_reg <= write_odd;
   end
@@ -382,7 +408,7 @@ module pud_ulsch_rr_cbuf (
       .rst_n  (rst_n),
       .s_valid(read_pending_reg),
       .s_ready(),
-      .s_data ({read_last_reg, read_touched_reg, read_touched_reg ? read_data : {LINE_W{1'b0}}}),
+      .s_data ({read_last_reg, read_touched_reg, read_line}),
       .m_valid(out_valid),
       .m_ready(m_cbl_ready),
       .m_data (out_data),

@@ -45,6 +45,7 @@ module pud_ulsch_rr_drain #(
     output reg [16*`PUD_LLR_W-1:0] op_values_reg,
     output reg                     op_block_end_reg,
     output reg [`PUD_NLINES_W-1:0] op_nlines_reg,
+    output reg [              4:0] op_tail_reg,
 
     output wire busy
 );
@@ -178,6 +179,7 @@ module pud_ulsch_rr_drain #(
       op_lane_reg <= 5'd0;
       op_block_end_reg <= 1'b0;
       op_nlines_reg <= {`PUD_NLINES_W{1'b0}};
+      op_tail_reg <= 5'd0;
     end else begin
       if (free_valid) buffer_busy_reg[free_buffer] <= 1'b0;
 
@@ -199,6 +201,7 @@ module pud_ulsch_rr_drain #(
       if (issue) begin
         op_buffer_reg <= buffer_reg;
         op_nlines_reg <= nlines_reg;
+        op_tail_reg <= nf_len_reg[4:0];
         op_block_end_reg <= half_done && block_last;
         if (claim) buffer_busy_reg[buffer_reg] <= 1'b1;
 
