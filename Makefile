@@ -10,7 +10,7 @@ PYTHON ?= python3
 
 TESTS :=
 TEST_PREP :=
-KNOWN_ISSUE_TESTS := top_ack_latency_bpsk top_quiesce_stall top_random_s6
+KNOWN_ISSUE_TESTS := top_quiesce_stall top_random_s6
 FORMAL_JOBS :=
 MODEL_JOBS :=
 MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr common

@@ -167,8 +167,8 @@ The beat link is a push interface. ``credit_take`` is pulsed in the cycle a
 beat is committed (an accepted beat of an open job or a generated erasure
 beat), and the beat appears on ``m_beat_*`` two cycles later. The streamer
 commits a beat only while ``credit_ok`` is high. ``credit_ok`` comes from the
-demultiplexer's credit counters, so once a beat is committed it never waits
-for a stalled class stream.
+demultiplexer's credit counters and its beat pacing, so once a beat is
+committed it never waits for a stalled class stream or for its lane classes.
 
 =========================  ===============================================================
 signal                     meaning
@@ -206,8 +206,9 @@ Rate and latency
 
 The streamer commits one beat per cycle while credits last, including at
 every symbol start. The demultiplexer limits a job with ``LLR_PER_RE = 1`` to
-one beat every two cycles through the credits. A beat committed in cycle
-``t`` is on the beat link in cycle ``t + 2``.
+one beat every two cycles through its beat pacing, which holds the input
+rather than letting beats queue behind the classifier. A beat committed in
+cycle ``t`` is on the beat link in cycle ``t + 2``.
 
 A job can open only 21 cycles after the planner has taken its last symbol
 record. With a queue of ``SYM_DEPTH`` = 16 entries, a job of short symbols

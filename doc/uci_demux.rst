@@ -31,7 +31,7 @@ port                       dir    meaning
 ``s_djob_*``               in     job records from the ingest, valid/ready
 ``s_beat_*``               in     descrambled beats from the ingest, valid only
 ``credit_take``            in     the ingest committed a beat
-``credit_ok``              out    every class queue has room for one more beat
+``credit_ok``              out    every class queue has room for one more beat, and the pacing allows it
 ``m_ack_*``                out    HARQ-ACK groups: valid, ready, data, scr, cnt, last
 ``m_csi1_*``               out    CSI part 1 groups, same signals
 ``m_csi2_*``               out    CSI part 2 groups, same signals
@@ -41,8 +41,9 @@ port                       dir    meaning
 =========================  =====  ==========================================================
 
 The parameters are ``LLR_LANES`` (16 or 8), ``CLASS_DEPTH`` (8, groups per
-class queue and beats in the beat queue), ``SYM_DEPTH`` (16, plan records)
-and ``LANE_DEPTH`` (16, lane entries). The widths of the plan fields and
+class queue and beats in the beat queue), ``SYM_DEPTH`` (16, plan records),
+``LANE_DEPTH`` (16, lane entries) and ``BEAT_LEAD`` (1, beats the ingest may
+commit ahead of their lane classes). The widths of the plan fields and
 totals default to those of ``pud_defs.vh`` and are parameters only so that
 the proof can shrink them.
 
@@ -135,6 +136,19 @@ cycles, so the input runs at half rate. A beat from the ingest reaches the
 HARQ-ACK output 3 cycles after it appears on the beat link when its lane
 classes are ready, which they are whenever the classifier is ahead.
 
+The credits alone would let the ingest fill the beat queue while the
+classifier is behind, and at ``P = 1`` every beat would then wait about 16
+cycles for its lane classes. A second counter paces the ingest instead. It
+starts at ``BEAT_LEAD``, counts up for every lane entry the classifier puts
+into the lane queue and down for every ``credit_take``, and ``credit_ok``
+is low while it is 0. A beat is therefore committed at most ``BEAT_LEAD``
+beats ahead of its lane classes, and at half rate its lane entry is ready
+when the beat reaches the head of the beat queue. The HARQ-ACK group of a
+beat then enters the class stream 5 cycles after the beat's LLR transfer at
+every ``P``. The counter never exceeds ``LANE_DEPTH + BEAT_LEAD``, because
+the classifier keeps at most ``LANE_DEPTH`` entries that no committed beat
+has taken, and it holds no beat back while the classifier is ahead.
+
 Each rule takes two classifier stages. The first works out, for every gap
 below ``LLR_LANES / 2``, which candidates that gap would pick, how many, and
 the gap after the group. It needs only the candidate ranks, the member count
@@ -207,7 +221,9 @@ exactly the values of its lanes in lane order with 0 for erasures, and
 whenever the unit is idle the input lanes equal the output LLRs minus the
 erasures plus the dropped lanes. It also asserts that the beat and class
 queues never overflow and that every beat and its lane classes agree on the
-count and the symbol and job marks.
+count and the symbol and job marks. ``pud_uci_pace_chk``, bound to
+``pud_uci_demux``, asserts that no beat is committed without pacing
+allowance and that the allowance stays within ``LANE_DEPTH + BEAT_LEAD``.
 
 Verification
 ------------

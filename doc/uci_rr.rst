@@ -383,9 +383,10 @@ Latency and throughput
 ----------------------
 
 The HARQ-ACK budget is 64 cycles from the top-level LLR beat with the last
-HARQ-ACK RE to the ``tlast`` of the last HARQ-ACK packet. We assume that the
-ingest and demultiplexer take 6 cycles to bring that LLR to this unit, which
-leaves 58 cycles here. The unit's latency is counted from the transfer of the
+HARQ-ACK RE to the ``tlast`` of the last HARQ-ACK packet. The ingest and
+demultiplexer bring that LLR to this unit in 5 cycles at every modulation
+order (at pi/2-BPSK only through the demultiplexer's beat pacing), and we
+allow 6, which leaves 58 cycles here. The unit's latency is counted from the transfer of the
 job's last group on ``s_llr`` to the transfer of the last ``tlast``, with
 ``tready`` held high and 16 LLRs per cycle.
 

@@ -113,7 +113,7 @@ test                         case
 ``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
 ``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
-``top_ack_latency_bpsk``     polar HARQ-ACK of 151 bits at pi/2-BPSK with one layer (E = 7089), where the demultiplexer runs at half rate, limit 64 cycles, the second job reading HARQ; fails on the large build (66 cycles), see the known issues
+``top_ack_latency_bpsk``     polar HARQ-ACK of 151 bits at pi/2-BPSK with one layer (E = 7089), where the demultiplexer runs at half rate, limit 64 cycles, the second job reading HARQ
 ``top_random_s6``            the random mix of seed 6, where a combining job finds a region last written for a longer block, so the old values past Ncb - F under its last line must be written back as 0; fails on both builds, see the known issues
 ``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
 ``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight

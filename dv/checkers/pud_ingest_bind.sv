@@ -95,3 +95,14 @@ bind pud_uci_demux pud_room_chk #(
     .room       (plan_room_reg),
     .queue_ready(plan_push_ready)
 );
+
+bind pud_uci_demux pud_uci_pace_chk #(
+    .ALLOW_W  (ALLOW_W),
+    .ALLOW_MAX(LANE_DEPTH + BEAT_LEAD)
+) u_pace_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .allow      (allow_reg),
+    .credit_take(credit_take),
+    .lane_made  (lane_made)
+);

@@ -144,3 +144,28 @@ module pud_uci_demux_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) push == 4'hF);
 
 endmodule
+
+// Beat pacing of the demultiplexer against the lane entries made
+module pud_uci_pace_chk #(
+    parameter ALLOW_W = 5,
+    parameter ALLOW_MAX = 17
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire [ALLOW_W-1:0] allow,
+    input wire               credit_take,
+    input wire               lane_made
+);
+
+  a_take_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> allow != 0)
+  else $error("pud_uci_demux: beat committed ahead of its pacing allowance");
+
+  a_allow_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) allow <= ALLOW_MAX)
+  else $error("pud_uci_demux: pacing allowance above LANE_DEPTH + BEAT_LEAD");
+
+  c_paced :
+  cover property (@(posedge clk) disable iff (!rst_n) allow == 0 && lane_made);
+
+endmodule

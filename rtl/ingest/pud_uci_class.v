@@ -55,6 +55,7 @@ module pud_uci_class #(
     output wire                 m_lane_sym_first,
     output wire                 m_lane_job_first,
     output wire                 m_lane_job_last,
+    output wire                 lane_made,
 
     output wire busy
 );
@@ -735,6 +736,7 @@ module pud_uci_class #(
   assign m_lane_sym_first = lane_head[5*L+4+CNT_W];
   assign m_lane_job_first = lane_head[5*L+5+CNT_W];
   assign m_lane_job_last = lane_head[5*L+6+CNT_W];
+  assign lane_made = lane_push;
 
   // Beats between the former and the lane queue
   wire beat_start = beat_go;

@@ -15,6 +15,7 @@ module pud_uci_demux #(
     parameter CLASS_DEPTH = 8,
     parameter SYM_DEPTH = 16,
     parameter LANE_DEPTH = 16,
+    parameter BEAT_LEAD = 1,
     parameter SYM_W = `PUD_SYM_LLR_W,
     parameter RE_W = `PUD_RE_W,
     parameter TOTAL_W = `PUD_E_W,
@@ -197,6 +198,7 @@ module pud_uci_demux #(
   wire             lane_sym_first;
   wire             lane_job_first;
   wire             lane_job_last;
+  wire             lane_made;
   wire             route_idle;
   wire             class_busy;
 
@@ -243,8 +245,11 @@ module pud_uci_demux #(
       .m_lane_sym_first(lane_sym_first),
       .m_lane_job_first(lane_job_first),
       .m_lane_job_last (lane_job_last),
+      .lane_made       (lane_made),
       .busy            (class_busy)
   );
+
+  wire route_credit_ok;
 
   pud_uci_route #(
       .LLR_LANES  (L),
@@ -260,7 +265,7 @@ module pud_uci_demux #(
       .s_beat_job_first(s_beat_job_first),
       .s_beat_job_last (s_beat_job_last),
       .credit_take     (credit_take),
-      .credit_ok       (credit_ok),
+      .credit_ok       (route_credit_ok),
       .lane_valid      (lane_valid),
       .lane_pop        (lane_pop),
       .lane_ack        (lane_ack),
@@ -298,6 +303,27 @@ module pud_uci_demux #(
       .m_ulsch_last    (m_ulsch_last),
       .idle            (route_idle)
   );
+
+  // Beat pacing
+  // At one LLR per RE the classifier makes a lane entry every second cycle,
+  // and with the class credits alone the ingest would fill the beat queue, so
+  // every HARQ-ACK beat would wait behind seven others. We let the ingest
+  // commit a beat only while it is at most BEAT_LEAD beats ahead of the lane
+  // entries made. The allowance stays within LANE_DEPTH + BEAT_LEAD, because
+  // the classifier keeps no more than LANE_DEPTH entries unpaired.
+  localparam ALLOW_W = $clog2(LANE_DEPTH + BEAT_LEAD + 1);
+  localparam [ALLOW_W-1:0] ALLOW_START = BEAT_LEAD[ALLOW_W-1:0];
+
+  reg [ALLOW_W-1:0] allow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) allow_reg <= ALLOW_START;
+    else
+      allow_reg <= allow_reg + {{(ALLOW_W - 1) {1'b0}}, lane_made}
+        - {{(ALLOW_W - 1) {1'b0}}, credit_take};
+  end
+
+  assign credit_ok = route_credit_ok && (allow_reg != {ALLOW_W{1'b0}});
 
   assign idle = !class_busy && !plan_valid && !djob_valid && !lane_valid && route_idle;
 
