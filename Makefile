@@ -10,7 +10,7 @@ PYTHON ?= python3
 
 TESTS :=
 TEST_PREP :=
-KNOWN_ISSUE_TESTS := top_quiesce_stall top_random_s6
+KNOWN_ISSUE_TESTS := top_random_s6
 FORMAL_JOBS :=
 MODEL_JOBS :=
 MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr common
@@ -167,8 +167,10 @@ model:
 # Fixed-point BLER against the floating-point layered decoder
 BER_JOBS ?= $(shell nproc)
 
+# BLOCKS and REFINE shorten a trial run; the loss is measured at the defaults
 ber:
-	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS)
+	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS) \
+	  $(if $(BLOCKS),--blocks $(BLOCKS)) $(if $(REFINE),--refine $(REFINE))
 
 clean:
 	rm -rf $(BUILD_DIR)
