@@ -164,15 +164,17 @@ Results
 -------
 
 Slow-corner synthesis of ``pud_uci_demux`` alone in the large build, at the
-2.5 ns clock:
+2.5 ns clock (``make synth SYNTH_TOP=pud_uci_demux
+SYNTH_F=rtl/ingest/ingest.f``), with the beat pacing:
 
-==========================  ============
-figure                      value
-==========================  ============
-cells                       53,147
-registers                   13,179
-worst setup slack           +445 ps
-==========================  ============
+=======================================  ============
+figure                                   value
+=======================================  ============
+cells                                    53,310
+registers                                13,184
+setup slack by synthesis's estimate      +450 ps
+setup slack of the unbuffered netlist    +277 ps
+=======================================  ============
 
 The queues hold most of the registers: four class queues of 8 groups, the
 beat queue, the plan queue and the lane queue. The latest path is the beat
