@@ -150,15 +150,20 @@ full the forced records wait like any other, so software must keep popping
 to finish a quiesce.
 
 The ring registers RING_BASE_LO, RING_BASE_HI and RING_SIZE take writes only
-while ENABLE is clear and IDLE is set. A RING_SIZE write clears RING_HEAD.
+while ENABLE is clear and IDLE is set. A RING_SIZE write clears RING_HEAD
+and RING_TAIL, so the ring starts empty at 0 whatever tail the old ring left.
 
 Verification
 ------------
 
 ``make test-regs`` reads every register after reset, including holes, takes a
 read offered during reset in the first cycle after it, and checks the write
-locks of the ring registers, the RING_TAIL range check and the RING_HEAD
-wrap. It drives job reports and events out of order to check ring-order
+locks of the ring registers, the RING_TAIL range check, the RING_HEAD wrap,
+RING_HEAD and RING_TAIL after a RING_SIZE write and a RING_BASE_LO write, and
+that ENABLE set again after a clear keeps both indices. Writes to every
+read-only register, to holes and to unaligned offsets, with records in the
+FIFO, must leave every register as it was, and write-only, unmapped and
+unaligned offsets must read as 0. It drives job reports and events out of order to check ring-order
 completion, the record fields, every error source, the FIFO at 16 records
 with a record entering while one is popped, a COMP_DATA read in the cycle of
 a pop, a pop of an empty FIFO, a record that waits for a HARQ report arriving after

@@ -262,9 +262,22 @@ module tb_regs;
   localparam [11:0] STAT_ITERS = 12'h06C, STAT_EARLY = 12'h070, STAT_FRAME = 12'h074;
   localparam [11:0] STAT_DESC = 12'h078, STAT_AXI = 12'h07C, STAT_STRAY = 12'h080;
 
+  // Read-only registers, the unmapped offsets 0x034 to 0x03C, 0x050 to
+  // 0x058, 0x084 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS,
+  // COMP_POP and STAT_CLEAR
+  localparam [11:0] ignored_writes[23] = '{
+      12'h000, 12'h004, 12'h00C, 12'h028, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C,
+      12'h060, 12'h06C, 12'h080, 12'h034, 12'h03C, 12'h050, 12'h058, 12'h084, 12'hFFC,
+      12'h009, 12'h011, 12'h031, 12'h05D, 12'h026
+  };
+  localparam [11:0] zero_reads[8] = '{
+      12'h030, 12'h05C, 12'h038, 12'h084, 12'h009, 12'h001, 12'h062, 12'hFFF
+  };
+
   initial begin
     reg [31:0] data;
     reg [63:0] status;
+    reg [31:0] snapshot[33];
     integer k;
 
     // An access waits through reset and completes in the first cycle after it
@@ -337,6 +350,22 @@ module tb_regs;
     for (k = 0; k < 6; k = k + 1) fetch;
     expect_reg(HEAD, 32'd1, "RING_HEAD wraps at RING_SIZE");
     expect_reg(STATUS, {23'd0, 5'd6, 4'd0}, "STATUS with jobs in flight");
+
+    // Setting ENABLE again resumes fetching at RING_HEAD, which a clear leaves alone
+    axil_write(CTRL, 32'd0);
+    expect_reg(HEAD, 32'd1, "RING_HEAD kept while fetching is disabled");
+    if (enable !== 1'b0 || ring_head !== 16'd1 || ring_tail !== 16'd4) begin
+      $error("disabled: enable %b, ring_head %0d, ring_tail %0d", enable, ring_head, ring_tail);
+      errors = errors + 1;
+    end
+    axil_write(CTRL, 32'd1);
+    expect_reg(HEAD, 32'd1, "RING_HEAD kept when fetching is enabled again");
+    expect_reg(TAIL, 32'd4, "RING_TAIL kept when fetching is enabled again");
+    if (enable !== 1'b1 || ring_head !== 16'd1 || ring_tail !== 16'd4) begin
+      $error("enabled again: enable %b, ring_head %0d, ring_tail %0d", enable, ring_head,
+             ring_tail);
+      errors = errors + 1;
+    end
     axil_write(CTRL, 32'd0);
     axil_write(SIZE, 32'd7);
     expect_reg(SIZE, 32'd5, "RING_SIZE locked while not idle");
@@ -348,11 +377,42 @@ module tb_regs;
     repeat (2) @(posedge clk);
     expect_reg(LEVEL, 32'd6, "six records");
     expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'd0, 16'h0A00}, 32'd0, 32'd0, "first ring job");
+
+    // Writes to read-only, unmapped and unaligned offsets get OKAY and change
+    // nothing, so every register reads the same afterwards
+    for (k = 0; k < 33; k = k + 1) axil_read(12'(4 * k), snapshot[k]);
+    foreach (ignored_writes[k]) axil_write(ignored_writes[k], 32'hFFFF_FFFF);
+    for (k = 0; k < 33; k = k + 1) expect_reg(12'(4 * k), snapshot[k], "after ignored writes");
+    expect_reg(LEVEL, 32'd6, "no pop by a write to COMP_DATA or an unaligned COMP_POP");
+    expect_reg(IRQ_STATUS, 32'h1, "no clear by an unaligned IRQ_STATUS write");
+    if (enable !== 1'b0 || quiesce !== 1'b0 || ring_head !== 16'd1) begin
+      $error("ignored writes: enable %b, quiesce %b, ring_head %0d", enable, quiesce, ring_head);
+      errors = errors + 1;
+    end
+
+    // Write-only, unmapped and unaligned offsets read as 0
+    foreach (zero_reads[k]) expect_reg(zero_reads[k], 32'd0, "reads as 0");
     for (k = 0; k < 6; k = k + 1) axil_write(POP, 32'h1);
     expect_reg(STATUS, 32'h1, "STATUS idle again");
     axil_write(SIZE, 32'd7);
     expect_reg(SIZE, 32'd7, "RING_SIZE written while idle and disabled");
     expect_reg(HEAD, 32'd0, "RING_SIZE write clears RING_HEAD");
+    expect_reg(TAIL, 32'd0, "RING_SIZE write clears RING_TAIL");
+
+    // A tail at or past a smaller new size is cleared too, and a base write
+    // moves neither index
+    axil_write(TAIL, 32'd6);
+    axil_write(BASE_LO, 32'h0000_4200);
+    expect_reg(TAIL, 32'd6, "RING_TAIL kept by a RING_BASE_LO write");
+    expect_reg(HEAD, 32'd0, "RING_HEAD kept by a RING_BASE_LO write");
+    axil_write(SIZE, 32'd3);
+    expect_reg(TAIL, 32'd0, "RING_TAIL cleared by a smaller RING_SIZE");
+    if (ring_head !== 16'd0 || ring_tail !== 16'd0 || ring_base !== 40'h5A_0000_4200) begin
+      $error("after RING_SIZE: ring_head %0d, ring_tail %0d, ring_base %h", ring_head, ring_tail,
+             ring_base);
+      errors = errors + 1;
+    end
+    axil_write(SIZE, 32'd7);
     frees = 0;
 
     // Ring order, where the older job waits for every part and the younger is complete first

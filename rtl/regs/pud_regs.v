@@ -217,13 +217,18 @@ module pud_regs #(
       if (wr_irq_enable) irq_enable_reg <= w_data_reg[3:0];
       if (wr_base_lo && ring_writable) base_lo_reg <= w_data_reg[31:9];
       if (wr_base_hi && ring_writable) base_hi_reg <= w_data_reg[7:0];
-      if (wr_tail && w_data_reg[15:0] < size_reg) tail_reg <= w_data_reg[15:0];
+
+      // A new ring size empties the ring at 0. A tail kept from the old ring
+      // would queue stale descriptors, or never match a head that wraps below it.
       if (wr_size && ring_writable) begin
         size_reg <= w_data_reg[15:0];
         head_reg <= 16'd0;
-      end else if (fetch_issued) begin
-        head_reg <= (head_reg + 16'd1 == size_reg) ? 16'd0 : head_reg + 16'd1;
+        tail_reg <= 16'd0;
+      end else begin
+        if (wr_tail && w_data_reg[15:0] < size_reg) tail_reg <= w_data_reg[15:0];
+        if (fetch_issued) head_reg <= (head_reg + 16'd1 == size_reg) ? 16'd0 : head_reg + 16'd1;
       end
+
       case ({
         fetch_issued, comp_written
       })
