@@ -58,8 +58,12 @@ Registers
 
 The register file is 32 bits wide. Reserved bits read as 0 and ignore writes.
 Accesses must be full-word, and ``wstrb`` is ignored. Every access gets an
-OKAY response, and addresses that hold no register read as 0.
-``include/pud_regs.h`` gives the same map to software.
+OKAY response, whatever its address. A write to a read-only register, to an
+offset that holds no register or to an offset whose bits 1 and 0 are not both
+0 is ignored and has no side effect. For example, a write to COMP_DATA0 does
+not pop the FIFO and a write to STATUS changes nothing. Offsets that hold no
+register, unaligned offsets and the write-only registers COMP_POP and
+STAT_CLEAR read as 0. ``include/pud_regs.h`` gives the same map to software.
 
 The slave serves one read and one write at a time. A write may present its
 address and data in either order or together, and takes effect in the cycle
@@ -126,11 +130,23 @@ memory once the job's completion record exists, or once RING_HEAD has moved
 on by 17, because a read is issued only into a slot that an earlier
 completion record has freed.
 
-RING_BASE_LO, RING_BASE_HI and RING_SIZE can be written only while
-CTRL.ENABLE is clear and STATUS.IDLE is set. Writes at other times are
-ignored. A write to RING_SIZE also clears RING_HEAD. A RING_TAIL write of a
-value not below RING_SIZE is ignored. Software owns the ring's fullness: the
-block treats RING_HEAD equal to RING_TAIL as empty.
+Software sets the ring up while CTRL.ENABLE is clear and STATUS.IDLE is set,
+which holds after reset and after ENABLE has been cleared and the jobs in
+flight have completed. RING_BASE_LO, RING_BASE_HI and RING_SIZE take writes
+only then, and writes at other times are ignored. A RING_SIZE write empties
+the ring, because it clears both RING_HEAD and RING_TAIL. The block then
+fetches descriptor 0 first, once software has moved RING_TAIL on. Writes to
+RING_BASE_LO and RING_BASE_HI move neither index. RING_TAIL can be written at
+any time, and a RING_TAIL write of a value not below RING_SIZE is ignored, so
+RING_SIZE must be written first. Software owns the ring's fullness: the block
+treats RING_HEAD equal to RING_TAIL as empty.
+
+Clearing CTRL.ENABLE stops further fetches. Fetches already issued complete
+and their jobs run to the end. RING_HEAD and RING_TAIL keep their values, so
+setting ENABLE again resumes fetching at descriptor RING_HEAD, and no
+descriptor is skipped or fetched twice. For example, with RING_SIZE = 5,
+RING_TAIL = 4 and RING_HEAD = 1 when ENABLE is cleared, the next fetch after
+ENABLE is set again reads descriptor 1.
 
 Descriptor
 ~~~~~~~~~~
@@ -344,6 +360,23 @@ bits     status word field
 ``tuser[15:0]`` carries the TAG on every beat and ``tuser[17]`` the ABORT
 flag on the beat that closes an aborted packet.
 
+Output backpressure
+-------------------
+
+The four output streams are fed from one LLR input. A stream whose partner
+holds ``tready`` low stops the unit behind it and keeps its jobs from
+completing. Once that unit's buffers, the queues in front of it or the 16 job
+slots are full, the block holds ``s_axis_llr_tready`` low. The other streams
+then get no values from LLRs that have not yet been accepted, so one stalled
+stream holds back every stream in time. Values from LLRs that
+were accepted are not held back by another stream. In particular the
+HARQ-ACK bound of the UCI streams, counted from the acceptance of the beat
+that carries the last HARQ-ACK RE, holds whatever the readiness of
+``m_axis_csi1``, ``m_axis_csi2`` and ``m_axis_tb``. A full completion FIFO
+holds back the outputs in the same way (see Completion records). Every
+stream partner must therefore keep taking beats for the block to make
+progress.
+
 HARQ soft buffer
 ----------------
 
@@ -436,7 +469,10 @@ until nothing is outstanding. Open output packets close at once with
 ``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
 error flag. STATUS.QUIESCED is then set. It waits until the closing beat of
 every cut packet has been taken, so the stream partners must keep taking
-beats during a quiesce.
+beats during a quiesce. It also waits until the record of every job in
+flight has entered the completion FIFO. While the FIFO holds 16 records and
+jobs are still in flight, the quiesce does not finish until software pops
+records, so software must keep popping during a quiesce.
 
 After a quiesce the block must be reset before it runs jobs again. Clearing
 CTRL.QUIESCE without a reset does not resume normal operation, because units
@@ -465,6 +501,10 @@ meeting                                          outcome
 a register read and a write in one cycle         the read returns the value before the write
 RING_TAIL written while fetches are outstanding  they complete; the new tail is used for the next decision
 RING_HEAD reaches RING_SIZE                      the next fetch reads descriptor 0
+RING_SIZE written while enabled or not idle      ignored, OKAY response
+RING_SIZE written while disabled and idle        RING_HEAD and RING_TAIL become 0, the ring is empty
+CTRL.ENABLE set again after a clear              fetching resumes at descriptor RING_HEAD
+write to a read-only or unmapped offset          ignored, OKAY response, no side effect
 COMP_POP with an empty FIFO                      ignored
 a record enters the FIFO while COMP_POP pops     both happen; COMP_LEVEL is unchanged
 a job completes while the FIFO holds 16 records  it waits for a pop; COMP_LEVEL and STAT_JOBS stay at 16 and no record is lost
@@ -474,5 +514,7 @@ two jobs on one HARQ region                      ring order: a read is issued on
 R or B beat with nothing outstanding             accepted, dropped and counted in STAT_STRAY, also when offered from the first cycle after a reset
 quiesce while the LLR stream has stopped         the quiesce completes; the rest of the open job is dropped after the reset
 quiesce while an output stream is stalled        STATUS.QUIESCED waits until the stream takes the closing beat of its cut packet
+quiesce while the FIFO is full, jobs in flight   STATUS.QUIESCED waits until software pops records and the jobs behind them complete
+one output stream stalled                        the LLR input stalls once its queues fill; values of accepted LLRs still leave on the other streams
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 ===============================================  ================================================================
