@@ -67,7 +67,7 @@ tests                            scope
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
-``regs``                         every register, RW1C, the meeting cases of the interface chapter, FIFO full, quiesce
+``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
 ``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
@@ -103,8 +103,9 @@ test                         case
 ``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
 ``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
+``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
 ``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
-``top_throughput``           large build, BG1 Zc = 384, every row, 8 full iterations, limit 2.0 Gb/s
+``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
 ``top_axi_errors``           a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
@@ -118,6 +119,7 @@ test                         case
 ``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
 ``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
 ``top_comp_full``            40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says
+``top_quiesce_full``         the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
 ===========================  ======================================================================

@@ -1233,6 +1233,7 @@ module tb_top;
     // still left when the reset ends
     if (reset_alone) llr_enable = 1'b0;
     if (quiesce_stall > 0) stall_outputs_in_quiesce();
+    if (comp_hold > 0) hold_full_fifo_in_quiesce();
     // The forced records are written just before QUIESCED rises, so the
     // FIFO is emptied once more after it.
     do begin
@@ -1277,7 +1278,10 @@ module tb_top;
       errors++;
       $error("an output packet is still open after STATUS.QUIESCED");
     end
-    if (aborted_jobs == 0) begin
+    // Behind a full completion FIFO the jobs in flight may already hold every
+    // beat and wait only for room, so they complete as the model says and
+    // none need abort
+    if (aborted_jobs == 0 && comp_hold == 0) begin
       errors++;
       $error("no job completed with ABORT");
     end
@@ -1319,6 +1323,39 @@ module tb_top;
     ack_ready_percent = saved_ack_ready;
     $display("output streams stalled %0d cycles after the quiesce request",
              quiesce_stall);
+  endtask
+
+  // With +comp_hold and +quiesce the quiesce meets the completion FIFO held
+  // full with jobs in flight behind it. Software pops nothing for another
+  // comp_hold cycles, so those jobs cannot complete and STATUS.QUIESCED must
+  // stay clear.
+  task automatic hold_full_fifo_in_quiesce();
+    logic [31:0] status;
+    logic [31:0] level;
+    axil_read(REG_COMP_LEVEL, level);
+    axil_read(REG_STATUS, status);
+    if (level[4:0] != COMP_DEPTH || status[8:4] == 0) begin
+      errors++;
+      $error("the quiesce met %0d records and %0d jobs in flight, not a full FIFO with jobs behind it",
+             level[4:0], status[8:4]);
+      return;
+    end
+    for (longint waited = 0; waited < comp_hold; waited += 64) begin
+      repeat (64) @(negedge clk);
+      axil_read(REG_STATUS, status);
+      if (status & STATUS_QUIESCED) begin
+        errors++;
+        $error("STATUS.QUIESCED set while the completion FIFO is full and unpopped");
+        break;
+      end
+    end
+    axil_read(REG_COMP_LEVEL, level);
+    if (level[4:0] != COMP_DEPTH) begin
+      errors++;
+      $error("the completion FIFO fell to %0d records with no pop during the quiesce", level[4:0]);
+    end
+    $display("quiesce held %0d cycles against a full completion FIFO with %0d jobs in flight",
+             comp_hold, status[8:4]);
   endtask
 
   // Every statistics counter against the model's stats.txt

@@ -22,7 +22,7 @@ TB_ACK_LATENCY := $(TB_BG1_Z384) --jobs 2 --rv-seq 0,2 --ack 36 --csi1 12
 TB_RETX_STALL := $(TB_BG1_Z384) --jobs 2 --rv-seq 0,2 --prb 48 --symbols 12
 TB_LOW_SNR_BG2 := --bg 2 --zc 52 --jobs 6 --combine-seq 0 --snr -0.2
 TB_LOW_SNR_BG1 := --bg 1 --zc 384 --jobs 2 --combine-seq 0 --snr -0.75
-TB_THROUGHPUT := $(TB_BG1_Z384) --cbs 2 --jobs 4 --combine-seq 0 --no-es-syn --no-es-crc
+TB_THROUGHPUT := $(TB_BG1_Z384) --cbs 2 --jobs 9 --combine-seq 0 --no-es-syn --no-es-crc
 
 # $(1) test name, $(2) model options, $(3) testbench options
 define top_test
@@ -62,9 +62,13 @@ $(eval $(call top_test,quiesce_uci,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 6,+r
 # always ready. A retransmission at E = 12672, where the HARQ reads just keep
 # up with the stream, may stall the input 80 cycles (a tenth of its beats).
 $(eval $(call top_test,ack_latency,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
+# The same jobs with the other three streams ready only 5% of the time,
+# while the HARQ-ACK must still leave within 64 cycles
+$(eval $(call top_test,ack_backpressure,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100 +ready_pct=5))
 $(eval $(call top_test,retx_stall,$(TB_RETX_STALL),+stall_job=1 +max_stall=80 +llr_gap_pct=0))
 
-# Decoded throughput of the large build, 8 full iterations at every row
+# Decoded throughput of the large build, 8 full iterations at every row,
+# measured over the 8 TBs that follow the first of 9 jobs
 ifeq ($(BUILD),large)
 $(eval $(call top_test,throughput,$(TB_THROUGHPUT) --iter-limit 8,+min_gbps=2.0 +llr_gap_pct=0 +ready_pct=100))
 endif
@@ -149,9 +153,9 @@ endif
 # rate, held to 64 cycles while the second job reads HARQ. A 2-bit HARQ-ACK
 # whose reserved REs sit in the symbols either side of the hop boundary, a
 # ring of five descriptors that software refills as records are popped, a
-# completion FIFO left full, a quiesce whose output streams stall, and a
-# quiesce followed by a reset of the block alone, where the memories and the
-# LLR source keep running through it.
+# completion FIFO left full, a quiesce that meets that full FIFO, a quiesce
+# whose output streams stall, and a quiesce followed by a reset of the block
+# alone, where the memories and the LLR source keep running through it.
 TB_SHORT_RUN := --random 40 --profile short
 TB_ACK2_HOP_EDGE := --bg 2 --zc 20 --symbols 4 --ack 2 --hops 2 --csi1 6 --layers 2 --qm 4
 TB_ACK_LATENCY_BPSK := --bg 2 --zc 104 --qm 1 --ack 151 --jobs 2 --rv-seq 0,2
@@ -160,6 +164,7 @@ $(eval $(call top_test,ack_latency_bpsk,$(TB_ACK_LATENCY_BPSK),+max_ack_latency=
 $(eval $(call top_test,ack2_hop_edge,$(TB_ACK2_HOP_EDGE),+check_stats))
 $(eval $(call top_test,ring_wrap,$(TB_SHORT_RUN),+ring_slots=5 +check_stats))
 $(eval $(call top_test,comp_full,$(TB_SHORT_RUN),+comp_hold=4000 +check_stats))
+$(eval $(call top_test,quiesce_full,$(TB_SHORT_RUN),+comp_hold=4000 +reset_after_beats=1 +quiesce +quiesce_limit=200000))
 $(eval $(call top_test,quiesce_stall,$(TB_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +quiesce_stall=20000))
 $(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000 +reset_alone +check_stats))
 
