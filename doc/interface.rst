@@ -368,14 +368,13 @@ holds ``tready`` low stops the unit behind it and keeps its jobs from
 completing. Once that unit's buffers, the queues in front of it or the 16 job
 slots are full, the block holds ``s_axis_llr_tready`` low. The other streams
 then get no values from LLRs that have not yet been accepted, so one stalled
-stream holds back every stream in time. Values from LLRs that
-were accepted are not held back by another stream. In particular the
-HARQ-ACK bound of the UCI streams, counted from the acceptance of the beat
-that carries the last HARQ-ACK RE, holds whatever the readiness of
-``m_axis_csi1``, ``m_axis_csi2`` and ``m_axis_tb``. A full completion FIFO
-holds back the outputs in the same way (see Completion records). Every
-stream partner must therefore keep taking beats for the block to make
-progress.
+stream holds back every stream in time. Values from LLRs that were accepted
+are not held back by another stream. In particular the HARQ-ACK bound of the
+UCI streams, counted from the acceptance of the beat that carries the last
+HARQ-ACK RE, holds whatever the readiness of ``m_axis_csi1``,
+``m_axis_csi2`` and ``m_axis_tb``. A full completion FIFO holds back the
+outputs in the same way (see Completion records). Every stream partner must
+therefore keep taking beats for the block to make progress.
 
 HARQ soft buffer
 ----------------
@@ -515,6 +514,6 @@ R or B beat with nothing outstanding             accepted, dropped and counted i
 quiesce while the LLR stream has stopped         the quiesce completes; the rest of the open job is dropped after the reset
 quiesce while an output stream is stalled        STATUS.QUIESCED waits until the stream takes the closing beat of its cut packet
 quiesce while the FIFO is full, jobs in flight   STATUS.QUIESCED waits until software pops records and the jobs behind them complete
-one output stream stalled                        the LLR input stalls once its queues fill; values of accepted LLRs still leave on the other streams
+one output stream stalled                        the LLR input stalls once its queues or the job slots fill; values of accepted LLRs still leave on the other streams
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 ===============================================  ================================================================
