@@ -363,6 +363,11 @@ module pud_fe_calc (
   wire [5:0] rv_m = d_bg ? ((d_rv == 2'd1) ? 6'd13 : (d_rv == 2'd2) ? 6'd25 : 6'd43) :
                            ((d_rv == 2'd1) ? 6'd17 : (d_rv == 2'd2) ? 6'd33 : 6'd56);
 
+  // The RV factor of k0 is registered, because BG and RV settle in the header
+  // load long before ST_NFLEN and d_bg fans out to most of the graph constants.
+  reg [5:0] rv_m_reg;
+  always @(posedge clk) rv_m_reg <= rv_m;
+
   wire [`PUD_K_W-1:0] k_full = {7'd0, columns_info} * {5'd0, zc_reg};
   wire [15:0] n_full = {9'd0, columns_total} * {7'd0, zc_reg};
   wire [15:0] two_zc = {6'd0, zc_reg, 1'b0};
@@ -591,7 +596,7 @@ module pud_fe_calc (
       ST_NFLEN: begin
         nf_len_reg    <= without_fillers(ncb_reg, fs_reg, fend_reg, f_reg);
         k0_reg        <= {`PUD_NCB_W{1'b0}};
-        k0_scaled_reg <= {15'd0, rv_m} * {6'd0, ncb_reg};
+        k0_scaled_reg <= {15'd0, rv_m_reg} * {6'd0, ncb_reg};
         ncb_end_reg   <= {1'b0, ncb_reg} + two_zc - 16'd1;
         pad_low_reg   <= two_zc - 16'd1;
         pad_high_reg  <= {2'd0, f_reg} + two_zc - 16'd1;
