@@ -166,6 +166,16 @@ the stage after it is full, so a stall on ``m_axis_tb_tready`` reaches
 ``s_dec_ready`` through the queue. Each CRC advances 64 bits in one cycle
 through an XOR tree per state bit, whose taps are formed at elaboration.
 
+The fill level steers every bit of the shift and of the accumulator, so it is
+held in eight kept copies, one for each 8-bit slice of the accumulator, each
+with its own add. A checker assertion holds the copies equal to the level
+that the control uses. The level is always below 64, so the low six bits of
+the level plus the beat's TB bit count are the next level whether or not a
+word leaves, and bit 6 of that sum is the word-out flag. The word register
+between the pack and word stages loads on every advance of the pack stage,
+and its contents are read only while it is valid, which keeps the word-out
+flag off the enable of its 64 data bits.
+
 Verification
 ------------
 

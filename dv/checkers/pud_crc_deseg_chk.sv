@@ -22,6 +22,7 @@ module pud_crc_deseg_chk (
     // Pack stage
     input wire [15:0] rem_bits,
     input wire [ 6:0] fill,
+    input wire [47:0] fill_slices,
     input wire [63:0] acc,
     input wire        out_ready,
     input wire        push
@@ -67,6 +68,11 @@ module pud_crc_deseg_chk (
   a_fill_range :
   assert property (fill < 7'd64 && (acc & ~((64'd1 << fill) - 64'd1)) == 64'd0)
   else $error("pud_crc_deseg: packing accumulator out of range");
+
+  // The kept copies of the level must track the control copy
+  a_fill_copies :
+  assert property (fill_slices == {8{fill[5:0]}})
+  else $error("pud_crc_deseg: fill level copies differ");
 
   a_push_room :
   assert property (push |-> out_ready)
@@ -134,6 +140,7 @@ bind pud_crc_deseg pud_crc_deseg_chk u_crc_deseg_chk (
     .idle            (idle),
     .rem_bits        (rem_bits),
     .fill            (fill_reg),
+    .fill_slices     (fill_slice_reg),
     .acc             (acc_reg),
     .out_ready       (out_ready),
     .push            (push_data || push_status)

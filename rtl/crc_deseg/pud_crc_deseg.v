@@ -47,6 +47,9 @@ module pud_crc_deseg (
   localparam TAG_W = `PUD_TAG_W;
   localparam C_W = `PUD_C_W;
   localparam SUM_W = 16;
+  localparam FILL_W = 6;
+  localparam FILL_COPIES = 8;
+  localparam SLICE_W = DATA_W / FILL_COPIES;
   localparam OUT_W = DATA_W + 8 + `PUD_TB_USER_W + 1 + SLOT_W;
   localparam [23:0] POLY_24A = 24'h864CFB;
   localparam [23:0] POLY_24B = 24'h800063;
@@ -146,6 +149,12 @@ module pud_crc_deseg (
   reg [23:0] block_crc_reg;
   reg [6:0] fill_reg;
   reg [DATA_W-1:0] acc_reg;
+
+  // The fill level steers the 64-bit shift and the accumulator select, far
+  // more loads than one flop can drive at speed. Each slice of 8 accumulator
+  // bits therefore has its own kept copy of the level and its own add, and
+  // fill_reg is left to the word control.
+  (* keep *) reg [FILL_COPIES*FILL_W-1:0] fill_slice_reg;
   reg [INDEX_W-1:0] index_reg;
   reg [C_W-1:0] failed_reg;
   reg [ITER_W-1:0] max_iters_reg;
@@ -195,12 +204,34 @@ module pud_crc_deseg (
   wire block_fail = multi && (block_crc_next != 24'd0);
 
   // Packing
-  wire [2*DATA_W-1:0] shifted = {{DATA_W{1'b0}}, in_data_reg & low_mask(
-      in_tb_bits_reg
-  )} << fill_reg[5:0];
-  wire [2*DATA_W-1:0] combined = {{DATA_W{1'b0}}, acc_reg} | shifted;
-  wire [7:0] fill_sum = {1'b0, fill_reg} + {1'b0, in_tb_bits_reg};
-  wire word_out = fill_sum >= 8'd64;
+  // The level stays below 64, so bit 6 of a sum is the word-out flag and the
+  // low bits are the next level whether or not a word leaves.
+  wire [DATA_W-1:0] pack_data = in_data_reg & low_mask(in_tb_bits_reg);
+  wire [6:0] fill_sum = {1'b0, fill_reg[FILL_W-1:0]} + in_tb_bits_reg;
+  wire word_out = fill_sum[6];
+  wire [DATA_W-1:0] combined_low;
+  wire [DATA_W-1:0] acc_pack_next;
+  wire [FILL_COPIES*FILL_W-1:0] fill_slice_next;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < FILL_COPIES; slice = slice + 1) begin : g_slice
+      wire [FILL_W-1:0] slice_fill = fill_slice_reg[slice*FILL_W+:FILL_W];
+      wire [6:0] slice_sum = {1'b0, slice_fill} + in_tb_bits_reg;
+      // Each slice uses only its own bits of the shift, and synthesis drops
+      // the rest.
+      // verilator lint_off UNUSEDSIGNAL
+      wire [2*DATA_W-1:0] slice_shifted = {{DATA_W{1'b0}}, pack_data} << slice_fill;
+      // verilator lint_on UNUSEDSIGNAL
+      wire [SLICE_W-1:0] slice_low = acc_reg[slice*SLICE_W+:SLICE_W] |
+          slice_shifted[slice*SLICE_W+:SLICE_W];
+
+      assign combined_low[slice*SLICE_W+:SLICE_W] = slice_low;
+      assign acc_pack_next[slice*SLICE_W+:SLICE_W] = slice_sum[6] ?
+          slice_shifted[DATA_W+slice*SLICE_W+:SLICE_W] : slice_low;
+      assign fill_slice_next[slice*FILL_W+:FILL_W] = slice_sum[FILL_W-1:0];
+    end
+  endgenerate
 
   // Block statistics
   wire [C_W-1:0] failed_base = job_start ? {C_W{1'b0}} : failed_reg;
@@ -227,6 +258,7 @@ module pud_crc_deseg (
       drop_reg <= 1'b0;
       block_crc_reg <= 24'd0;
       fill_reg <= 7'd0;
+      fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
       acc_reg <= {DATA_W{1'b0}};
       failed_reg <= {C_W{1'b0}};
       max_iters_reg <= {ITER_W{1'b0}};
@@ -246,6 +278,7 @@ module pud_crc_deseg (
           word_has_data_reg <= fill_reg != 7'd0;
           flush_reg <= 1'b0;
           fill_reg <= 7'd0;
+          fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
           acc_reg <= {DATA_W{1'b0}};
         end else if (abort_open) begin
           word_valid_reg <= 1'b1;
@@ -254,6 +287,7 @@ module pud_crc_deseg (
           open_reg <= 1'b0;
           drop_reg <= 1'b1;
           fill_reg <= 7'd0;
+          fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
           acc_reg <= {DATA_W{1'b0}};
         end else if (in_valid_reg) begin
           if (beat_drop) begin
@@ -288,12 +322,10 @@ module pud_crc_deseg (
               word_valid_reg <= 1'b1;
               word_kind_reg <= WORD_DATA;
               word_has_data_reg <= 1'b1;
-              acc_reg <= combined[2*DATA_W-1:DATA_W];
-              fill_reg <= fill_sum[6:0] - 7'd64;
-            end else begin
-              acc_reg  <= combined[DATA_W-1:0];
-              fill_reg <= fill_sum[6:0];
             end
+            fill_reg <= {1'b0, fill_sum[FILL_W-1:0]};
+            fill_slice_reg <= fill_slice_next;
+            acc_reg <= acc_pack_next;
 
             if (job_start) drop_reg <= 1'b0;
             if (job_end) begin
@@ -330,8 +362,12 @@ module pud_crc_deseg (
       a_reg <= hdr_a;
       crc_sel_reg <= hdr_crc_sel;
     end
-    if (pack_word) begin
-      word_data_reg  <= flush_reg ? acc_reg : combined[DATA_W-1:0];
+
+    // The word register loads on every advance, not only when a word leaves,
+    // so the word-out decision stays off its wide enable. The contents are
+    // read only while word_valid_reg is set.
+    if (pack_advance) begin
+      word_data_reg  <= flush_reg ? acc_reg : combined_low;
       word_index_reg <= index_base;
       if (beat_abort && !flush_reg && !abort_open) begin
         word_slot_reg <= hdr_slot;
