@@ -249,7 +249,7 @@ Sizes and rates
 item                            size        storage
 ==============================  ==========  ===============================================
 block table                     8 blocks    flops, ADDR compare on entry
-line input register             2 x 258     ``pud_skid``
+line input register             2 x 258     ``pud_fifo``
 reorder buffer                  512 x 256   ``pud_ram_1r1w``
 write line queue                40 x 257    ``pud_ram_1r1w`` and a two-entry output buffer
 burst commands, W bookkeeping   4 each      ``pud_fifo``

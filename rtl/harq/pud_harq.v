@@ -88,6 +88,8 @@ module pud_harq #(
   localparam ID_COUNT = 1 << ID_W;
   localparam LINE_W = LINE_LLRS * 8;
   localparam LINE_BYTES_W = $clog2(LINE_LLRS);
+  localparam CBL_DEPTH = 2;
+  localparam CBL_LEVEL_W = $clog2(CBL_DEPTH + 1);
   localparam [`PUD_ERR_W-1:0] AXI_ERROR = 1 << `PUD_ERR_HARQ_AXI;
   localparam [`PUD_ERR_W-1:0] ABORT = 1 << `PUD_ERR_ABORT;
 
@@ -231,17 +233,21 @@ module pud_harq #(
       .r_stray     (r_stray)
   );
 
-  // New lines pass a register slice so that s_cbl_ready does not wait on the
-  // reorder buffer lookup
+  // New lines pass a two-entry buffer so that s_cbl_ready does not wait on the
+  // reorder buffer lookup. A flop FIFO rather than a skid slice, because its
+  // entries load on the push alone and the late combine decision only moves
+  // the read pointer.
   wire cbl_valid;
   wire cbl_ready;
   wire [LINE_W-1:0] cbl_data;
   wire cbl_touched;
   wire cbl_last;
+  wire [CBL_LEVEL_W-1:0] cbl_level_unused;
 
-  pud_skid #(
-      .WIDTH(LINE_W + 2)
-  ) u_cbl_skid (
+  pud_fifo #(
+      .WIDTH(LINE_W + 2),
+      .DEPTH(CBL_DEPTH)
+  ) u_cbl_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(s_cbl_valid),
@@ -249,7 +255,8 @@ module pud_harq #(
       .s_data ({s_cbl_last, s_cbl_touched, s_cbl_data}),
       .m_valid(cbl_valid),
       .m_ready(cbl_ready),
-      .m_data ({cbl_last, cbl_touched, cbl_data})
+      .m_data ({cbl_last, cbl_touched, cbl_data}),
+      .level  (cbl_level_unused)
   );
 
   wire wl_push;

@@ -186,8 +186,11 @@ module pud_harq_cmb #(
     end
   end
 
+  // The stage 1 fields load whenever a line is offered, because an enable of
+  // fire would hang some 300 loads on the reorder buffer lookup. They are
+  // only used when c1_valid_reg is set, and then fire loaded them.
   always @(posedge clk) begin
-    if (fire) begin
+    if (s_cbl_valid) begin
       c1_new_reg        <= s_cbl_data;
       c1_end_reg        <= block_end;
       c1_strobe_reg     <= s_cbl_touched || !cmb_combine;
