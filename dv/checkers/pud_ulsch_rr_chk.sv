@@ -33,6 +33,9 @@ module pud_ulsch_rr_chk #(
     input wire [1:0] next_half,
     input wire [1:0] drain_half,
     input wire [2:0] drain_select,
+    input wire [3:0] rotate,
+    input wire [7:0] offset,
+    input wire [3:0] lane_offset,
 
     // Drain
     input wire                  op_valid,
@@ -101,6 +104,10 @@ module pud_ulsch_rr_chk #(
   a_write_free_half :
   assert property (fire |-> !half_full[cur_half] && (!straddle || !half_full[next_half]))
   else $error("pud_ulsch_rr: write into a full half");
+
+  a_rotate_in_step :
+  assert property (rotate == offset[3:0] - lane_offset)
+  else $error("pud_ulsch_rr: rotation out of step with the offsets");
 
   a_drain_select :
   assert property (drain_half < 3 && drain_select == 3'b001 << drain_half)
@@ -195,6 +202,9 @@ bind pud_ulsch_rr pud_ulsch_rr_chk #(
     .next_half        (u_tbuf.next_half),
     .drain_half       (u_drain.half_reg),
     .drain_select     (u_drain.half_select_reg),
+    .rotate           (u_tbuf.rotate_reg),
+    .offset           (u_tbuf.offset_reg),
+    .lane_offset      (u_tbuf.lane_offset_reg[3:0]),
     .op_valid         (op_valid),
     .op_buffer        (op_buffer),
     .op_start         (op_start),

@@ -76,6 +76,7 @@ module pud_ulsch_rr_tbuf #(
   reg [1:0] cur_half_reg;
   reg [7:0] offset_reg;
   reg [CNT_W-1:0] lane_offset_reg;
+  reg [3:0] rotate_reg;
 
   reg [HALVES-1:0] full_reg;
   reg [4:0] nsym_reg[0:HALVES-1];
@@ -92,11 +93,24 @@ module pud_ulsch_rr_tbuf #(
   wire [7:0] take = take_all ? available : rem_reg[7:0];
   wire [7:0] half_size = {qm_reg, 4'd0};
   wire [7:0] offset_sum = offset_reg + take;
-  wire straddle = offset_sum > half_size;
-  wire exact = offset_sum == half_size;
   wire [1:0] next_half = (cur_half_reg == HALVES - 1) ? 2'd0 : cur_half_reg + 2'd1;
   wire [1:0] after_next_half = (next_half == HALVES - 1) ? 2'd0 : next_half + 2'd1;
-  wire end_block = !take_all || ({{(`PUD_E_W - 8) {1'b0}}, available} == rem_reg);
+
+  // Group count targets, from registers only, so the block end and the half
+  // end compare the count against a sum taken before the count arrives. The
+  // half end compares as integers because the offset stays below the half
+  // size and a held group never has fewer LLRs than the lane offset.
+  wire [7:0] count_wide = {{(8 - CNT_W) {1'b0}}, s_llr_cnt};
+  wire [7:0] lane_offset_wide = {{(8 - CNT_W) {1'b0}}, lane_offset_reg};
+  wire [7:0] rem_reach = rem_reg[7:0] + lane_offset_wide;
+  wire [7:0] exact_reach = half_size - offset_reg + lane_offset_wide;
+  wire rem_short = rem_reg[`PUD_E_W-1:8] == {(`PUD_E_W - 8) {1'b0}};
+  wire end_all = rem_short && (count_wide == rem_reach);
+  wire exact_all = count_wide == exact_reach;
+  wire [7:0] part_sum = offset_reg + rem_reg[7:0];
+  wire end_block = !take_all || end_all;
+  wire exact = take_all ? exact_all : part_sum == half_size;
+  wire straddle = take_all ? count_wide > exact_reach : part_sum > half_size;
   wire last_block = block_reg == c_reg - 1'b1;
   wire [4:0] nsym_last = esel_reg ? nlast1_reg : nlast0_reg;
 
@@ -121,11 +135,20 @@ module pud_ulsch_rr_tbuf #(
       (!near_end || !full_index[next_half]);
   wire load = !job_active_reg && job_valid;
 
-  // Offsets after this cycle, so the rotation amount can be registered
+  // Offsets after this cycle
   wire [7:0] offset_next = !fire ? offset_reg : (straddle && !end_block) ?
       offset_sum - half_size : (straddle || exact || end_block) ? 8'd0 : offset_sum;
   wire [CNT_W-1:0] lane_offset_next = !fire ? lane_offset_reg : take_all ?
       {CNT_W{1'b0}} : lane_offset_reg + take[CNT_W-1:0];
+
+  // Rotation amount, equal to offset_next - lane_offset_next modulo 16 but
+  // chosen among values formed side by side. A piece that takes the rest of
+  // the group advances it by the count. A partial piece always ends the block,
+  // so the rest of the group starts at slot lane 0.
+  wire [3:0] rotate_all = rotate_reg + count_wide[3:0];
+  wire [3:0] rotate_part = 4'd0 - (lane_offset_wide[3:0] + rem_reg[3:0]);
+  wire [3:0] rotate_next = !fire ? rotate_reg : !take_all ? rotate_part :
+      (end_all || exact_all) ? 4'd0 : rotate_all;
 
   assign job_ready = rst_n && !job_active_reg;
   assign s_llr_ready = rst_n && fire && take_all;
@@ -139,7 +162,6 @@ module pud_ulsch_rr_tbuf #(
 
   // Rotate the group so lane k lands on slot lane (offset + k) mod 16
   wire [LANES*`PUD_LLR_W-1:0] in_wide = {{((LANES - LLR_LANES) * `PUD_LLR_W) {1'b0}}, s_llr_data};
-  reg [3:0] rotate_reg;
   wire [LANES*`PUD_LLR_W-1:0] rotated;
   wire [LANES-1:0] lane_active;
 
@@ -240,7 +262,7 @@ module pud_ulsch_rr_tbuf #(
       job_first_meta_reg <= {HALVES{1'b0}};
     end else begin
       if (release_valid) full_reg[release_half] <= 1'b0;
-      rotate_reg <= offset_next[3:0] - lane_offset_next[3:0];
+      rotate_reg <= rotate_next;
       offset_reg <= offset_next;
       lane_offset_reg <= lane_offset_next;
 
