@@ -22,20 +22,21 @@ module pud_ulsch_rr_chk #(
     input wire                            idle,
 
     // Intake
-    input wire       group_valid,
-    input wire       group_ready,
-    input wire       fire,
-    input wire       end_block,
-    input wire       last_block,
-    input wire       straddle,
-    input wire [2:0] half_full,
-    input wire [1:0] cur_half,
-    input wire [1:0] next_half,
-    input wire [1:0] drain_half,
-    input wire [2:0] drain_select,
-    input wire [3:0] rotate,
-    input wire [7:0] offset,
-    input wire [3:0] lane_offset,
+    input wire             group_valid,
+    input wire             group_ready,
+    input wire             fire,
+    input wire             end_block,
+    input wire             last_block,
+    input wire             straddle,
+    input wire [      2:0] half_full,
+    input wire [      1:0] cur_half,
+    input wire [      1:0] next_half,
+    input wire [      1:0] drain_half,
+    input wire [      2:0] drain_select,
+    input wire [      3:0] rotate,
+    input wire [      7:0] offset,
+    input wire [CNT_W-1:0] lane_offset,
+    input wire [CNT_W-1:0] group_count,
 
     // Drain
     input wire                  op_valid,
@@ -106,8 +107,13 @@ module pud_ulsch_rr_chk #(
   else $error("pud_ulsch_rr: write into a full half");
 
   a_rotate_in_step :
-  assert property (rotate == offset[3:0] - lane_offset)
+  assert property (rotate == offset[3:0] - lane_offset[3:0])
   else $error("pud_ulsch_rr: rotation out of step with the offsets");
+
+  // The intake compares counts against register sums on this premise
+  a_group_past_offset :
+  assert property (fire |-> group_count > lane_offset)
+  else $error("pud_ulsch_rr: group count at or below the lane offset");
 
   a_drain_select :
   assert property (drain_half < 3 && drain_select == 3'b001 << drain_half)
@@ -204,7 +210,8 @@ bind pud_ulsch_rr pud_ulsch_rr_chk #(
     .drain_select     (u_drain.half_select_reg),
     .rotate           (u_tbuf.rotate_reg),
     .offset           (u_tbuf.offset_reg),
-    .lane_offset      (u_tbuf.lane_offset_reg[3:0]),
+    .lane_offset      (u_tbuf.lane_offset_reg),
+    .group_count      (u_tbuf.s_llr_cnt),
     .op_valid         (op_valid),
     .op_buffer        (op_buffer),
     .op_start         (op_start),
