@@ -176,6 +176,12 @@ between the pack and word stages loads on every advance of the pack stage,
 and its contents are read only while it is valid, which keeps the word-out
 flag off the enable of its 64 data bits.
 
+The job start and job end flags (first beat of block 0, last beat of block
+C - 1) are decoded from the offered header as the input register loads, not
+from its outputs. The job start flag decides whether a beat is packed,
+dropped or aborted, and that decision drives the enables of the fill level
+copies and the accumulator, so it must come straight from a flop.
+
 Verification
 ------------
 

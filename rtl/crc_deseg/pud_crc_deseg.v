@@ -72,7 +72,6 @@ module pud_crc_deseg (
   reg [DATA_W-1:0] in_data_reg;
   reg in_last_reg;
   reg [SLOT_W-1:0] in_slot_reg;
-  reg [C_W-1:0] in_cb_reg;
   reg [C_W-1:0] in_c_reg;
   reg [1:0] in_crc_sel_reg;
   reg [A_W-1:0] in_a_reg;
@@ -80,6 +79,8 @@ module pud_crc_deseg (
   reg [ITER_W-1:0] in_iters_reg;
   reg [1:0] in_stop_reg;
   reg in_first_reg;
+  reg in_job_start_reg;
+  reg in_job_end_reg;
   reg [6:0] in_tb_bits_reg;
   wire in_take;
 
@@ -89,7 +90,9 @@ module pud_crc_deseg (
   reg [REM_W-1:0] next_data_reg;
 
   wire [K_W-1:0] offer_kp = s_dec_hdr[`PUD_DHDR_KP];
-  wire offer_multi = s_dec_hdr[`PUD_DHDR_C] != {{(C_W - 1) {1'b0}}, 1'b1};
+  wire [C_W-1:0] offer_cb = s_dec_hdr[`PUD_DHDR_CB];
+  wire [C_W-1:0] offer_c = s_dec_hdr[`PUD_DHDR_C];
+  wire offer_multi = offer_c != {{(C_W - 1) {1'b0}}, 1'b1};
   wire [REM_W-1:0] rem_bits = next_first_reg ? {2'b00, offer_kp} : next_bits_reg;
   wire [REM_W-1:0] rem_data = next_first_reg ?
       {2'b00, offer_kp} - (offer_multi ? 16'd24 : 16'd0) : next_data_reg;
@@ -120,7 +123,6 @@ module pud_crc_deseg (
       in_data_reg <= s_dec_data & low_mask(beat_bits);
       in_last_reg <= s_dec_last;
       in_slot_reg <= s_dec_hdr[`PUD_DHDR_SLOT];
-      in_cb_reg <= s_dec_hdr[`PUD_DHDR_CB];
       in_c_reg <= s_dec_hdr[`PUD_DHDR_C];
       in_crc_sel_reg <= s_dec_hdr[`PUD_DHDR_CRC_SEL];
       in_a_reg <= s_dec_hdr[`PUD_DHDR_A];
@@ -128,13 +130,14 @@ module pud_crc_deseg (
       in_iters_reg <= s_dec_hdr[`PUD_DHDR_ITERS];
       in_stop_reg <= s_dec_hdr[`PUD_DHDR_STOP];
       in_first_reg <= next_first_reg;
+      in_job_start_reg <= next_first_reg && (offer_cb == {C_W{1'b0}});
+      in_job_end_reg <= s_dec_last && (offer_cb == offer_c - 1'b1);
       in_tb_bits_reg <= beat_data;
     end
   end
 
   // Header fields
   wire [SLOT_W-1:0] hdr_slot = in_slot_reg;
-  wire [C_W-1:0] hdr_cb = in_cb_reg;
   wire [C_W-1:0] hdr_c = in_c_reg;
   wire [1:0] hdr_crc_sel = in_crc_sel_reg;
   wire [A_W-1:0] hdr_a = in_a_reg;
@@ -186,8 +189,10 @@ module pud_crc_deseg (
   wire pack_advance = !word_valid_reg || word_take;
 
   // Job boundaries
-  wire job_start = in_first_reg && (hdr_cb == {C_W{1'b0}});
-  wire job_end = in_last_reg && (hdr_cb == hdr_c - 1'b1);
+  // Both are decoded as the beat is taken in, because job_start steers the
+  // enables of the fill level copies and the accumulator.
+  wire job_start = in_job_start_reg;
+  wire job_end = in_job_end_reg;
   wire multi = hdr_c != {{(C_W - 1) {1'b0}}, 1'b1};
 
   // Code-block CRC
