@@ -422,8 +422,24 @@ module pud_fe_calc (
   always @(posedge clk) process_offset_reg <= {32'd0, d_process} * {4'd0, d_stride};
 
   wire [`PUD_NCB_W-1:0] k0_now = {9'd0, div_quotient[5:0]} * {6'd0, zc_reg};
-  wire [21:0] bprime = b_reg + (c_reg * 22'd24);
   wire single_block = c_reg == 22'd1;
+  wire tb_crc24 = d_a > TB_CRC24_MIN[20:0] - 21'd1;
+
+  // The first three dividends are registered a cycle ahead of their request
+  // states, from the header, B and the last quotient, which are stable by then.
+  // The request mux then selects registers only, to keep a shared adder off the state decode.
+  reg [4:0] kb_div_reg;
+  reg [21:0] seg_dividend_reg;
+  reg [21:0] bprime_reg;
+  reg [21:0] zmin_dividend_reg;
+
+  always @(posedge clk) begin
+    kb_div_reg <= kb_div;
+    seg_dividend_reg <= {1'b0, d_a} + {8'd0, kcb} - (tb_crc24 ? 22'd1 : 22'd9);
+    bprime_reg <= b_reg + (div_quotient * 22'd24);
+    zmin_dividend_reg <= {8'd0, single_block ? b_reg[`PUD_K_W-1:0] : div_quotient[`PUD_K_W-1:0]} +
+        {17'd0, kb_div_reg} - 22'd1;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -517,20 +533,20 @@ module pud_fe_calc (
     case (state_reg)
       ST_CHECK: begin
         div_start    = basic_ok && !axi_error_reg && job_ulsch && (b_reg > {8'd0, kcb});
-        div_dividend = b_reg + {8'd0, kcb} - 22'd25;
+        div_dividend = seg_dividend_reg;
         div_divisor  = {2'd0, kcb} - 16'd24;
       end
       ST_BPRIME: begin
         div_start    = (c_reg <= 22'd255) && !single_block;
         div_steps    = STEPS_KP;
-        div_dividend = bprime;
+        div_dividend = bprime_reg;
         div_divisor  = {8'd0, c_reg[7:0]};
       end
       ST_ZMIN: begin
         div_start    = 1'b1;
         div_steps    = STEPS_ZMIN;
-        div_dividend = {8'd0, kp_reg} + {17'd0, kb_div} - 22'd1;
-        div_divisor  = {11'd0, kb_div};
+        div_dividend = zmin_dividend_reg;
+        div_divisor  = {11'd0, kb_div_reg};
       end
       ST_K0: begin
         div_start    = 1'b1;
@@ -575,7 +591,7 @@ module pud_fe_calc (
   always @(posedge clk) begin
     case (state_reg)
       ST_TB_SIZE: begin
-        b_reg <= {1'b0, d_a} + ((d_a > TB_CRC24_MIN[20:0] - 21'd1) ? 22'd24 : 22'd16);
+        b_reg <= {1'b0, d_a} + (tb_crc24 ? 22'd24 : 22'd16);
         c_reg <= 22'd1;
       end
       ST_SEG_WAIT:  if (div_done) c_reg <= div_quotient;
