@@ -310,9 +310,12 @@ division and the per-job terms FS + F, ``Ncb - 1 + 2 Zc``, ``2 Zc - 1`` and
 ``F + 2 Zc - 1``. NF_LEN and K0NF then take one compare against FS, one
 against FS + F and one subtract side by side. The last-column dividends take
 two cycles, the sums ``K0NF + E0`` and ``K0NF + E1`` in the first, and the
-compare against NF_LEN and FS with the matching add in the second. In the
-UCI units the ``16 K < 9 E_UCI`` half of the n1 rule is registered together
-with the logarithms.
+compare against NF_LEN and FS with the matching add in the second. The
+dividends of the C, K' and Zmin divisions are registered every cycle from
+the header, B and the last quotient, which are stable a cycle before each
+request, so the request mux selects registers and no adder follows the state
+decode. In the UCI units the ``16 K < 9 E_UCI`` half of the n1 rule is
+registered together with the logarithms.
 
 Records
 -------
