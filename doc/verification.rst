@@ -601,25 +601,24 @@ layout time                      5.9 min on four threads
 Known issues
 ------------
 
-Each line is a test that fails, a target that is missed, or a weakness found
-by a probe or by review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
+Each line is a target that is missed or a weakness found by a probe or by
+review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
 ``dv/mutants/known.tsv`` are empty.
 
 =====================================================  ==================================================================================
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-UCI rate recovery timing before layout                 ``pud_uci_rr`` meets 2.5 ns by synthesis's layout estimate (2 ps spare), but the netlist before layout buffering misses by 60 ps at 3 endpoints of the triangle chunk loop (``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``). Registering the buffer state and keeping running sums of the column window were tried, and each time the worst path moved (-120 ps, and -55 ps into the input slice). Two attempts have been made.
+top timing before layout                               TOP_TIMING_PLACEHOLDER
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
-top timing before layout                               ``make synth`` of the whole top misses 2.5 ns before buffering by 301 ps (large) and 321 ps (small), and meets it by synthesis's layout estimate (+47 ps and +9 ps). The failing paths are the UCI rate recovery's triangle bounds, the front end's divider operands, the ingest plan's class totals, the demultiplexer's pick counters, the engine's read and channel buffer registers, and the CRC and desegmentation drop flag. Most of them pass in their unit alone. Measured on the tree before the last merges.
-``pud_uci_rr`` layout                                  Misses hold at the fast corner by 2.3 ps (``st1_values_reg`` to ``sty_values_reg``) after two attempts. Its equivalence check gave no answer near ``done_slot``, where a five-entry ``pud_fifo`` reads past its end (next line). It has no netlist test yet.
-FIFO and RAM wrapper reads past the end                ``pud_fifo`` with a depth that is not a power of two reads ``mem`` past its end after a power-up without reset, and so does ``pud_ram_1r1w`` with one macro row, whose row register can name a row that does not exist. Neither can happen after a reset, but either can stop the equivalence check closing.
-engine layout at 32 lanes                              ``make pnr-engine_lanes`` misses hold at the fast corner by 2.2 ps on the write address of one check-row register-file tile. The equivalence check was inconclusive without a named reset and again with ``rst_n`` held for 8 cycles, where it used up its budget. The engine's netlist test does not compile, because ``tb_engine`` reads internal registers by name.
-top layout                                             The top has been synthesized whole but laid out only unit by unit.
-hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``.
-netlist unit tests                                     The HARQ netlist runs only ``harq_r1``, because its reset and quiesce cases read the reorder buffer. The register file's netlist runs a register-map test rather than ``tb_regs``.
-engine stop bound proof                                Proved only with abstract engines (``cb_sched``). The real engine is checked by ``pud_engine_stop_chk`` in every simulation. A SymbiYosys run was not reached: the engine does not elaborate below 32 lanes, read_slang stops at a function variable of ``pud_ldpc_rem``, and Yosys's own reader had not prepared the 32-lane design after 10 minutes.
-random mix coverage of errors                          HARQ write error responses and descriptor read errors are not in the random job mix, because the model has no option for them. They are covered by ``regs_top_ulsch`` and the unit tests.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr`` and the engine repair hold to 30 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
+engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
+engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
+engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.
+quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.
+output backpressure and the LLR input                  That a stalled output stream eventually stalls the LLR input follows from the demultiplexer's credits and the 16 job slots, and is stated in the interface chapter, but no test asserts it. The HARQ-ACK stream's independence of the other streams is tested (``top_ack_backpressure``).
+descriptor error on the first beat                     The interface chapter leaves TAG and PART1 undefined when the descriptor's first beat has an error response, so the model refuses that case and the random mixes inject errors on beats 1 to 63 only.
+HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
