@@ -64,6 +64,12 @@ write. It then pushes a job record into its own job queue and one to the
 demultiplexer. A DRAIN job has no symbol records, and its job record goes
 only into the job queue. A job therefore takes NSYM + 4 planner cycles.
 
+Symbol records reach the planner through a register slice (``u_srec_slice``).
+The front end drives them from the read mux of its record FIFO, and without
+the slice that mux, with a select of 128 loads, sat in front of the planner's
+21-bit offset add in the whole top. The slice keeps one record per cycle and
+adds one cycle before a job's first symbol.
+
 The planner steps to the next symbol only while the symbol queue and the
 demultiplexer's plan queue both have room. Both readies come straight from
 registers, which follow their queue's level one cycle ahead and equal the

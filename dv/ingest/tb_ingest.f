@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 ../../rtl/common/pud_fifo.v
+../../rtl/common/pud_skid.v
 ../../rtl/ingest/pud_gold_jump.v
 ../../rtl/ingest/pud_ingest_plan.v
 ../../rtl/ingest/pud_ingest.v

@@ -110,6 +110,25 @@ module pud_ingest #(
   wire                   job_push_bypass;
   wire                   plan_busy;
 
+  // Symbol records pass a register slice, because the front end's record
+  // FIFO drives them from its read mux straight into the planner's offset add
+  wire                   srec_valid;
+  wire                   srec_ready;
+  wire [`PUD_SREC_W-1:0] srec_data;
+
+  pud_skid #(
+      .WIDTH(`PUD_SREC_W)
+  ) u_srec_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_srec_valid),
+      .s_ready(s_srec_ready),
+      .s_data (s_srec_data),
+      .m_valid(srec_valid),
+      .m_ready(srec_ready),
+      .m_data (srec_data)
+  );
+
   pud_ingest_plan #(
       .OFFSET_W(OFFSET_W)
   ) u_plan (
@@ -118,9 +137,9 @@ module pud_ingest #(
       .s_ijob_valid     (s_ijob_valid),
       .s_ijob_ready     (s_ijob_ready),
       .s_ijob_data      (s_ijob_data),
-      .s_srec_valid     (s_srec_valid),
-      .s_srec_ready     (s_srec_ready),
-      .s_srec_data      (s_srec_data),
+      .s_srec_valid     (srec_valid),
+      .s_srec_ready     (srec_ready),
+      .s_srec_data      (srec_data),
       .jump_valid       (jump_valid),
       .jump_offset      (jump_offset),
       .jump_x2          (jump_x2),
@@ -621,6 +640,6 @@ module pud_ingest #(
   assign stat_drop = stat_drop_reg;
 
   assign idle = (mode_reg == MODE_IDLE) && !plan_busy && !job_valid && !sym_valid &&
-      !a_valid_reg && !b_valid_reg && !s_ijob_valid && !s_srec_valid;
+      !a_valid_reg && !b_valid_reg && !s_ijob_valid && !s_srec_valid && !srec_valid;
 
 endmodule
