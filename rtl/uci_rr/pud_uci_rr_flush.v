@@ -182,10 +182,11 @@ module pud_uci_rr_flush (
   wire [ 7:0] fl_ce = desc_data[DESC_W-21-:8];
   wire        fl_last = desc_data[38];
   // verilator lint_off UNUSEDSIGNAL
-  // The top row and its last columns reach the flush through the row registers
+  // The top row, its length and its last columns reach the flush through the
+  // row and head registers
   wire [ 7:0] fl_top = desc_data[37:30];
-  // verilator lint_on UNUSEDSIGNAL
   wire [13:0] fl_top_e = desc_data[29:16];
+  // verilator lint_on UNUSEDSIGNAL
 
   reg         fl_loaded_reg;
   reg  [13:0] fl_e_reg;
@@ -197,10 +198,19 @@ module pud_uci_rr_flush (
   reg  [ 7:0] end_a_reg;
   reg  [ 7:0] end_b_reg;
 
+  // Side and top-row length of the head entry, kept beside the row registers
+  // so the length steps start from registers rather than the queue's read mux
+  reg  [ 7:0] head_t_reg;
+  reg  [13:0] head_top_e_reg;
+
   wire [ 7:0] row_a = row_a_reg;
-  wire [13:0] e_a = fl_loaded_reg ? fl_e_reg : fl_top_e;
+  wire [13:0] e_a = fl_loaded_reg ? fl_e_reg : head_top_e_reg;
   wire [ 7:0] row_b = row_a - 8'd1;
-  wire [13:0] e_b = e_a - {6'd0, fl_t - row_a + 8'd1};
+  // Rows a and b hold T - row_a + 1 and T - row_a + 2 values, so both next
+  // lengths come from one difference, side by side
+  wire [ 8:0] row_gap = {1'b0, head_t_reg - row_a};
+  wire [13:0] e_b = e_a - {5'd0, row_gap + 9'd1};
+  wire [13:0] e_c = e_a - {4'd0, row_gap, 1'b0} - 14'd3;
   wire [ 7:0] group_last = {1'b0, fl_group, 4'hf};
 
 
@@ -245,7 +255,7 @@ module pud_uci_rr_flush (
   end
 
   always @(posedge clk) begin
-    if (flush_b) fl_e_reg <= e_b - {6'd0, fl_t - row_b + 8'd1};
+    if (flush_b) fl_e_reg <= e_c;
     else if (flush_a) fl_e_reg <= e_b;
   end
 
@@ -257,6 +267,8 @@ module pud_uci_rr_flush (
   always @(posedge clk) begin
     if (desc_pop || !desc_valid) begin
       row_a_reg <= load_top;
+      head_t_reg <= load_entry[DESC_W-5-:8];
+      head_top_e_reg <= load_entry[29:16];
       end_a_reg <= load_ends[15:8];
       end_b_reg <= load_ends[7:0];
     end else if (flush_b) begin
