@@ -40,6 +40,8 @@ ifeq ($(PNR_UNIT),ulsch_rr)
 # Register files are three quarters of the area, and sit in rows at the core edges
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+# Routing took 12 ps off the placed hold figure at 10 ps of margin
+export HOLD_SLACK_MARGIN = 25
 endif
 
 ifeq ($(PNR_UNIT),cb_sched)
