@@ -42,6 +42,28 @@ branches of ``rtl/`` and every cover point of the bound checkers.
 bench is a row of ``dv/coverage/benches.tsv``: its file lists, top, options
 and plus arguments, and the test that writes its vectors.
 
+Release runs
+------------
+
+These were run for release 1.0, on both builds at seed 7.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``.ci/run`` from a fresh clone                 187 passed, 0 failed, in 31 to 35 minutes on a machine shared with the layout and synthesis runs, on the tree before the last UCI flush change, whose unit tests and top-level tests were run again after it
+``make synth BUILD=large``, ``small``          no failing endpoint in either build (table under Synthesis)
+``make synth`` of each unit                    no failing endpoint (table in the README)
+``make pnr`` and ``make pnr-engine_lanes``     every unit closes, with its equivalence proved and its netlist test passing
+``make gates`` on both builds                  ``gates-top_smoke`` and ``gates-top_reset`` pass on both builds (table under Gate-level runs)
+=============================================  ==========================================================================
+
+Not run for the release: ``make ber`` and ``make model``. ``make ber`` runs
+the bit-exact model, whose decoder has not changed since the losses in the
+README were measured, and every engine and top-level test matches the RTL to
+that model bit for bit. The HARQ ordering that ``make model`` checks has not
+changed since its last run. The top is not laid out whole, and the engine is
+laid out at 32 lanes only, as the layout section says.
+
 Unit tests
 ----------
 
@@ -385,95 +407,97 @@ row register at all.
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 11,045
-     - 17,853
+     - 11,038
+     - 18,159
      - 0
-     - +869.9 / +79.4
-     - +1161.6 / +10.0
+     - +899.0 / +79.8
+     - +1188.7 / +9.7
      - 0
      - proved
      - passed (``regs``)
    * - ``pud_ingest``
-     - 14,929
-     - 21,995
+     - 16,161
+     - 24,376
      - 0
-     - +384.6 / +30.4
-     - +926.9 / +8.8
+     - +509.0 / +76.1
+     - +997.4 / +8.5
      - 0
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,505
-     - 44,095
+     - 20,872
+     - 41,843
      - 21
-     - +467.3 / +71.3
-     - +1030.3 / +3.0
+     - +358.0 / +29.5
+     - +971.6 / +6.5
      - 0
      - proved
      - passed (``harq_r1``, both reset and all three quiesce cases)
    * - ``pud_uci_demux``
-     - 46,229
-     - 69,023
+     - 53,310
+     - 81,062
      - 0
-     - +687.5 / +71.4
-     - +1112.8 / +8.2
+     - +688.1 / +68.7
+     - +1081.7 / +7.8
      - 0
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 5,186
-     - 8,322
+     - 5,894
+     - 9,043
      - 0
-     - +885.5 / +70.5
-     - +1191.8 / +9.8
+     - +909.8 / +72.9
+     - +1188.7 / +9.0
      - 0
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 27,270
-     - 41,088
+     - 27,499
+     - 41,079
      - 5
-     - +381.1 / +24.0
-     - +1020.4 / +8.6
+     - +497.9 / +20.9
+     - +1035.0 / +8.7
      - 0
      - proved
      - passed (``frontend``)
    * - ``pud_uci_rr``
-     - 71,772
-     - 127,194
+     - 70,702
+     - 134,178
      - 192
-     - +287.7 / +36.7
-     - +904.2 / -2.3
+     - +515.3 / +50.2
+     - +1022.2 / +15.2
      - 0
-     - no answer
-     - not run
+     - proved
+     - passed (``uci_rr_mixed``)
    * - ``pud_ulsch_rr``
-     - 41,985
-     - 69,500
+     - 42,372
+     - 77,530
      - 64
-     - +386.7 / +75.6
-     - +979.9 / +8.0
+     - +625.7 / +94.5
+     - +1090.5 / +9.8
      - 0
      - proved
      - passed (``ulsch_rr_large``)
+   * - ``pud_ldpc_engine``, 32 lanes
+     - 62,200
+     - 102,163
+     - 49
+     - +659.0 / +51.5
+     - +1086.5 / +11.0
+     - 0
+     - proved
+     - passed (``tb_engine`` on the ``lanes32`` suite)
 
-Routed cells leave out fill and tap cells, and every run used seed 7.
-``pud_cb_sched``, ``pud_regs``, ``pud_harq`` and ``pud_ulsch_rr`` were laid out
-again with the wrappers that read only real entries and the netlist modes of
-their testbenches. ``pud_harq`` ends hold repair at the fast corner with 3.0 ps,
-short of the 10 ps that the repair aims at, but not negative.
-``pud_frontend`` and ``pud_uci_rr`` were laid out from their reworked RTL (the
-overlapped descriptor fetch, and the UCI buffers in register-file macros),
-before they were merged, so their rows come from the units' own branches
-with the same flow files. ``pud_uci_rr`` misses hold at the fast
-corner by 2.3 ps on one register-to-register path of its segment buffer
-(``st1_values_reg`` to ``sty_values_reg``), after two attempts. Its
-equivalence check ends with no answer at ``done_slot``, near a read past the
-end of a five-entry FIFO (``pud_fifo`` read ``mem`` at a three-bit pointer).
-The FIFO no longer reads past its end, but the unit has not been laid out
-again since. It has no netlist test yet. The engine
-(``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid out at 32
-lanes, as the section below describes, and the top has not been laid out.
+Routed cells leave out fill and tap cells, and every run used seed 7. Every
+row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
+repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
+(``syn/config.mk``), because routing took up to 12 ps off their placed figures
+at 10 ps. ``pud_harq``, the ingest and the demultiplexer end hold repair at
+the fast corner with 6.5 to 8.5 ps, short of the 10 ps that the repair aims
+at, but not negative.
+The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
+out at 32 lanes, as the section below describes, and the top is laid out unit
+by unit.
 
 Synthesis
 ---------
@@ -487,42 +511,37 @@ of the layout, which adds wires, the clock tree and the buffers that
 placement will insert. The log lists every endpoint that fails the first, so
 each failing path can be traced to its unit.
 
-We have measured two states of the tree. The first is the tree before the
-engine was split, where every macro is a ``fakeregfile_128x64``. The second
-adds the UCI rate recovery's banks in ``fakeregfile_64x64`` and
-``fakeregfile_32x46`` macros, the split engine with its kept address copies,
-and the registered statistics increments.
+========  =========  =========  ======  ==========  ===============
+build     cells      registers  macros  unbuffered  layout estimate
+========  =========  =========  ======  ==========  ===============
+large     1,414,007  277,172    1,784   +91 ps      +11 ps
+small     847,994    168,493    1,225   +75 ps      +48 ps
+========  =========  =========  ======  ==========  ===============
 
-========  ======  =========  =========  ======  ==========  ===============  ================
-build     tree    cells      registers  macros  unbuffered  layout estimate  run
-========  ======  =========  =========  ======  ==========  ===============  ================
-large     first   2,552,003  588,609    1,207   -358 ps     +9 ps            19 min, 9.0 GB
-small     first   2,005,575  481,160    648     -323 ps     -93 ps           3.5 min, 6.0 GB
-large     second  1,403,560  274,805    1,784   -301 ps     +47 ps           17 min, 4.7 GB
-small     second  850,745    167,093    1,225   -321 ps     +9 ps            14 min, 3.1 GB
-========  ======  =========  =========  ======  ==========  ===============  ================
+A run takes about 10 minutes and 9 GB (large) on four threads. A change in
+one unit can move paths in others by tens of ps, because the whole design is
+mapped anew, and a path that passes with room in its unit alone can fail at
+the top, where its loads and neighbours differ. Every path that failed at the
+top was therefore cut in the RTL until it was clearly short, never by
+relaxing the clock. The paths that failed on earlier trees, and their fixes, were:
 
-The unbuffered misses by the unit that holds the endpoint, as endpoint count
-and worst slack:
+=====================================================  ==================================================================
+path                                                   fix
+=====================================================  ==================================================================
+front end calculator, derived fields to the divider    one operation per step, the RV factor and the operands registered a step early
+UCI rate recovery, triangle column to row bounds       a window of column ends kept modulo 1024, so a chunk only subtracts registered values
+UCI demultiplexer, class payload to pick counter       each rule split into a table stage and a select stage
+ingest plan to the demultiplexer's job FIFO            queue readies tracked a cycle ahead, class totals formed over two cycles
+engine, channel buffer and read registers              one compare per step, kept copies of the ROM address and the graph bit
+UL-SCH code-block buffer and intake                    forwarding decided a stage early, remainder taken off the borrow chain
+HARQ combine decision to the line skid buffer          a two-entry FIFO in front of the combine, so the decision moves pointers only
+CRC and desegmentation, fill level to the accumulator  kept copies of the fill level per accumulator slice, job flags decoded at the input register
+front end's record FIFO to the planner's offset add    a register slice on the symbol records at the ingest's input
+UCI rate recovery flush, queue head to row lengths     head registers beside the row registers, both next lengths side by side
+UL-SCH intake, lane offset to rotation                 the rotation chosen among values formed side by side
+=====================================================  ==================================================================
 
-====================================================  ==============  ==============  ==============
-path                                                  large, first    large, second   small, second
-====================================================  ==============  ==============  ==============
-front end calculator, derived fields to divider       25, -358 ps     13, -98 ps      32, -321 ps
-UCI rate recovery, triangle column to row bounds      279, -321 ps    217, -301 ps    96, -294 ps
-UCI demultiplexer, class payload to pick counter      13, -280 ps     9, -233 ps      none
-ingest plan and demultiplexer job FIFO, both ways     37, -192 ps     21, -170 ps     52, -196 ps
-statistics, completion FIFO head to counters          147, -246 ps    none            none
-engine, address and channel buffer registers          142, -211 ps    17, -188 ps     none
-CRC and desegmentation, fill count to drop flag       none            2, -87 ps       none
-====================================================  ==============  ==============  ==============
-
-The ingest path is the product of the LLRs per RE and each class's RE sum,
-which is formed as the job record is pushed into the demultiplexer's queue.
-The CRC and desegmentation path passes by 619 ps when the unit is synthesized
-alone, so it comes from how the large run mapped it.
-
-Run times are on four threads of a shared machine. Neither build runs in CI.
+Neither build runs in CI.
 
 Gate-level runs
 ---------------
@@ -551,15 +570,15 @@ target                 case
 ``gates-top_reset``    reset from x with idle inputs and a register read, then 2,000 cycles of random known inputs (responses with nothing outstanding, LLR beats with no job, random readies), a second reset among them, and a last register read
 =====================  ==============================================================================
 
-Both targets pass at seed 7 on the small build of the first tree of the
-synthesis section and on the large build of the second.
+Both targets pass at seed 7 on both builds of the release tree, on the
+netlists of the synthesis table above.
 
-========  ======  =======================================  ================================================
-build     tree    ``gates-top_smoke``                      ``gates-top_reset``
-========  ======  =======================================  ================================================
-small     first   1,741 cycles, as the RTL, 3 min, 3.0 GB  15 cycles in reset, 4,405 after, 3.4 min, 3.5 GB
-large     second  1,363 cycles                             15 cycles in reset, 4,405 after
-========  ======  =======================================  ================================================
+========  =========================================  ===============================================
+build     ``gates-top_smoke``                        ``gates-top_reset``
+========  =========================================  ===============================================
+large     1,367 cycles, the same count as the RTL    15 cycles in reset, 4,405 after
+small     1,673 cycles                               15 cycles in reset, 4,405 after
+========  =========================================  ===============================================
 
 Two faults were planted in copies of the small netlist to show that the runs
 can fail. The AXI4-Lite ``bvalid`` register, made to hold its own value, fails
@@ -609,9 +628,9 @@ review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-top timing before layout                               TOP_TIMING_PLACEHOLDER
+whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
-hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr`` and the engine repair hold to 30 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
 engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.

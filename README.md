@@ -52,17 +52,22 @@ make model
 ```
 
 The first two lines write a job's vectors and run the top-level testbench on
-them, with the same checks as the top-level tests. Without `VEC`, `make test`
-runs every unit and top-level test of the build. `python3 model/pusch.py
---random N` writes a run of N jobs drawn at random over the whole parameter
-range. `make model` needs Debian's `rumur` package, and `make synth` of the
-large build takes about 20 minutes and 9 GB.
+them, with the same checks as the top-level tests. At that SNR the example's
+transport block fails its CRC, as the model says it must. Without `VEC`,
+`make test` runs every unit and top-level test of the build. `python3
+model/pusch.py --random N` writes a run of N jobs drawn at random over the
+whole parameter range, and `--axi-errors` adds AXI error responses to it.
+`make ber` takes `BLOCKS=N` for a short trial run. `make model` needs
+Debian's `rumur` package, and `make synth` of the large build takes about 10
+minutes and 9 GB.
 
 `make ci` runs lint, the design read, the proofs, the mutants, coverage and
 every test on both builds side by side, and ends with a line of passed and
-failed checks (159 checks in about 24 minutes on 8 cores, from a fresh
-clone). `.ci/run` installs what it needs and calls `make ci`. `make pnr` and `make gates` run outside CI. The tools that run each
-step are listed in `tools/README.rst`.
+failed checks (187 checks in 31 to 35 minutes on 8 cores, from a fresh clone,
+with other jobs sharing the machine; the proofs take most of it). `.ci/run`
+installs what it needs and calls `make ci`. `make pnr`, `make pnr-engine_lanes`,
+`make synth` and `make gates` run outside CI. The tools that run each step are
+listed in `tools/README.rst`.
 
 ## Documents
 
@@ -78,83 +83,95 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.113 Gb/s (5.283 bits per cycle between the first and last TB) | `make test-top_throughput` |
+| decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.116 Gb/s (5.289 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
-| HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 36 cycles | `make test-top_ack_latency` |
-| HARQ-ACK latency over random job mixes, HARQ-ACK stream always ready | 64 cycles | worst 62 cycles (seeds 1 to 3, 48 jobs each) | `make test-top_random_s1` to `_s3` |
+| HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_ack_latency` |
+| HARQ-ACK latency, 151-bit polar at pi/2-BPSK, one layer, E = 7089, HARQ reads in flight | 64 cycles | 56 cycles (large), 52 (small) | `make test-top_ack_latency_bpsk` |
+| HARQ-ACK latency with the other output streams ready 5% of the time | 64 cycles | 35 cycles (both builds) | `make test-top_ack_backpressure` |
+| HARQ-ACK latency over random job mixes, HARQ-ACK stream always ready | 64 cycles | worst 57 cycles (large), 52 (small), seeds 1 to 3, 48 jobs each | `make test-top_random_s1` to `_s3` |
+| the same mixes with AXI error responses on descriptor reads and HARQ reads and writes | 64 cycles, every record and counter as the model | worst 57 cycles (large), 52 (small), seeds 1 and 2 | `make test-top_random_err_s1`, `_s2` |
 | input stall of a retransmission at E = 12672 | none stated | 0 cycles | `make test-top_retx_stall` |
-| front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job (seeds 7, 1, 2, 3, 11, 12) | `make test-frontend_rate` |
+| front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job | `make test-frontend_rate` |
 | back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
 | fixed-point loss at 10% BLER, BG2 Zc=52 rate 1/3 | 0.2 dB | 0.176 dB (0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2, 0.178 dB (0.159 to 0.192) at seed 3; 1,000 blocks per point, 8,000 to 9,000 at the seven points from -0.6 to -0.1 dB | `make ber BG=2 ZC=52 SEED=1` |
-| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (3448/3460), 99.6% branches (1388/1394), 30 of 30 points | `make coverage` (run by `make ci`) |
+| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (3687/3698), 99.6% branches (1464/1470), 31 of 31 points | `make coverage` (run by `make ci`) |
 | mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent, no survivor | `make mutants` |
-| synthesized top passes a top-level test | pass | pass, 1,741 cycles (small build), 1,363 cycles (large build), on the tree before the last merges | `make gates-top_smoke` |
-| control outputs known after a reset from unknown state | every valid, ready and irq known | pass, 4,405 cycles checked after reset, both builds, on the tree before the last merges | `make gates-top_reset` |
+| whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
+| synthesized top passes a top-level test | pass | pass, 1,367 cycles (large), 1,673 (small), bit for bit against the model | `make gates-top_smoke` |
+| control outputs known after a reset from unknown state | every valid, ready and irq known | pass, 4,405 cycles checked after reset, both builds | `make gates-top_reset` |
 
 The loss intervals come from a paired bootstrap and leave out the bias of
-interpolating between grid points. The BG2 margin is thin, as the known
-issues say.
+interpolating between grid points. The engine's arithmetic has not changed
+since they were measured, and every engine test still matches the model bit
+for bit. The BG2 margin is thin, as the known issues say.
 
-Slow-corner synthesis at 2.5 ns, before layout. The units alone
-(`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
-
-| unit | cells | macros | worst setup slack |
-|---|---|---|---|
-| `pud_ldpc_engine` (one engine) | 508,420 | 559 | +2 ps unbuffered, +15 ps by synthesis's layout estimate |
-| `pud_uci_rr` (one of three) | 71,772 | 192 | -60 ps unbuffered, +2 ps by synthesis's layout estimate |
-| `pud_uci_demux` | 46,692 | 0 | +130 ps |
-| `pud_ulsch_rr` | 41,784 | 64 | +180 ps |
-| `pud_frontend` | 27,270 | 5 | +139 ps unbuffered, +266 ps by synthesis's layout estimate |
-| `pud_harq` | 20,317 | 21 | +231 ps |
-| `pud_ingest` | 14,924 | 0 | +130 ps |
-| `pud_regs` | 10,917 | 0 | +19 ps |
-| `pud_crc_deseg` | 5,180 | 0 | +619 ps |
-| `pud_cb_sched` | 1,707 | 0 | +1056 ps |
-
-The whole top (`make synth BUILD=large`, `make synth BUILD=small`), measured
-on the tree before the last merges (the UCI macros, the split engine and the
-registered statistics were in, the layout's UL-SCH index fix was not):
+The whole top at the slow corner and 2.5 ns (`make synth BUILD=large`,
+`make synth BUILD=small`). Before buffering, every net is still unbuffered;
+synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,403,560 | 1,784 | -301 ps unbuffered, +47 ps by synthesis's layout estimate |
-| small | 850,745 | 1,225 | -321 ps unbuffered, +9 ps by synthesis's layout estimate |
+| large | 1,414,007 | 1,784 | +91 ps before buffering, +11 ps by synthesis's layout estimate, no failing endpoint |
+| small | 847,994 | 1,225 | +75 ps before buffering, +48 ps by synthesis's layout estimate, no failing endpoint |
+
+The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
+
+| unit | cells | macros | worst setup slack before buffering |
+|---|---|---|---|
+| `pud_ldpc_engine` (one engine) | 516,830 | 559 | +230 ps |
+| `pud_uci_rr` (one of three) | 70,702 | 192 | +120 ps |
+| `pud_uci_demux` | 53,310 | 0 | +277 ps |
+| `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
+| `pud_frontend` | 27,499 | 5 | +221 ps |
+| `pud_harq` | 20,872 | 21 | +403 ps |
+| `pud_ingest` | 16,161 | 0 | +370 ps |
+| `pud_regs` | 11,038 | 0 | +393 ps |
+| `pud_crc_deseg` | 5,894 | 0 | +617 ps |
+| `pud_cb_sched` | 1,707 | 0 | +1056 ps |
 
 `make pnr` takes each unit whole through synthesis, placement and routing
 under the OpenROAD flow scripts, from one configuration (`syn/config.mk`)
 and one SDC (`syn/constraint.sdc`, with `syn/reset_timing.sdc` after
-placement), at 400 MHz and the WC and BC corners, then proves the routed
-netlist equal to the RTL and runs the unit's test on it. The engine runs at 32
-lanes (`make pnr-engine_lanes`). Seed 7, figures in ps:
+placement), at 400 MHz and the WC and BC corners, with a minimum and a
+maximum delay on every port. It then proves the routed netlist equal to the
+RTL and runs the unit's own test on it from unknown values. The engine, about
+517,000 cells at 384 lanes, is laid out at 32 lanes (`make pnr-engine_lanes`),
+and the top is laid out unit by unit. Seed 7, figures in ps, every net
+routed:
 
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
 | `pud_cb_sched` | 3,953 | 0 | +969.4 / +30.6 | +1225.0 / +10.1 | 0 | proved |
-| `pud_regs` | 18,071 | 0 | +207.5 / +79.1 | +1100.3 / +9.3 | 0 | proved |
-| `pud_ingest` | 21,995 | 0 | +384.6 / +30.4 | +926.9 / +8.8 | 0 | proved |
-| `pud_harq` | 45,914 | 21 | +346.7 / +39.9 | +1036.9 / +3.9 | 0 | proved |
-| `pud_uci_demux` | 69,023 | 0 | +687.5 / +71.4 | +1112.8 / +8.2 | 0 | proved |
-| `pud_crc_deseg` | 8,322 | 0 | +885.5 / +70.5 | +1191.8 / +9.8 | 0 | proved |
-| `pud_ulsch_rr` | 69,500 | 64 | +386.7 / +75.6 | +979.9 / +8.0 | 0 | proved |
-| `pud_frontend` | 41,088 | 5 | +381.1 / +24.0 | +1020.4 / +8.6 | 0 | proved |
-| `pud_uci_rr` | 127,194 | 192 | +287.7 / +36.7 | +904.2 / -2.3 | 0 | no answer |
-| `pud_ldpc_engine`, 32 lanes | 94,744 | 49 | +360.6 / +69.5 | +1073.3 / -2.2 | 0 | no answer |
+| `pud_regs` | 18,159 | 0 | +899.0 / +79.8 | +1188.7 / +9.7 | 0 | proved |
+| `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
+| `pud_harq` | 41,843 | 21 | +358.0 / +29.5 | +971.6 / +6.5 | 0 | proved |
+| `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
+| `pud_crc_deseg` | 9,043 | 0 | +909.8 / +72.9 | +1188.7 / +9.0 | 0 | proved |
+| `pud_frontend` | 41,079 | 5 | +497.9 / +20.9 | +1035.0 / +8.7 | 0 | proved |
+| `pud_uci_rr` | 134,178 | 192 | +515.3 / +50.2 | +1022.2 / +15.2 | 0 | proved |
+| `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
+| `pud_ldpc_engine`, 32 lanes | 102,163 | 49 | +659.0 / +51.5 | +1086.5 / +11.0 | 0 | proved |
+
+Every unit's netlist test passes. `doc/verification.rst` has the cells before
+layout, the netlist tests and the layout settings.
 
 ## Status
 
-All units are built and run end to end in both builds under the top-level
-testbench, bit for bit against the model, on directed cases and on random
-job mixes over the whole parameter range. `make test` runs 78 unit and top-level tests on the large build and 76 on the small one,
-`make formal` six proof runs, and `make mutants` 30 one-line faults.
+This is release 1.0. Every unit is built and runs end to end in both builds
+under the top-level testbench, bit for bit against the model, on directed
+cases, on the requirements' corner cases and on random job mixes over the
+whole parameter range, with backpressure, AXI error responses, quiesce and
+resets in traffic. `make test` runs 92 unit and top-level tests on the large
+build and 90 on the small one, `make formal` eight proof runs, and
+`make mutants` 30 one-line faults. Every unit closes `make pnr` with its
+equivalence proved, and the whole top meets 2.5 ns at the slow corner in both
+builds.
 
-This is not yet release 1.0. The release needs `make pnr` to close on every
-unit, and two units miss hold at the fast corner by about 2 ps, with their
-equivalence checks unanswered. The whole top also misses 2.5 ns before
-layout buffering by about 300 ps, on paths in the UCI rate recovery, the
-front end, the ingest, the demultiplexer and the engine that pass in each
-unit alone. These and the other open items are listed under "Known issues" in
-`doc/verification.rst`.
+The known issues in `doc/verification.rst` hold no data corruption or hang.
+They list the thin BG2 margin, the thin margin of the whole top's timing,
+the engine's proof and netlist test at 32 lanes only, and weaknesses of some
+checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
