@@ -63,8 +63,8 @@ minutes and 9 GB.
 
 `make ci` runs lint, the design read, the proofs, the mutants, coverage and
 every test on both builds side by side, and ends with a line of passed and
-failed checks (187 checks in 31 to 35 minutes on 8 cores, from a fresh clone,
-with other jobs sharing the machine; the proofs take most of it). `.ci/run`
+failed checks (187 checks in about 29 minutes on 8 cores, from a fresh clone;
+the proofs take most of it). `.ci/run`
 installs what it needs and calls `make ci`. `make pnr`, `make pnr-engine_lanes`,
 `make synth` and `make gates` run outside CI. The tools that run each step are
 listed in `tools/README.rst`.
@@ -95,7 +95,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
 | fixed-point loss at 10% BLER, BG2 Zc=52 rate 1/3 | 0.2 dB | 0.176 dB (0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2, 0.178 dB (0.159 to 0.192) at seed 3; 1,000 blocks per point, 8,000 to 9,000 at the seven points from -0.6 to -0.1 dB | `make ber BG=2 ZC=52 SEED=1` |
-| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (3687/3698), 99.6% branches (1464/1470), 31 of 31 points | `make coverage` (run by `make ci`) |
+| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (3689/3700), 99.6% branches (1464/1470), 31 of 31 points | `make coverage` (run by `make ci`) |
 | mutants killed | 30, at most two waived | 28 killed, 2 waived as equivalent, no survivor | `make mutants` |
 | whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
 | synthesized top passes a top-level test | pass | pass, 1,367 cycles (large), 1,673 (small), bit for bit against the model | `make gates-top_smoke` |
