@@ -89,6 +89,7 @@ offset  name             access  fields
 0x028   RING_HEAD        RO      [15:0] hardware consumer index
 0x02C   COMP_LEVEL       RO      [4:0] records in the completion FIFO
 0x030   COMP_POP         WO      write 1 to [0] to drop the head record
+0x034   TIME             RW      [31:0] free-running cycle counter
 0x040   COMP_DATA0       RO      head record word 0, 0 when the FIFO is empty
 0x044   COMP_DATA1       RO      head record word 1
 0x048   COMP_DATA2       RO      head record word 2
@@ -103,9 +104,20 @@ offset  name             access  fields
 0x078   STAT_DESC_ERR    RO      jobs rejected by the descriptor checks (DESC)
 0x07C   STAT_AXI_ERR     RO      R beats and B responses with an error response, on either master
 0x080   STAT_STRAY       RO      R and B beats that matched nothing outstanding
+0x084   STAT_LATE        RO      governed jobs whose TB status beat left after DEADLINE
+0x088   STAT_CAPPED      RO      governed code blocks whose cap was below ITER_LIMIT
+0x08C   STAT_DL_STOP     RO      code blocks stopped by the governor's deadline backstop
 ======  ===============  ======  ===========================================================
 
 Statistics counters are 32 bits and saturate at their maximum.
+
+TIME counts up by one every cycle from 0 after reset and wraps at 2^32. A
+write sets it like any other register: in the cycle in which the write takes
+effect TIME still shows the old count, and in the next cycle it holds the
+written value, from which it goes on counting. Every use of TIME inside the
+block (a block's time stamp, the backstop and LATE) sees the value that a read
+accepted in the same cycle would return, so a time stamp taken in the cycle
+in which a write takes effect gets the old count.
 
 Jobs in flight (STATUS bits 8 to 4) counts the descriptor fetches issued less
 the completion records written. STATUS.IDLE is set when no job is in flight
@@ -163,6 +175,9 @@ word  bits      field
 0     18        COMBINE, the HARQ buffer holds earlier transmissions of this TB
 0     19        ES_SYN, stop early on a zero syndrome
 0     20        ES_CRC, stop early on a passing code-block CRC
+0     21        HARQ4, the job's HARQ regions hold 4-bit codes (see HARQ soft buffer)
+0     22        GOV, the slot-deadline governor caps the job's iterations
+0     23        CBS, the TB packet carries a status word per code block
 0     31:24     MAGIC, must be 0xA5
 1     20:0      A, transport block size in bits (0 for a UCI-only job)
 1     24        BG, 0 for base graph 1, 1 for base graph 2
@@ -177,6 +192,7 @@ word  bits      field
 4     7:0       HARQ_BASE bits 39 to 32
 5     31:9      PROC_STRIDE, bytes between HARQ processes, bits 31 to 9
 6     14:0      NREF, circular-buffer limit N_ref in bits, 0 for none
+6     21:16     MIN_ITER, the governor's iteration floor, 1 to ITER_LIMIT (read only with GOV)
 7     15:0      RNTI
 7     25:16     NID, data scrambling identity
 8     10:0      O_ACK, HARQ-ACK payload bits
@@ -186,7 +202,12 @@ word  bits      field
 12    10:0      O_CSI2, CSI part 2 payload bits
 13    20:0      G_CSI2, CSI part 2 LLRs in the job
 14    20:0      G_ULSCH, UL-SCH LLRs in the job, punctured positions included
+15    31:0      DEADLINE, in TIME units (read only with GOV)
 ====  ========  ============================================================================
+
+A job that leaves HARQ4, GOV and CBS clear behaves exactly as in release 1.0,
+bit for bit and cycle for cycle at every port, except for word 3 of its
+completion record, which carries the ring index.
 
 Symbol record ``s`` (0 to 13) occupies words ``16 + 5 s`` to ``20 + 5 s``.
 
@@ -244,14 +265,16 @@ from the plan differ from G_ACK, G_CSI1, G_CSI2 and G_ULSCH, or whose UCI
 payload needs a rate-matched length of more than 8192 bits per polar segment.
 A descriptor is also rejected when a UCI payload and its LLR total disagree
 (O = 0 with G > 0, or the reverse), when O is above 1706, when C is above 255,
-or when RSV_CNT is not 0 in a job whose HARQ-ACK has more than 2 bits.
+or when RSV_CNT is not 0 in a job whose HARQ-ACK has more than 2 bits, or GOV
+is set and MIN_ITER is 0 or above ITER_LIMIT.
 A rejected job produces no output on any stream and no HARQ traffic. Its
 completion record carries the DESC error flag, and the job's LLR beats are
 still drained from the LLR stream. A descriptor read with an error response is
 treated the same way with the DESC_AXI flag. The record's TAG and PART1
-fields are taken from the first beat as it arrived, so an error response on
-that beat leaves them undefined, and software must match such a record by its
-ring position (records complete in ring order).
+fields are taken from the first beat as it arrived. When that beat itself has
+an error response, TAG and PART1 are 0. Every record carries the ring index of
+its descriptor, so software can match any record, this one included, to its
+descriptor.
 
 Derived parameters
 ~~~~~~~~~~~~~~~~~~
@@ -355,6 +378,22 @@ bits     status word field
 29:24    MAX_ITERS, most iterations any code block ran
 39:32    EARLY_STOPS, code blocks that stopped on a clean syndrome or a passing CRC
 55:40    ITER_SUM, iterations of all code blocks, saturating
+63:56    DL_STOPS, code blocks stopped by the deadline backstop
+=======  ==================================================================
+
+A job with CBS gets C per-block status words between its data beats and its
+status beat, one 64-bit beat per block in block order, with every ``tkeep``
+bit set and ``tuser[16]`` clear. A job without CBS has none.
+
+=======  ==================================================================
+bits     per-block status word field
+=======  ==================================================================
+0        CRC_OK, the block's CRC24B passed (for C = 1, the TB CRC)
+2:1      STOP, 0 iteration limit or cap, 1 syndrome, 2 CRC, 3 deadline
+8:3      ITERS, iterations the block ran
+14:9     CAP, the cap granted to the block (ITER_LIMIT without GOV)
+31:16    DURATION, cycles from ``t`` to the stop decision
+63:32    ``t``, TIME in the first cycle of the block's APP load
 =======  ==================================================================
 
 ``tuser[15:0]`` carries the TAG on every beat and ``tuser[17]`` the ABORT
@@ -402,6 +441,35 @@ issued and their B responses return in that order. In a written burst of a
 job with COMBINE, the lines that the transmission did not reach are sent with
 every strobe off, and a burst with no line that it reached is not written.
 
+A job with HARQ4 keeps 4-bit codes instead of 8-bit values. Block ``r`` of
+the process then sits at ``HARQ_BASE + PROCESS x PROC_STRIDE + r x 12800``
+bytes, and code ``64 L + i`` of the block sits in bits ``4 i + 3`` to ``4 i``
+of line ``L``, so a block has ``ceil((Ncb - F) / 64)`` lines. Bit 3 of a code
+is the sign (1 for negative) and bits 2 to 0 the magnitude index. Index 0 is
+the value 0 and indices 1 to 7 are the magnitudes of the table below. A
+negative zero is never written and reads as 0.
+
+=====  ===  ===  ===  ===  ===  ===  ===
+index  1    2    3    4    5    6    7
+=====  ===  ===  ===  ===  ===  ===  ===
+value  4    10   18   30   48   76   120
+=====  ===  ===  ===  ===  ===  ===  ===
+
+A value ``v`` is compressed to the level nearest to ``|v|``, with ties toward
+the smaller magnitude, and to index 7 above 120, with the sign of ``v`` for a
+non-zero index. A read code is expanded to its level, combined with the new
+values with saturation to [-127, 127] as in 8-bit mode, and the sum goes to the
+decoder and is compressed for the write-back. Codes past ``Ncb - F`` in the
+last line are written as 0. Bursts stay 16 lines long, counted from the start
+of the region. In a burst of a job with COMBINE, a half line (32 codes, 16
+strobes) that the transmission did not reach is sent with its strobes off,
+and a burst with no half line that it reached is not written. The combine
+still runs one 32-value line per cycle, so a retransmission keeps up with the
+large build's ingest while E is at least ``(Ncb - F) / 2``, as in 8-bit mode.
+A combining job must use the format that wrote its region. A job that reads a
+region in the other format gets wrong soft values, but no hang and no error
+flag.
+
 Jobs that share a region behave as if each job's reads and writes happened in
 ring order: a combining job always sees the write-back of every earlier job
 on that region. An R or B beat whose ID has nothing outstanding is accepted,
@@ -438,8 +506,81 @@ word   bits    field
 1      21:16   MAX_ITERS
 1      31:24   EARLY_STOPS
 2      15:0    ITER_SUM
-3      31:0    reserved, 0
+3      15:0    RING_INDEX, the ring slot the job's descriptor was read from
+3      23:16   CAPPED, governed code blocks whose cap was below ITER_LIMIT
+3      29:24   MIN_CAP, the smallest cap granted, 0 when no block was governed
+3      30      LATE, a governed job's TB status beat left after DEADLINE
 =====  ======  =================================================================
+
+Slot-deadline governor
+----------------------
+
+A job with GOV has every code block's iterations capped so that its TB can
+leave before DEADLINE. Times are compared as signed 32-bit differences, so
+``x`` is after ``y`` when ``x - y``, taken modulo 2^32 as a signed number, is
+above 0. This holds across the wrap of TIME for deadlines up to 2^31 - 1
+cycles ahead.
+
+A block's cap is decided when its engine starts decoding it, in the first
+cycle of its APP load. The engine takes ``t``, the value of TIME in that
+cycle, and grants block ``r`` of a job with ``C`` blocks the cap
+
+::
+
+    n   = ceil((C - r) / ENGINES)
+    q   = floor((DEADLINE - t - T_TAIL - n x T_LOAD) / (n x T_ITER))
+    cap = min(max(q, MIN_ITER), ITER_LIMIT)
+
+where the numerator is the signed 32-bit difference and a negative numerator
+gives MIN_ITER. The cap replaces ITER_LIMIT for that block, and early stop
+works as before. A block without GOV has the cap ITER_LIMIT.
+
+=======  =====  =====  ===============================================================
+name     large  small  meaning
+=======  =====  =====  ===============================================================
+T_LOAD   160    160    a block's load and decision overhead, in cycles
+T_TAIL   200    200    from a block's decision to the TB status beat, TB stream ready
+=======  =====  =====  ===============================================================
+
+T_ITER is the job's iteration length in cycles. An iteration of a block takes
+exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block is
+decided at ``t + T_DEC + i x T_ITER``. Both depend on the base graph and the
+active row count alone, as the table under `Iteration timing`_ gives.
+
+**Backstop.** A governed block also stops at the first decision of an
+iteration at which it has run at least MIN_ITER iterations and TIME is not
+before
+
+::
+
+    DEADLINE - T_TAIL - (n - 1) x (T_LOAD + MIN_ITER x T_ITER)
+
+which is the latest end that still leaves the job's later blocks on this
+engine their MIN_ITER. The rules of a decision are taken in this order:
+syndrome, CRC, the cap or ITER_LIMIT, the backstop. The first that holds gives
+the stop reason.
+
+**Where blocks go.** An ungoverned block goes to the engine whose channel
+buffer frees first, as in release 1.0. A governed block goes to the engine
+that will start it first, judged from the caps or limits and the progress of
+the blocks that each engine holds.
+
+**Outcome.** A governed job is LATE when its TB status beat is transferred
+after DEADLINE, judged by TIME in the cycle of that transfer. The HARQ write
+responses that the completion record waits for do not count. A governed job
+without a TB packet (UCI-only or a part-1 pass) is never LATE. The completion
+record and the statistics give LATE, CAPPED, MIN_CAP and the deadline stops,
+and a job with CBS gets each block's stop reason, iterations, cap, ``t`` and
+DURATION in its TB packet. The early-stop counts (EARLY_STOPS, STAT_EARLY_STOP)
+count the syndrome and CRC reasons only.
+
+Iteration timing
+~~~~~~~~~~~~~~~~
+
+T_ITER and T_DEC in cycles, by base graph and the active row count of the job
+(ROWS, every row of the graph for a job with COMBINE).
+
+.. include:: iteration_timing.rst
 
 Interrupts
 ----------
@@ -515,5 +656,7 @@ quiesce while the LLR stream has stopped         the quiesce completes; the rest
 quiesce while an output stream is stalled        STATUS.QUIESCED waits until the stream takes the closing beat of its cut packet
 quiesce while the FIFO is full, jobs in flight   STATUS.QUIESCED waits until software pops records and the jobs behind them complete
 one output stream stalled                        the LLR input stalls once its queues or the job slots fill; values of accepted LLRs still leave on the other streams
+TIME written in the cycle of a time stamp        the stamp gets the count before the write
+TIME written while governed blocks decode        caps already granted stay; the backstop and LATE use the new count from the next cycle
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 ===============================================  ================================================================

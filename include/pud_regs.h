@@ -15,6 +15,7 @@
 #define PUD_RING_HEAD         0x028u
 #define PUD_COMP_LEVEL        0x02Cu
 #define PUD_COMP_POP          0x030u
+#define PUD_TIME              0x034u
 #define PUD_COMP_DATA0        0x040u
 #define PUD_COMP_DATA1        0x044u
 #define PUD_COMP_DATA2        0x048u
@@ -29,6 +30,9 @@
 #define PUD_STAT_DESC_ERR     0x078u
 #define PUD_STAT_AXI_ERR      0x07Cu
 #define PUD_STAT_STRAY        0x080u
+#define PUD_STAT_LATE         0x084u
+#define PUD_STAT_CAPPED       0x088u
+#define PUD_STAT_DL_STOP      0x08Cu
 
 #define PUD_ID_VALUE          0x50554401u
 
@@ -84,5 +88,43 @@
 
 /* Completion record word 2 */
 #define PUD_COMP2_ITER_SUM(v)    ((v) & 0xFFFFu)
+
+/* Completion record word 3 */
+#define PUD_COMP3_RING_INDEX(v)  ((v) & 0xFFFFu)
+#define PUD_COMP3_CAPPED(v)      (((v) >> 16) & 0xFFu)
+#define PUD_COMP3_MIN_CAP(v)     (((v) >> 24) & 0x3Fu)
+#define PUD_COMP3_LATE           (1u << 30)
+
+/* Descriptor word 0 flags */
+#define PUD_DESC0_PART1          (1u << 16)
+#define PUD_DESC0_BYPASS         (1u << 17)
+#define PUD_DESC0_COMBINE        (1u << 18)
+#define PUD_DESC0_ES_SYN         (1u << 19)
+#define PUD_DESC0_ES_CRC         (1u << 20)
+#define PUD_DESC0_HARQ4          (1u << 21)
+#define PUD_DESC0_GOV            (1u << 22)
+#define PUD_DESC0_CBS            (1u << 23)
+
+/* Descriptor words of the governor */
+#define PUD_DESC6_MIN_ITER(v)    (((v) & 0x3Fu) << 16)
+#define PUD_DESC_WORD_DEADLINE   15u
+
+/* TB status word, upper word */
+#define PUD_TBST_HI_DL_STOPS(v)  (((v) >> 24) & 0xFFu)
+
+/* Per-block status word of a job with CBS */
+#define PUD_CBST_CRC_OK          (1u << 0)
+#define PUD_CBST_STOP(v)         (((v) >> 1) & 0x3u)
+#define PUD_CBST_ITERS(v)        (((v) >> 3) & 0x3Fu)
+#define PUD_CBST_CAP(v)          (((v) >> 9) & 0x3Fu)
+#define PUD_CBST_DURATION(v)     (((v) >> 16) & 0xFFFFu)
+#define PUD_STOP_LIMIT           0u
+#define PUD_STOP_SYNDROME        1u
+#define PUD_STOP_CRC             2u
+#define PUD_STOP_DEADLINE        3u
+
+/* 4-bit HARQ storage */
+#define PUD_CB_STRIDE_BYTES      25600u
+#define PUD_CB_STRIDE4_BYTES     12800u
 
 #endif

@@ -89,6 +89,7 @@ module pud_crc_deseg (
   reg [REM_W-1:0] next_bits_reg;
   reg [REM_W-1:0] next_data_reg;
 
+  wire unused_hdr_gov = ^s_dec_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89];
   wire [K_W-1:0] offer_kp = s_dec_hdr[`PUD_DHDR_KP];
   wire [C_W-1:0] offer_cb = s_dec_hdr[`PUD_DHDR_CB];
   wire [C_W-1:0] offer_c = s_dec_hdr[`PUD_DHDR_C];

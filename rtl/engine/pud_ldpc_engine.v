@@ -539,6 +539,7 @@ module pud_ldpc_engine #(
   assign out_hdr[`PUD_DHDR_TAG] = cmd_reg[`PUD_ECMD_TAG];
   assign out_hdr[`PUD_DHDR_ITERS] = iters_reg;
   assign out_hdr[`PUD_DHDR_STOP] = stop_code_reg;
+  assign out_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89] = {89{1'b0}};
 
   pud_ldpc_out #(
       .Z_LANES(Z_LANES),

@@ -43,6 +43,7 @@
 `define PUD_LINE_W 256
 `define PUD_NLINES_W 10
 `define PUD_CB_STRIDE_BYTES 25600
+`define PUD_CB_STRIDE4_BYTES 12800
 `define PUD_HARQ_ID_W 5
 `define PUD_HARQ_BURST 16
 
@@ -72,6 +73,7 @@
 `define PUD_STOP_LIMIT 2'd0
 `define PUD_STOP_SYNDROME 2'd1
 `define PUD_STOP_CRC 2'd2
+`define PUD_STOP_DEADLINE 2'd3
 
 // Per-job error flags
 `define PUD_ERR_W 8
@@ -150,7 +152,8 @@
 `define PUD_HBLK_NLINES 61:52
 `define PUD_HBLK_COMBINE 62
 `define PUD_HBLK_LAST_CB 63
-`define PUD_HBLK_W 64
+`define PUD_HBLK_HARQ4 64
+`define PUD_HBLK_W 65
 
 // Engine command: front end to scheduler to engine, one per code block
 `define PUD_ECMD_SLOT 3:0
@@ -170,7 +173,12 @@
 `define PUD_ECMD_CRC_SEL 95:94
 `define PUD_ECMD_A 116:96
 `define PUD_ECMD_TAG 132:117
-`define PUD_ECMD_W 133
+`define PUD_ECMD_GOV 133
+`define PUD_ECMD_CBS 134
+`define PUD_ECMD_MIN_ITER 140:135
+`define PUD_ECMD_DEADLINE 172:141
+`define PUD_ECMD_T_ITER 181:173
+`define PUD_ECMD_W 182
 
 // Decoded block header: engine to scheduler to CRC and desegmentation
 `define PUD_DHDR_SLOT 3:0
@@ -182,7 +190,14 @@
 `define PUD_DHDR_TAG 72:57
 `define PUD_DHDR_ITERS 78:73
 `define PUD_DHDR_STOP 80:79
-`define PUD_DHDR_W 81
+`define PUD_DHDR_CAP 86:81
+`define PUD_DHDR_T 118:87
+`define PUD_DHDR_DURATION 134:119
+`define PUD_DHDR_CAPPED 135
+`define PUD_DHDR_GOV 136
+`define PUD_DHDR_CBS 137
+`define PUD_DHDR_DEADLINE 169:138
+`define PUD_DHDR_W 170
 `define PUD_DEC_W 64
 
 // Transport block status word: last beat of a TB packet and completion record
@@ -193,7 +208,51 @@
 `define PUD_TBST_MAX_ITERS 29:24
 `define PUD_TBST_EARLY_STOPS 39:32
 `define PUD_TBST_ITER_SUM 55:40
+`define PUD_TBST_DEADLINE_STOPS 63:56
 `define PUD_TBST_W 64
+
+// Per-block status word: one TB beat per block of a job with CBS
+`define PUD_CBST_CRC_OK 0
+`define PUD_CBST_STOP 2:1
+`define PUD_CBST_ITERS 8:3
+`define PUD_CBST_CAP 14:9
+`define PUD_CBST_DURATION 31:16
+`define PUD_CBST_T 63:32
+
+// Governor summary of a TB: CRC and desegmentation to the registers
+`define PUD_TBGOV_CAPPED 7:0
+`define PUD_TBGOV_MIN_CAP 13:8
+`define PUD_TBGOV_LATE 14
+`define PUD_TBGOV_W 15
+
+// Completion record word 3
+`define PUD_COMP3_RING_INDEX 15:0
+`define PUD_COMP3_CAPPED 23:16
+`define PUD_COMP3_MIN_CAP 29:24
+`define PUD_COMP3_LATE 30
+
+// Slot-deadline governor
+`define PUD_TIME_W 32
+`define PUD_T_ITER_W 9
+`define PUD_DURATION_W 16
+`define PUD_ETA_W 20
+`ifdef PUD_SMALL
+`define PUD_T_LOAD 160
+`define PUD_T_TAIL 200
+`else
+`define PUD_T_LOAD 160
+`define PUD_T_TAIL 200
+`endif
+
+// 4-bit HARQ storage: the seven magnitudes of code indices 1 to 7
+`define PUD_H4_CODES 64
+`define PUD_H4_LEVEL1 7'd4
+`define PUD_H4_LEVEL2 7'd10
+`define PUD_H4_LEVEL3 7'd18
+`define PUD_H4_LEVEL4 7'd30
+`define PUD_H4_LEVEL5 7'd48
+`define PUD_H4_LEVEL6 7'd76
+`define PUD_H4_LEVEL7 7'd120
 
 // Output stream sideband
 `define PUD_UCI_USER_TAG 15:0
