@@ -32,6 +32,8 @@ module pud_crc_deseg (
     output wire                   tb_done_valid,
     output reg  [`PUD_SLOT_W-1:0] tb_done_slot,
     output reg  [`PUD_TBST_W-1:0] tb_done_status,
+    output wire [`PUD_TBGOV_W-1:0] tb_done_gov,
+    input  wire [ `PUD_TIME_W-1:0] time_now,
 
     input  wire quiesce,
     output wire idle
@@ -89,7 +91,8 @@ module pud_crc_deseg (
   reg [REM_W-1:0] next_bits_reg;
   reg [REM_W-1:0] next_data_reg;
 
-  wire unused_hdr_gov = ^s_dec_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89];
+  wire unused_hdr_gov = ^{s_dec_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89], time_now};
+  assign tb_done_gov = {`PUD_TBGOV_W{1'b0}};
   wire [K_W-1:0] offer_kp = s_dec_hdr[`PUD_DHDR_KP];
   wire [C_W-1:0] offer_cb = s_dec_hdr[`PUD_DHDR_CB];
   wire [C_W-1:0] offer_c = s_dec_hdr[`PUD_DHDR_C];

@@ -38,7 +38,11 @@ module pud_ldpc_engine #(
     output wire                   idle,
     output wire                   stat_valid,
     output wire [`PUD_ITER_W-1:0] stat_iters,
-    output wire [           15:0] stat_cycles
+    output wire [           15:0] stat_cycles,
+
+    // Governor
+    input  wire [ `PUD_TIME_W-1:0] time_now,
+    output wire [  `PUD_ETA_W-1:0] start_eta
 );
 
   localparam ZC_W = $clog2(Z_LANES + 1);
@@ -540,6 +544,8 @@ module pud_ldpc_engine #(
   assign out_hdr[`PUD_DHDR_ITERS] = iters_reg;
   assign out_hdr[`PUD_DHDR_STOP] = stop_code_reg;
   assign out_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89] = {89{1'b0}};
+  assign start_eta = {`PUD_ETA_W{1'b0}};
+  wire unused_time_now = ^time_now;
 
   pud_ldpc_out #(
       .Z_LANES(Z_LANES),

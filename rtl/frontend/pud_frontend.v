@@ -73,6 +73,7 @@ module pud_frontend (
     output wire [ `PUD_TAG_W-1:0] job_tag,
     output wire                   job_part1,
     output wire [ `PUD_ERR_W-1:0] job_flags,
+    output wire [            15:0] job_ring_index,
     output wire [            3:0] job_expect,
     output wire                   desc_stray,
     output wire                   desc_axi_err
@@ -447,5 +448,7 @@ module pud_frontend (
   assign idle = !fetch_busy && !pending_valid && !calc_busy && srec_idle && hblk_idle && ecmd_idle &&
       (ijob_level == 3'd0) && (ujob_ack_level == 3'd0) && (ujob_csi1_level == 3'd0) &&
       (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0);
+
+  assign job_ring_index = 16'd0;
 
 endmodule

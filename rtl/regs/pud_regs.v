@@ -73,6 +73,13 @@ module pud_regs #(
     input wire                     blk_valid,
     input wire [  `PUD_ITER_W-1:0] blk_iters,
     input wire                     blk_early,
+    input wire                     blk_deadline,
+    input wire                     blk_capped,
+    input wire [ `PUD_TBGOV_W-1:0] tb_gov,
+    input wire [             15:0] job_ring_index,
+
+    // Governor time
+    output wire [`PUD_TIME_W-1:0] time_now,
 
     // Every unit's idle level
     input wire [IDLE_W-1:0] unit_idle,
@@ -404,5 +411,8 @@ module pud_regs #(
   assign ring_base = {base_hi_reg, base_lo_reg, 9'd0};
   assign ring_head = head_reg;
   assign ring_tail = tail_reg;
+
+  assign time_now = {`PUD_TIME_W{1'b0}};
+  wire unused_governor = ^{blk_deadline, blk_capped, tb_gov, job_ring_index};
 
 endmodule

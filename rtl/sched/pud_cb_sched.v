@@ -51,6 +51,11 @@ module pud_cb_sched #(
     output wire                   blk_valid,
     output wire [`PUD_ITER_W-1:0] blk_iters,
     output wire                   blk_early,
+    output wire                   blk_deadline,
+    output wire                   blk_capped,
+
+    // Governor
+    input wire [ENGINES*`PUD_ETA_W-1:0] eng_start_eta,
 
     output wire idle
 );
@@ -268,5 +273,9 @@ module pud_cb_sched #(
   assign idle = !route_valid && !retire_valid && !m_dec_valid && !s_ecmd_valid;
 
   wire unused_levels = ^{retire_level, route_level};
+
+  assign blk_deadline = 1'b0;
+  assign blk_capped = 1'b0;
+  wire unused_start_eta = ^eng_start_eta;
 
 endmodule

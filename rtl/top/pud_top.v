@@ -142,6 +142,8 @@ module pud_top #(
   wire [ `PUD_TAG_W-1:0] job_tag;
   wire                   job_part1;
   wire [ `PUD_ERR_W-1:0] job_flags;
+  wire [            15:0] job_ring_index;
+  wire [`PUD_TIME_W-1:0] time_now;
   wire [            3:0] job_expect;
   wire                   desc_stray;
   wire                   desc_axi_err;
@@ -220,6 +222,7 @@ module pud_top #(
       .job_tag           (job_tag),
       .job_part1         (job_part1),
       .job_flags         (job_flags),
+      .job_ring_index    (job_ring_index),
       .job_expect        (job_expect),
       .desc_stray        (desc_stray),
       .desc_axi_err      (desc_axi_err)
@@ -566,6 +569,9 @@ module pud_top #(
   wire                           blk_valid;
   wire [        `PUD_ITER_W-1:0] blk_iters;
   wire                           blk_early;
+  wire                           blk_deadline;
+  wire                           blk_capped;
+  wire [ ENGINES*`PUD_ETA_W-1:0] eng_start_eta;
 
   pud_cb_sched #(
       .ENGINES(ENGINES)
@@ -600,6 +606,9 @@ module pud_top #(
       .blk_valid   (blk_valid),
       .blk_iters   (blk_iters),
       .blk_early   (blk_early),
+      .blk_deadline(blk_deadline),
+      .blk_capped  (blk_capped),
+      .eng_start_eta(eng_start_eta),
       .idle        (unit_idle[8])
   );
 
@@ -631,7 +640,9 @@ module pud_top #(
           .idle       (unit_idle[10+engine]),
           .stat_valid (eng_stat_valid[engine]),
           .stat_iters (eng_stat_iters[engine*`PUD_ITER_W+:`PUD_ITER_W]),
-          .stat_cycles(eng_stat_cycles[engine*16+:16])
+          .stat_cycles(eng_stat_cycles[engine*16+:16]),
+          .time_now   (time_now),
+          .start_eta  (eng_start_eta[engine*`PUD_ETA_W+:`PUD_ETA_W])
       );
     end
   endgenerate
@@ -643,6 +654,7 @@ module pud_top #(
   wire                   tb_valid;
   wire [`PUD_SLOT_W-1:0] tb_slot;
   wire [`PUD_TBST_W-1:0] tb_status;
+  wire [`PUD_TBGOV_W-1:0] tb_gov;
 
   pud_crc_deseg u_crc_deseg (
       .clk             (clk),
@@ -661,6 +673,8 @@ module pud_top #(
       .tb_done_valid   (tb_valid),
       .tb_done_slot    (tb_slot),
       .tb_done_status  (tb_status),
+      .tb_done_gov     (tb_gov),
+      .time_now        (time_now),
       .quiesce         (quiesce),
       .idle            (unit_idle[9])
   );
@@ -731,6 +745,11 @@ module pud_top #(
       .blk_valid       (blk_valid),
       .blk_iters       (blk_iters),
       .blk_early       (blk_early),
+      .blk_deadline    (blk_deadline),
+      .blk_capped      (blk_capped),
+      .tb_gov          (tb_gov),
+      .job_ring_index  (job_ring_index),
+      .time_now        (time_now),
       .unit_idle       (unit_idle),
       .irq             (irq)
   );
