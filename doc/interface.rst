@@ -542,10 +542,12 @@ T_LOAD   160    160    a block's load and decision overhead, in cycles
 T_TAIL   200    200    from a block's decision to the TB status beat, TB stream ready
 =======  =====  =====  ===============================================================
 
-T_ITER is the job's iteration length in cycles. An iteration of a block takes
-exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block is
-decided at ``t + T_DEC + i x T_ITER``. Both depend on the base graph and the
-active row count alone, as the table under `Iteration timing`_ gives.
+T_ITER is the block's iteration length in cycles. An iteration of a block
+takes exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block
+is decided at ``t + T_DEC + i x T_ITER``. Both depend on the base graph and
+the block's active row count alone, as the table under `Iteration timing`_
+gives. The blocks of a job can differ in their row count when the job has two
+values of E, and each block then uses its own T_ITER in both formulas.
 
 **Backstop.** A governed block also stops at the first decision of an
 iteration at which it has run at least MIN_ITER iterations and TIME is not
@@ -577,8 +579,8 @@ count the syndrome and CRC reasons only.
 Iteration timing
 ~~~~~~~~~~~~~~~~
 
-T_ITER and T_DEC in cycles, by base graph and the active row count of the job
-(ROWS, every row of the graph for a job with COMBINE).
+T_ITER and T_DEC in cycles, by base graph and the active row count of the
+block (every row of the graph for a job with COMBINE).
 
 .. include:: iteration_timing.rst
 
