@@ -68,7 +68,16 @@ beat, whichever comes first.
 while no fetch is outstanding (for example after a reset) are dropped and
 reported as strays. Every beat with an error response is reported as one AXI
 error, and the job of that fetch is rejected with the DESC_AXI flag. Other
-fetches are not affected.
+fetches are not affected. A beat with an error response is written to the
+header RAM as zeros, so a job whose first beat failed is reported with TAG 0
+and PART1 0, as the interface requires, and its drain record carries TAG 0
+as well.
+
+Each slot also keeps the ring index of its descriptor, which is RING_HEAD in
+the cycle its read address is accepted. It goes out with the job report as
+``job_ring_index``, and the register file puts it into word 3 of the
+completion record. For example, with RING_SIZE = 5 the sixth fetch reads
+descriptor 0 into slot 5, and its job is reported with ring index 0.
 
 The header words (beats 0 to 7) are written to the header RAM at
 ``8 slot + beat``, 128 words of 64 bits, and the symbol records to the plan
@@ -98,6 +107,8 @@ holds:
 #. A polar-coded UCI class has a segment length E_UCI above 8192.
 #. The job has UL-SCH (A above 0 and PART1 clear) and C is above 255 (the
    width of the C fields), or K' is not an integer.
+#. GOV is set and MIN_ITER is 0 or above ITER_LIMIT. Without GOV, MIN_ITER
+   and DEADLINE are not read and may hold any value.
 
 Zc above 384 cannot happen for any A up to 2^21 - 1 with the rules below,
 but the check is kept in the calculator and would reject the job the same
@@ -383,15 +394,29 @@ hblk
 ~~~~
 
 One per code block of a job with UL-SCH, block r from 0 to C - 1. ADDR is
-``HARQ_BASE + PROCESS x PROC_STRIDE + r x 25600`` modulo 2^40, NLINES as
-above, COMBINE from the descriptor, LAST_CB set on block C - 1.
+``HARQ_BASE + PROCESS x PROC_STRIDE + r x 25600`` modulo 2^40, or with
+``r x 12800`` for a job with HARQ4, NLINES as above, COMBINE and HARQ4 from
+the descriptor, LAST_CB set on block C - 1. NLINES counts 32-value lines in
+both formats, because the HARQ manager combines one 32-value line per cycle
+either way.
 
 ecmd
 ~~~~
 
 One per code block of a job with UL-SCH: SLOT, CB = r, C, BG, ILS, ZC,
 KP = K', F, NF_LEN, ROWS (of E0 for r < C_E0, of E1 otherwise, or all rows
-with COMBINE), ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL, A and TAG.
+with COMBINE), ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL, A, TAG, GOV and
+CBS. MIN_ITER and DEADLINE come from the descriptor when GOV is set and are 0
+otherwise. T_ITER is the iteration length of the interface chapter's table
+for BG and the block's own ROWS, so the two groups of blocks of a job with
+two values of E can get different lengths. It is filled in for every block,
+governed or not.
+
+The T_ITER table is a constant ROM, ``pud_fe_iter_rom``, looked up as each
+block's command is expanded. It is generated from the engine schedule by
+``dv/frontend/gen_iter_rom.py`` and committed, and ``make
+test-frontend_iter_rom`` checks that the committed file equals a fresh
+generation.
 
 Record order and queues
 -----------------------
@@ -421,9 +446,9 @@ Job report
 ----------
 
 When a job leaves the calculator the front end reports it to ``pud_regs``
-with a one-cycle ``job_valid``. The report carries the slot, TAG, PART1, the
-error flags (DESC or DESC_AXI for a rejected job) and the parts that the
-completion record must wait for:
+with a one-cycle ``job_valid``. The report carries the slot, the ring index,
+TAG, PART1, the error flags (DESC or DESC_AXI for a rejected job) and the
+parts that the completion record must wait for:
 
 ==========  ====================================
 expect bit  set when
@@ -462,19 +487,31 @@ segmentation boundaries, B on both sides of each Kb threshold of BG2, a
 segmented job with fewer UL-SCH REs than code blocks and one with none (E of
 0), every rv with and without COMBINE, every QM and NL,
 NREF below, at and above N, UCI payloads at every mode and segmentation
-boundary, and one descriptor for each rejection rule. Its reference
+boundary, and one descriptor for each rejection rule. It also draws HARQ4,
+GOV and CBS on about a third of the jobs each, with MIN_ITER in range for GOV
+and any value without it, and adds directed jobs: MIN_ITER of 1 and of
+ITER_LIMIT, MIN_ITER of 0 and above ITER_LIMIT (both rejected), HARQ4 on
+segmented jobs with and without COMBINE, and three jobs with two row counts,
+whose blocks get two values of T_ITER. The new fields are drawn from a
+generator of their own, so the other fields of every descriptor are as they
+were in release 1.0. The reference reads T_ITER from the interface chapter's
+table. Its reference
 (``dv/frontend/fe_ref.py``) is written from this chapter and 38.212, and it
 checks C, K, Zc and F against py3gpp's segmentation and, for NREF = 0, the
 start and the last position of every block against py3gpp's rate matcher.
 
 The testbench serves the ring from a memory with random latency and gaps,
-returns one error response in three chosen descriptors, takes every record
+returns one error response in three chosen descriptors (one of them on the
+first beat, so its report must carry TAG 0 and PART1 0), takes every record
 stream with random backpressure (including long stretches at 5 to 10 percent
 ready), toggles ENABLE and QUIESCE, injects stray beats while no fetch is
 outstanding, resets the block together with the memory while descriptors
 stream in, and offers the next fetch in the first cycle after each reset.
-Every field of every record and job report is compared, and every read
-address must be ``RING_BASE + 512 RING_HEAD``. With the random latency and
+Every field of every record and job report is compared, the ring index
+included, and every read address must be ``RING_BASE + 512 RING_HEAD``. The
+ring holds 23 descriptors and software keeps at most 22 ahead of the last
+completion, so the 160 jobs wrap the ring six times, with RING_TAIL moving
+while reads are outstanding. The rate run keeps a ring longer than its jobs. With the random latency and
 gaps several reads are outstanding most of the time (up to 16), the reset
 comes with at least three outstanding, and QUIESCE is set with four or more
 outstanding in some of its stretches.

@@ -87,7 +87,8 @@ tests                            scope
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
 ``engine_rom``                   the three committed ROM modules equal a fresh generation
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
-``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
+``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason, HARQ4, GOV and CBS with the governor's floor check, T_ITER per block, the ring index over a wrapping ring, and an error response on a first beat
+``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce
@@ -636,7 +637,7 @@ engine stop bound proof                                The stop unit's decisions
 engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.
 quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.
 output backpressure and the LLR input                  That a stalled output stream eventually stalls the LLR input follows from the demultiplexer's credits and the 16 job slots, and is stated in the interface chapter, but no test asserts it. The HARQ-ACK stream's independence of the other streams is tested (``top_ack_backpressure``).
-descriptor error on the first beat                     The interface chapter leaves TAG and PART1 undefined when the descriptor's first beat has an error response, so the model refuses that case and the random mixes inject errors on beats 1 to 63 only.
+descriptor error on the first beat                     The front end reports TAG 0 and PART1 0 when the descriptor's first beat has an error response, as the interface chapter now says, and ``frontend`` checks it. The model still refuses that case, so the random mixes inject errors on beats 1 to 63 only.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.

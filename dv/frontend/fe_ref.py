@@ -1,4 +1,4 @@
-"""Reference derivation of the front-end records, written from 38.212 and doc/frontend.rst."""
+"""Reference derivation of the front-end records, written from 38.212, doc/frontend.rst and doc/interface.rst."""
 
 import os
 import re
@@ -22,6 +22,24 @@ RM_REPEAT, RM_PUNCTURE, RM_SHORTEN = 0, 1, 2
 CRC_24B, CRC_24A, CRC_16 = 0, 1, 2
 ERR_DESC, ERR_DESC_AXI = 0, 3
 RV_M = {0: [0, 17, 33, 56], 1: [0, 13, 25, 43]}
+CB_STRIDE = {0: 25600, 1: 12800}
+
+
+def load_iteration_timing(path=os.path.join(ROOT, "doc", "iteration_timing.rst")):
+    """T_ITER by base graph (0 for BG1, 1 for BG2) and row count, from the interface chapter's table."""
+    table = {0: {}, 1: {}}
+    for line in open(path):
+        cells = line.split()
+        if len(cells) == 5 and cells[0].isdigit():
+            rows = int(cells[0])
+            for bg, cell in ((0, cells[1]), (1, cells[3])):
+                if cell != "-":
+                    table[bg][rows] = int(cell)
+    assert len(table[0]) == 43 and len(table[1]) == 39, "iteration timing table incomplete"
+    return table
+
+
+T_ITER = load_iteration_timing()
 
 
 def load_fields(path=os.path.join(ROOT, "rtl", "include", "pud_defs.vh")):
@@ -70,6 +88,9 @@ def parse(words):
     d["COMBINE"] = bits(w[0], 18, 18)
     d["ES_SYN"] = bits(w[0], 19, 19)
     d["ES_CRC"] = bits(w[0], 20, 20)
+    d["HARQ4"] = bits(w[0], 21, 21)
+    d["GOV"] = bits(w[0], 22, 22)
+    d["CBS"] = bits(w[0], 23, 23)
     d["MAGIC"] = bits(w[0], 31, 24)
     d["A"] = bits(w[1], 20, 0)
     d["BG"] = bits(w[1], 24, 24)
@@ -83,11 +104,13 @@ def parse(words):
     d["HARQ_BASE"] = (bits(w[4], 7, 0) << 32) | (bits(w[3], 31, 9) << 9)
     d["PROC_STRIDE"] = bits(w[5], 31, 9) << 9
     d["NREF"] = bits(w[6], 14, 0)
+    d["MIN_ITER"] = bits(w[6], 21, 16)
     d["RNTI"] = bits(w[7], 15, 0)
     d["NID"] = bits(w[7], 25, 16)
     d["O"] = [bits(w[8], 10, 0), bits(w[10], 10, 0), bits(w[12], 10, 0)]
     d["G"] = [bits(w[9], 20, 0), bits(w[11], 20, 0), bits(w[13], 20, 0)]
     d["G_ULSCH"] = bits(w[14], 20, 0)
+    d["DEADLINE"] = w[15] & 0xFFFFFFFF
     syms = []
     for s in range(14):
         b = 16 + 5 * s
@@ -224,8 +247,13 @@ def uci_params(O, G):
     return u
 
 
-def derive(words, slot, axi_error=False):
-    """Returns the job's records: dict of lists of packed integers, plus the job report."""
+def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False):
+    """Returns the job's records: dict of lists of packed integers, plus the job report.
+
+    A descriptor whose first beat came with an error response reports TAG and PART1 as 0.
+    """
+    if first_beat_error:
+        words = [0, 0] + list(words[2:])
     d = parse(words)
     out = {"ijob": [], "srec": [], "ujob0": [], "ujob1": [], "ujob2": [], "ljob": [], "hblk": [], "ecmd": []}
     reasons = []
@@ -241,6 +269,8 @@ def derive(words, slot, axi_error=False):
         reasons.append("nsym")
     if d["ITER_LIMIT"] == 0:
         reasons.append("iter")
+    if d["GOV"] and not 1 <= d["MIN_ITER"] <= d["ITER_LIMIT"]:
+        reasons.append("min_iter")
     lpr = nl * qm
     sums = [0, 0, 0, 0]
     total_llr = 0
@@ -283,7 +313,8 @@ def derive(words, slot, axi_error=False):
         flags = 1 << ERR_DESC_AXI
     elif reasons:
         flags = 1 << ERR_DESC
-    report = dict(slot=slot, tag=d["TAG"], part1=d["PART1"], flags=flags, expect=0)
+    report = dict(slot=slot, tag=d["TAG"], part1=d["PART1"], flags=flags, expect=0,
+                  ring_index=ring_index)
     if flags:
         out["ijob"].append(pack("IJOB", dict(SLOT=slot, TAG=d["TAG"], DRAIN=1)))
         return out, report, reasons, d, up, ucis
@@ -345,20 +376,25 @@ def derive(words, slot, axi_error=False):
                 pack(
                     "HBLK",
                     dict(
-                        SLOT=slot, CB=r, ADDR=(base + r * 25600) % (1 << 40), NLINES=p["NLINES"],
-                        COMBINE=d["COMBINE"], LAST_CB=int(r == p["C"] - 1),
+                        SLOT=slot, CB=r, ADDR=(base + r * CB_STRIDE[d["HARQ4"]]) % (1 << 40),
+                        NLINES=p["NLINES"], COMBINE=d["COMBINE"], LAST_CB=int(r == p["C"] - 1),
+                        HARQ4=d["HARQ4"],
                     ),
                 )
             )
+            rows = p["ROWS0"] if r < p["C_E0"] else p["ROWS1"]
             out["ecmd"].append(
                 pack(
                     "ECMD",
                     dict(
                         SLOT=slot, CB=r, C=p["C"], BG=d["BG"], ILS=p["ILS"], ZC=p["Zc"], KP=p["Kp"],
-                        F=p["F"], NF_LEN=p["NF_LEN"],
-                        ROWS=p["ROWS0"] if r < p["C_E0"] else p["ROWS1"],
+                        F=p["F"], NF_LEN=p["NF_LEN"], ROWS=rows,
                         ITER_LIMIT=d["ITER_LIMIT"], OFFSET=d["OFFSET"], ES_SYN=d["ES_SYN"],
                         ES_CRC=d["ES_CRC"], CRC_SEL=p["CRC_SEL"], A=d["A"], TAG=d["TAG"],
+                        GOV=d["GOV"], CBS=d["CBS"],
+                        MIN_ITER=d["MIN_ITER"] if d["GOV"] else 0,
+                        DEADLINE=d["DEADLINE"] if d["GOV"] else 0,
+                        T_ITER=T_ITER[d["BG"]][rows],
                     ),
                 )
             )

@@ -12,6 +12,11 @@ sys.path.insert(0, os.path.dirname(__file__))
 import fe_ref  # noqa: E402
 
 MAGIC = 0xA5
+RING_SIZE = 23
+
+# The descriptor options after release 1.0 are drawn from a generator of their
+# own, so the release 1.0 fields of every descriptor stay as they were
+options_rng = random.Random(0)
 
 
 def spacing(rng, cnt, size):
@@ -112,18 +117,20 @@ def encode(d):
     w = [0] * 128
     w[0] = d["TAG"] | d["PART1"] << 16 | d["BYPASS"] << 17 | d["COMBINE"] << 18
     w[0] |= d["ES_SYN"] << 19 | d["ES_CRC"] << 20 | d["MAGIC"] << 24
+    w[0] |= d["HARQ4"] << 21 | d["GOV"] << 22 | d["CBS"] << 23
     w[1] = d["A"] | d["BG"] << 24 | d["QM"] << 28
     w[2] = d["NL"] | d["RV"] << 4 | d["NSYM"] << 8 | d["ITER_LIMIT"] << 16
     w[2] |= d["OFFSET"] << 24 | d["PROCESS"] << 28
     w[3] = (d["HARQ_BASE"] & 0xFFFFFFFF) | d["JUNK3"]
     w[4] = d["HARQ_BASE"] >> 32
     w[5] = d["PROC_STRIDE"] | d["JUNK5"]
-    w[6] = d["NREF"]
+    w[6] = d["NREF"] | d["MIN_ITER"] << 16
     w[7] = d["RNTI"] | d["NID"] << 16
     w[8], w[9] = d["O"][0], d["G"][0]
     w[10], w[11] = d["O"][1], d["G"][1]
     w[12], w[13] = d["O"][2], d["G"][2]
     w[14] = d["G_ULSCH"]
+    w[15] = d["DEADLINE"]
     for s, sym in enumerate(d["SYM"]):
         b = 16 + 5 * s
         w[b] = sym["NRE"] | sym["HOP"] << 12 | sym["DMRS"] << 13
@@ -149,6 +156,15 @@ def make_desc(rng, tag, **force):
         JUNK_TAIL=[rng.getrandbits(32) for _ in range(42)],
     )
     d["PART1"] = int(rng.random() < 0.1)
+    d["HARQ4"] = int(options_rng.random() < 0.3)
+    d["GOV"] = int(options_rng.random() < 0.3)
+    d["CBS"] = int(options_rng.random() < 0.3)
+    d["DEADLINE"] = options_rng.getrandbits(32)
+    # MIN_ITER is read only with GOV, so without it the field holds any value
+    if d["GOV"]:
+        d["MIN_ITER"] = options_rng.randint(1, d["ITER_LIMIT"])
+    else:
+        d["MIN_ITER"] = options_rng.randint(0, 63)
     o = [rng.choice([0, 0, 1, 2, rng.randint(3, 11), rng.randint(12, 400)]) for _ in range(3)]
     if "O" in force:
         o = force.pop("O")
@@ -208,6 +224,31 @@ def edge_descs(rng):
         tag += 1
     out.append(make_desc(rng, tag, A=5000, O=[2, 30, 40], PART1=1))
     tag += 1
+    # Governor floor at both ends of its range, 4-bit HARQ storage on segmented jobs
+    for min_iter in ["one", "limit"]:
+        d = make_desc(rng, tag, BG=0, A=60000, PART1=0, GOV=1, CBS=1)
+        d["MIN_ITER"] = 1 if min_iter == "one" else d["ITER_LIMIT"]
+        out.append(d)
+        tag += 1
+    for combine in [0, 1]:
+        out.append(make_desc(rng, tag, BG=1, A=30000, PART1=0, HARQ4=1, COMBINE=combine))
+        tag += 1
+    out.append(make_desc(rng, tag, BG=0, A=1000000, PART1=0, HARQ4=1, GOV=0, CBS=0))
+    tag += 1
+    # Two row counts in one job, so the blocks get different iteration lengths
+    found = 0
+    while found < 3:
+        bg = rng.randint(0, 1)
+        d = make_desc(rng, tag, BG=bg, A=random_a(rng, bg, "many"), PART1=0, COMBINE=0,
+                      NREF=0, GOV=1)
+        d["MIN_ITER"] = rng.randint(1, d["ITER_LIMIT"])
+        words = encode(d)
+        rec = fe_ref.derive(words, 0)
+        up = rec[4]
+        if up is not None and not rec[2] and up["ROWS0"] != up["ROWS1"] and 0 < up["C_E0"] < up["C"]:
+            out.append(d)
+            tag += 1
+            found += 1
     return out
 
 
@@ -284,6 +325,15 @@ def reject_descs(rng):
         while valid_a(a, bg):
             a = rng.randint(9000, 200000)
         out.append(base(BG=bg, A=a))
+    # Governor floor of 0 or above ITER_LIMIT
+    for over in [False, True]:
+        d = base(GOV=1)
+        if over:
+            d["ITER_LIMIT"] = rng.randint(1, 62)
+            d["MIN_ITER"] = rng.randint(d["ITER_LIMIT"] + 1, 63)
+        else:
+            d["MIN_ITER"] = 0
+        out.append(d)
     out.append(base(BG=1, A=2000000))
     return out
 
@@ -344,6 +394,7 @@ def main():
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
+    options_rng.seed(args.seed + 1)
     os.makedirs(args.out, exist_ok=True)
 
     if args.short:
@@ -351,6 +402,7 @@ def main():
         njobs = len(descs)
         axi_err = {17: rng.randint(0, 63), njobs - 10: rng.randint(0, 63)}
         reset_job = njobs
+        ring_size = njobs + 1
     else:
         descs = edge_descs(rng) + reject_descs(rng)
         while len(descs) < args.jobs:
@@ -363,6 +415,9 @@ def main():
         reset_job = njobs // 2
         while reset_job in axi_err:
             reset_job += 1
+        # One of them fails on its first beat, which carries TAG and PART1
+        axi_err[min(axi_err)] = 0
+        ring_size = RING_SIZE
 
     streams = ["ijob", "srec", "ujob0", "ujob1", "ujob2", "ljob", "hblk", "ecmd"]
     files = {s: open(os.path.join(args.out, "exp_%s.hex" % s), "w") for s in streams}
@@ -377,7 +432,8 @@ def main():
         words = encode(d)
         for b in range(64):
             mem.write("%016x\n" % (words[2 * b] | words[2 * b + 1] << 32))
-        recs, report, reasons, pd, up, _ = fe_ref.derive(words, slot, j in axi_err)
+        recs, report, reasons, pd, up, _ = fe_ref.derive(words, slot, j in axi_err, j % ring_size,
+                                                         axi_err.get(j) == 0)
         reasons_seen.update(r.rstrip("0123") for r in reasons)
         if up is not None and j not in axi_err and not reasons:
             cross_check(pd, up)
@@ -386,11 +442,12 @@ def main():
             for r in recs[s]:
                 files[s].write("%x\n" % r)
         rep.write("%x\n" % (report["slot"] | report["tag"] << 4 | report["part1"] << 20 |
-                            report["flags"] << 21 | report["expect"] << 29))
+                            report["flags"] << 21 | report["expect"] << 29 |
+                            report["ring_index"] << 33))
         cnt.write(" ".join(str(len(recs[s])) for s in streams) + "\n")
         errf.write("%d\n" % axi_err.get(j, 64))
     with open(os.path.join(args.out, "params.txt"), "w") as f:
-        f.write("%d %d\n" % (njobs, reset_job))
+        f.write("%d %d %d\n" % (njobs, reset_job, ring_size))
     print("jobs %d, reset at %d, py3gpp cross-checked %d, reasons %s" %
           (njobs, reset_job, checked, sorted(reasons_seen)))
     if args.short and len(reasons_seen) < 3:

@@ -5,7 +5,7 @@ module tb_frontend;
 
   localparam MAX_JOBS = 1024;
   localparam STREAMS = 8;
-  localparam REC_W = 160;
+  localparam REC_W = 192;
   localparam [39:0] RING_BASE = 40'h12_3456_7000 & ~40'h1ff;
 
   reg clk = 1'b0;
@@ -76,6 +76,7 @@ module tb_frontend;
   wire                   job_part1;
   wire [            7:0] job_flags;
   wire [            3:0] job_expect;
+  wire [           15:0] job_ring_index;
   wire                   desc_stray;
   wire                   desc_axi_err;
 
@@ -133,6 +134,7 @@ module tb_frontend;
       .job_tag           (job_tag),
       .job_part1         (job_part1),
       .job_flags         (job_flags),
+      .job_ring_index    (job_ring_index),
       .job_expect        (job_expect),
       .desc_stray        (desc_stray),
       .desc_axi_err      (desc_axi_err)
@@ -140,12 +142,13 @@ module tb_frontend;
 
   // Expected values
   logic   [REC_W-1:0] expected    [STREAMS][$];
-  logic   [     32:0] exp_report  [$];
+  logic   [     48:0] exp_report  [$];
   integer             counts      [MAX_JOBS][STREAMS];
   integer             err_beat    [MAX_JOBS];
   logic   [     63:0] memory      [$];
   integer             njobs;
   integer             reset_job;
+  integer             ring_size;
   integer             consumed    [STREAMS];
   integer             cum_needed  [STREAMS];
   integer             reports_seen = 0;
@@ -182,12 +185,12 @@ module tb_frontend;
       load_hex({vec_dir, "/exp_", files[s], ".hex"}, expected[s]);
     end
     load_hex({vec_dir, "/exp_job.hex"}, tmp);
-    foreach (tmp[i]) exp_report.push_back(tmp[i][32:0]);
+    foreach (tmp[i]) exp_report.push_back(tmp[i][48:0]);
     tmp.delete();
     load_hex({vec_dir, "/desc.hex"}, tmp);
     foreach (tmp[i]) memory.push_back(tmp[i][63:0]);
     fd = $fopen({vec_dir, "/params.txt"}, "r");
-    void'($fscanf(fd, "%d %d", njobs, reset_job));
+    if ($fscanf(fd, "%d %d %d", njobs, reset_job, ring_size) != 3) $fatal(1, "params.txt");
     $fclose(fd);
     fd = $fopen({vec_dir, "/counts.txt"}, "r");
     for (j = 0; j < njobs; j = j + 1) begin
@@ -201,6 +204,12 @@ module tb_frontend;
     end
     $fclose(fd);
   end
+
+  // Jobs fetched, queued and released, counted from the start of the run
+  integer next_free;
+  integer abs_head;
+  integer tail_target;
+  integer abs_tail;
 
   // Descriptor memory with random latency, gaps and one error beat per marked job.
   // In a rate run every burst starts exactly its latency after its address.
@@ -230,7 +239,7 @@ module tb_frontend;
         errors = errors + 1;
       end
       ars_seen = ars_seen + 1;
-      burst_job.push_back(int'((araddr - RING_BASE) / 512));
+      burst_job.push_back(abs_head);
       burst_due.push_back(cycle + latency);
     end
     if (rvalid && rready) begin
@@ -299,9 +308,9 @@ module tb_frontend;
     end
     if (rst_n && job_valid) begin
       if (exp_report.size() == 0 ||
-          {job_expect, job_flags, job_part1, job_tag, job_slot} !== exp_report[0]) begin
+          {job_ring_index, job_expect, job_flags, job_part1, job_tag, job_slot} !== exp_report[0]) begin
         $error("job report %0d: got %h expected %h", reports_seen,
-               {job_expect, job_flags, job_part1, job_tag, job_slot}, exp_report[0]);
+               {job_ring_index, job_expect, job_flags, job_part1, job_tag, job_slot}, exp_report[0]);
         errors = errors + 1;
       end
       if (exp_report.size() > 0) void'(exp_report.pop_front());
@@ -312,8 +321,16 @@ module tb_frontend;
     if (rst_n && desc_axi_err) axi_errs = axi_errs + 1;
   end
 
-  // Ring head and slot release in job order once a job's records are all taken
-  integer next_free;
+  // Ring indices from the jobs fetched and the jobs queued. Software keeps at
+  // most RING_SIZE - 1 descriptors ahead of the last completion, so the ring
+  // wraps without ever reading as empty while jobs are queued.
+  always_comb begin
+    abs_tail = (tail_target < next_free + ring_size - 1) ? tail_target : next_free + ring_size - 1;
+    ring_head = 16'(abs_head % ring_size);
+    ring_tail = 16'(abs_tail % ring_size);
+  end
+
+  // Slot release in job order once a job's records are all taken
   integer free_slot;
   bit hold_free = 1'b0;
   function automatic bit job_drained(input integer job);
@@ -331,7 +348,7 @@ module tb_frontend;
   always @(posedge clk) begin
     slot_free_valid <= 1'b0;
     if (rst_n) begin
-      if (fetch_issued) ring_head <= (ring_head == njobs) ? 16'd0 : ring_head + 16'd1;
+      if (fetch_issued) abs_head <= abs_head + 1;
       if (!hold_free && next_free < njobs && job_drained(next_free) &&
           (rate_mode || ($urandom % 4) == 0)) begin
         slot_free_valid <= 1'b1;
@@ -366,7 +383,7 @@ module tb_frontend;
   task automatic run_rate();
     integer timeout;
     ready_percent = 100;
-    ring_tail = rate_jobs[15:0];
+    tail_target = rate_jobs;
     // The first fetch is offered in the first cycle out of reset
     rst_n = 1'b1;
 
@@ -392,7 +409,7 @@ module tb_frontend;
 
     // Quiesce with at least four reads outstanding
     @(negedge clk);
-    ring_tail = njobs[15:0];
+    tail_target = njobs;
     timeout = 0;
     while (burst_job.size() < 4 && timeout < 10000) begin
       @(posedge clk);
@@ -435,8 +452,8 @@ module tb_frontend;
     rst_n = 1'b0;
     enable = 1'b1;
     quiesce = 1'b0;
-    ring_head = 16'd0;
-    ring_tail = 16'd0;
+    abs_head = 0;
+    tail_target = 0;
     rvalid = 1'b0;
     rlast = 1'b0;
     rresp = 2'b00;
@@ -455,7 +472,7 @@ module tb_frontend;
     if (rate_mode) begin
       run_rate();
     end else begin
-      ring_tail = reset_job[15:0];
+      tail_target = reset_job;
       // The first fetch is offered in the first cycle out of reset
       rst_n = 1'b1;
 
@@ -480,7 +497,7 @@ module tb_frontend;
 
       // Reset, with the memory, once a few reads are outstanding and the oldest streams in
       @(negedge clk);
-      ring_tail = njobs[15:0];
+      tail_target = njobs;
       wait (burst_job.size() >= 3 && beat_count >= 20);
       @(negedge clk);
       $display("reset with %0d descriptor reads outstanding", burst_job.size());
@@ -488,7 +505,7 @@ module tb_frontend;
       memory_reset = 1'b1;
       repeat (3) @(posedge clk);
       memory_reset = 1'b0;
-      ring_head = reset_job[15:0];
+      abs_head = reset_job;
       free_slot = 0;
       @(negedge clk);
       rst_n = 1'b1;

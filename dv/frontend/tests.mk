@@ -27,3 +27,11 @@ test-frontend_random:
 	$(PYTHON) dv/frontend/gen_fe.py --seed $(SEED) --jobs 64 --short --out $(FE_RANDOM_VEC)
 	$(call sim_test_random,frontend_random,dv/frontend/tb_frontend.f,tb_frontend,+vec=$(abspath $(FE_RANDOM_VEC)) \
 	  +rate +rate_jobs=48 +latency=400 +cycles_per_job_max=128,pud_frontend,$(SEED))
+
+# The committed T_ITER ROM equals a fresh run of its generator
+TESTS += frontend_iter_rom
+
+test-frontend_iter_rom:
+	@mkdir -p $(BUILD_DIR)/frontend_iter_rom
+	$(PYTHON) dv/frontend/gen_iter_rom.py $(BUILD_DIR)/frontend_iter_rom/pud_fe_iter_rom.v
+	cmp $(BUILD_DIR)/frontend_iter_rom/pud_fe_iter_rom.v rtl/frontend/pud_fe_iter_rom.v

@@ -44,6 +44,7 @@ module pud_fe_calc (
     output wire [  `PUD_ADDR_W-1:0] harq_addr,
     output wire [`PUD_NLINES_W-1:0] nlines,
     output wire                     combine,
+    output wire                     harq4,
     output wire [     `PUD_C_W-1:0] code_blocks,
     output wire [              3:0] nsym,
     output wire [  `PUD_SLOT_W-1:0] slot,
@@ -147,6 +148,9 @@ module pud_fe_calc (
   wire                   d_combine = word[0][18];
   wire                   d_es_syn = word[0][19];
   wire                   d_es_crc = word[0][20];
+  wire                   d_harq4 = word[0][21];
+  wire                   d_gov = word[0][22];
+  wire                   d_cbs = word[0][23];
   wire [            7:0] d_magic = word[0][31:24];
   wire [   `PUD_A_W-1:0] d_a = word[1][20:0];
   wire                   d_bg = word[1][24];
@@ -160,6 +164,7 @@ module pud_fe_calc (
   wire [`PUD_ADDR_W-1:0] d_harq_base = {word[4][7:0], word[3][31:9], 9'd0};
   wire [           31:0] d_stride = {word[5][31:9], 9'd0};
   wire [ `PUD_NCB_W-1:0] d_nref = word[6][14:0];
+  wire [            5:0] d_min_iter = word[6][21:16];
   wire [           15:0] d_rnti = word[7][15:0];
   wire [            9:0] d_nid = word[7][25:16];
   wire [           10:0] d_o_ack = word[8][10:0];
@@ -168,6 +173,7 @@ module pud_fe_calc (
   wire [   `PUD_E_W-1:0] d_g_csi1 = word[11][20:0];
   wire [           10:0] d_o_csi2 = word[12][10:0];
   wire [   `PUD_E_W-1:0] d_g_csi2 = word[13][20:0];
+  wire [`PUD_TIME_W-1:0] d_deadline = word[15];
 
   wire                   job_ulsch = (d_a != {`PUD_A_W{1'b0}}) && !d_part1;
   // LLRs per RE are registered, since NL and QM arrive early in the header load
@@ -349,8 +355,9 @@ module pud_fe_calc (
   wire og_ok = ((d_o_ack == 11'd0) == (d_g_ack == 21'd0)) &&
       ((d_o_csi1 == 11'd0) == (d_g_csi1 == 21'd0)) && ((d_o_csi2 == 11'd0) == (d_g_csi2 == 21'd0));
   wire omax_ok = (d_o_ack <= O_MAX) && (d_o_csi1 <= O_MAX) && (d_o_csi2 <= O_MAX);
+  wire gov_ok = !d_gov || ((d_min_iter != 6'd0) && (d_min_iter <= d_iter_limit));
   wire basic_ok = (d_magic == MAGIC) && qm_ok && nl_ok && nsym_ok && (d_iter_limit != 6'd0) &&
-      !plan_fail_reg && og_ok && omax_ok;
+      !plan_fail_reg && og_ok && omax_ok && gov_ok;
 
   // Graph constants
   wire [13:0] kcb = d_bg ? 14'd3840 : 14'd8448;
@@ -731,6 +738,12 @@ module pud_fe_calc (
                                       (d_a >= TB_CRC24_MIN[20:0]) ? `PUD_CRC_24A : `PUD_CRC_16;
     ecmd_rec[`PUD_ECMD_A] = d_a;
     ecmd_rec[`PUD_ECMD_TAG] = d_tag;
+    ecmd_rec[`PUD_ECMD_GOV] = d_gov;
+    ecmd_rec[`PUD_ECMD_CBS] = d_cbs;
+    if (d_gov) begin
+      ecmd_rec[`PUD_ECMD_MIN_ITER] = d_min_iter;
+      ecmd_rec[`PUD_ECMD_DEADLINE] = d_deadline;
+    end
   end
 
   reg [`PUD_ERR_W-1:0] flags;
@@ -756,6 +769,7 @@ module pud_fe_calc (
   assign harq_addr = addr_reg;
   assign nlines = nlines_value;
   assign combine = d_combine;
+  assign harq4 = d_harq4;
   assign code_blocks = c_reg[7:0];
   assign nsym = d_nsym;
   assign slot = slot_reg;

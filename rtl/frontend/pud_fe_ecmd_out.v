@@ -59,13 +59,25 @@ module pud_fe_ecmd_out #(
   wire                   load = job_valid && (!out_valid_reg || m_ecmd_ready);
   wire                   last_block = block_reg == job_blocks - 1'b1;
 
+  wire [`PUD_ROWS_W-1:0] block_rows = (block_reg < job_c_e0) ? job_rows0 : job_rows1;
+
   assign job_ready = load && last_block;
+
+  // Iteration length of the block's own row count
+  wire [`PUD_T_ITER_W-1:0] block_t_iter;
+
+  pud_fe_iter_rom u_iter_rom (
+      .bg    (job_template[`PUD_ECMD_BG]),
+      .rows  (block_rows),
+      .t_iter(block_t_iter)
+  );
 
   reg [`PUD_ECMD_W-1:0] record;
   always @(*) begin
-    record                 = job_template;
-    record[`PUD_ECMD_CB]   = block_reg;
-    record[`PUD_ECMD_ROWS] = (block_reg < job_c_e0) ? job_rows0 : job_rows1;
+    record                   = job_template;
+    record[`PUD_ECMD_CB]     = block_reg;
+    record[`PUD_ECMD_ROWS]   = block_rows;
+    record[`PUD_ECMD_T_ITER] = block_t_iter;
   end
 
   always @(posedge clk) begin

@@ -137,10 +137,11 @@ module pud_fe_fetch (
     if (start && can_start) araddr_reg <= start_addr;
   end
 
-  // Header words go to the slot's header RAM
+  // Header words go to the slot's header RAM. A beat with an error response
+  // is stored as zeros, so a job whose first beat failed reports TAG and PART1 as 0.
   assign header_wr_en   = beat_ok && (beat_reg < FIRST_PLAN_BEAT);
   assign header_wr_addr = {burst_slot_reg, beat_reg[2:0]};
-  assign header_wr_data = m_axi_desc_rdata;
+  assign header_wr_data = m_axi_desc_rresp[1] ? {`PUD_DESC_DATA_W{1'b0}} : m_axi_desc_rdata;
 
   // Job fields needed while the plan streams in
   reg [2:0] nl_reg;

@@ -14,6 +14,7 @@ module pud_fe_hblk_out #(
     input  wire [  `PUD_ADDR_W-1:0] s_addr,
     input  wire [`PUD_NLINES_W-1:0] s_nlines,
     input  wire                     s_combine,
+    input  wire                     s_harq4,
 
     output wire                   m_hblk_valid,
     input  wire                   m_hblk_ready,
@@ -22,8 +23,9 @@ module pud_fe_hblk_out #(
     output wire idle
 );
 
-  localparam JOB_W = `PUD_SLOT_W + `PUD_C_W + `PUD_ADDR_W + `PUD_NLINES_W + 1;
+  localparam JOB_W = `PUD_SLOT_W + `PUD_C_W + `PUD_ADDR_W + `PUD_NLINES_W + 2;
   localparam [`PUD_ADDR_W-1:0] CB_STRIDE = `PUD_CB_STRIDE_BYTES;
+  localparam [`PUD_ADDR_W-1:0] CB_STRIDE4 = `PUD_CB_STRIDE4_BYTES;
 
   wire                       job_valid;
   wire                       job_ready;
@@ -38,7 +40,7 @@ module pud_fe_hblk_out #(
       .rst_n  (rst_n),
       .s_valid(s_valid),
       .s_ready(s_ready),
-      .s_data ({s_slot, s_blocks, s_addr, s_nlines, s_combine}),
+      .s_data ({s_slot, s_blocks, s_addr, s_nlines, s_combine, s_harq4}),
       .m_valid(job_valid),
       .m_ready(job_ready),
       .m_data (job_data),
@@ -50,8 +52,9 @@ module pud_fe_hblk_out #(
   wire [  `PUD_ADDR_W-1:0] job_addr;
   wire [`PUD_NLINES_W-1:0] job_nlines;
   wire                     job_combine;
+  wire                     job_harq4;
 
-  assign {job_slot, job_blocks, job_addr, job_nlines, job_combine} = job_data;
+  assign {job_slot, job_blocks, job_addr, job_nlines, job_combine, job_harq4} = job_data;
 
   reg                    out_valid_reg;
   reg  [`PUD_HBLK_W-1:0] out_data_reg;
@@ -73,6 +76,7 @@ module pud_fe_hblk_out #(
     record[`PUD_HBLK_NLINES]  = job_nlines;
     record[`PUD_HBLK_COMBINE] = job_combine;
     record[`PUD_HBLK_LAST_CB] = last_block;
+    record[`PUD_HBLK_HARQ4]   = job_harq4;
   end
 
   always @(posedge clk) begin
@@ -92,7 +96,7 @@ module pud_fe_hblk_out #(
   always @(posedge clk) begin
     if (load) begin
       out_data_reg  <= record;
-      next_addr_reg <= block_addr + CB_STRIDE;
+      next_addr_reg <= block_addr + (job_harq4 ? CB_STRIDE4 : CB_STRIDE);
     end
   end
 

@@ -243,6 +243,7 @@ module pud_frontend (
   wire [  `PUD_ADDR_W-1:0] harq_addr;
   wire [`PUD_NLINES_W-1:0] nlines;
   wire                     combine;
+  wire                     harq4;
   wire [     `PUD_C_W-1:0] code_blocks;
   wire [              3:0] nsym;
   wire [  `PUD_SLOT_W-1:0] calc_slot;
@@ -277,6 +278,7 @@ module pud_frontend (
       .harq_addr      (harq_addr),
       .nlines         (nlines),
       .combine        (combine),
+      .harq4          (harq4),
       .code_blocks    (code_blocks),
       .nsym           (nsym),
       .slot           (calc_slot),
@@ -422,6 +424,7 @@ module pud_frontend (
       .s_addr      (harq_addr),
       .s_nlines    (nlines),
       .s_combine   (combine),
+      .s_harq4     (harq4),
       .m_hblk_valid(m_hblk_valid),
       .m_hblk_ready(m_hblk_ready),
       .m_hblk_data (m_hblk_data),
@@ -449,6 +452,13 @@ module pud_frontend (
       (ijob_level == 3'd0) && (ujob_ack_level == 3'd0) && (ujob_csi1_level == 3'd0) &&
       (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0);
 
-  assign job_ring_index = 16'd0;
+  // Ring slot of each job, RING_HEAD as its fetch was issued
+  reg [15:0] ring_index_reg[0:`PUD_SLOTS-1];
+
+  always @(posedge clk) begin
+    if (fetch_issued) ring_index_reg[alloc_slot_reg] <= ring_head;
+  end
+
+  assign job_ring_index = ring_index_reg[calc_slot];
 
 endmodule
