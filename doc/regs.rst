@@ -23,6 +23,21 @@ Because the read value is taken in the accepting cycle, a COMP_DATA read
 accepted in the cycle that carries out a COMP_POP write returns the record
 before the pop, as the interface requires.
 
+TIME
+----
+
+TIME is a 32-bit register that adds 1 every cycle, from 0 after reset, and
+wraps at 2^32. A write loads it like any other register, at the end of the
+cycle that carries the write out, and it counts on from the written value.
+In that cycle TIME still holds the old count, so a read accepted in it
+returns the old count, and a read accepted in the next cycle returns exactly
+the written value. ``time_now`` is the register itself, with no stage
+between, so every unit that takes a time stamp, compares a deadline or judges
+LATE sees in each cycle the value that a read accepted in that cycle would
+return. For example, a write of 0xFFFF_FFFE takes effect in cycle n, TIME
+reads the old count in cycle n, 0xFFFF_FFFE in n + 1, 0xFFFF_FFFF in n + 2
+and 0 in n + 3.
+
 Ports
 -----
 
@@ -43,6 +58,10 @@ port                                         dir  meaning
 ``uci_done_valid[i]``, ``uci_done_slot``     in   packet done on UCI instance i (ACK, CSI1, CSI2)
 ``tb_valid``, ``tb_slot``, ``tb_status``     in   TB status word of a job
 ``blk_valid``, ``blk_iters``, ``blk_early``  in   one code block retired
+``blk_deadline``, ``blk_capped``             in   that block stopped on the backstop, or had a cap below ITER_LIMIT
+``tb_gov``                                   in   governor summary of a job (CAPPED, MIN_CAP, LATE), valid with ``tb_valid``
+``job_ring_index``                           in   ring index of the reported job, valid with ``job_valid``
+``time_now``                                 out  TIME, to the units that use it
 ``unit_idle``                                in   idle level of every unit
 ``irq``                                      out  interrupt level
 ===========================================  ===  =================================================
@@ -56,8 +75,9 @@ the TAG, PART1, its own error flags and a mask of the parts to wait for
 report of the job, sent when the job's last code block has retired, that is
 after the last B response of its write-back. The top level sets bit 4 equal to
 bit 3, because every job with a TB sends its blocks through the HARQ manager.
-We keep, per slot, the flags collected so far, the parts that have reported
-and the TB status word. Error events only OR flags into the slot, so they may
+We keep, per slot, the flags collected so far, the parts that have reported,
+the ring index, the TB status word and the governor summary that comes with
+it. Error events only OR flags into the slot, so they may
 come at any time between the job report and the record.
 
 A slot is in flight from its job report until its record is written. Events
@@ -82,7 +102,15 @@ error flags    OR of every event of the job, plus ABORT when the TB status has
 TB_PRESENT     the TB status arrived
 TB_CRC_OK      CRC_OK of the TB status
 C to ITER_SUM  from the TB status, 0 without one
+RING_INDEX     from the job report
+CAPPED, LATE   from the governor summary of the TB status, 0 without one
+and MIN_CAP
 =============  ===============================================================
+
+Word 3 was always 0 in release 1.0. It now carries the ring index for every
+record, the rejected ones and those forced by a quiesce included, so software
+can find the descriptor of any record. A job without a TB packet (a UCI-only
+job, a part-1 pass or a rejected job) has CAPPED, MIN_CAP and LATE at 0.
 
 The units must report a job's error flags no later than the last part that
 the record waits for. For the ingest this means the FRAME flag of a job goes
@@ -115,7 +143,16 @@ STAT_FRAME_ERR   1 per record with FRAME, plus 1 per ``frame_drop``
 STAT_DESC_ERR    1 per record with DESC
 STAT_AXI_ERR     ``desc_axi_err`` plus ``harq_axi_err``, one per R beat or B response with an error
 STAT_STRAY       ``desc_stray`` plus ``harq_stray``
+STAT_LATE        1 per record with LATE
+STAT_CAPPED      1 per ``blk_valid`` with ``blk_capped``
+STAT_DL_STOP     1 per ``blk_valid`` with ``blk_deadline``
 ===============  ==================================================
+
+STAT_LATE counts at the record, not at ``tb_valid``, like STAT_CRC_FAIL, so
+a LATE summary for a slot with no job in flight is dropped with the rest of
+that event and never counts. The count therefore rises when the job's record
+enters the FIFO, which for a job with a TB can be long after the status beat,
+because the record also waits for the HARQ write responses.
 
 Interrupts and status
 ---------------------
@@ -170,7 +207,19 @@ a pop, a pop of an empty FIFO, a record that waits for a HARQ report arriving af
 its TB status, events for a slot with no job in flight that must not reach
 the job reported in that slot next, RW1C against a same-cycle event, saturation,
 STAT_CLEAR against a same-cycle increment, a quiesce that forces two records
-with ABORT, and a reset in the middle of a write. ``pud_regs_chk`` checks the
+with ABORT, and a reset in the middle of a write. For TIME it keeps its own
+count from reset and from its own writes and checks ``time_now`` against it
+in every cycle, and checks reads after reset, after a reset in traffic, after
+a write, in the cycle a write takes effect (the old count), in the cycle after
+it (the written value) and across the wrap at 2^32, and that writes to other
+offsets, 0x035 included, leave TIME counting. Every record's word 3 is checked
+against the ring index of its job report, and jobs with a TB whose governor
+summary has LATE or not, a rejected job and a job without a TB check CAPPED,
+MIN_CAP and LATE. STAT_LATE, STAT_CAPPED and STAT_DL_STOP are checked against
+records and retired blocks, with ``blk_capped`` and ``blk_deadline`` also
+raised without ``blk_valid``, a LATE summary for a slot with no job in flight,
+saturation of STAT_CAPPED from a preset, and STAT_CLEAR in the cycle in which
+a LATE record is written and a block retires with both flags. ``pud_regs_chk`` checks the
 AXI4-Lite response rules, the interrupt level, the FIFO bound and that slots
 are released in ring order.
 

@@ -67,6 +67,11 @@ module tb_regs;
   reg         blk_valid = 1'b0;
   reg  [ 5:0] blk_iters;
   reg         blk_early;
+  reg         blk_deadline = 1'b0;
+  reg         blk_capped = 1'b0;
+  reg  [14:0] tb_gov = 15'd0;
+  reg  [15:0] job_ring_index;
+  wire [31:0] time_now;
   reg  [IDLE_W-1:0] unit_idle = {IDLE_W{1'b1}};
   wire        irq;
 
@@ -99,11 +104,38 @@ module tb_regs;
       .harq_done_flags(harq_done_flags), .harq_stray(harq_stray), .harq_axi_err(harq_axi_err),
       .uci_done_valid(uci_done_valid), .uci_done_slot(uci_done_slot), .tb_valid(tb_valid),
       .tb_slot(tb_slot), .tb_status(tb_status), .blk_valid(blk_valid), .blk_iters(blk_iters),
-      .blk_early(blk_early), .unit_idle(unit_idle), .irq(irq)
+      .blk_early(blk_early), .blk_deadline(blk_deadline), .blk_capped(blk_capped),
+      .tb_gov(tb_gov), .job_ring_index(job_ring_index), .time_now(time_now),
+      .unit_idle(unit_idle), .irq(irq)
   );
 
   // Both halves of a write are held, so it takes effect in this cycle
   wire write_held = rst_n && !awready && !wready;
+
+  // Our own TIME: 0 after reset, +1 a cycle, and a write shows from the cycle
+  // after it takes effect. time_now must equal it in every cycle, and a TIME
+  // read returns its value in the cycle the read is accepted.
+  localparam [11:0] TIME = 12'h034;
+  reg [31:0] model_time = 32'd0;
+  reg [31:0] time_at_accept;
+  reg        time_write_seen = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && time_now !== model_time) begin
+      $error("time_now %h, expected %h", time_now, model_time);
+      errors = errors + 1;
+    end
+    if (rst_n && arvalid && arready && araddr == TIME) time_at_accept = model_time;
+    if (!rst_n) model_time <= 32'd0;
+    else if (write_held && awaddr == TIME) begin
+      model_time <= wdata;
+      time_write_seen = 1'b1;
+    end else model_time <= model_time + 32'd1;
+  end
+
+  // Each job's ring index is a fixed function of its TAG, so a record can be checked from its word 0
+  function automatic [15:0] ring_of(input [15:0] tag);
+    ring_of = tag ^ 16'h5A3C;
+  endfunction
 
   // Bus tasks with random gaps between address and data
   task automatic axil_write(input [11:0] addr, input [31:0] data);
@@ -162,6 +194,13 @@ module tb_regs;
     rready = 1'b0;
   endtask
 
+  task automatic expect_time(input [31:0] data, input string what);
+    if (data !== time_at_accept) begin
+      $error("%s: TIME reads %h, expected %h", what, data, time_at_accept);
+      errors = errors + 1;
+    end
+  endtask
+
   task automatic expect_reg(input [11:0] addr, input [31:0] value, input string what);
     reg [31:0] data;
     axil_read(addr, data);
@@ -188,6 +227,7 @@ module tb_regs;
     job_part1 = part1;
     job_flags = flags;
     job_expect = expect_mask;
+    job_ring_index = ring_of(tag);
     @(negedge clk);
     job_valid = 1'b0;
   endtask
@@ -225,13 +265,15 @@ module tb_regs;
     ingest_err_valid = 1'b0;
   endtask
 
-  task automatic tb_done(input [3:0] slot, input [63:0] status);
+  task automatic tb_done(input [3:0] slot, input [63:0] status, input [14:0] gov = 15'd0);
     @(negedge clk);
     tb_valid = 1'b1;
     tb_slot = slot;
     tb_status = status;
+    tb_gov = gov;
     @(negedge clk);
     tb_valid = 1'b0;
+    tb_gov = 15'h7FFF;
   endtask
 
   reg prefetched = 1'b0;
@@ -246,12 +288,13 @@ module tb_regs;
     end
   end
 
+  // Word 3 holds the ring index and, for a job with a TB, its governor summary
   task automatic expect_record(input [31:0] w0, input [31:0] w1, input [31:0] w2,
-                               input string what);
+                               input string what, input [14:0] gov = 15'd0);
     expect_reg(12'h040, w0, {what, " word 0"});
     expect_reg(12'h044, w1, {what, " word 1"});
     expect_reg(12'h048, w2, {what, " word 2"});
-    expect_reg(12'h04C, 32'd0, {what, " word 3"});
+    expect_reg(12'h04C, {1'b0, gov, ring_of(w0[15:0])}, {what, " word 3"});
   endtask
 
   localparam [11:0] ID = 12'h000, BUILD = 12'h004, CTRL = 12'h008, STATUS = 12'h00C;
@@ -261,23 +304,27 @@ module tb_regs;
   localparam [11:0] STAT_JOBS = 12'h060, STAT_BLOCKS = 12'h064, STAT_CRC_FAIL = 12'h068;
   localparam [11:0] STAT_ITERS = 12'h06C, STAT_EARLY = 12'h070, STAT_FRAME = 12'h074;
   localparam [11:0] STAT_DESC = 12'h078, STAT_AXI = 12'h07C, STAT_STRAY = 12'h080;
+  localparam [11:0] STAT_LATE = 12'h084, STAT_CAPPED = 12'h088, STAT_DL_STOP = 12'h08C;
+  localparam STAT_COUNT = 12;
+  localparam REGS_SEEN = 36;
 
-  // Read-only registers, the unmapped offsets 0x034 to 0x03C, 0x050 to
-  // 0x058, 0x084 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS,
-  // COMP_POP and STAT_CLEAR
-  localparam [11:0] ignored_writes[23] = '{
+  // Read-only registers, the unmapped offsets 0x038, 0x03C, 0x050 to 0x058,
+  // 0x090 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
+  // STAT_CLEAR and TIME
+  localparam [11:0] ignored_writes[27] = '{
       12'h000, 12'h004, 12'h00C, 12'h028, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C,
-      12'h060, 12'h06C, 12'h080, 12'h034, 12'h03C, 12'h050, 12'h058, 12'h084, 12'hFFC,
-      12'h009, 12'h011, 12'h031, 12'h05D, 12'h026
+      12'h060, 12'h06C, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h038, 12'h03C, 12'h050,
+      12'h058, 12'h090, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D, 12'h026, 12'h035
   };
   localparam [11:0] zero_reads[8] = '{
-      12'h030, 12'h05C, 12'h038, 12'h084, 12'h009, 12'h001, 12'h062, 12'hFFF
+      12'h030, 12'h05C, 12'h038, 12'h090, 12'h009, 12'h001, 12'h062, 12'hFFF
   };
 
   initial begin
     reg [31:0] data;
     reg [63:0] status;
-    reg [31:0] snapshot[33];
+    reg [31:0] snapshot[REGS_SEEN];
+    reg [31:0] time_read;
     integer k;
 
     // An access waits through reset and completes in the first cycle after it
@@ -321,8 +368,10 @@ module tb_regs;
     expect_reg(HEAD, 32'd0, "RING_HEAD");
     expect_reg(LEVEL, 32'd0, "COMP_LEVEL");
     for (k = 0; k < 4; k = k + 1) expect_reg(12'h040 + 4 * k, 32'd0, "COMP_DATA empty");
-    for (k = 0; k < 9; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "statistics");
-    expect_reg(12'h034, 32'd0, "hole");
+    for (k = 0; k < STAT_COUNT; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "statistics");
+    axil_read(TIME, time_read);
+    expect_time(time_read, "TIME after reset");
+    expect_reg(12'h038, 32'd0, "hole");
     expect_reg(12'h0FC, 32'd0, "hole");
     expect_reg(12'hFFC, 32'd0, "hole");
 
@@ -380,9 +429,22 @@ module tb_regs;
 
     // Writes to read-only, unmapped and unaligned offsets get OKAY and change
     // nothing, so every register reads the same afterwards
-    for (k = 0; k < 33; k = k + 1) axil_read(12'(4 * k), snapshot[k]);
+    // TIME counts on, so it is checked against our own count instead
+    time_write_seen = 1'b0;
+    for (k = 0; k < REGS_SEEN; k = k + 1) axil_read(12'(4 * k), snapshot[k]);
     foreach (ignored_writes[k]) axil_write(ignored_writes[k], 32'hFFFF_FFFF);
-    for (k = 0; k < 33; k = k + 1) expect_reg(12'(4 * k), snapshot[k], "after ignored writes");
+    for (k = 0; k < REGS_SEEN; k = k + 1) begin
+      if (12'(4 * k) == TIME) begin
+        axil_read(TIME, time_read);
+        expect_time(time_read, "TIME after ignored writes");
+      end else begin
+        expect_reg(12'(4 * k), snapshot[k], "after ignored writes");
+      end
+    end
+    if (time_write_seen) begin
+      $error("an ignored write reached TIME");
+      errors = errors + 1;
+    end
     expect_reg(LEVEL, 32'd6, "no pop by a write to COMP_DATA or an unaligned COMP_POP");
     expect_reg(IRQ_STATUS, 32'h1, "no clear by an unaligned IRQ_STATUS write");
     if (enable !== 1'b0 || quiesce !== 1'b0 || ring_head !== 16'd1) begin
@@ -564,7 +626,7 @@ module tb_regs;
         blk_valid = 1'b0;
       end
     join
-    for (k = 0; k < 9; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "after STAT_CLEAR");
+    for (k = 0; k < STAT_COUNT; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "after STAT_CLEAR");
 
     // With the FIFO full the 17th job waits for a pop
     for (k = 0; k < 17; k = k + 1) report_job(4'(12 + k), 16'(16'h100 + k), 1'b0, 8'd0, 4'd0);
@@ -640,6 +702,170 @@ module tb_regs;
     expect_reg(LEVEL, 32'd0, "FIFO after reset");
     expect_reg(IRQ_STATUS, 32'd0, "IRQ_STATUS after reset");
     expect_reg(SIZE, 32'd0, "RING_SIZE after reset");
+    axil_read(TIME, time_read);
+    expect_time(time_read, "TIME after a reset in traffic");
+
+    // TIME written, read in the cycle a write takes effect, read the cycle after, and wrapping
+    axil_write(TIME, 32'h1234_5678);
+    axil_read(TIME, time_read);
+    expect_time(time_read, "TIME after a write");
+    fork
+      axil_write(TIME, 32'hFFFF_FFF0);
+      begin
+        while (!write_held) @(negedge clk);
+        araddr = TIME;
+        arvalid = 1'b1;
+        rready = 1'b1;
+        @(posedge clk);
+        @(negedge clk);
+        arvalid = 1'b0;
+        time_read = rdata;
+        @(negedge clk);
+        rready = 1'b0;
+      end
+    join
+    expect_time(time_read, "TIME read meeting its write");
+    if (time_read === 32'hFFFF_FFF0) begin
+      $error("TIME read meeting its write returned the new value");
+      errors = errors + 1;
+    end
+    fork
+      axil_write(TIME, 32'hFFFF_FFFD);
+      begin
+        while (!write_held) @(negedge clk);
+        @(negedge clk);
+        araddr = TIME;
+        arvalid = 1'b1;
+        rready = 1'b1;
+        @(posedge clk);
+        @(negedge clk);
+        arvalid = 1'b0;
+        time_read = rdata;
+        @(negedge clk);
+        rready = 1'b0;
+      end
+    join
+    if (time_read !== 32'hFFFF_FFFD) begin
+      $error("TIME read the cycle after its write: %h, expected fffffffd", time_read);
+      errors = errors + 1;
+    end
+    repeat (4) @(posedge clk);
+    axil_read(TIME, time_read);
+    expect_time(time_read, "TIME after the wrap");
+    if (time_read > 32'd64) begin
+      $error("TIME did not wrap: %h", time_read);
+      errors = errors + 1;
+    end
+
+    // Word 3 and the governor counters. LATE counts per record, and capped
+    // blocks and deadline stops per retired block.
+    status = 64'd0;
+    status[0] = 1'b1;
+    status[23:16] = 8'd2;
+    report_job(4'd0, 16'hC001, 1'b0, 8'd0, 5'b11000);
+    tb_done(4'd0, status, {1'b1, 6'd3, 8'd2});
+    harq_done(4'd0, 8'd0);
+    report_job(4'd1, 16'hC002, 1'b0, 8'd0, 5'b11000);
+    tb_done(4'd1, status, {1'b0, 6'd5, 8'd1});
+    harq_done(4'd1, 8'd0);
+    report_job(4'd2, 16'hC003, 1'b0, 8'h01, 5'b00000);
+    report_job(4'd3, 16'hC004, 1'b1, 8'd0, 5'b00001);
+    uci_done(0, 4'd3);
+    @(negedge clk);
+    blk_valid = 1'b1;
+    blk_iters = 6'd4;
+    blk_early = 1'b0;
+    blk_capped = 1'b1;
+    @(negedge clk);
+    blk_deadline = 1'b1;
+    @(negedge clk);
+    blk_valid = 1'b0;
+    @(negedge clk);
+    blk_valid = 1'b0;
+    blk_capped = 1'b0;
+    blk_deadline = 1'b0;
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd4, "governed records");
+    expect_record({5'd0, 1'b0, 1'b1, 1'b1, 8'd0, 16'hC001}, {8'd0, 2'd0, 6'd0, 8'd0, 8'd2},
+                  32'd0, "late job", {1'b1, 6'd3, 8'd2});
+    axil_write(POP, 32'h1);
+    expect_record({5'd0, 1'b0, 1'b1, 1'b1, 8'd0, 16'hC002}, {8'd0, 2'd0, 6'd0, 8'd0, 8'd2},
+                  32'd0, "job on time", {1'b0, 6'd5, 8'd1});
+    axil_write(POP, 32'h1);
+    expect_record({5'd0, 1'b0, 1'b0, 1'b0, 8'h01, 16'hC003}, 32'd0, 32'd0, "rejected job");
+    axil_write(POP, 32'h1);
+    expect_record({5'd0, 1'b1, 1'b0, 1'b0, 8'h00, 16'hC004}, 32'd0, 32'd0, "job without a TB");
+    axil_write(POP, 32'h1);
+    expect_reg(STAT_LATE, 32'd1, "STAT_LATE");
+    expect_reg(STAT_CAPPED, 32'd2, "STAT_CAPPED");
+    expect_reg(STAT_DL_STOP, 32'd1, "STAT_DL_STOP");
+
+    // A LATE TB status for a slot with no job in flight reaches neither a record nor the count
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b1;
+`endif
+    tb_done(4'd4, status, {1'b1, 6'd1, 8'd1});
+    @(negedge clk);
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b0;
+`endif
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "no record for a stale TB status");
+    expect_reg(STAT_LATE, 32'd1, "STAT_LATE after a stale TB status");
+
+`ifndef PUD_NETLIST
+    @(negedge clk);
+    dut.stat_reg[10] = 32'hFFFF_FFFF;
+    blk_valid = 1'b1;
+    blk_capped = 1'b1;
+    @(negedge clk);
+    blk_valid = 1'b0;
+    blk_capped = 1'b0;
+    expect_reg(STAT_CAPPED, 32'hFFFF_FFFF, "STAT_CAPPED saturates");
+`endif
+
+    // STAT_CLEAR in the cycle a LATE record is written and blocks retire, all
+    // on a write whose address and data come together
+    report_job(4'd4, 16'hC005, 1'b0, 8'd0, 5'b01000);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = STAT_CLEAR;
+    wvalid = 1'b1;
+    wdata = 32'h1;
+    tb_valid = 1'b1;
+    tb_slot = 4'd4;
+    tb_status = status;
+    tb_gov = {1'b1, 6'd2, 8'd1};
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    tb_valid = 1'b0;
+    if (!write_held) begin
+      $error("STAT_CLEAR did not take effect with the record");
+      errors = errors + 1;
+    end
+`ifndef PUD_NETLIST
+    if (dut.u_comp.write !== 1'b1) begin
+      $error("the LATE record was not written in the cycle of STAT_CLEAR");
+      errors = errors + 1;
+    end
+`endif
+    blk_valid = 1'b1;
+    blk_capped = 1'b1;
+    blk_deadline = 1'b1;
+    @(negedge clk);
+    blk_valid = 1'b0;
+    blk_capped = 1'b0;
+    blk_deadline = 1'b0;
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    for (k = 0; k < STAT_COUNT; k = k + 1) begin
+      expect_reg(STAT_JOBS + 4 * k, 32'd0, "STAT_CLEAR meeting a LATE record and retiring blocks");
+    end
+    expect_record({5'd0, 1'b0, 1'b1, 1'b1, 8'd0, 16'hC005}, {8'd0, 2'd0, 6'd0, 8'd0, 8'd2},
+                  32'd0, "record met by STAT_CLEAR", {1'b1, 6'd2, 8'd1});
 
     if (errors == 0) $display("PASS tb_regs");
     else $error("FAIL tb_regs: %0d errors", errors);

@@ -101,13 +101,14 @@ module pud_regs #(
   localparam [11:0] ADDR_RING_HEAD = 12'h028;
   localparam [11:0] ADDR_COMP_LEVEL = 12'h02C;
   localparam [11:0] ADDR_COMP_POP = 12'h030;
+  localparam [11:0] ADDR_TIME = 12'h034;
   localparam [11:0] ADDR_COMP_DATA0 = 12'h040;
   localparam [11:0] ADDR_COMP_DATA1 = 12'h044;
   localparam [11:0] ADDR_COMP_DATA2 = 12'h048;
   localparam [11:0] ADDR_COMP_DATA3 = 12'h04C;
   localparam [11:0] ADDR_STAT_CLEAR = 12'h05C;
   localparam [11:0] ADDR_STAT_JOBS = 12'h060;
-  localparam [11:0] ADDR_STAT_STRAY = 12'h080;
+  localparam [11:0] ADDR_STAT_DL_STOP = 12'h08C;
 
   localparam [31:0] ID_VALUE = 32'h5055_4401;
   localparam [31:0] BUILD_VALUE = {7'd0, Z_LANES[8:0], 3'd0, LLR_LANES[4:0], 4'd0, ENGINES[3:0]};
@@ -118,7 +119,7 @@ module pud_regs #(
   localparam IRQ_STRAY = 2;
   localparam IRQ_QUIESCED = 3;
 
-  localparam STATS = 9;
+  localparam STATS = 12;
   localparam STAT_JOBS = 0;
   localparam STAT_BLOCKS = 1;
   localparam STAT_CRC_FAIL = 2;
@@ -128,6 +129,9 @@ module pud_regs #(
   localparam STAT_DESC_ERR = 6;
   localparam STAT_AXI_ERR = 7;
   localparam STAT_STRAY = 8;
+  localparam STAT_LATE = 9;
+  localparam STAT_CAPPED = 10;
+  localparam STAT_DL_STOP = 11;
 
   // Write channel
   reg         aw_full_reg;
@@ -177,6 +181,16 @@ module pud_regs #(
   wire wr_tail = do_write && aw_addr_reg == ADDR_RING_TAIL;
   wire wr_pop = do_write && aw_addr_reg == ADDR_COMP_POP && w_data_reg[0];
   wire wr_stat_clear = do_write && aw_addr_reg == ADDR_STAT_CLEAR && w_data_reg[0];
+  wire wr_time = do_write && aw_addr_reg == ADDR_TIME;
+
+  // Cycle counter. A write shows from the cycle after it takes effect, like any register.
+  reg [`PUD_TIME_W-1:0] time_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) time_reg <= {`PUD_TIME_W{1'b0}};
+    else if (wr_time) time_reg <= w_data_reg;
+    else time_reg <= time_reg + 1'b1;
+  end
 
   // Control and ring registers
   reg enable_reg;
@@ -201,7 +215,8 @@ module pud_regs #(
   wire [`PUD_ERR_W-1:0] comp_flags;
   wire comp_tb;
   wire comp_crc_ok;
-  wire [95:0] comp_head;
+  wire comp_late;
+  wire [127:0] comp_head;
   wire [4:0] comp_level;
 
   always @(posedge clk) begin
@@ -275,6 +290,7 @@ module pud_regs #(
       .job_part1       (job_part1),
       .job_flags       (job_flags),
       .job_expect      (job_expect),
+      .job_ring_index  (job_ring_index),
       .ingest_err_valid(ingest_err_valid),
       .ingest_err_slot (ingest_err_slot),
       .ingest_err_flags(ingest_err_flags),
@@ -286,6 +302,7 @@ module pud_regs #(
       .tb_valid        (tb_valid),
       .tb_slot         (tb_slot),
       .tb_status       (tb_status),
+      .tb_gov          (tb_gov),
       .force_abort     (quiesce_reg && all_idle),
       .pop             (wr_pop),
       .head_record     (comp_head),
@@ -294,7 +311,8 @@ module pud_regs #(
       .written_slot    (comp_slot),
       .written_flags   (comp_flags),
       .written_tb      (comp_tb),
-      .written_crc_ok  (comp_crc_ok)
+      .written_crc_ok  (comp_crc_ok),
+      .written_late    (comp_late)
   );
 
   assign slot_free_valid = comp_written;
@@ -315,6 +333,9 @@ module pud_regs #(
     stat_inc[STAT_DESC_ERR] = {5'd0, comp_written && comp_flags[`PUD_ERR_DESC]};
     stat_inc[STAT_AXI_ERR] = {5'd0, desc_axi_err} + {4'd0, harq_axi_err};
     stat_inc[STAT_STRAY] = {5'd0, desc_stray} + {4'd0, harq_stray};
+    stat_inc[STAT_LATE] = {5'd0, comp_written && comp_late};
+    stat_inc[STAT_CAPPED] = {5'd0, blk_valid && blk_capped};
+    stat_inc[STAT_DL_STOP] = {5'd0, blk_valid && blk_deadline};
   end
 
   // Each increment is registered ahead of its adder, which keeps the
@@ -377,12 +398,13 @@ module pud_regs #(
       ADDR_RING_TAIL:    read_value = {16'd0, tail_reg};
       ADDR_RING_HEAD:    read_value = {16'd0, head_reg};
       ADDR_COMP_LEVEL:   read_value = {27'd0, comp_level};
+      ADDR_TIME:         read_value = time_reg;
       ADDR_COMP_DATA0:   read_value = comp_head[31:0];
       ADDR_COMP_DATA1:   read_value = comp_head[63:32];
       ADDR_COMP_DATA2:   read_value = comp_head[95:64];
-      ADDR_COMP_DATA3:   read_value = 32'd0;
+      ADDR_COMP_DATA3:   read_value = comp_head[127:96];
       default: begin
-        if (s_axil_araddr >= ADDR_STAT_JOBS && s_axil_araddr <= ADDR_STAT_STRAY &&
+        if (s_axil_araddr >= ADDR_STAT_JOBS && s_axil_araddr <= ADDR_STAT_DL_STOP &&
             s_axil_araddr[1:0] == 2'd0) begin
           read_value = stat_view[stat_index[3:0]];
         end
@@ -404,7 +426,7 @@ module pud_regs #(
   end
 
   // Protection and strobes carry nothing for this block
-  wire unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, w_data_reg[31:16], stat_index[4]};
+  wire unused_axil = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, stat_index[4]};
 
   assign enable = enable_reg;
   assign quiesce = quiesce_reg;
@@ -412,7 +434,6 @@ module pud_regs #(
   assign ring_head = head_reg;
   assign ring_tail = tail_reg;
 
-  assign time_now = {`PUD_TIME_W{1'b0}};
-  wire unused_governor = ^{blk_deadline, blk_capped, tb_gov, job_ring_index};
+  assign time_now = time_reg;
 
 endmodule

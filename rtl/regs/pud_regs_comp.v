@@ -18,6 +18,7 @@ module pud_regs_comp (
     input wire                   job_part1,
     input wire [ `PUD_ERR_W-1:0] job_flags,
     input wire [            4:0] job_expect,
+    input wire [           15:0] job_ring_index,
 
     // Unit events
     input wire                     ingest_err_valid,
@@ -31,13 +32,14 @@ module pud_regs_comp (
     input wire                     tb_valid,
     input wire [  `PUD_SLOT_W-1:0] tb_slot,
     input wire [  `PUD_TBST_W-1:0] tb_status,
+    input wire [ `PUD_TBGOV_W-1:0] tb_gov,
 
     // Abort every job in flight
     input wire force_abort,
 
     // Record FIFO
     input  wire        pop,
-    output wire [95:0] head_record,
+    output wire [127:0] head_record,
     output wire [ 4:0] level,
 
     // Record written
@@ -45,12 +47,13 @@ module pud_regs_comp (
     output wire [`PUD_SLOT_W-1:0] written_slot,
     output wire [ `PUD_ERR_W-1:0] written_flags,
     output wire                   written_tb,
-    output wire                   written_crc_ok
+    output wire                   written_crc_ok,
+    output wire                   written_late
 );
 
   localparam SLOTS = `PUD_SLOTS;
   localparam FIFO_DEPTH = 16;
-  localparam RECORD_W = 96;
+  localparam RECORD_W = 128;
   localparam [`PUD_ERR_W-1:0] RECORD_FLAGS = 8'h1f;
   localparam PARTS = 5;
   localparam EXPECT_TB = 3;
@@ -62,6 +65,8 @@ module pud_regs_comp (
   reg [PARTS-1:0] got_reg[0:SLOTS-1];
   reg [`PUD_ERR_W-1:0] flags_reg[0:SLOTS-1];
   reg [`PUD_TBST_W-1:0] status_reg[0:SLOTS-1];
+  reg [15:0] ring_index_reg[0:SLOTS-1];
+  reg [`PUD_TBGOV_W-1:0] gov_reg[0:SLOTS-1];
   reg [`PUD_SLOT_W-1:0] head_reg;
 
   wire fifo_ready;
@@ -74,6 +79,7 @@ module pud_regs_comp (
   wire write = head_known && (head_complete || force_abort) && fifo_ready;
   wire head_tb = got_reg[head][EXPECT_TB];
   wire [`PUD_TBST_W-1:0] head_status = status_reg[head];
+  wire [`PUD_TBGOV_W-1:0] head_gov = gov_reg[head];
   wire [    `PUD_ERR_W-1:0] head_flags = (flags_reg[head] |
       (head_complete ? 8'd0 : 8'd1 << `PUD_ERR_ABORT) |
       (head_tb && head_status[`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) & RECORD_FLAGS;
@@ -81,6 +87,7 @@ module pud_regs_comp (
   wire unused_status = ^{head_status[63:56], head_status[31:30], head_status[7:2]};
 
   reg [RECORD_W-1:0] record;
+  reg [31:0] word3;
   always @(*) begin
     record        = {RECORD_W{1'b0}};
     record[15:0]  = tag_reg[head];
@@ -88,13 +95,19 @@ module pud_regs_comp (
     record[24]    = head_tb && head_status[`PUD_TBST_CRC_OK];
     record[25]    = head_tb;
     record[26]    = part1_reg[head];
+    word3         = 32'd0;
+    word3[`PUD_COMP3_RING_INDEX] = ring_index_reg[head];
     if (head_tb) begin
       record[39:32] = head_status[`PUD_TBST_C];
       record[47:40] = head_status[`PUD_TBST_FAILED_CBS];
       record[53:48] = head_status[`PUD_TBST_MAX_ITERS];
       record[63:56] = head_status[`PUD_TBST_EARLY_STOPS];
       record[79:64] = head_status[`PUD_TBST_ITER_SUM];
+      word3[`PUD_COMP3_CAPPED] = head_gov[`PUD_TBGOV_CAPPED];
+      word3[`PUD_COMP3_MIN_CAP] = head_gov[`PUD_TBGOV_MIN_CAP];
+      word3[`PUD_COMP3_LATE] = head_gov[`PUD_TBGOV_LATE];
     end
+    record[127:96] = word3;
   end
 
   // Slot table
@@ -140,11 +153,15 @@ module pud_regs_comp (
       tag_reg[job_slot]    <= job_tag;
       part1_reg[job_slot]  <= job_part1;
       expect_reg[job_slot] <= job_expect;
+      ring_index_reg[job_slot] <= job_ring_index;
     end
-    if (tb_valid && known_reg[tb_slot]) status_reg[tb_slot] <= tb_status;
+    if (tb_valid && known_reg[tb_slot]) begin
+      status_reg[tb_slot] <= tb_status;
+      gov_reg[tb_slot] <= tb_gov;
+    end
   end
 
-  // Record FIFO, word 3 is always 0
+  // Record FIFO
   wire [RECORD_W-1:0] fifo_data;
 
   pud_fifo #(
@@ -168,5 +185,6 @@ module pud_regs_comp (
   assign written_flags = head_flags;
   assign written_tb = head_tb;
   assign written_crc_ok = head_status[`PUD_TBST_CRC_OK];
+  assign written_late = head_tb && head_gov[`PUD_TBGOV_LATE];
 
 endmodule
