@@ -55,7 +55,8 @@ module pud_frontend_chk (
     input wire                         m_ecmd_ready,
     input wire [    `PUD_ECMD_W-1:0]   m_ecmd_data,
     input wire                         job_valid,
-    input wire [    `PUD_SLOT_W-1:0]   job_slot
+    input wire [    `PUD_SLOT_W-1:0]   job_slot,
+    input wire [                 15:0] job_ring_index
 );
 
   // Record streams
@@ -160,6 +161,20 @@ module pud_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> slot_busy_reg[job_slot])
   else $error("frontend: job reported for a free slot");
 
+  // Each job reports the ring index its fetch read, also once the ring has wrapped
+  reg [15:0] fetched_index_reg[`PUD_SLOTS];
+  always @(posedge clk) begin
+    if (fetch_issued) fetched_index_reg[alloc_slot_reg] <= ring_head;
+  end
+
+  a_report_ring_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> job_ring_index == fetched_index_reg[job_slot])
+  else $error("frontend: job reported with another ring index than its fetch");
+
+  c_ring_wrapped :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(fetch_issued) && ring_head == 0 && $past(ring_head) != 0);
+
   c_all_slots_busy :
   cover property (@(posedge clk) disable iff (!rst_n) &slot_busy_reg);
 
@@ -219,5 +234,6 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .m_ecmd_ready      (m_ecmd_ready),
     .m_ecmd_data       (m_ecmd_data),
     .job_valid         (job_valid),
-    .job_slot          (job_slot)
+    .job_slot          (job_slot),
+    .job_ring_index    (job_ring_index)
 );

@@ -31,6 +31,8 @@ module pud_regs_chk (
     input wire [              3:0] irq_enable_reg,
     input wire [              4:0] in_flight_reg,
     input wire [              4:0] comp_level,
+    input wire                     wr_time,
+    input wire [  `PUD_TIME_W-1:0] time_now,
     input wire                     irq
 );
 
@@ -73,6 +75,19 @@ module pud_regs_chk (
   a_free_order :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> slot_free_slot == next_free_reg)
   else $error("regs: completion out of ring order");
+
+  // TIME starts from 0 and steps by one, except after a write
+  a_time_from_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> time_now == '0)
+  else $error("regs: TIME not 0 after reset");
+
+  a_time_step :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && !$past(wr_time) |->
+      time_now == $past(time_now) + 1'b1)
+  else $error("regs: TIME did not count");
+
+  c_time_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(&time_now) && time_now == '0);
 
   c_fifo_full :
   cover property (@(posedge clk) disable iff (!rst_n) comp_level == 5'd16);
@@ -140,5 +155,7 @@ bind pud_regs pud_regs_chk u_regs_chk (
     .irq_enable_reg  (irq_enable_reg),
     .in_flight_reg   (in_flight_reg),
     .comp_level      (comp_level),
+    .wr_time         (wr_time),
+    .time_now        (time_now),
     .irq             (irq)
 );
