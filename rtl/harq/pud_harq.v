@@ -7,7 +7,8 @@
 // every line to the engines and passes the lines to write back to the write
 // issue, whose last B response of a block retires it from the table. The
 // retirement of a job's LAST_CB block reports the job, with HARQ_AXI when any
-// of its blocks saw an error response.
+// of its blocks saw an error response. A block with HARQ4 keeps 4-bit codes,
+// so its region has half as many memory lines as lines of values.
 `include "pud_defs.vh"
 
 module pud_harq #(
@@ -101,6 +102,7 @@ module pud_harq #(
   wire [`PUD_NLINES_W-1:0] blk_nlines_full = blk_record[`PUD_HBLK_NLINES];
   wire [NLINES_W-1:0] blk_nlines = blk_nlines_full[NLINES_W-1:0];
   wire blk_combine = blk_record[`PUD_HBLK_COMBINE];
+  wire blk_harq4 = blk_record[`PUD_HBLK_HARQ4];
   wire blk_last = blk_record[`PUD_HBLK_LAST_CB];
   wire [`PUD_SLOT_W-1:0] blk_slot = blk_record[`PUD_HBLK_SLOT];
 
@@ -108,12 +110,14 @@ module pud_harq #(
   wire [ADDR_W-1:0] rd_addr;
   wire [NLINES_W-1:0] rd_nlines;
   wire rd_combine;
+  wire rd_harq4;
   wire rd_blocked;
   wire rd_advance;
   wire cmb_valid;
   wire [ADDR_W-1:0] cmb_addr;
   wire [NLINES_W-1:0] cmb_nlines;
   wire cmb_combine;
+  wire cmb_harq4;
   wire cmb_advance;
   wire retire;
   wire retire_error;
@@ -134,17 +138,20 @@ module pud_harq #(
       .s_blk_addr   (blk_addr),
       .s_blk_nlines (blk_nlines),
       .s_blk_combine(blk_combine),
+      .s_blk_harq4  (blk_harq4),
       .s_blk_slot   (blk_slot),
       .rd_valid     (rd_valid),
       .rd_addr      (rd_addr),
       .rd_nlines    (rd_nlines),
       .rd_combine   (rd_combine),
+      .rd_harq4     (rd_harq4),
       .rd_blocked   (rd_blocked),
       .rd_advance   (rd_advance),
       .cmb_valid    (cmb_valid),
       .cmb_addr     (cmb_addr),
       .cmb_nlines   (cmb_nlines),
       .cmb_combine  (cmb_combine),
+      .cmb_harq4    (cmb_harq4),
       .cmb_advance  (cmb_advance),
       .retire       (retire),
       .head_slot    (head_slot),
@@ -174,6 +181,7 @@ module pud_harq #(
       .rd_addr      (rd_addr),
       .rd_nlines    (rd_nlines),
       .rd_combine   (rd_combine),
+      .rd_harq4     (rd_harq4),
       .rd_blocked   (rd_blocked),
       .rd_advance   (rd_advance),
       .slot_busy    (slot_busy),
@@ -261,7 +269,7 @@ module pud_harq #(
 
   wire wl_push;
   wire [LINE_W-1:0] wl_data;
-  wire wl_strobe;
+  wire [1:0] wl_strobe;
   wire wl_free;
   wire cmd_push;
   wire [ADDR_W-1:0] cmd_addr;
@@ -290,6 +298,7 @@ module pud_harq #(
       .cmb_addr      (cmb_addr),
       .cmb_nlines    (cmb_nlines),
       .cmb_combine   (cmb_combine),
+      .cmb_harq4     (cmb_harq4),
       .cmb_advance   (cmb_advance),
       .s_cbl_valid   (cbl_valid),
       .s_cbl_ready   (cbl_ready),

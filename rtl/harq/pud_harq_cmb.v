@@ -4,7 +4,11 @@
 // as soon as the old line is in the reorder buffer (or at once for a new
 // transmission). The sum goes to the engine stream and to the write issue,
 // which also gets one command per 16-line burst. A line only starts when
-// every queue behind the pipeline has room for it.
+// every queue behind the pipeline has room for it. A 4-bit block reads each
+// memory line twice, once per half, and its sums are compressed and packed
+// two lines to one memory line before they go to the write issue.
+`include "pud_defs.vh"
+
 module pud_harq_cmb #(
     parameter ADDR_W = 40,
     parameter NLINES_W = 10,
@@ -25,6 +29,7 @@ module pud_harq_cmb #(
     input  wire [  ADDR_W-1:0] cmb_addr,
     input  wire [NLINES_W-1:0] cmb_nlines,
     input  wire                cmb_combine,
+    input  wire                cmb_harq4,
     output wire                cmb_advance,
 
     // new values
@@ -56,7 +61,7 @@ module pud_harq_cmb #(
     // write issue
     output wire                   wl_push,
     output wire [LINE_LLRS*8-1:0] wl_data,
-    output wire                   wl_strobe,
+    output wire [            1:0] wl_strobe,
     input  wire                   wl_free,
     output wire                   cmd_push,
     output wire [     ADDR_W-1:0] cmd_addr,
@@ -80,11 +85,31 @@ module pud_harq_cmb #(
   localparam signed [8:0] VALUE_MAX = 9'sd127;
   localparam signed [8:0] VALUE_MIN = -9'sd127;
   localparam [7:0] BLOCK_END = 8'h80;
+  localparam CODE_W = 4;
+  localparam CODES_W = LINE_LLRS * CODE_W;
+
+  // Companding levels, and the decision points halfway between them
+  localparam [6:0] LEVEL1 = `PUD_H4_LEVEL1;
+  localparam [6:0] LEVEL2 = `PUD_H4_LEVEL2;
+  localparam [6:0] LEVEL3 = `PUD_H4_LEVEL3;
+  localparam [6:0] LEVEL4 = `PUD_H4_LEVEL4;
+  localparam [6:0] LEVEL5 = `PUD_H4_LEVEL5;
+  localparam [6:0] LEVEL6 = `PUD_H4_LEVEL6;
+  localparam [6:0] LEVEL7 = `PUD_H4_LEVEL7;
+  localparam [7:0] SPLIT1 = {1'b0, LEVEL1};
+  localparam [7:0] SPLIT2 = LEVEL1 + LEVEL2;
+  localparam [7:0] SPLIT3 = LEVEL2 + LEVEL3;
+  localparam [7:0] SPLIT4 = LEVEL3 + LEVEL4;
+  localparam [7:0] SPLIT5 = LEVEL4 + LEVEL5;
+  localparam [7:0] SPLIT6 = LEVEL5 + LEVEL6;
+  localparam [7:0] SPLIT7 = LEVEL6 + LEVEL7;
 
   reg [NLINES_W-1:0] line_reg;
   reg [ID_W-1:0] id_reg;
 
   reg c1_valid_reg;
+  reg c1_harq4_reg;
+  reg c1_upper_reg;
   reg [LINE_W-1:0] c1_new_reg;
   reg [LINE_LLRS-1:0] c1_end_reg;
   reg c1_strobe_reg;
@@ -96,6 +121,8 @@ module pud_harq_cmb #(
   reg [BURST_W:0] c1_beats_reg;
 
   reg c2_valid_reg;
+  reg c2_harq4_reg;
+  reg c2_upper_reg;
   reg [LINE_W-1:0] c2_data_reg;
   reg c2_strobe_reg;
   reg c2_block_last_reg;
@@ -104,16 +131,20 @@ module pud_harq_cmb #(
   reg [ADDR_W-1:0] c2_addr_reg;
   reg [BURST_W:0] c2_beats_reg;
   reg burst_any_reg;
+  reg [CODES_W-1:0] lower_codes_reg;
+  reg lower_strobe_reg;
 
   wire [LD_LEVEL_W-1:0] ld_level_unused;
   reg [LD_LEVEL_W-1:0] ld_credit_reg;
   reg [WQ_LEVEL_W-1:0] wl_credit_reg;
   reg [CMD_LEVEL_W-1:0] cmd_credit_reg;
 
-  // Position in the block
-  wire [BURST_W-1:0] beat = line_reg[BURST_W-1:0];
+  // Position in the block; a 4-bit block's memory line holds two lines
+  wire upper = cmb_harq4 && line_reg[0];
+  wire [NLINES_W-1:0] memory_line = cmb_harq4 ? (line_reg >> 1) : line_reg;
+  wire [BURST_W-1:0] beat = memory_line[BURST_W-1:0];
   wire block_last = (line_reg == cmb_nlines - 1'b1);
-  wire burst_end = (beat == BEAT_LAST) || block_last;
+  wire burst_end = ((beat == BEAT_LAST) && (upper || !cmb_harq4)) || block_last;
 
   // Room behind the pipeline, as credits taken when a line starts
   wire ld_room = (ld_credit_reg != {LD_LEVEL_W{1'b0}});
@@ -137,6 +168,7 @@ module pud_harq_cmb #(
 
   wire ld_free = m_ld_valid && m_ld_ready;
   wire cmd_take = fire && burst_end;
+  wire wl_take = fire && (!cmb_harq4 || upper || block_last);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -146,8 +178,8 @@ module pud_harq_cmb #(
     end else begin
       if (fire && !ld_free) ld_credit_reg <= ld_credit_reg - 1'b1;
       else if (ld_free && !fire) ld_credit_reg <= ld_credit_reg + 1'b1;
-      if (fire && !wl_free) wl_credit_reg <= wl_credit_reg - 1'b1;
-      else if (wl_free && !fire) wl_credit_reg <= wl_credit_reg + 1'b1;
+      if (wl_take && !wl_free) wl_credit_reg <= wl_credit_reg - 1'b1;
+      else if (wl_free && !wl_take) wl_credit_reg <= wl_credit_reg + 1'b1;
       if (cmd_take && !cmd_free) cmd_credit_reg <= cmd_credit_reg - 1'b1;
       else if (cmd_free && !cmd_take) cmd_credit_reg <= cmd_credit_reg + 1'b1;
     end
@@ -167,7 +199,7 @@ module pud_harq_cmb #(
   // Stage 1: the old line comes out of the reorder buffer
   wire [ADDR_W-1:0] burst_offset = {
     {(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}},
-    line_reg[NLINES_W-1:BURST_W],
+    memory_line[NLINES_W-1:BURST_W],
     {(BURST_W + LINE_BYTES_W) {1'b0}}
   };
 
@@ -192,6 +224,8 @@ module pud_harq_cmb #(
   always @(posedge clk) begin
     if (s_cbl_valid) begin
       c1_new_reg        <= s_cbl_data;
+      c1_harq4_reg      <= cmb_harq4;
+      c1_upper_reg      <= upper;
       c1_end_reg        <= block_end;
       c1_strobe_reg     <= s_cbl_touched || !cmb_combine;
       c1_combine_reg    <= burst_read;
@@ -203,6 +237,34 @@ module pud_harq_cmb #(
     end
   end
 
+  // Old values of a 4-bit line: the half that this line uses, expanded to
+  // its levels. A negative zero reads as 0.
+  wire [CODES_W-1:0] old_codes = c1_upper_reg ? line_data[LINE_W-1:CODES_W] : line_data[CODES_W-1:0];
+  reg [LINE_W-1:0] old_line;
+  reg [6:0] old_level;
+  reg [3:0] old_code;
+  integer old_lane;
+  always @(*) begin
+    for (old_lane = 0; old_lane < LINE_LLRS; old_lane = old_lane + 1) begin
+      old_code = old_codes[old_lane*CODE_W+:CODE_W];
+      case (old_code[2:0])
+        3'd1: old_level = LEVEL1;
+        3'd2: old_level = LEVEL2;
+        3'd3: old_level = LEVEL3;
+        3'd4: old_level = LEVEL4;
+        3'd5: old_level = LEVEL5;
+        3'd6: old_level = LEVEL6;
+        3'd7: old_level = LEVEL7;
+        default: old_level = 7'd0;
+      endcase
+      if (c1_harq4_reg) begin
+        old_line[old_lane*8+:8] = old_code[3] ? (8'd0 - {1'b0, old_level}) : {1'b0, old_level};
+      end else begin
+        old_line[old_lane*8+:8] = line_data[old_lane*8+:8];
+      end
+    end
+  end
+
   // Saturating add per value
   reg [LINE_W-1:0] sum;
   reg signed [8:0] total;
@@ -211,7 +273,7 @@ module pud_harq_cmb #(
     for (lane = 0; lane < LINE_LLRS; lane = lane + 1) begin
       total = $signed({c1_new_reg[lane*8+7], c1_new_reg[lane*8+:8]});
       if (c1_combine_reg) begin
-        total = total + $signed({line_data[lane*8+7], line_data[lane*8+:8]});
+        total = total + $signed({old_line[lane*8+7], old_line[lane*8+:8]});
       end
       if (total > VALUE_MAX) total = VALUE_MAX;
       else if (total < VALUE_MIN) total = VALUE_MIN;
@@ -230,9 +292,41 @@ module pud_harq_cmb #(
     end
   end
 
+  // Compression of the sum: nearest level, ties toward the smaller magnitude,
+  // the sign only on a code above 0
+  reg [CODES_W-1:0] codes;
+  reg [7:0] magnitude;
+  reg [2:0] index;
+  integer code_lane;
+  always @(*) begin
+    for (code_lane = 0; code_lane < LINE_LLRS; code_lane = code_lane + 1) begin
+      magnitude = c2_data_reg[code_lane*8+7] ? (8'd0 - c2_data_reg[code_lane*8+:8]) :
+          c2_data_reg[code_lane*8+:8];
+      index = {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT1}} + {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT2}} +
+          {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT3}} + {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT4}} +
+          {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT5}} + {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT6}} +
+          {2'd0, {magnitude, 1'b0} > {1'b0, SPLIT7}};
+      codes[code_lane*CODE_W+:CODE_W] = {c2_data_reg[code_lane*8+7] && (index != 3'd0), index};
+    end
+  end
+
+  // The lower half waits here for the upper one. A block that ends on a lower
+  // half writes its upper half as zeros, with the strobes of the lower half.
+  always @(posedge clk) begin
+    if (c2_valid_reg && c2_harq4_reg && !c2_upper_reg) begin
+      lower_codes_reg  <= codes;
+      lower_strobe_reg <= c2_strobe_reg;
+    end
+  end
+
+  wire [LINE_W-1:0] packed_line = c2_upper_reg ? {codes, lower_codes_reg} : {{CODES_W{1'b0}}, codes};
+  wire [1:0] packed_strobe = c2_upper_reg ? {c2_strobe_reg, lower_strobe_reg} : {2{c2_strobe_reg}};
+
   always @(posedge clk) begin
     if (c1_valid_reg) begin
       c2_data_reg       <= sum;
+      c2_harq4_reg      <= c1_harq4_reg;
+      c2_upper_reg      <= c1_upper_reg;
       c2_strobe_reg     <= c1_strobe_reg;
       c2_block_last_reg <= c1_block_last_reg;
       c2_burst_end_reg  <= c1_burst_end_reg;
@@ -242,9 +336,9 @@ module pud_harq_cmb #(
     end
   end
 
-  assign wl_push = c2_valid_reg;
-  assign wl_data = c2_data_reg;
-  assign wl_strobe = c2_strobe_reg;
+  assign wl_push = c2_valid_reg && (!c2_harq4_reg || c2_upper_reg || c2_block_last_reg);
+  assign wl_data = c2_harq4_reg ? packed_line : c2_data_reg;
+  assign wl_strobe = c2_harq4_reg ? packed_strobe : {2{c2_strobe_reg}};
   assign cmd_push = c2_valid_reg && c2_burst_end_reg;
   assign cmd_addr = c2_addr_reg;
   assign cmd_beats = c2_beats_reg;

@@ -20,6 +20,7 @@ module pud_harq_hazard #(
     input  wire [  ADDR_W-1:0] s_blk_addr,
     input  wire [NLINES_W-1:0] s_blk_nlines,
     input  wire                s_blk_combine,
+    input  wire                s_blk_harq4,
     input  wire [  SLOT_W-1:0] s_blk_slot,
 
     // prefetch pointer
@@ -27,6 +28,7 @@ module pud_harq_hazard #(
     output wire [  ADDR_W-1:0] rd_addr,
     output wire [NLINES_W-1:0] rd_nlines,
     output wire                rd_combine,
+    output wire                rd_harq4,
     output wire                rd_blocked,
     input  wire                rd_advance,
 
@@ -35,6 +37,7 @@ module pud_harq_hazard #(
     output wire [  ADDR_W-1:0] cmb_addr,
     output wire [NLINES_W-1:0] cmb_nlines,
     output wire                cmb_combine,
+    output wire                cmb_harq4,
     input  wire                cmb_advance,
 
     // retirement
@@ -48,6 +51,7 @@ module pud_harq_hazard #(
   reg [ADDR_W-1:0] addr_reg[0:BLOCKS-1];
   reg [NLINES_W-1:0] nlines_reg[0:BLOCKS-1];
   reg [BLOCKS-1:0] combine_reg;
+  reg [BLOCKS-1:0] harq4_reg;
   reg [SLOT_W-1:0] slot_reg[0:BLOCKS-1];
   reg [BLOCKS-1:0] valid_reg;
   reg [BLOCKS-1:0] dep_reg[0:BLOCKS-1];
@@ -73,12 +77,14 @@ module pud_harq_hazard #(
   assign rd_addr = addr_reg[rd_index];
   assign rd_nlines = nlines_reg[rd_index];
   assign rd_combine = combine_reg[rd_index];
+  assign rd_harq4 = harq4_reg[rd_index];
   assign rd_blocked = |dep_reg[rd_index];
 
   assign cmb_valid = (cmb_reg != tail_reg);
   assign cmb_addr = addr_reg[cmb_index];
   assign cmb_nlines = nlines_reg[cmb_index];
   assign cmb_combine = combine_reg[cmb_index];
+  assign cmb_harq4 = harq4_reg[cmb_index];
 
   assign head_slot = slot_reg[head_index];
 
@@ -110,6 +116,7 @@ module pud_harq_hazard #(
       head_reg    <= {PTR_W{1'b0}};
       valid_reg   <= {BLOCKS{1'b0}};
       combine_reg <= {BLOCKS{1'b0}};
+      harq4_reg   <= {BLOCKS{1'b0}};
       for (j = 0; j < BLOCKS; j = j + 1) begin
         dep_reg[j] <= {BLOCKS{1'b0}};
       end
@@ -124,6 +131,7 @@ module pud_harq_hazard #(
       if (push) begin
         valid_reg[tail_index]   <= 1'b1;
         combine_reg[tail_index] <= s_blk_combine;
+        harq4_reg[tail_index]   <= s_blk_harq4;
         dep_reg[tail_index]     <= match;
         tail_reg                <= tail_reg + 1'b1;
       end

@@ -16,6 +16,7 @@ module pud_harq_rd #(
     input  wire [  ADDR_W-1:0] rd_addr,
     input  wire [NLINES_W-1:0] rd_nlines,
     input  wire                rd_combine,
+    input  wire                rd_harq4,
     input  wire                rd_blocked,
     output wire                rd_advance,
 
@@ -51,8 +52,9 @@ module pud_harq_rd #(
   reg [ADDR_W-1:0] araddr_reg;
   reg [BURST_W-1:0] arlen_reg;
 
-  // Burst geometry
-  wire [NLINES_W-1:0] line_last = rd_nlines - 1'b1;
+  // Burst geometry; a 4-bit block holds two lines of values per memory line
+  wire [NLINES_W-1:0] value_line_last = rd_nlines - 1'b1;
+  wire [NLINES_W-1:0] line_last = rd_harq4 ? (value_line_last >> 1) : value_line_last;
   wire [BURSTS_W-1:0] burst_last = line_last[NLINES_W-1:BURST_W];
   wire final_burst = (burst_reg == burst_last);
   wire [BURST_W-1:0] beats_minus_one = final_burst ? line_last[BURST_W-1:0] : BEAT_LAST;

@@ -21,7 +21,7 @@ module pud_harq_wr #(
     // combined lines and burst commands
     input  wire              wl_push,
     input  wire [LINE_W-1:0] wl_data,
-    input  wire              wl_strobe,
+    input  wire [       1:0] wl_strobe,
     output wire              wl_free,
     input  wire              cmd_push,
     input  wire [ADDR_W-1:0] cmd_addr,
@@ -80,11 +80,11 @@ module pud_harq_wr #(
   wire wq_valid;
   wire wq_pop;
   wire [LINE_W-1:0] wq_data;
-  wire wq_strobe;
+  wire [1:0] wq_strobe;
   wire wq_ready_unused;
 
   pud_harq_lineq #(
-      .WIDTH(LINE_W + 1),
+      .WIDTH(LINE_W + 2),
       .DEPTH(WQ_DEPTH)
   ) u_line_queue (
       .clk    (clk),
@@ -214,7 +214,9 @@ module pud_harq_wr #(
   wire out_push = wcmd_valid && !wcmd_drop && wq_valid && out_ready;
   wire line_drop = wcmd_valid && wcmd_drop && wq_valid;
   wire line_done = out_push || line_drop;
-  wire [LINE_W/8-1:0] strobe = (wq_strobe && !quiesce) ? {(LINE_W / 8) {1'b1}} : {(LINE_W / 8) {1'b0}};
+  wire [LINE_W/16-1:0] strobe_lower = (wq_strobe[0] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
+  wire [LINE_W/16-1:0] strobe_upper = (wq_strobe[1] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
+  wire [LINE_W/8-1:0] strobe = {strobe_upper, strobe_lower};
 
   assign wq_pop   = line_done;
   assign wl_free  = line_done;
