@@ -168,7 +168,11 @@ module pud_harq_cmb #(
 
   wire ld_free = m_ld_valid && m_ld_ready;
   wire cmd_take = fire && burst_end;
-  wire wl_take = fire && (!cmb_harq4 || upper || block_last);
+
+  // Every line takes a line queue credit when it starts, so the late block end
+  // stays off the credit path. A 4-bit lower half that is not pushed gives its
+  // credit back from stage 2.
+  wire wl_spare = c2_valid_reg && !wl_push;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,8 +182,8 @@ module pud_harq_cmb #(
     end else begin
       if (fire && !ld_free) ld_credit_reg <= ld_credit_reg - 1'b1;
       else if (ld_free && !fire) ld_credit_reg <= ld_credit_reg + 1'b1;
-      if (wl_take && !wl_free) wl_credit_reg <= wl_credit_reg - 1'b1;
-      else if (wl_free && !wl_take) wl_credit_reg <= wl_credit_reg + 1'b1;
+      wl_credit_reg <= wl_credit_reg + {{(WQ_LEVEL_W - 1) {1'b0}}, wl_free} +
+          {{(WQ_LEVEL_W - 1) {1'b0}}, wl_spare} - {{(WQ_LEVEL_W - 1) {1'b0}}, fire};
       if (cmd_take && !cmd_free) cmd_credit_reg <= cmd_credit_reg - 1'b1;
       else if (cmd_free && !cmd_take) cmd_credit_reg <= cmd_credit_reg + 1'b1;
     end
