@@ -1,4 +1,6 @@
 // HARQ manager checks: handshakes, combine order and data, R1 ordering
+`include "pud_defs.vh"
+
 module pud_harq_chk #(
     parameter ADDR_W = 40,
     parameter NLINES_W = 10,
@@ -16,6 +18,7 @@ module pud_harq_chk #(
     input wire [     ADDR_W-1:0] blk_addr,
     input wire [   NLINES_W-1:0] blk_nlines,
     input wire                   blk_combine,
+    input wire                   blk_harq4,
     input wire                   s_cbl_valid,
     input wire                   s_cbl_ready,
     input wire [LINE_LLRS*8-1:0] s_cbl_data,
@@ -119,6 +122,7 @@ module pud_harq_chk #(
     logic [ADDR_W-1:0]   addr;
     logic [NLINES_W-1:0] nlines;
     logic                combine;
+    logic                harq4;
   } block_t;
 
   block_t blocks[$];
@@ -131,6 +135,8 @@ module pud_harq_chk #(
     logic [LINE_W-1:0] data;
     logic              combine;
     logic              last;
+    logic              harq4;
+    logic              upper;
   } pending_t;
 
   pending_t pending[$];
@@ -156,6 +162,7 @@ module pud_harq_chk #(
     logic [ADDR_W-1:0] addr;
     int                nlines;
     bit                combine;
+    bit                harq4;
     int                reads_issued;
     int                lines_in;
     bit                burst_written;
@@ -166,6 +173,28 @@ module pud_harq_chk #(
   track_t track[$];
   int write_owner[$];
   int track_base;
+
+  // Memory lines of a block, and lines of values per burst
+  function automatic int memory_lines(int i);
+    return track[i].harq4 ? (track[i].nlines + 1) / 2 : track[i].nlines;
+  endfunction
+
+  function automatic int burst_values(int i);
+    return track[i].harq4 ? 2 * BURST_LINES : BURST_LINES;
+  endfunction
+
+  // A 4-bit half line expanded to its levels
+  function automatic logic [LINE_W-1:0] expand_half(logic [LINE_W-1:0] memory_line, logic upper);
+    logic [LINE_W-1:0] out;
+    logic [6:0] levels[8] = '{7'd0, `PUD_H4_LEVEL1, `PUD_H4_LEVEL2, `PUD_H4_LEVEL3, `PUD_H4_LEVEL4,
+                              `PUD_H4_LEVEL5, `PUD_H4_LEVEL6, `PUD_H4_LEVEL7};
+    for (int i = 0; i < LINE_LLRS; i++) begin
+      automatic logic [3:0] code = memory_line[(upper ? 4 * LINE_LLRS : 0) + 4 * i+:4];
+      automatic int level = int'(levels[code[2:0]]);
+      out[i*8+:8] = 8'(code[3] ? -level : level);
+    end
+    return out;
+  endfunction
 
   function automatic bit track_complete(int i);
     return track[i].lines_in == track[i].nlines && track[i].writes_done == track[i].writes_expected;
@@ -226,8 +255,9 @@ module pud_harq_chk #(
         b.addr = blk_addr;
         b.nlines = blk_nlines;
         b.combine = blk_combine;
+        b.harq4 = blk_harq4;
         blocks.push_back(b);
-        track.push_back('{blk_addr, int'(blk_nlines), blk_combine, 0, 0, 1'b0, 0, 0});
+        track.push_back('{blk_addr, int'(blk_nlines), blk_combine, blk_harq4, 0, 0, 1'b0, 0, 0});
       end
 
       if (rvalid && rready && id_open[rid]) begin
@@ -235,7 +265,7 @@ module pud_harq_chk #(
         a_rlast_count :
         assert (rlast == (burst_beat[rid] == burst_len[rid] - 1))
         else $error("pud_harq: rlast on the wrong beat of ID %0d", rid);
-        returned.push_back('{a, rresp[1] ? '0 : rdata, 1'b1, 1'b0});
+        returned.push_back('{a, rresp[1] ? '0 : rdata, 1'b1, 1'b0, 1'b0, 1'b0});
         burst_beat[rid]++;
         if (burst_beat[rid] == burst_len[rid]) id_open[rid] = 1'b0;
         if (reads_open.exists(burst_addr[rid]) && rlast) begin
@@ -251,7 +281,7 @@ module pud_harq_chk #(
         begin
           automatic int k = -1;
           foreach (track[i]) begin
-            if (k < 0 && track[i].combine && track[i].reads_issued * BURST_LINES < track[i].nlines)
+            if (k < 0 && track[i].combine && track[i].reads_issued * BURST_LINES < memory_lines(i))
               k = i;
           end
           a_read_owner :
@@ -297,8 +327,10 @@ module pud_harq_chk #(
       if (s_cbl_valid && s_cbl_ready)
         port_lines.push_back('{s_cbl_data, s_cbl_touched, s_cbl_last});
       while (port_lines.size() > 0 && blocks.size() > 0) begin
-        automatic logic [ADDR_W-1:0] a = blocks[0].addr + ADDR_W'(line_pos * LINE_BYTES);
+        automatic int memory_line = blocks[0].harq4 ? line_pos / 2 : line_pos;
+        automatic logic [ADDR_W-1:0] a = blocks[0].addr + ADDR_W'(memory_line * LINE_BYTES);
         automatic logic last = (line_pos == int'(blocks[0].nlines) - 1);
+        automatic logic upper = blocks[0].harq4 && line_pos % 2 == 1;
         automatic int k = -1;
         automatic cbl_t line = port_lines.pop_front();
 
@@ -310,7 +342,7 @@ module pud_harq_chk #(
         if (k >= 0) begin
           if (!track[k].combine || line.touched) track[k].burst_written = 1'b1;
           track[k].lines_in++;
-          if (track[k].lines_in % BURST_LINES == 0 || track[k].lines_in == track[k].nlines) begin
+          if (track[k].lines_in % burst_values(k) == 0 || track[k].lines_in == track[k].nlines) begin
             if (track[k].burst_written) begin
               track[k].writes_expected++;
               write_owner.push_back(track_base + k);
@@ -318,7 +350,7 @@ module pud_harq_chk #(
             track[k].burst_written = 1'b0;
           end
         end
-        pending.push_back('{a, line.data, blocks[0].combine, last});
+        pending.push_back('{a, line.data, blocks[0].combine, last, blocks[0].harq4, upper});
         if (last) begin
           void'(blocks.pop_front());
           line_pos = 0;
@@ -329,7 +361,7 @@ module pud_harq_chk #(
 
       while (track.size() > 0 && track_complete(
           0
-      ) && (!track[0].combine || track[0].reads_issued * BURST_LINES >= track[0].nlines)) begin
+      ) && (!track[0].combine || track[0].reads_issued * BURST_LINES >= memory_lines(0))) begin
         void'(track.pop_front());
         track_base++;
       end
@@ -344,9 +376,11 @@ module pud_harq_chk #(
           // Under quiesce a burst that was never requested combines with 0
           if (found < 0 && !(quiesce && !reads_open.exists(burst) && !(arvalid && araddr == burst)))
             break;
+          // Both halves of a 4-bit memory line use its one R beat
           if (found >= 0) begin
-            old_line = returned[found].data;
-            returned.delete(found);
+            old_line = pending[0].harq4 ? expand_half(returned[found].data, pending[0].upper) :
+                returned[found].data;
+            if (!pending[0].harq4 || pending[0].upper || pending[0].last) returned.delete(found);
           end
         end
         expected.push_back(combine_line(old_line, pending[0].data));
@@ -403,6 +437,7 @@ bind pud_harq pud_harq_chk #(
     .blk_addr     (blk_addr),
     .blk_nlines   (blk_nlines),
     .blk_combine  (blk_combine),
+    .blk_harq4    (blk_harq4),
     .s_cbl_valid  (s_cbl_valid),
     .s_cbl_ready  (s_cbl_ready),
     .s_cbl_data   (s_cbl_data),

@@ -3,13 +3,56 @@
 import argparse
 import os
 import random
+import re
 
 LINE_LLRS = 32
 LINE_BYTES = 32
 CB_STRIDE = 25600
+CB_STRIDE4 = 12800
+BURST_LINES = 16
 VALUE_MAX = 127
 # New value that the rate recovery sends past the block end
 BLOCK_END = -128
+INTERFACE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc",
+                         "interface.rst")
+
+
+def companding_levels():
+    """The seven magnitudes of the 4-bit codes, from the interface chapter's table."""
+    text = open(INTERFACE).read()
+    match = re.search(r"^index\s+1\s+2\s+3\s+4\s+5\s+6\s+7\s*\n=[= ]+\n"
+                      r"value((?:\s+\d+){7})\s*$", text, re.M)
+    if match is None:
+        raise SystemExit(f"no companding table in {INTERFACE}")
+    levels = [int(v) for v in match.group(1).split()]
+    assert all(a < b for a, b in zip([0] + levels, levels)), levels
+    return [0] + levels
+
+
+LEVELS = companding_levels()
+
+
+def compress(value):
+    """Nearest level, ties toward the smaller magnitude, no negative zero."""
+    magnitude = abs(value)
+    index = sum(1 for k in range(1, 8) if 2 * magnitude > LEVELS[k - 1] + LEVELS[k])
+    return (8 if value < 0 and index else 0) | index
+
+
+def expand(code):
+    level = LEVELS[code & 7]
+    return -level if code & 8 else level
+
+
+def pack4(codes):
+    word = 0
+    for i, c in enumerate(codes):
+        word |= (c & 0xF) << (4 * i)
+    return word
+
+
+def unpack4(word):
+    return [(word >> (4 * i)) & 0xF for i in range(2 * LINE_LLRS)]
 
 
 def sat(value):
@@ -41,23 +84,32 @@ class Scenario:
         self.mem_init = {}
         self.read_errors = set()
         self.write_errors = set()
+        self.formats = []
 
     def random_line(self, full_range=True):
         lim = VALUE_MAX if full_range else 40
         return [self.rng.randint(-lim, lim) for _ in range(LINE_LLRS)]
 
-    def fill_region(self, addr, nlines):
+    def fill_region(self, addr, nlines, harq4=0):
+        if harq4:
+            # every code, negative zero included
+            for line in range((nlines + 1) // 2):
+                a = addr + LINE_BYTES * line
+                if a not in self.mem_init:
+                    self.mem_init[a] = self.rng.getrandbits(8 * LINE_BYTES)
+            return
         for line in range(nlines):
             a = addr + LINE_BYTES * line
             if a not in self.mem_init:
                 self.mem_init[a] = pack(self.random_line())
 
     def add_block(self, addr, nlines, combine, slot, touch_prob=0.7, last=1, length=None,
-                  last_touched=None):
+                  last_touched=None, harq4=0):
         """Add a block of `length` values (all of its lines when None)."""
         length = LINE_LLRS * nlines if length is None else length
         assert LINE_LLRS * (nlines - 1) < length <= LINE_LLRS * nlines
         self.blocks.append((addr, nlines, combine, slot, last))
+        self.formats.append(harq4)
         self.lengths.append(length)
         for line in range(nlines):
             if line == nlines - 1 and last_touched is not None:
@@ -69,7 +121,7 @@ class Scenario:
                 if LINE_LLRS * line + lane >= length:
                     values[lane] = BLOCK_END
             self.lines.append((touched, pack(values)))
-        self.fill_region(addr, nlines)
+        self.fill_region(addr, nlines, harq4)
 
     def run(self):
         """Apply the blocks in ring order; returns expected outputs."""
@@ -79,7 +131,17 @@ class Scenario:
         error_beats = 0
         job_failed = False
         cursor = 0
-        for (addr, nlines, combine, slot, last), length in zip(self.blocks, self.lengths):
+        for (addr, nlines, combine, slot, last), length, harq4 in zip(self.blocks, self.lengths,
+                                                                      self.formats):
+            if harq4:
+                failed, beats = self.run4(mem, ld, cursor, addr, nlines, combine, length)
+                error_beats += beats
+                job_failed = job_failed or failed
+                if last:
+                    reports.append((slot, int(job_failed)))
+                    job_failed = False
+                cursor += nlines
+                continue
             failed = False
             for burst in range(0, nlines, 16):
                 burst_lines = range(burst, min(burst + 16, nlines))
@@ -116,9 +178,59 @@ class Scenario:
             cursor += nlines
         return ld, mem, reports, error_beats
 
+    def run4(self, mem, ld, cursor, addr, nlines, combine, length):
+        """One 4-bit block: memory line m holds lines 2m and 2m + 1 of values."""
+        failed = False
+        error_beats = 0
+        mem_lines = (nlines + 1) // 2
+        for burst in range(0, mem_lines, BURST_LINES):
+            burst_lines = range(burst, min(burst + BURST_LINES, mem_lines))
+            written = False
+            for m in burst_lines:
+                a = addr + LINE_BYTES * m
+                old_codes = [0] * (2 * LINE_LLRS)
+                if combine:
+                    if a in self.read_errors:
+                        failed = True
+                        error_beats += 1
+                    else:
+                        old_codes = unpack4(mem.get(a, 0))
+                codes = [0] * (2 * LINE_LLRS)
+                strobes = [False, False]
+                for half in range(2):
+                    line = 2 * m + half
+                    if line >= nlines:
+                        # past the block end: codes 0, strobes of the lower half
+                        strobes[half] = strobes[0]
+                        continue
+                    touched, new_word = self.lines[cursor + line]
+                    new = unpack(new_word)
+                    old = [expand(c) for c in old_codes[LINE_LLRS * half:LINE_LLRS * (half + 1)]]
+                    if not combine:
+                        old = [0] * LINE_LLRS
+                    out = [0 if LINE_LLRS * line + i >= length else sat(o + n)
+                           for i, (o, n) in enumerate(zip(old, new))]
+                    ld.append((1 if line == nlines - 1 else 0, pack(out)))
+                    codes[LINE_LLRS * half:LINE_LLRS * (half + 1)] = [compress(v) for v in out]
+                    strobes[half] = bool(touched or not combine)
+                if any(strobes):
+                    word = mem.get(a, 0)
+                    new_word = pack4(codes)
+                    for half in range(2):
+                        if strobes[half]:
+                            mask = ((1 << (4 * LINE_LLRS)) - 1) << (4 * LINE_LLRS * half)
+                            word = (word & ~mask) | (new_word & mask)
+                    mem[a] = word
+                    written = True
+            if written and any(addr + LINE_BYTES * m in self.write_errors for m in burst_lines):
+                failed = True
+                error_beats += 1
+        return failed, error_beats
 
-def region(ue, process, block):
-    return 0x10_0000_0000 + ue * 0x40_0000 + process * 0x4_0000 + block * CB_STRIDE
+
+def region(ue, process, block, harq4=0):
+    stride = CB_STRIDE4 if harq4 else CB_STRIDE
+    return 0x10_0000_0000 + ue * 0x40_0000 + process * 0x4_0000 + block * stride
 
 
 def build(test, rng):
@@ -187,16 +299,87 @@ def build(test, rng):
                          int(rng.random() < 0.7), job % 16, length=length)
     elif test == "perf":
         sc.add_block(region(0, 0, 0), 792, 1, 1, touch_prob=0.5)
+    elif test.startswith("h4_"):
+        sc, pre = build4(test[3:], rng)
     else:
         raise SystemExit(f"unknown test {test}")
+    return sc, pre
+
+
+def build4(test, rng):
+    """4-bit scenarios; UE 1 keeps 4-bit regions and UE 0 8-bit ones where both appear."""
+    sc = Scenario(rng)
+    pre = None
+    if test == "r1":
+        for job, (combine, c) in enumerate([(0, 1), (1, 1), (1, 1), (0, 3), (1, 3), (1, 3),
+                                            (1, 1), (0, 1)]):
+            for r in range(c):
+                sc.add_block(region(1, 3, r, 1), rng.choice([17, 40, 33, 792]) if r else 41,
+                             combine, job % 16, last=int(r == c - 1), harq4=1)
+        # partial reach, so half lines go out with their strobes off
+        for job, combine in enumerate([1, 0, 1, 1, 1]):
+            sc.add_block(region(1, 5, 0, 1), 47, combine, (job + 8) % 16, touch_prob=0.3,
+                         harq4=1)
+    elif test == "bursts":
+        # every length of the last burst with both line parities, and blocks to the region end
+        for job, nlines in enumerate(list(range(1, 33)) + [791, 792]):
+            for combine in (0, 1):
+                sc.add_block(region(1, job % 3, 0, 1), nlines, combine, job % 16,
+                             touch_prob=0.5, harq4=1)
+        for combine in (0, 1, 1):
+            for r in range(3):
+                sc.add_block(region(1, 4, r, 1), 792, combine, r, last=int(r == 2),
+                             touch_prob=0.6, harq4=1)
+    elif test in ("random", "error", "backpressure"):
+        for job in range(40):
+            ue = rng.randint(0, 1)
+            process = rng.randint(0, 2)
+            c = rng.randint(1, 3)
+            combine = rng.random() < 0.7
+            for r in range(c):
+                nlines = rng.randint(1, 140) if ue else rng.randint(1, 70)
+                sc.add_block(region(ue, process, r, ue), nlines, int(combine), job % 16,
+                             last=int(r == c - 1), harq4=ue)
+        if test == "error":
+            addrs = sorted(sc.mem_init)
+            for a in rng.sample(addrs, 16):
+                sc.read_errors.add(a)
+            for a in rng.sample(addrs, 10):
+                sc.write_errors.add(a)
+    elif test in ("reset", "quiesce", "quiesce_read"):
+        pre = Scenario(rng)
+        for job in range(6):
+            pre.add_block(region(1, job % 3, 0, 1), rng.randint(40, 120), 1, job, harq4=1)
+        for job in range(12):
+            harq4 = rng.randint(0, 1)
+            sc.add_block(region(harq4, rng.randint(0, 1), 0, harq4), rng.randint(1, 100),
+                         int(rng.random() < 0.7), job, harq4=harq4)
+    elif test == "tail":
+        # blocks that end inside their last line, on regions with old codes everywhere
+        for job in range(6):
+            nlines = rng.randint(17, 80)
+            addr = region(1, job % 3, 0, 1)
+            for combine, touched in ((0, 1), (1, 1), (1, 0), (1, 1)):
+                length = LINE_LLRS * (nlines - 1) + rng.randint(1, LINE_LLRS - 1)
+                sc.add_block(addr, nlines, combine, (4 * job + combine) % 16, length=length,
+                             last_touched=touched, harq4=1)
+        for job in range(24):
+            nlines = rng.randint(1, 80)
+            length = LINE_LLRS * (nlines - 1) + rng.randint(1, LINE_LLRS)
+            sc.add_block(region(1, rng.randint(0, 2), 0, 1), nlines, int(rng.random() < 0.7),
+                         job % 16, length=length, harq4=1)
+    elif test == "perf":
+        sc.add_block(region(1, 0, 0, 1), 792, 1, 1, touch_prob=0.5, harq4=1)
+    else:
+        raise SystemExit(f"unknown test h4_{test}")
     return sc, pre
 
 
 def write_scenario(sc, prefix):
     ld, mem, reports, error_beats = sc.run()
     with open(prefix + "blocks.txt", "w") as f:
-        for addr, nlines, combine, slot, last in sc.blocks:
-            f.write(f"{addr:x} {nlines:x} {combine:x} {slot:x} {last:x}\n")
+        for (addr, nlines, combine, slot, last), harq4 in zip(sc.blocks, sc.formats):
+            f.write(f"{addr:x} {nlines:x} {combine:x} {slot:x} {last:x} {harq4:x}\n")
     with open(prefix + "cbl.txt", "w") as f:
         for touched, word in sc.lines:
             f.write(f"{touched:x} {word:064x}\n")

@@ -168,6 +168,7 @@ module tb_harq;
   bit blk_combine[$];
   int blk_slot[$];
   bit blk_last[$];
+  bit blk_harq4[$];
   bit cbl_touched[$];
   logic [LINE_W-1:0] cbl_data[$];
   bit ld_last[$];
@@ -192,7 +193,7 @@ module tb_harq;
 
   task automatic load(string prefix, bit preload);
     int fd;
-    logic [63:0] a, n, c, s, l;
+    logic [63:0] a, n, c, s, l, h;
     logic [ADDR_W-1:0] addr;
     logic [LINE_W-1:0] word;
     blk_addr.delete();
@@ -200,6 +201,7 @@ module tb_harq;
     blk_combine.delete();
     blk_slot.delete();
     blk_last.delete();
+    blk_harq4.delete();
     cbl_touched.delete();
     cbl_data.delete();
     ld_last.delete();
@@ -211,14 +213,16 @@ module tb_harq;
     fd = $fopen({dir, "/", prefix, "blocks.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/%sblocks.txt", dir, prefix);
     while ($fscanf(
-        fd, "%h %h %h %h %h\n", a, n, c, s, l
-    ) == 5) begin
+        fd, "%h %h %h %h %h %h\n", a, n, c, s, l, h
+    ) == 6) begin
       blk_addr.push_back(a[ADDR_W-1:0]);
       blk_nlines.push_back(int'(n));
       blk_combine.push_back(c[0]);
       blk_slot.push_back(int'(s));
       blk_last.push_back(l[0]);
+      blk_harq4.push_back(h[0]);
     end
+    if (!$feof(fd) || blk_addr.size() == 0) $fatal(1, "unparsed block record in %s/%sblocks.txt", dir, prefix);
     $fclose(fd);
     fd = $fopen({dir, "/", prefix, "cbl.txt"}, "r");
     while ($fscanf(
@@ -285,6 +289,7 @@ module tb_harq;
       s_blk_data[`PUD_HBLK_COMBINE] = blk_combine[blk_index];
       s_blk_data[`PUD_HBLK_SLOT] = `PUD_SLOT_W'(blk_slot[blk_index]);
       s_blk_data[`PUD_HBLK_LAST_CB] = blk_last[blk_index];
+      s_blk_data[`PUD_HBLK_HARQ4] = blk_harq4[blk_index];
     end
   end
 

@@ -24,6 +24,26 @@ harq_write_wait_ARGS := write_wait write_wait +lat_min=1 +lat_max=4 +ready=100 +
 harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
 
+# 4-bit storage
+HARQ4_TESTS := harq4_r1 harq4_bursts harq4_random harq4_ooo harq4_error harq4_reset_keep \
+	harq4_reset_mem harq4_quiesce harq4_quiesce_read harq4_backpressure harq4_tail harq4_perf
+HARQ_TESTS += $(HARQ4_TESTS)
+TESTS += $(HARQ4_TESTS)
+
+harq4_r1_ARGS := h4_r1 normal +lat_min=1 +lat_max=400
+harq4_bursts_ARGS := h4_bursts normal +lat_min=1 +lat_max=400
+harq4_random_ARGS := h4_random normal +lat_min=1 +lat_max=400
+harq4_ooo_ARGS := h4_random normal +lat_min=1 +lat_max=40 +ready=100 +ld_ready=100 +cbl_valid=100
+harq4_error_ARGS := h4_error normal +lat_min=1 +lat_max=200
+harq4_reset_keep_ARGS := h4_reset reset_keep +lat_min=100 +lat_max=400
+harq4_reset_mem_ARGS := h4_reset reset_mem +lat_min=100 +lat_max=400
+harq4_quiesce_ARGS := h4_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq4_quiesce_read_ARGS := h4_quiesce_read quiesce_read +lat_min=50 +lat_max=400 +ready=20
+harq4_backpressure_ARGS := h4_backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
+harq4_tail_ARGS := h4_tail normal +lat_min=1 +lat_max=400
+harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
+	+cbl_valid=100 +cbl_delay=1200
+
 # $(1) test name
 define harq_test_rule
 test-$(1):
