@@ -68,6 +68,9 @@ module harq_formal (
   assign s_blk_data[`PUD_HBLK_COMBINE] = blk_combine;
   assign s_blk_data[`PUD_HBLK_LAST_CB] = 1'b1;
 
+  // The tags of the memory model are 8-bit lines, so blocks keep 8-bit values
+  assign s_blk_data[`PUD_HBLK_HARQ4] = 1'b0;
+
   reg blk_stall;
   reg [3:0] blk_held;
   always @(posedge clk) begin
