@@ -46,10 +46,25 @@ def outside_brackets(text):
     return "".join(chars)
 
 
-def candidates(files, kind):
+def changed_lines(files, since):
+    """Lines of each file added or changed since a revision."""
+    changed = {}
+    for path in files:
+        diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+        numbers = set()
+        for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            numbers.update(range(int(start), int(start) + int(count or 1)))
+        changed[path] = numbers
+    return changed
+
+
+def candidates(files, kind, changed=None):
     found = []
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if changed is not None and number not in changed[path]:
+                continue
             if SKIP.match(text):
                 continue
             is_control = bool(CONTROL.search(text))
@@ -83,9 +98,11 @@ def main():
     parser.add_argument("--control", type=int, default=2)
     parser.add_argument("--data", type=int, default=2)
     parser.add_argument("--seed", default="obihiro")
+    parser.add_argument("--since", help="draw only from lines changed since this revision")
     args = parser.parse_args()
 
     files = sorted((ROOT / "rtl" / args.unit).glob("*.v"))
+    changed = changed_lines(files, args.since) if args.since else None
     if not TABLE.exists():
         TABLE.write_text(HEADER)
     rows = TABLE.read_text().splitlines()[1:]
@@ -93,7 +110,7 @@ def main():
     next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     added = []
     for kind, wanted in (("control", args.control), ("data", args.data)):
-        for place in shuffle(candidates(files, kind), args.seed):
+        for place in shuffle(candidates(files, kind, changed), args.seed):
             if wanted == 0:
                 break
             name, number = place.rsplit(":", 1)
