@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVED = Path(__file__).with_name("waived.tsv")
 KNOWN = Path(__file__).with_name("known.tsv")
-COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include"]
+COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include", "doc"]
 
 
 def run_one(row, work, timeout):
