@@ -370,6 +370,12 @@ def build4(test, rng):
                          job % 16, length=length, harq4=1)
     elif test == "perf":
         sc.add_block(region(1, 0, 0, 1), 792, 1, 1, touch_prob=0.5, harq4=1)
+    elif test == "write_stall":
+        # mostly new transmissions against slow writes, so the line queue fills
+        for job in range(16):
+            harq4 = job % 2
+            sc.add_block(region(harq4, job % 3, 0, harq4), rng.randint(100, 300),
+                         int(job >= 8 and rng.random() < 0.3), job, harq4=harq4)
     else:
         raise SystemExit(f"unknown test h4_{test}")
     return sc, pre

@@ -26,7 +26,8 @@ harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 
 # 4-bit storage
 HARQ4_TESTS := harq4_r1 harq4_bursts harq4_random harq4_ooo harq4_error harq4_reset_keep \
-	harq4_reset_mem harq4_quiesce harq4_quiesce_read harq4_backpressure harq4_tail harq4_perf
+	harq4_reset_mem harq4_quiesce harq4_quiesce_read harq4_backpressure harq4_tail harq4_perf \
+	harq4_write_stall
 HARQ_TESTS += $(HARQ4_TESTS)
 TESTS += $(HARQ4_TESTS)
 
@@ -41,6 +42,8 @@ harq4_quiesce_ARGS := h4_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
 harq4_quiesce_read_ARGS := h4_quiesce_read quiesce_read +lat_min=50 +lat_max=400 +ready=20
 harq4_backpressure_ARGS := h4_backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
 harq4_tail_ARGS := h4_tail normal +lat_min=1 +lat_max=400
+harq4_write_stall_ARGS := h4_write_stall normal +lat_min=1 +lat_max=100 +ready=8 +ld_ready=100 \
+	+cbl_valid=100
 harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
 
