@@ -108,3 +108,13 @@ formal-harq formal-harq_quiesce formal-harq_collision:
 	  sby -f -d $(HARQ_BUILD)/formal/$$task formal/harq/harq.sby $$task > $(HARQ_BUILD)/formal/$$task.log 2>&1; \
 	  status=$$?; grep -E "failed assertion|DONE" $(HARQ_BUILD)/formal/$$task.log; \
 	  [ $$status -eq 0 ] && grep -qF "$(HARQ_FORMAL_DONE_$(@:formal-%=%))" $(HARQ_BUILD)/formal/$$task.log
+
+# Mutants of the combine that no test can tell apart, each proved equal to the
+# combine from reset at two values a line
+HARQ_EQUIV_MUTANTS := M32
+FORMAL_JOBS += $(addprefix harq_equiv_,$(HARQ_EQUIV_MUTANTS))
+
+.PHONY: $(addprefix formal-harq_equiv_,$(HARQ_EQUIV_MUTANTS))
+$(addprefix formal-harq_equiv_,$(HARQ_EQUIV_MUTANTS)): formal-harq_equiv_%:
+	@rm -rf $(HARQ_BUILD)/formal/equiv_$*
+	$(PYTHON) formal/harq/cmb_equiv.py --mutant $* --out $(HARQ_BUILD)/formal/equiv_$*
