@@ -452,11 +452,15 @@ module pud_frontend (
       (ijob_level == 3'd0) && (ujob_ack_level == 3'd0) && (ujob_csi1_level == 3'd0) &&
       (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0);
 
-  // Ring slot of each job, RING_HEAD as its fetch was issued
+  // Ring slot of each job, RING_HEAD as its fetch was issued. RING_HEAD only
+  // moves after the issue, so we take it with the read address and keep the
+  // slot array off the ring_head input, which already feeds the address adder.
+  reg [15:0] fetch_index_reg;
   reg [15:0] ring_index_reg[0:`PUD_SLOTS-1];
 
   always @(posedge clk) begin
-    if (fetch_issued) ring_index_reg[alloc_slot_reg] <= ring_head;
+    if (fetch_start && fetch_can_start) fetch_index_reg <= ring_head;
+    if (fetch_issued) ring_index_reg[alloc_slot_reg] <= fetch_index_reg;
   end
 
   assign job_ring_index = ring_index_reg[calc_slot];
