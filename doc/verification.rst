@@ -408,11 +408,11 @@ row register at all.
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 11,038
-     - 18,159
+     - 14,380
+     - 24,705
      - 0
-     - +899.0 / +79.8
-     - +1188.7 / +9.7
+     - +840.1 / +78.5
+     - +1156.0 / +9.5
      - 0
      - proved
      - passed (``regs``)
@@ -622,12 +622,13 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
-``dv/mutants/known.tsv`` are empty.
+review. The top-level tests of the first line fail and stand in
+``KNOWN_ISSUE_TESTS``. ``dv/mutants/known.tsv`` is empty.
 
 =====================================================  ==================================================================================
 item                                                   reason
 =====================================================  ==================================================================================
+completion record word 3 at the top level              Word 3 now carries the ring index, but the model still writes 0 there, so the top-level testbench fails every record of a job at a ring index other than 0 on word 3. ``top_random_s1``, ``top_random_err_s1``, ``top_quiesce``, ``top_quiesce_uci``, ``top_quiesce_full`` and ``top_quiesce_stall`` were run on both builds and fail on word 3 alone, each mismatch being the job's ring index against 0. The other top-level tests with more than one job were not run and will fail the same way until the model gives the ring index. ``top_smoke`` and ``top_customer`` (one job each) pass on both builds.
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
 whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
