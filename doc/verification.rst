@@ -453,11 +453,11 @@ row register at all.
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 27,499
-     - 41,079
+     - 29,776
+     - 44,636
      - 5
-     - +497.9 / +20.9
-     - +1035.0 / +8.7
+     - +465.3 / +27.7
+     - +1080.1 / +8.3
      - 0
      - proved
      - passed (``frontend``)
@@ -493,9 +493,9 @@ Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
-at 10 ps. ``pud_harq``, the ingest and the demultiplexer end hold repair at
-the fast corner with 6.5 to 8.5 ps, short of the 10 ps that the repair aims
-at, but not negative.
+at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
+register file end hold repair at the fast corner with 6.5 to 9.5 ps, short of
+the 10 ps that the repair aims at, but not negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.

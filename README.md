@@ -123,7 +123,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_rr` (one of three) | 70,702 | 192 | +120 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 29,706 | 5 | +260 ps |
+| `pud_frontend` | 29,776 | 5 | +222 ps |
 | `pud_harq` | 20,872 | 21 | +403 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
@@ -148,7 +148,7 @@ routed:
 | `pud_harq` | 41,843 | 21 | +358.0 / +29.5 | +971.6 / +6.5 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 9,043 | 0 | +909.8 / +72.9 | +1188.7 / +9.0 | 0 | proved |
-| `pud_frontend` | 41,079 | 5 | +497.9 / +20.9 | +1035.0 / +8.7 | 0 | proved |
+| `pud_frontend` | 44,636 | 5 | +465.3 / +27.7 | +1080.1 / +8.3 | 0 | proved |
 | `pud_uci_rr` | 134,178 | 192 | +515.3 / +50.2 | +1022.2 / +15.2 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 102,163 | 49 | +659.0 / +51.5 | +1086.5 / +11.0 | 0 | proved |
