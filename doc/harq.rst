@@ -17,7 +17,7 @@ module               job
 ``pud_harq_hazard``  block table in job order, with the address dependencies of each block
 ``pud_harq_rd``      read issue, one 16-line AR burst per free reorder slot
 ``pud_harq_rob``     reorder buffer (one slot per read ID), R channel and stray R beats
-``pud_harq_cmb``     combine pipeline, engine stream and burst commands for the writes
+``pud_harq_cmb``     combine pipeline, 4-bit codes, engine stream and burst commands
 ``pud_harq_wr``      write issue (AW, W, B), block retirement and stray B beats
 ``pud_harq_lineq``   write line queue in RAM, used by the write issue
 ===================  =====================================================================
@@ -41,9 +41,9 @@ port                    dir   meaning
 ``idle``                out   level, see below
 ======================  ====  ==================================================================
 
-Of the block record we use ADDR, NLINES, COMBINE, SLOT and LAST_CB. The CB
-index is ignored, and LAST_CB must be set on the last block of every job.
-NLINES must be 1 to 792. The prefetch of a block starts when its record is
+Of the block record we use ADDR, NLINES, COMBINE, HARQ4, SLOT and LAST_CB.
+The CB index is ignored, and LAST_CB must be set on the last block of every
+job. NLINES counts lines of 32 values in both formats and must be 1 to 792. The prefetch of a block starts when its record is
 taken, so the front end sends records as early as it can. Lines pass a
 two-entry input register, and they wait there until the record of their block
 has been taken. ``s_cbl_last`` must be set on line NLINES - 1 of each block.
@@ -66,6 +66,18 @@ Burst ``b`` covers lines ``16 b`` to ``min(16 b + 15, NLINES - 1)`` at
 ADDR is 512-byte aligned, no burst crosses a 4 KB boundary. Every burst is
 INCR with ``arsize`` and ``awsize`` 5 (32 bytes).
 
+A block with HARQ4 keeps 4-bit codes, and its region (block index x 12800
+bytes from the process base) holds ``M = ceil(NLINES / 2)`` memory lines.
+Memory line ``m`` holds the lines of values ``2 m`` (bits 127 to 0) and
+``2 m + 1`` (bits 255 to 128), value ``i`` of a line in bits ``4 i + 3`` to
+``4 i`` of its half. The bursts are counted in memory lines as above, so
+burst ``b`` covers memory lines ``16 b`` to ``min(16 b + 15, M - 1)``, that is
+lines of values ``32 b`` to ``32 b + 31``. For example, value 100 of a 4-bit
+block is in line 3 of values, which is the upper half of memory line 1, in
+bits 19 to 16 of that half (bits 147 to 144 of the line at ``ADDR + 32``).
+The interface chapter gives the code and the companding table, which the RTL
+takes from the ``PUD_H4_LEVEL1`` to ``PUD_H4_LEVEL7`` definitions.
+
 Normal operation
 ----------------
 
@@ -77,9 +89,13 @@ or not, and leaves it in job order once its write-back is complete (see
 `Write-back`_). The table holds 8 blocks. While it is full, ``s_blk_ready`` is
 low. When a record enters, the table notes every older entry with the same
 ADDR. Two blocks with different ADDR never overlap, because regions are 25600
-bytes apart and a block takes at most 792 x 32 = 25344 bytes. Software must
-not give two processes overlapping regions, as the interface chapter already
-requires.
+bytes apart and a block takes at most 792 x 32 = 25344 bytes (12800 and
+12672 bytes in 4-bit storage). Software must not give two processes
+overlapping regions, as the interface chapter already requires. Blocks of one
+process in different formats can overlap without sharing ADDR, and they are
+not ordered against each other. Such a pair only meets when a combining job
+reads a region in the other format, which the interface chapter leaves with
+wrong soft values.
 
 Prefetch
 ~~~~~~~~
@@ -129,6 +145,31 @@ arrives.
 Every combined line goes to ``m_ld`` in order, with ``last`` on line NLINES - 1.
 ``m_ld`` has a 4-line output queue.
 
+4-bit blocks
+~~~~~~~~~~~~
+
+A block with HARQ4 still goes through the combine one line of 32 values per
+cycle, and ``m_ld`` sees the same 8-bit sums as in 8-bit mode. The combine
+reads each memory line from the reorder buffer twice, once for each half,
+and stage 1 expands the 32 codes of the half to their levels (a negative zero
+gives 0) before the saturating add above. The reorder slot is freed with the
+upper half of the slot's last memory line, or with the block's last line.
+
+Stage 2 compresses the sum to the nearest level, with ties toward the smaller
+magnitude and index 7 above the largest level. Its sign is set only on a
+non-zero index, so a negative zero is never written. A lower half waits in a
+register until its upper half has been compressed, and then the two go to
+the write issue as one memory line, with one strobe flag per half. A block
+that ends on a lower half (odd NLINES) sends its last memory line with codes
+0 in the upper half and the lower half's strobe flag on both halves, so the
+codes past the block end are written as 0 whenever the last line is written.
+The positions past NF_LEN inside the last line come out of the add as 0 and
+compress to code 0, as in 8-bit mode.
+
+Every line takes a line queue credit when it starts, and a lower half that
+is not pushed gives its credit back from stage 2, so the block end does not
+have to reach the credit counter in the cycle the line starts.
+
 Write-back
 ~~~~~~~~~~
 
@@ -136,7 +177,9 @@ The combined lines are also queued for writing (40 lines). A block without
 COMBINE writes every line with all strobes on. A block with COMBINE writes
 the lines with ``touched`` = 1 with all strobes on, and the other lines of the
 same burst with all strobes off, so their memory contents do not change. A
-burst in which no line is touched is not written at all. The AW of a burst is
+burst in which no line is touched is not written at all. For a 4-bit block
+the same holds per half: the 16 strobes of a half go on when its line of
+values is touched or the block has no COMBINE. The AW of a burst is
 raised only when all of its lines are in the queue, so a W burst never waits
 for the rate recovery. W beats of a burst follow its AW, and bursts are
 written in combine order.
@@ -183,7 +226,8 @@ An R beat with an error response (``rresp[1]`` set) is taken as a line of
 zeros and marks its block. A B response with an error marks the block whose
 burst it completes. Every such R beat and B response also counts once on
 ``axi_err``, one cycle after it arrives for a B response and two for an R
-beat. A stray beat counts only as a stray.
+beat. A stray beat counts only as a stray. In a 4-bit block the line of
+zeros holds codes 0, so both of its halves combine with old values of 0.
 
 We report every job once, when its LAST_CB block leaves the table:
 ``err_valid`` is high for one cycle with the job's SLOT in ``err_slot``, and
@@ -224,6 +268,9 @@ We tell the two kinds of burst apart by the reorder slot at the combine's
 read ID. Slots are allocated and used in rotation, so the bursts whose AR
 was raised and not yet combined are exactly the busy slots from that ID on.
 An AR raised in the cycle before ``quiesce`` rises already shows as busy.
+These rules hold for 4-bit blocks too, with their bursts counted in memory
+lines, and a burst command of a 4-bit block is dropped with all of its
+memory lines.
 
 ``idle`` is high when no AR or AW is waiting, no read burst is open, no W beat
 is owed and no B response is owed, and the unit holds no block at all. Under
@@ -251,7 +298,7 @@ item                            size        storage
 block table                     8 blocks    flops, ADDR compare on entry
 line input register             2 x 258     ``pud_fifo``
 reorder buffer                  512 x 256   ``pud_ram_1r1w``
-write line queue                40 x 257    ``pud_ram_1r1w`` and a two-entry output buffer
+write line queue                40 x 258    ``pud_ram_1r1w`` and a two-entry output buffer
 burst commands, W bookkeeping   4 each      ``pud_fifo``
 completion queue                32 bursts   ``pud_fifo``
 engine output queue             4 x 257     ``pud_fifo``
@@ -263,6 +310,16 @@ Prefetching 32 bursts of 16 lines against 400 cycles of read latency gives
 limit. The combine starts on a block's first line once the first beat of its
 first burst has arrived, so a retransmission sees one memory latency before
 its first line, which the front end hides by sending the record early.
+
+4-bit storage halves the memory traffic but not the combine time. A block
+still takes NLINES cycles through the combine, one line of 32 values per
+cycle, and its R beats arrive at half that rate. A retransmission therefore
+keeps up with the large build's ingest of 16 LLRs per cycle only while E is
+at least ``(Ncb - F) / 2``, as in 8-bit storage. For example, at BG1 and
+Zc = 384 (Ncb - F = 25344, 792 lines) the limit is E = 12672. At E = 8448 the
+ingest brings the block in over 528 cycles, the combine needs 792, and the
+input runs at two thirds of its rate. ``harq4_perf`` measures the combine
+rate of a 4-bit retransmission.
 
 Models and decisions
 --------------------
@@ -325,7 +382,31 @@ test                    case
 ``harq_backpressure``   ready at 30 % on AXI and 25 % on ``m_ld``
 ``harq_perf``           792-line retransmission, lines per cycle through the combine
 ``harq_random_init``    ``harq_random`` with the unit started from a random state
+``harq4_r1``            4-bit new then combine, C of 1 and 3, blocks of 17 to 792 lines, and
+                        combining blocks that reach 30 % of their lines, so half lines go
+                        out with their strobes off
+``harq4_bursts``        4-bit blocks of 1 to 32 lines (every length of the last burst with
+                        both line parities) and of 791 and 792 lines, new then combine, and
+                        three adjacent 792-line blocks of one process up to the region end
+``harq4_random``        80 random blocks, 8-bit on one UE and 4-bit on the other, latency up
+                        to 400
+``harq4_ooo``           the same with short latency and no backpressure, so bursts overtake
+``harq4_error``         the same with error responses on 16 read lines and 10 write bursts
+``harq4_reset_keep``    reset with 4-bit reads open, memory not reset
+``harq4_reset_mem``     reset with 4-bit reads open, memory reset too
+``harq4_quiesce``       quiesce with 4-bit reads open and a write burst half sent, then reset
+``harq4_quiesce_read``  quiesce while an AR of a 4-bit block waits for ``arready``
+``harq4_backpressure``  ``harq4_random`` with ready at 30 % on AXI and 25 % on ``m_ld``
+``harq4_tail``          4-bit blocks that end inside their last line, on regions that hold
+                        old codes everywhere, combining or not, last line touched or not
+``harq4_write_stall``   mostly new transmissions of 100 to 300 lines against 8 % ready on
+                        AXI, so the write line queue fills in both formats
+``harq4_perf``          ``harq_perf`` with a 4-bit block
 ======================  ===================================================================
+
+The reference script reads the companding table from the interface chapter,
+so a change of the table reaches the tests without an edit here. Its random
+4-bit regions hold every code, negative zero included.
 
 ``harq_perf`` gives the record at once, the first line 1200 cycles later, and
 no backpressure, with a read latency of 380 to 400 cycles. It measured 792
@@ -340,7 +421,9 @@ no read starts while an older block on its ADDR is incomplete, that no AR
 overlaps a written burst waiting for its B response, and that no AW meets an
 open read of its address. With the dependency check of the block table
 disabled, ``harq_r1`` fails on these assertions and on the data. With a
-different AWID for every burst, it fails on the final memory.
+different AWID for every burst, it fails on the final memory. For a 4-bit
+block the checker expands the half of the R data that the line uses, and
+counts reads and bursts in memory lines.
 
 The SymbiYosys proof (``formal/harq``) runs the unit with two IDs, two-line
 bursts, a two-block table and blocks of one to three lines against a memory
@@ -356,22 +439,46 @@ waits for an older block's write-back on its region hands its first line to
 models and to the checker in every test. The same check on ``m_ld`` is
 the concurrent assertion ``a_ld_order`` in ``pud_harq_chk``. With a reorder
 slot freed at its last R beat instead of at its last combine, the proof fails
-at step 15.
+at step 15. The proof holds HARQ4 low, because its memory tags are 8-bit
+values, so the order of 4-bit combines is checked by ``a_ld_order`` in the
+tests alone.
+
+One mutant of the combine (the enable of the lower half register) survives
+its test and is proved equal to the combine from reset by
+``make formal-harq_equiv_M32``. The proof runs the combine and a copy with
+the mutant applied at two values a line, with the same free inputs, a block's
+fields held from its first line to its last, and every output compared when
+it is taken. It passes with the PDR engine in about a minute, and the same
+harness fails on a mutant that the tests kill (the upper half select).
 
 Results
 -------
 
-===============================  ===============================================================
-run                              result
-===============================  ===============================================================
-``make model-harq``              both models pass (2,360 and 1,934 states)
-unit tests, seeds 7, 1, 2 and 3  the ten tests above all pass on each seed
-``harq_perf``                    792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``             passes at depth 20 in about 7 minutes (depth 18 takes 2)
-synthesis of ``pud_harq`` alone  20,317 cells, 4,960 registers, 8,688 um2 and 231 ps of setup
-                                 slack at 2.5 ns (slow corner, before placement)
-===============================  ===============================================================
+==================================================  ====================================================
+run                                                 result
+==================================================  ====================================================
+``make model-harq``                                 both models pass (2,360 and 1,934 states)
+``make test-harq_*``, seed 7                        every 8-bit test passes, ``harq_random_init``
+                                                    included
+``make test-harq4_*``, seeds 7, 1, 2 and 3          all thirteen 4-bit tests pass on each seed
+``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
+``make test-harq4_perf``, seeds 7, 1, 2 and 3       792 lines in 792 cycles, 1.00 lines per cycle
+``make formal-harq``                                passed depth 18 of 20 on this RTL, the run to depth
+                                                    20 not finished
+``make formal-harq_equiv_M32``                      proved (PDR) in about a minute
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,965 cells,
+                                                    5,162 registers, 9,066 um2 and 197 ps of setup
+                                                    slack at 2.5 ns (slow corner, before buffering)
+``make pnr-harq``                                   49,710 routed cells, 21 macros, setup and hold
+                                                    met at WC (+394.6 / +12.3 ps) and BC
+                                                    (+1097.1 / +8.3 ps), no DRC violation,
+                                                    equivalence proved, netlist test passed on
+                                                    eight cases of both formats
+coverage flow (``dv/coverage/run.py --only``) over  257 of 257 lines, 146 of 146 branches and 5 of 5
+the 26 HARQ benches of ``make coverage``            cover points of ``rtl/harq``
+==================================================  ====================================================
 
-``harq_random_init`` needs the simulator's random start option from the tool
-include, which does not define it yet, so that test fails in ``make test``.
-Run by hand with the option, it passes.
+Blocks without HARQ4 behave as in release 1.0 cycle for cycle. We checked
+this by hand, not with a make target: every output port of the unit was
+traced in every cycle of the fourteen 8-bit tests, on seeds 7 and 1, and the
+traces of the release RTL and of this RTL were identical.

@@ -82,6 +82,7 @@ tests                            scope
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``harq_tail``                    blocks that end inside their last line, on regions that hold old values there, combining or not and with the last line touched or not
+``harq4_*``                      4-bit storage: new and combining blocks with half lines untouched, every length of the last burst up to the region end, 8-bit and 4-bit blocks mixed with out-of-order returns, error responses on R and B, reset with and without the memory reset, quiesce, backpressure, a full write line queue, blocks that end inside their last line, throughput
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
@@ -192,6 +193,9 @@ Proofs
    * - ``harq_collision``
      - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
      - fails at step 13 of 20
+   * - ``harq_equiv_M32``
+     - the HARQ combine with mutant M32 applied equals the combine from reset, at two values a line, with every output compared when it is taken
+     - unbounded (PDR), about 1 min
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
      - unbounded (PDR)
@@ -331,7 +335,11 @@ Mutants
 the first operator of a fixed list that applies. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
-that still need a test or a proof.
+that still need a test or a proof. M32, a mutant of the HARQ combine drawn
+with the 4-bit storage, is listed there too, but it is proved equal to the
+combine by ``make formal-harq_equiv_M32`` rather than waived on an argument.
+The HARQ rows from M32 on were drawn over the lines changed for 4-bit storage
+(``draw.py --since``).
 
 Layout
 ------
@@ -361,9 +369,9 @@ A unit passes when all of the following hold:
   internal state. In ``tb_regs`` these are the bound checker's stale-event
   switch and the saturation of a counter preset near its top, and in
   ``tb_harq`` the count of write commands that ``harq_write_wait`` makes. The
-  HARQ netlist runs ``harq_r1`` and every reset and quiesce case, where the
-  testbench takes the read bursts still open at the AXI port in place of the
-  reorder buffer's outstanding flag.
+  HARQ netlist runs ``harq_r1``, every reset and quiesce case, ``harq4_r1``
+  and ``harq4_quiesce``, where the testbench takes the read bursts still open
+  at the AXI port in place of the reorder buffer's outstanding flag.
 
 Memory macros are placed in rows along the bottom and the top of the core, and
 M5 is blocked over the pin edge of each macro so that the router reaches the
@@ -425,14 +433,14 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,872
-     - 41,843
+     - 23,965
+     - 49,710
      - 21
-     - +358.0 / +29.5
-     - +971.6 / +6.5
+     - +394.6 / +12.3
+     - +1097.1 / +8.3
      - 0
      - proved
-     - passed (``harq_r1``, both reset and all three quiesce cases)
+     - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
    * - ``pud_uci_demux``
      - 53,310
      - 81,062
@@ -493,7 +501,7 @@ row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
 at 10 ps. ``pud_harq``, the ingest and the demultiplexer end hold repair at
-the fast corner with 6.5 to 8.5 ps, short of the 10 ps that the repair aims
+the fast corner with 7.8 to 8.5 ps, short of the 10 ps that the repair aims
 at, but not negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
@@ -641,5 +649,7 @@ HARQ region after a failed write                       A failed HARQ write is no
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
+mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 =====================================================  ==================================================================================

@@ -124,7 +124,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 27,499 | 5 | +221 ps |
-| `pud_harq` | 20,872 | 21 | +403 ps |
+| `pud_harq` | 23,965 | 21 | +197 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 11,038 | 0 | +393 ps |
 | `pud_crc_deseg` | 5,894 | 0 | +617 ps |
@@ -145,7 +145,7 @@ routed:
 | `pud_cb_sched` | 3,953 | 0 | +969.4 / +30.6 | +1225.0 / +10.1 | 0 | proved |
 | `pud_regs` | 18,159 | 0 | +899.0 / +79.8 | +1188.7 / +9.7 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
-| `pud_harq` | 41,843 | 21 | +358.0 / +29.5 | +971.6 / +6.5 | 0 | proved |
+| `pud_harq` | 49,710 | 21 | +394.6 / +12.3 | +1097.1 / +8.3 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 9,043 | 0 | +909.8 / +72.9 | +1188.7 / +9.0 | 0 | proved |
 | `pud_frontend` | 41,079 | 5 | +497.9 / +20.9 | +1035.0 / +8.7 | 0 | proved |
