@@ -158,12 +158,12 @@ smallest and largest lifting sizes, both graphs    ``top_bg1_z2``, ``top_custome
 rv 3 wrapping through filler bits                  ``top_rv3_filler`` (A = 8048, F = 376, k0 = 21504 of Ncb = 25344, E = 24336, so the pass wraps and crosses the fillers), ``ulsch_rr_large``
 2-bit HARQ-ACK puncturing data on a hop boundary   ``top_ack2_hop`` (the first symbol after each hop's DMRS), ``top_ack2_hop_edge`` (the symbols either side of the boundary), ``uci_demux``
 retransmission at a different modulation order     ``top_qm_change`` (QPSK, then 16QAM combining), and the random mixes, which draw Qm for every transmission
-reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
+reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``, ``harq4_reset_keep``, ``harq4_reset_mem``
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
-backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure`` and ``engine_large``
-errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq_stray``
+backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure``, ``harq4_backpressure``, ``harq4_write_stall`` and ``engine_large``
+errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq4_error``, ``harq_stray``
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
