@@ -82,6 +82,7 @@ tests                            scope
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``harq_tail``                    blocks that end inside their last line, on regions that hold old values there, combining or not and with the last line touched or not
+``harq4_*``                      4-bit storage: new and combining blocks with half lines untouched, every length of the last burst up to the region end, 8-bit and 4-bit blocks mixed with out-of-order returns, error responses on R and B, reset with and without the memory reset, quiesce, backpressure, a full write line queue, blocks that end inside their last line, throughput
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
@@ -158,12 +159,12 @@ smallest and largest lifting sizes, both graphs    ``top_bg1_z2``, ``top_custome
 rv 3 wrapping through filler bits                  ``top_rv3_filler`` (A = 8048, F = 376, k0 = 21504 of Ncb = 25344, E = 24336, so the pass wraps and crosses the fillers), ``ulsch_rr_large``
 2-bit HARQ-ACK puncturing data on a hop boundary   ``top_ack2_hop`` (the first symbol after each hop's DMRS), ``top_ack2_hop_edge`` (the symbols either side of the boundary), ``uci_demux``
 retransmission at a different modulation order     ``top_qm_change`` (QPSK, then 16QAM combining), and the random mixes, which draw Qm for every transmission
-reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
+reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``, ``harq4_reset_keep``, ``harq4_reset_mem``
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
-backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure`` and ``engine_large``
-errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq_stray``
+backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure``, ``harq4_backpressure``, ``harq4_write_stall`` and ``engine_large``
+errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq4_error``, ``harq_stray``
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
@@ -193,6 +194,9 @@ Proofs
    * - ``harq_collision``
      - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
      - fails at step 13 of 20
+   * - ``harq_equiv_M32``
+     - the HARQ combine with mutant M32 applied equals the combine from reset, at two values a line, with every output compared when it is taken
+     - unbounded (PDR), about 1 min
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
      - unbounded (PDR)
@@ -332,7 +336,11 @@ Mutants
 the first operator of a fixed list that applies. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
-that still need a test or a proof.
+that still need a test or a proof. M32, a mutant of the HARQ combine drawn
+with the 4-bit storage, is listed there too, but it is proved equal to the
+combine by ``make formal-harq_equiv_M32`` rather than waived on an argument.
+The HARQ rows from M32 on were drawn over the lines changed for 4-bit storage
+(``draw.py --since``).
 
 Layout
 ------
@@ -362,9 +370,9 @@ A unit passes when all of the following hold:
   internal state. In ``tb_regs`` these are the bound checker's stale-event
   switch and the saturation of a counter preset near its top, and in
   ``tb_harq`` the count of write commands that ``harq_write_wait`` makes. The
-  HARQ netlist runs ``harq_r1`` and every reset and quiesce case, where the
-  testbench takes the read bursts still open at the AXI port in place of the
-  reorder buffer's outstanding flag.
+  HARQ netlist runs ``harq_r1``, every reset and quiesce case, ``harq4_r1``
+  and ``harq4_quiesce``, where the testbench takes the read bursts still open
+  at the AXI port in place of the reorder buffer's outstanding flag.
 
 Memory macros are placed in rows along the bottom and the top of the core, and
 M5 is blocked over the pin edge of each macro so that the router reaches the
@@ -426,14 +434,14 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,872
-     - 41,843
+     - 23,965
+     - 49,710
      - 21
-     - +358.0 / +29.5
-     - +971.6 / +6.5
+     - +394.6 / +12.3
+     - +1097.1 / +8.3
      - 0
      - proved
-     - passed (``harq_r1``, both reset and all three quiesce cases)
+     - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
    * - ``pud_uci_demux``
      - 53,310
      - 81,062
@@ -494,7 +502,7 @@ row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
 at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
-register file end hold repair at the fast corner with 6.5 to 9.5 ps, short of
+register file end hold repair at the fast corner with 7.8 to 9.5 ps, short of
 the 10 ps that the repair aims at, but not negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
@@ -643,5 +651,7 @@ HARQ region after a failed write                       A failed HARQ write is no
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
+mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 =====================================================  ==================================================================================
