@@ -51,6 +51,7 @@ rtl/engine/pud_ldpc_out.v
 rtl/engine/pud_ldpc_read.v
 rtl/engine/pud_ldpc_cnu.v
 rtl/engine/pud_ldpc_write.v
+rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v

@@ -15,6 +15,11 @@ module pud_ldpc_stop_chk (
     input wire       load_done,
     input wire [4:0] kb,
     input wire [5:0] iter_limit,
+    input wire [5:0] iter_cap,
+    input wire       backstop,
+    input wire [5:0] min_iter,
+    input wire [31:0] time_now,
+    input wire [31:0] backstop_time,
     input wire       es_syn,
     input wire       es_crc,
     input wire [1:0] window_opening,
@@ -89,9 +94,11 @@ module pud_ldpc_stop_chk (
   reg decide_clean_reg;
 
   wire due = decide_wait_reg && (decide_count_reg == {1'b0, kb} + 6'd6);
-  wire last_iter = (decide_iter_reg + 6'd1 == iter_limit);
+  wire last_iter = (decide_iter_reg + 6'd1 == iter_cap);
   wire syn_stop = es_syn && decide_clean_reg;
   wire crc_stop = es_crc && crc_pass;
+  wire signed [31:0] time_past = time_now - backstop_time;
+  wire deadline_stop = backstop && decide_iter_reg + 6'd1 >= min_iter && time_past >= 0;
 
   always @(posedge clk) begin
     if (!rst_n || stop || load_done) begin
@@ -144,7 +151,17 @@ module pud_ldpc_stop_chk (
 
   a_stop_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n) busy_reg && due && last_iter |-> stop)
-  else $error("engine stop: no stop at the limit of %0d iterations", iter_limit);
+  else $error("engine stop: no stop at the cap of %0d iterations", iter_cap);
+
+  a_cap_in_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_reg |-> iter_cap >= 1 &&
+      iter_cap <= iter_limit)
+  else $error("engine stop: cap %0d outside 1 to %0d", iter_cap, iter_limit);
+
+  a_stop_on_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_reg && due && deadline_stop |-> stop)
+  else $error("engine stop: iteration %0d passed the backstop time without a stop",
+               decide_iter_reg);
 
   a_stop_on_syndrome :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,21 +174,23 @@ module pud_ldpc_stop_chk (
 
   a_go_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy_reg && due && !last_iter && !syn_stop && !crc_stop |-> !stop)
+      busy_reg && due && !last_iter && !syn_stop && !crc_stop && !deadline_stop |-> !stop)
   else $error("engine stop: stop without a reason at iteration %0d", decide_iter_reg);
 
   a_stop_code :
   assert property (@(posedge clk) disable iff (!rst_n)
       stop |-> (stop_code == `PUD_STOP_SYNDROME && syn_stop) ||
                (stop_code == `PUD_STOP_CRC && crc_stop && !syn_stop) ||
-               (stop_code == `PUD_STOP_LIMIT && last_iter && !syn_stop && !crc_stop))
+               (stop_code == `PUD_STOP_LIMIT && last_iter && !syn_stop && !crc_stop) ||
+               (stop_code == `PUD_STOP_DEADLINE && deadline_stop && !last_iter && !syn_stop &&
+                !crc_stop))
   else $error("engine stop: stop code %0d does not match its reason", stop_code);
 
   a_stop_iters :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop |-> stop_iters == decide_iter_reg + 6'd1 && stop_iters <= iter_limit)
-  else $error("engine stop: stop after %0d iterations at iteration %0d, limit %0d", stop_iters,
-               decide_iter_reg, iter_limit);
+      stop |-> stop_iters == decide_iter_reg + 6'd1 && stop_iters <= iter_cap)
+  else $error("engine stop: stop after %0d iterations at iteration %0d, cap %0d", stop_iters,
+               decide_iter_reg, iter_cap);
 
   a_crc_done :
   assert property (@(posedge clk) disable iff (!rst_n) busy_reg && due |-> !crc_busy)

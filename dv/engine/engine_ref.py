@@ -66,12 +66,14 @@ def _message(row, k, signs):
     return np.where(neg == 1, -mag, mag)
 
 
-def decode(cmd, values, trace=None, variant=None, stats=None):
+def decode(cmd, values, trace=None, variant=None, stats=None, per_iteration=None):
     """Decode one block. cmd is a dict of the ECMD fields, values the NF_LEN channel values.
 
     Returns (bits, iterations, stop) with bits the K' decoded bits. A stats dict
     gets the read count and the stale reads (reads that miss the write of the
-    layer before them on that column) over all iterations run.
+    layer before them on that column) over all iterations run. A per_iteration
+    list gets (snapshot, syndrome clean, CRC passing) of every iteration up to
+    the stop.
     """
     bg, zc, kp, f = cmd["bg"], cmd["zc"], cmd["kp"], cmd["f"]
     ils = cmd["ils"]
@@ -166,6 +168,8 @@ def decode(cmd, values, trace=None, variant=None, stats=None):
     result = None
     for i in range(limit):
         syn = not syn_fail[i] and not flips[i]
+        if per_iteration is not None:
+            per_iteration.append((snapshots[i], syn, crc_ok(snapshots[i], crc_sel)))
         if cmd["es_syn"] and syn:
             result = (snapshots[i], i + 1, 1)
         elif cmd["es_crc"] and crc_ok(snapshots[i], crc_sel):
@@ -248,3 +252,69 @@ def check_codeword(bg, zc, ils, word, rows=None):
         if acc.any():
             return False
     return True
+
+
+# Slot-deadline governor, from the interface chapter's section of that name
+T_LOAD = 160
+T_TAIL = 200
+TIMING_TABLE = os.path.join(os.path.dirname(__file__), "..", "..", "doc", "iteration_timing.rst")
+
+
+@functools.lru_cache(maxsize=None)
+def iteration_timing():
+    """T_ITER and T_DEC by (graph, rows), read from the published table."""
+    table = {}
+    with open(TIMING_TABLE) as f:
+        for line in f:
+            cells = line.split()
+            if len(cells) == 5 and cells[0].isdigit():
+                rows = int(cells[0])
+                for bg, (t_iter, t_dec) in ((1, cells[1:3]), (2, cells[3:5])):
+                    if t_iter != "-":
+                        table[(bg, rows)] = (int(t_iter), int(t_dec))
+    return table
+
+
+def variant_timing(bg, rows, variant):
+    """T_ITER and T_DEC of a test schedule, by the rules of the engine chapter's Timing section."""
+    _, ncol, kb = graph_dims(bg)
+    _, writes, length = ldpc_schedule.timeline(ldpc_schedule.schedule(bg, variant), rows, 2)
+    last_write = max(w[0] for w in writes if w[1] == 0)
+    return length, ncol + 7 + last_write + kb + 8
+
+
+def signed32(x):
+    x &= 0xFFFFFFFF
+    return x - (1 << 32) if x & 0x80000000 else x
+
+
+def governor_cap(t, deadline, c, r, engines, t_iter, min_iter, limit, gov):
+    """Cap of block r of a job with c blocks, loaded at TIME t."""
+    if not gov:
+        return limit
+    n = -(-(c - r) // engines)
+    numerator = signed32(deadline - t - T_TAIL - n * T_LOAD)
+    q = numerator // (n * t_iter) if numerator >= 0 else 0
+    return min(max(q, min_iter), limit)
+
+
+def backstop_time(deadline, c, r, engines, t_iter, min_iter):
+    n = -(-(c - r) // engines)
+    return (deadline - T_TAIL - (n - 1) * (T_LOAD + min_iter * t_iter)) & 0xFFFFFFFF
+
+
+def governed_stop(iterations, es_syn, es_crc, cap, gov, min_iter, threshold, time_at_decision):
+    """Iterations run and stop reason from the per-iteration outcomes.
+
+    time_at_decision(i) gives TIME at the decision of iteration i.
+    """
+    for i, (_, syn, crc) in enumerate(iterations):
+        if es_syn and syn:
+            return i + 1, 1
+        if es_crc and crc:
+            return i + 1, 2
+        if i + 1 == cap:
+            return i + 1, 0
+        if gov and i + 1 >= min_iter and signed32(time_at_decision(i) - threshold) >= 0:
+            return i + 1, 3
+    raise ValueError("no stop within the iterations given")

@@ -2,6 +2,7 @@
 """Engine test vectors: encoded blocks, noise, quantization and expected outputs."""
 
 import argparse
+import json
 import os
 import sys
 
@@ -15,9 +16,12 @@ from engine_ref import ldpc_schedule  # noqa: E402
 ECMD = {"slot": (0, 4), "cb": (4, 8), "c": (12, 8), "bg": (20, 1), "ils": (21, 3),
         "zc": (24, 9), "kp": (33, 14), "f": (47, 14), "nf_len": (61, 15), "rows": (76, 6),
         "iter_limit": (82, 6), "offset": (88, 4), "es_syn": (92, 1), "es_crc": (93, 1),
-        "crc_sel": (94, 2), "a": (96, 21), "tag": (117, 16)}
+        "crc_sel": (94, 2), "a": (96, 21), "tag": (117, 16), "gov": (133, 1), "cbs": (134, 1),
+        "min_iter": (135, 6), "deadline": (141, 32), "t_iter": (173, 9)}
 DHDR = {"slot": (0, 4), "cb": (4, 8), "c": (12, 8), "kp": (20, 14), "crc_sel": (34, 2),
-        "a": (36, 21), "tag": (57, 16), "iters": (73, 6), "stop": (79, 2)}
+        "a": (36, 21), "tag": (57, 16), "iters": (73, 6), "stop": (79, 2), "cap": (81, 6),
+        "t": (87, 32), "duration": (119, 16), "capped": (135, 1), "gov": (136, 1), "cbs": (137, 1),
+        "deadline": (138, 32)}
 
 
 def pack(fields, layout):
@@ -40,7 +44,8 @@ def encode_block(bg, zc, ils, bits):
     return word
 
 
-def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, variant=None):
+def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, variant=None, extra=None):
+    extra = extra or {}
     nrows, ncol, kb = ldpc_schedule.GRAPH[bg]
     ils = ldpc_schedule.set_index(zc)
     k = kb * zc
@@ -78,34 +83,42 @@ def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, va
     qmax = p if p < fs else p + f
     col = (qmax + 2 * zc) // zc
     rows = nrows if full_rows else min(nrows, max(4, col + 1 - kb))
-    cmd = {"slot": tag % 16, "cb": tag % 256, "c": c, "bg": bg - 1, "ils": ils, "zc": zc, "kp": kp,
+    rows = extra.get("rows", rows)
+    if variant is None:
+        t_iter, t_dec = engine_ref.iteration_timing()[(bg, rows)]
+    else:
+        t_iter, t_dec = engine_ref.variant_timing(bg, rows, variant)
+    cb = extra.get("cb", tag % 256)
+    # the governor fields of an ungoverned block come from a stream of their own,
+    # so that the blocks of the older suites stay as they were
+    side = np.random.default_rng(0x60F + tag)
+    cmd = {"slot": tag % 16, "cb": cb, "c": c, "bg": bg - 1, "ils": ils, "zc": zc, "kp": kp,
            "f": f, "nf_len": nf_len, "rows": rows, "iter_limit": limit,
            "offset": int(rng.integers(0, 4)), "es_syn": es_syn, "es_crc": es_crc,
            "crc_sel": crc_sel, "a": kp - (24 if crc_sel != 2 else 16) if c == 1 else 0,
-           "tag": tag}
+           "tag": tag, "gov": extra.get("gov", 0), "cbs": int(side.integers(0, 2)),
+           "min_iter": extra.get("min_iter", int(side.integers(0, 64))),
+           "deadline": extra.get("deadline", int(side.integers(0, 1 << 32))) & 0xFFFFFFFF,
+           "t_iter": t_iter}
     ref_cmd = dict(cmd)
     ref_cmd["bg"] = bg
     stats = {}
-    out, iters, stop = engine_ref.decode(ref_cmd, values, variant=variant, stats=stats)
+    iterations = []
+    out, iters, stop = engine_ref.decode(ref_cmd, values, variant=variant, stats=stats,
+                                         per_iteration=iterations)
+    # The header as an ungoverned block gives it; t is checked apart
     hdr = {"slot": cmd["slot"], "cb": cmd["cb"], "c": c, "kp": kp, "crc_sel": crc_sel,
-           "a": cmd["a"], "tag": tag, "iters": iters, "stop": stop}
+           "a": cmd["a"], "tag": tag, "iters": iters, "stop": stop, "cap": limit, "t": 0,
+           "duration": t_dec + (iters - 1) * t_iter, "capped": 0, "gov": cmd["gov"],
+           "cbs": cmd["cbs"], "deadline": cmd["deadline"]}
     errors = int((out != np.asarray(msg)).sum())
-    return cmd, values, out, hdr, errors, stats
+    return cmd, values, out, hdr, errors, stats, iterations, t_dec
 
 
-def write_block(fh, cmd, values, out, hdr):
-    nlines = (len(values) + 31) // 32
-    padded = np.zeros(nlines * 32, dtype=int)
-    padded[:len(values)] = values
+def write_beats(fh, out):
     beats = (len(out) + 63) // 64
     bits = np.zeros(beats * 64, dtype=int)
     bits[:len(out)] = out
-    fh.write(f"B {pack(cmd, ECMD):034x} {nlines} {beats} {pack(hdr, DHDR):021x}\n")
-    for line in range(nlines):
-        word = 0
-        for i in range(32):
-            word |= (int(padded[32 * line + i]) & 0xFF) << (8 * i)
-        fh.write(f"L {word:064x}\n")
     for beat in range(beats):
         word = 0
         for i in range(64):
@@ -113,8 +126,51 @@ def write_block(fh, cmd, values, out, hdr):
         fh.write(f"D {word:016x}\n")
 
 
+def write_block(fh, cmd, values, out, hdr, iterations, t_dec):
+    nlines = (len(values) + 31) // 32
+    padded = np.zeros(nlines * 32, dtype=int)
+    padded[:len(values)] = values
+    beats = (len(out) + 63) // 64
+    governed = len(iterations) if cmd["gov"] else 0
+    fh.write(f"B {pack(cmd, ECMD):046x} {nlines} {beats} {pack(hdr, DHDR):043x} {t_dec} {governed}\n")
+    for line in range(nlines):
+        word = 0
+        for i in range(32):
+            word |= (int(padded[32 * line + i]) & 0xFF) << (8 * i)
+        fh.write(f"L {word:064x}\n")
+    write_beats(fh, out)
+    # a governed block can stop at any iteration up to its own stop at ITER_LIMIT
+    for snapshot, _, _ in iterations[:governed]:
+        write_beats(fh, snapshot)
+
+
+def timing_suite():
+    """Every row count of both graphs at Zc = 4, two full iterations each."""
+    return [(bg, 4, 3.0, 2, 0, 0, 2, True, {"rows": rows})
+            for bg, top in ((1, 46), (2, 42)) for rows in range(4, top + 1)]
+
+
+# Governed blocks. The testbench adds its own TIME at the command's send to
+# DEADLINE, so the deadlines here are offsets. The first run has deadlines
+# far ahead, already past and in between, and MIN_ITER = ITER_LIMIT; the
+# testbench's TIME jump lands in block 7 and brings its backstop forward.
+FAR = 1 << 30
+GOV_BLOCKS = [
+    (1, 15, 1.0, 8, 0, 0, 3, True, {"gov": 1, "min_iter": 2, "deadline": FAR, "cb": 0}),
+    (2, 13, 0.5, 8, 0, 1, 2, True, {"gov": 1, "min_iter": 3, "deadline": -500, "cb": 1}),
+    (1, 9, 1.0, 10, 0, 0, 4, True, {"gov": 1, "min_iter": 1, "deadline": 4000, "cb": 0}),
+    (2, 20, 5.0, 8, 1, 1, 2, True, {"gov": 1, "min_iter": 1, "deadline": 2500, "cb": 0}),
+    (1, 5, 1.0, 6, 0, 0, 5, True, {"gov": 1, "min_iter": 6, "deadline": -100, "cb": 2}),
+    (2, 11, 0.5, 12, 0, 0, 3, False, {"gov": 1, "min_iter": 2, "deadline": 3500, "cb": 1}),
+    (1, 4, 4.0, 6, 1, 0, 2, True, {"gov": 1, "min_iter": 1, "deadline": 6000, "cb": 1}),
+    (2, 7, 0.5, 16, 0, 0, 1, True, {"gov": 1, "min_iter": 2, "deadline": FAR, "cb": 0}),
+    (2, 15, 1.0, 6, 0, 1, 6, True, {"gov": 1, "min_iter": 3, "deadline": 1500, "cb": 0}),
+    (1, 2, 2.0, 5, 1, 1, 2, True),
+    (1, 13, 0.5, 9, 0, 0, 2, False, {"gov": 1, "min_iter": 4, "deadline": 2000, "cb": 0}),
+]
+
 SUITES = {
-    # bg, zc, snr dB, limit, es_syn, es_crc, c, full rows
+    # bg, zc, snr dB, limit, es_syn, es_crc, c, full rows, and governor or row fields
     "smoke": [(2, 15, 4.0, 4, 1, 0, 2, True)],
     "engine": [
         (1, 2, 3.0, 6, 1, 1, 2, True),
@@ -147,6 +203,8 @@ SUITES = {
         (1, 9, 6.0, 5, 1, 0, 2, True),
         (2, 11, 4.0, 5, 1, 1, 1, True),
     ],
+    "timing": timing_suite(),
+    "gov": GOV_BLOCKS,
     "r2": [
         (1, 15, 2.0, 3, 0, 0, 2, True),
         (2, 20, 2.0, 3, 0, 0, 2, True),
@@ -170,19 +228,27 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--schedule", default=None, help="test schedule variant, as r2")
+    parser.add_argument("--info", default=None, help="JSON of each block's command and iteration outcomes")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    info = []
     with open(args.out, "w") as fh:
-        for tag, (bg, zc, snr, limit, es_syn, es_crc, c, full) in enumerate(SUITES[args.suite]):
-            cmd, values, out, hdr, errors, stats = make_block(rng, bg, zc, snr, limit, es_syn, es_crc, c,
-                                                       full, tag, args.schedule)
+        for tag, (bg, zc, snr, limit, es_syn, es_crc, c, full, *extra) in enumerate(SUITES[args.suite]):
+            cmd, values, out, hdr, errors, stats, iterations, t_dec = make_block(
+                rng, bg, zc, snr, limit, es_syn, es_crc, c, full, tag, args.schedule,
+                extra[0] if extra else None)
             if snr >= 5.0 and full:
                 assert errors == 0, f"block {tag} did not decode at {snr} dB"
             print(f"block {tag}: BG{bg} Zc {zc} K' {cmd['kp']} rows {cmd['rows']} "
                   f"iterations {hdr['iters']} stop {hdr['stop']} bit errors {errors} "
                   f"stale reads {stats['stale']} of {stats['reads']}")
-            write_block(fh, cmd, values, out, hdr)
+            write_block(fh, cmd, values, out, hdr, iterations, t_dec)
+            info.append({"cmd": cmd, "bg": bg, "t_dec": t_dec, "iters": hdr["iters"], "stop": hdr["stop"],
+                         "iterations": [[bool(syn), bool(crc)] for _, syn, crc in iterations]})
         fh.write("E\n")
+    if args.info:
+        with open(args.info, "w") as fh:
+            json.dump(info, fh)
 
 
 if __name__ == "__main__":

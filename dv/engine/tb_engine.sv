@@ -8,6 +8,7 @@ module tb_engine;
   always #1 clk = ~clk;
 
   string vec_path;
+  string results_path;
   int seed;
   int stall_pct;
 
@@ -28,6 +29,8 @@ module tb_engine;
   wire stat_valid;
   wire [`PUD_ITER_W-1:0] stat_iters;
   wire [15:0] stat_cycles;
+  reg [`PUD_TIME_W-1:0] time_now = '0;
+  wire [`PUD_ETA_W-1:0] start_eta;
 
   pud_ldpc_engine dut (
       .clk        (clk),
@@ -48,8 +51,35 @@ module tb_engine;
       .idle       (idle),
       .stat_valid (stat_valid),
       .stat_iters (stat_iters),
-      .stat_cycles(stat_cycles)
+      .stat_cycles(stat_cycles),
+      .time_now   (time_now),
+      .start_eta  (start_eta)
   );
+
+  // Our own TIME
+  // It counts from +time_start, and jumps ahead by +jump cycles once
+  // +jump_delay cycles have passed since block +jump_block was sent. Every
+  // value and jump goes into the results file, and the TIME of every cycle is
+  // kept to find the cycle of each block's time stamp.
+  int cycle = 0;
+  int results_fd = 0;
+  logic [31:0] time_start = '0;
+  logic [31:0] jump_amount = '0;
+  int jump_block = -1;
+  int jump_delay = 0;
+  int jump_cycle = -1;
+  logic [31:0] time_hist[$];
+
+  always @(posedge clk) begin
+    time_hist.push_back(time_now);
+    cycle <= cycle + 1;
+    if (cycle == jump_cycle) begin
+      time_now <= time_now + 32'd1 + jump_amount;
+      if (results_fd != 0) $fdisplay(results_fd, "J %0d %0h", cycle + 1, time_now + 32'd1 + jump_amount);
+    end else begin
+      time_now <= time_now + 32'd1;
+    end
+  end
 
   // Vectors
   typedef struct {
@@ -59,6 +89,10 @@ module tb_engine;
     int lines;
     int first_beat;
     int beats;
+    int t_dec;
+    int governed;
+    int first_iter_beat;
+    int send_cycle;
   } block_t;
 
   block_t blocks[$];
@@ -81,11 +115,12 @@ module tb_engine;
     while (!$feof(fd)) begin
       void'($fscanf(fd, "%s", tag));
       if (tag == "B") begin
-        void'($fscanf(fd, "%h %d %d %h", cmd, nlines, nbeats, hdr));
+        void'($fscanf(fd, "%h %d %d %h %d %d", cmd, nlines, nbeats, hdr, b.t_dec, b.governed));
         b.cmd = cmd;
         b.hdr = hdr;
         b.lines = nlines;
         b.beats = nbeats;
+        b.send_cycle = -1;
         b.first_line = lines.size();
         b.first_beat = beats.size();
         for (int i = 0; i < nlines; i++) begin
@@ -93,6 +128,12 @@ module tb_engine;
           lines.push_back(line);
         end
         for (int i = 0; i < nbeats; i++) begin
+          void'($fscanf(fd, "%s %h", tag, beat));
+          beats.push_back(beat);
+        end
+        // snapshots of every iteration of a governed block
+        b.first_iter_beat = beats.size();
+        for (int i = 0; i < b.governed * nbeats; i++) begin
           void'($fscanf(fd, "%s %h", tag, beat));
           beats.push_back(beat);
         end
@@ -107,6 +148,13 @@ module tb_engine;
   // Drivers
   task automatic send_blocks();
     foreach (blocks[n]) begin
+      // a governed block's DEADLINE is an offset from our TIME at its send
+      if (blocks[n].governed != 0) begin
+        blocks[n].cmd[`PUD_ECMD_DEADLINE] = blocks[n].cmd[`PUD_ECMD_DEADLINE] + time_now;
+        blocks[n].hdr[`PUD_DHDR_DEADLINE] = blocks[n].cmd[`PUD_ECMD_DEADLINE];
+      end
+      blocks[n].send_cycle = cycle;
+      if (n == jump_block) jump_cycle = cycle + jump_delay;
       s_cmd_valid <= 1'b1;
       s_cmd_data  <= blocks[n].cmd;
       @(posedge clk);
@@ -136,33 +184,87 @@ module tb_engine;
   end
 
   // Monitor
+  // The header is compared with its time stamp left out, and for a governed
+  // block also without the fields that depend on it (ITERS, STOP, CAP,
+  // DURATION, CAPPED). Those go to the results file, and the beats are
+  // compared with the snapshot of the iteration count that the block reports.
   int done_blocks = 0;
   int beat_index = 0;
+  int first_beat_cycle = 0;
   int max_slots[2] = '{0, 0};
+  int stamp_cycle;
+  localparam [`PUD_DHDR_W-1:0] GOV_FIELDS = {
+    {(`PUD_DHDR_W - 136) {1'b0}}, {63{1'b1}}, {73{1'b0}}
+  };
+  localparam [`PUD_DHDR_W-1:0] STAMP_FIELD = {
+    {(`PUD_DHDR_W - 119) {1'b0}}, {32{1'b1}}, {87{1'b0}}
+  };
+
+  // Cycle whose TIME equals the stamp, between the send and the first beat
+  function automatic int find_stamp(int from, int upto, logic [31:0] stamp);
+    int found = -1;
+    for (int c = from; c <= upto && c < time_hist.size(); c++) begin
+      if (time_hist[c] == stamp) begin
+        if (found >= 0) return -2;
+        found = c;
+      end
+    end
+    return found;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && m_dec_valid && m_dec_ready) begin
       block_t b;
+      int iters;
+      int expect_index;
+      logic [`PUD_DHDR_W-1:0] mask;
       b = blocks[done_blocks];
-      if (m_dec_data !== beats[b.first_beat+beat_index]) begin
+      iters = m_dec_hdr[`PUD_DHDR_ITERS];
+      expect_index = b.first_beat + beat_index;
+      if (b.governed != 0) begin
+        if (iters < 1 || iters > b.governed) begin
+          $error("block %0d: %0d iterations, beyond the %0d that it runs without a cap",
+                 done_blocks, iters, b.governed);
+          errors++;
+        end else begin
+          expect_index = b.first_iter_beat + (iters - 1) * b.beats + beat_index;
+        end
+      end
+      if (beat_index == 0) first_beat_cycle = cycle;
+      if (m_dec_data !== beats[expect_index]) begin
         $error("block %0d beat %0d: got %h expected %h", done_blocks, beat_index, m_dec_data,
-               beats[b.first_beat+beat_index]);
+               beats[expect_index]);
         errors++;
       end
       if (m_dec_last !== (beat_index == b.beats - 1)) begin
         $error("block %0d beat %0d: last flag wrong", done_blocks, beat_index);
         errors++;
       end
-      if (m_dec_hdr !== b.hdr) begin
-        $error("block %0d: header %h expected %h (iterations %0d/%0d, stop %0d/%0d)",
+      mask = ~STAMP_FIELD & ((b.governed != 0) ? ~GOV_FIELDS : '1);
+      if ((m_dec_hdr & mask) !== (b.hdr & mask)) begin
+        $error("block %0d: header %h expected %h (iterations %0d/%0d, stop %0d/%0d, duration %0d/%0d)",
                done_blocks, m_dec_hdr, b.hdr, m_dec_hdr[`PUD_DHDR_ITERS], b.hdr[`PUD_DHDR_ITERS],
-               m_dec_hdr[`PUD_DHDR_STOP], b.hdr[`PUD_DHDR_STOP]);
+               m_dec_hdr[`PUD_DHDR_STOP], b.hdr[`PUD_DHDR_STOP], m_dec_hdr[`PUD_DHDR_DURATION],
+               b.hdr[`PUD_DHDR_DURATION]);
         errors++;
       end
       beat_index++;
       if (m_dec_last) begin
-        $display("block %0d done: iterations %0d stop %0d", done_blocks,
-                 m_dec_hdr[`PUD_DHDR_ITERS], m_dec_hdr[`PUD_DHDR_STOP]);
+        stamp_cycle = find_stamp(b.send_cycle, first_beat_cycle, m_dec_hdr[`PUD_DHDR_T]);
+        if (stamp_cycle < 0) begin
+          $error("block %0d: time stamp %h is %s between its send and its first beat", done_blocks,
+                 m_dec_hdr[`PUD_DHDR_T], stamp_cycle == -1 ? "no TIME" : "not one TIME");
+          errors++;
+        end
+`ifndef PUD_NETLIST
+        check_decisions(done_blocks, stamp_cycle, b);
+`endif
+        if (results_fd != 0)
+          $fdisplay(results_fd, "R %0d %h %0d %0d %0d", done_blocks, m_dec_hdr, b.send_cycle,
+                    first_beat_cycle, stamp_cycle);
+        $display("block %0d done: iterations %0d stop %0d cap %0d duration %0d", done_blocks,
+                 m_dec_hdr[`PUD_DHDR_ITERS], m_dec_hdr[`PUD_DHDR_STOP], m_dec_hdr[`PUD_DHDR_CAP],
+                 m_dec_hdr[`PUD_DHDR_DURATION]);
         beat_index = 0;
         done_blocks++;
       end
@@ -171,10 +273,12 @@ module tb_engine;
 
   // Read slots per iteration with every row active
   // The count reads the engine's own registers, so a netlist run leaves it out.
+  // A run whose vectors hold a block of every row with two iterations or more
+  // must measure at least one iteration of that graph.
 `ifndef PUD_NETLIST
   int slot_count = 0;
   int in_iter = 0;
-  logic [`PUD_ECMD_W-1:0] cur_cmd;
+  int measured[2] = '{0, 0};
 
   always @(posedge clk) begin
     if (dut.u_read.ctl_reg[0][1]) begin
@@ -197,9 +301,66 @@ module tb_engine;
     rows = dut.cmd_reg[`PUD_ECMD_ROWS];
     if (rows == (bg ? 42 : 46)) begin
       limit = bg ? 197 + 12 : 316 + 12;
+      measured[bg]++;
       if (slot_count > max_slots[bg]) max_slots[bg] = slot_count;
       if (slot_count > limit) begin
         $error("BG%0d iteration took %0d slots, limit %0d", bg + 1, slot_count, limit);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic check_slots_measured();
+    int expected[2] = '{0, 0};
+    foreach (blocks[n]) begin
+      int bg;
+      bg = blocks[n].cmd[`PUD_ECMD_BG];
+      if (blocks[n].cmd[`PUD_ECMD_ROWS] == (bg ? 42 : 46) && blocks[n].hdr[`PUD_DHDR_ITERS] > 1)
+        expected[bg]++;
+    end
+    if (measured[0] + measured[1] == 0) begin
+      $error("read slots: no iteration with every row active was measured");
+      errors++;
+    end
+    for (int bg = 0; bg < 2; bg++) begin
+      if (expected[bg] > 0 && measured[bg] == 0) begin
+        $error("read slots: BG%0d has %0d blocks of every row, but no iteration was measured", bg + 1,
+               expected[bg]);
+        errors++;
+      end
+    end
+    $display("read slots measured over %0d BG1 and %0d BG2 iterations", measured[0], measured[1]);
+  endtask
+
+  // Decision cycles
+  // Every decision of a block, the stop and the ones that let it go on, must
+  // fall at T_DEC + i T_ITER cycles after the cycle of its time stamp, with
+  // both figures from the interface chapter's table (carried in the vectors).
+  int decide_block = 0;
+  int decide_at[int][$];
+  int decisions_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_stop.decide) begin
+      decide_at[decide_block].push_back(cycle);
+      if (dut.u_stop.stop) decide_block++;
+    end
+  end
+
+  task automatic check_decisions(int index, int stamp_at, block_t b);
+    int t_iter;
+    t_iter = b.cmd[`PUD_ECMD_T_ITER];
+    if (!decide_at.exists(index) || decide_at[index].size() != m_dec_hdr[`PUD_DHDR_ITERS]) begin
+      $error("block %0d: %0d decisions for %0d iterations", index,
+             decide_at.exists(index) ? decide_at[index].size() : 0, m_dec_hdr[`PUD_DHDR_ITERS]);
+      errors++;
+      return;
+    end
+    foreach (decide_at[index][i]) begin
+      decisions_checked++;
+      if (stamp_at >= 0 && decide_at[index][i] != stamp_at + b.t_dec + i * t_iter) begin
+        $error("block %0d: decision %0d at %0d cycles after the stamp, expected %0d", index, i,
+               decide_at[index][i] - stamp_at, b.t_dec + i * t_iter);
         errors++;
       end
     end
@@ -213,6 +374,16 @@ module tb_engine;
   initial begin
     if (!$value$plusargs("vectors=%s", vec_path)) vec_path = "build/engine/engine.vec";
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 20;
+    void'($value$plusargs("time_start=%h", time_start));
+    void'($value$plusargs("jump_block=%d", jump_block));
+    void'($value$plusargs("jump_delay=%d", jump_delay));
+    void'($value$plusargs("jump=%h", jump_amount));
+    if ($value$plusargs("results=%s", results_path)) begin
+      results_fd = $fopen(results_path, "w");
+      if (results_fd == 0) $fatal(1, "cannot write %s", results_path);
+      $fdisplay(results_fd, "S 0 %0h", time_start);
+    end
+    time_now = time_start;
     read_vectors();
     $display("%0d blocks, %0d lines, %0d beats", blocks.size(), lines.size(), beats.size());
     repeat (4) @(posedge clk);
@@ -237,6 +408,12 @@ module tb_engine;
     end
 `ifndef PUD_NETLIST
     $display("slots per iteration with all rows: BG1 %0d, BG2 %0d", max_slots[0], max_slots[1]);
+    if (!$test$plusargs("no_slot_check")) check_slots_measured();
+    $display("decisions checked against the timing table: %0d", decisions_checked);
+    if (decisions_checked == 0) begin
+      $error("no decision was checked");
+      errors++;
+    end
     // the r2 schedule writes one column one and two cycles apart
     $display("re-reads forwarded from the write one cycle ahead: %0d, two cycles ahead: %0d",
              dut.u_engine_chk.near_hits, dut.u_engine_chk.far_hits);
@@ -246,6 +423,7 @@ module tb_engine;
       errors++;
     end
 `endif
+    if (results_fd != 0) $fclose(results_fd);
     if (errors == 0) $display("engine test passed: %0d blocks", blocks.size());
     else $error("engine test failed: %0d errors", errors);
     $finish;

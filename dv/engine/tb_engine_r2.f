@@ -14,6 +14,7 @@
 ../../rtl/engine/pud_ldpc_read.v
 ../../rtl/engine/pud_ldpc_cnu.v
 ../../rtl/engine/pud_ldpc_write.v
+../../rtl/engine/pud_ldpc_gov.v
 ../../rtl/engine/pud_ldpc_stop.v
 ../../rtl/engine/pud_ldpc_engine.v
 ../models/fakeregfile_128x64.v
@@ -21,6 +22,7 @@
 ../checkers/pud_shift_chk.sv
 ../checkers/pud_engine_chk.sv
 ../checkers/pud_engine_stop_chk.sv
+../checkers/pud_engine_gov_chk.sv
 ../checkers/pud_ldpc_stop_chk.sv
 ../checkers/pud_engine_bind.sv
 ../checkers/pud_engine_stop_bind.sv

@@ -1,23 +1,30 @@
 # LDPC engine and shift network
 ENGINE_BUILD := $(BUILD_DIR)/engine
 
-TESTS += engine engine_random engine_large engine_r2 engine_rom shift
+TESTS += engine engine_random engine_large engine_r2 engine_rom shift engine_timing engine_gov
+
+# The governor checker must have seen blocks: $(1) test name
+engine_gov_checked = grep -E "engine governor: [1-9][0-9]* blocks checked" $(BUILD_DIR)/sim/$(1)/sim.log || \
+  { echo "engine governor checker saw no block"; exit 1; }
 
 test-engine:
 	@mkdir -p $(ENGINE_BUILD)
 	$(PYTHON) dv/engine/gen_vectors.py --suite engine --seed $(SEED) --out $(ENGINE_BUILD)/engine.vec
 	$(call sim_test,engine,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/engine.vec))
+	@$(call engine_gov_checked,engine)
 
 # The same blocks from a random register state of the engine
 test-engine_random:
 	@mkdir -p $(ENGINE_BUILD)/random
 	$(PYTHON) dv/engine/gen_vectors.py --suite engine --seed $(SEED) --out $(ENGINE_BUILD)/random/engine.vec
 	$(call sim_test_random,engine_random,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/random/engine.vec),pud_ldpc_engine,$(SEED))
+	@$(call engine_gov_checked,engine_random)
 
 test-engine_large:
 	@mkdir -p $(ENGINE_BUILD)
 	$(PYTHON) dv/engine/gen_vectors.py --suite large --seed $(SEED) --out $(ENGINE_BUILD)/large.vec
 	$(call sim_test,engine_large,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/large.vec) +stall=50 +quiesce)
+	@$(call engine_gov_checked,engine_large)
 
 # Test schedule with same-column writes one and two cycles apart
 test-engine_r2:
@@ -28,6 +35,27 @@ test-engine_r2:
 	  -e 's|^\.\./|$(CURDIR)/dv/|' -e 's|^\([a-z_]*\.sv\)$$|$(CURDIR)/dv/engine/\1|' \
 	  -e 's|^+incdir+\.\./\.\./|+incdir+$(CURDIR)/|' dv/engine/tb_engine_r2.f > $(ENGINE_BUILD)/r2/tb_engine_r2.f
 	$(call sim_test,engine_r2,$(ENGINE_BUILD)/r2/tb_engine_r2.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/r2/r2.vec) +expect_r2)
+	@$(call engine_gov_checked,engine_r2)
+
+# Every row count of both graphs: each decision at T_DEC + i T_ITER from the stamp
+test-engine_timing:
+	@mkdir -p $(ENGINE_BUILD)/timing
+	$(PYTHON) dv/engine/gen_vectors.py --suite timing --seed $(SEED) --out $(ENGINE_BUILD)/timing/timing.vec
+	$(call sim_test,engine_timing,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/timing/timing.vec))
+	@$(call engine_gov_checked,engine_timing)
+
+# Governed blocks under our own TIME, which starts 8,192 cycles before its
+# wrap and jumps ahead by 2^30 during block 7. The simulator checks the bits
+# at the iterations each block reports, and the reference the rest.
+ENGINE_GOV_TIME := +time_start=ffffe000 +jump_block=7 +jump_delay=3000 +jump=40000000
+test-engine_gov:
+	@mkdir -p $(ENGINE_BUILD)/gov
+	$(PYTHON) dv/engine/gen_vectors.py --suite gov --seed $(SEED) --out $(ENGINE_BUILD)/gov/gov.vec \
+	  --info $(ENGINE_BUILD)/gov/gov.json
+	$(call sim_test,engine_gov,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/gov/gov.vec) \
+	  $(ENGINE_GOV_TIME) +results=$(abspath $(ENGINE_BUILD)/gov/results.txt))
+	@$(call engine_gov_checked,engine_gov)
+	$(PYTHON) dv/engine/check_gov.py --info $(ENGINE_BUILD)/gov/gov.json --results $(ENGINE_BUILD)/gov/results.txt
 
 test-shift:
 	$(call sim_test,shift,dv/engine/tb_shift.f,tb_shift,)

@@ -8,6 +8,7 @@ dv/checkers/pud_cb_sched_chk.sv
 dv/checkers/pud_crc_deseg_chk.sv
 dv/checkers/pud_engine_chk.sv
 dv/checkers/pud_engine_stop_chk.sv
+dv/checkers/pud_engine_gov_chk.sv
 dv/checkers/pud_ldpc_stop_chk.sv
 dv/checkers/pud_fifo_chk.sv
 dv/checkers/pud_frontend_chk.sv

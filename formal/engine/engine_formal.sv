@@ -8,7 +8,12 @@ module engine_formal (
     input wire [5:0] in_rows,
     input wire [5:0] in_iter_limit,
     input wire       in_es_syn,
-    input wire       in_es_crc
+    input wire       in_es_crc,
+    input wire       in_gov,
+    input wire [5:0] in_min_iter,
+    input wire [31:0] in_deadline,
+    input wire [8:0] in_t_iter,
+    input wire [31:0] in_time_now
 );
 
   localparam Z_LANES = 32;
@@ -42,9 +47,17 @@ module engine_formal (
   reg [5:0] cfg_limit_reg;
   reg cfg_es_syn_reg;
   reg cfg_es_crc_reg;
+  reg cfg_gov_reg;
+  reg [5:0] cfg_min_iter_reg;
+  reg [31:0] cfg_deadline_reg;
+  reg [8:0] cfg_t_iter_reg;
 
   always @(posedge clk) begin
     if (init_reg) begin
+      cfg_gov_reg      <= in_gov;
+      cfg_min_iter_reg <= in_min_iter;
+      cfg_deadline_reg <= in_deadline;
+      cfg_t_iter_reg   <= in_t_iter;
       cfg_bg2_reg    <= in_bg2;
       cfg_rows_reg   <= in_rows;
       cfg_limit_reg  <= in_iter_limit;
@@ -64,6 +77,10 @@ module engine_formal (
   always @(*) assume (cfg_limit_reg >= 6'd1 && cfg_limit_reg <= (cfg_bg2_reg ? 6'd2 : 6'd1));
 `endif
 
+  // A governed block may get any deadline, T_ITER and MIN_ITER, and TIME is
+  // free in every cycle, so its cap and backstop take any value they can
+  always @(*) assume (cfg_min_iter_reg >= 6'd1 && cfg_min_iter_reg <= cfg_limit_reg);
+
   wire [4:0] cfg_kb = cfg_bg2_reg ? 5'd10 : 5'd22;
   reg [`PUD_ECMD_W-1:0] cmd;
 
@@ -78,6 +95,10 @@ module engine_formal (
     cmd[`PUD_ECMD_ITER_LIMIT] = cfg_limit_reg;
     cmd[`PUD_ECMD_ES_SYN]     = cfg_es_syn_reg;
     cmd[`PUD_ECMD_ES_CRC]     = cfg_es_crc_reg;
+    cmd[`PUD_ECMD_GOV]        = cfg_gov_reg;
+    cmd[`PUD_ECMD_MIN_ITER]   = cfg_min_iter_reg;
+    cmd[`PUD_ECMD_DEADLINE]   = cfg_deadline_reg;
+    cmd[`PUD_ECMD_T_ITER]     = cfg_t_iter_reg;
   end
 
   wire cmd_ready;
@@ -127,7 +148,11 @@ module engine_formal (
       .idle       (idle),
       .stat_valid (stat_valid),
       .stat_iters (stat_iters),
-      .stat_cycles(stat_cycles)
+      .stat_cycles(stat_cycles),
+      .time_now   (in_time_now),
+      // verilator lint_off PINCONNECTEMPTY
+      .start_eta  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Edges of the first ROWS rows of each graph
@@ -180,6 +205,10 @@ module engine_formal (
       if (decoding_reg) assert (elapsed_reg < bound);
       if (stat_valid) assert (decoding_reg && stat_iters >= 6'd1 && stat_iters <= held_limit);
       if (stat_valid) assert (elapsed_reg >= least);
+      // The cap lies between MIN_ITER and ITER_LIMIT, and no block runs past it
+      if (stat_valid) assert (stat_iters <= dut.iter_cap && dut.iter_cap <= held_limit &&
+                              (held[`PUD_ECMD_GOV] ? dut.iter_cap >= held[`PUD_ECMD_MIN_ITER] :
+                                                     dut.iter_cap == held_limit));
       // The block has decided inside the depth, so no check above is cut short
       if (step_reg == DECIDED_BY) assert (decided_reg);
     end

@@ -8,6 +8,11 @@ module stop_formal (
     input wire       in_loading,
     input wire       in_bg2,
     input wire [5:0] in_iter_limit,
+    input wire [5:0] in_iter_cap,
+    input wire       in_backstop,
+    input wire [5:0] in_min_iter,
+    input wire [31:0] in_time_now,
+    input wire [31:0] in_backstop_time,
     input wire       in_es_syn,
     input wire       in_es_crc,
     input wire       in_crc_init,
@@ -70,19 +75,29 @@ module stop_formal (
   // Block parameters, held from the load end to the stop as the command register holds them
   reg bg2_reg;
   reg [5:0] iter_limit_reg;
+  reg [5:0] iter_cap_reg;
+  reg backstop_reg;
+  reg [5:0] min_iter_reg;
+  reg [31:0] backstop_time_reg;
   reg es_syn_reg;
   reg es_crc_reg;
 
   always @(posedge clk) begin
     if (!busy_reg && !load_done) begin
-      bg2_reg        <= in_bg2;
-      iter_limit_reg <= in_iter_limit;
-      es_syn_reg     <= in_es_syn;
-      es_crc_reg     <= in_es_crc;
+      bg2_reg           <= in_bg2;
+      iter_limit_reg    <= in_iter_limit;
+      iter_cap_reg      <= in_iter_cap;
+      backstop_reg      <= in_backstop;
+      min_iter_reg      <= in_min_iter;
+      backstop_time_reg <= in_backstop_time;
+      es_syn_reg        <= in_es_syn;
+      es_crc_reg        <= in_es_crc;
     end
   end
 
+  // The cap lies between 1 and ITER_LIMIT, and TIME is free in every cycle
   always @(*) assume (iter_limit_reg != 6'd0);
+  always @(*) assume (iter_cap_reg != 6'd0 && iter_cap_reg <= iter_limit_reg);
 
   wire [4:0] kb = bg2_reg ? 5'd10 : 5'd22;
 
@@ -137,12 +152,16 @@ module stop_formal (
       .load_done     (load_done),
       .loading       (in_loading),
       .kb            (kb),
-      .iter_limit    (iter_limit_reg),
+      .iter_cap      (iter_cap_reg),
       .es_syn        (es_syn_reg),
       .es_crc        (es_crc_reg),
       .crc_init      (in_crc_init),
       .crc_sel       (in_crc_sel),
       .crc_zc        (in_crc_zc),
+      .backstop      (backstop_reg),
+      .min_iter      (min_iter_reg),
+      .time_now      (in_time_now),
+      .backstop_time (backstop_time_reg),
       .hard_clear    (in_hard_clear),
       .limit_wr_en   (in_limit_wr_en),
       .limit_wr_col  (in_limit_wr_col),
@@ -152,7 +171,7 @@ module stop_formal (
       .r5_par        (in_layer_par),
       .parity_fail   (in_parity_fail),
       .s1_valid      (write),
-      .s1_flipped    (flipped),
+      .s1_flip_groups(flipped),
       .s1_iter_end   (iter_end),
       .s1_iter       (ended_reg[5:0]),
       .close_valid   (close),
@@ -162,6 +181,9 @@ module stop_formal (
       .app_write     (in_app_write),
       .app_write_col (in_app_write_col),
       .app_write_hard(in_app_write_hard),
+      // verilator lint_off PINCONNECTEMPTY
+      .decide        (),
+      // verilator lint_on PINCONNECTEMPTY
       .stop          (stop),
       .stop_code     (stop_code),
       .stop_iters    (stop_iters),
@@ -178,9 +200,11 @@ module stop_formal (
   reg [1:0] window_reg;
   reg [1:0] member_reg;
   reg [1:0] dirty_reg;
+  reg [1:0] member_prev_reg;
 
   always @(posedge clk) begin
     member_reg <= window_reg | {open && opened_reg[0], open && !opened_reg[0]};
+    member_prev_reg <= member_reg;
     if (!rst_n || stop || load_done) begin
       window_reg <= 2'b00;
       dirty_reg  <= 2'b00;
@@ -201,7 +225,9 @@ module stop_formal (
   reg [5:0] decide_iter_reg;
   reg decide_clean_reg;
   wire due = decide_wait_reg && decide_count_reg == {1'b0, kb} + DECIDE_DELAY - 1;
-  wire last_iter = decide_iter_reg + 6'd1 == iter_limit_reg;
+  wire last_iter = decide_iter_reg + 6'd1 == iter_cap_reg;
+  wire [31:0] time_left = in_time_now - backstop_time_reg;
+  wire deadline_stop = backstop_reg && decide_iter_reg + 6'd1 >= min_iter_reg && !time_left[31];
 
   always @(posedge clk) begin
     if (!rst_n || stop || load_done) begin
@@ -235,11 +261,14 @@ module stop_formal (
       if (busy_reg && due && last_iter) assert (stop);
       if (busy_reg && due && syn_stop) assert (stop && stop_code == `PUD_STOP_SYNDROME);
       if (busy_reg && due && crc_stop) assert (stop);
-      if (busy_reg && due && !last_iter && !syn_stop && !crc_stop) assert (!stop);
+      if (busy_reg && due && deadline_stop) assert (stop);
+      if (busy_reg && due && !last_iter && !syn_stop && !crc_stop && !deadline_stop) assert (!stop);
       if (stop && stop_code == `PUD_STOP_CRC) assert (crc_stop && !syn_stop);
       if (stop && stop_code == `PUD_STOP_LIMIT) assert (last_iter && !syn_stop && !crc_stop);
+      if (stop && stop_code == `PUD_STOP_DEADLINE)
+        assert (deadline_stop && !last_iter && !syn_stop && !crc_stop);
       // Iteration count of the stop
-      if (stop) assert (stop_iters == decide_iter_reg + 6'd1 && stop_iters <= iter_limit_reg);
+      if (stop) assert (stop_iters == decide_iter_reg + 6'd1 && stop_iters <= iter_cap_reg);
       // The CRC of the snapshot has taken all Kb columns by its decision
       if (busy_reg && due) assert (!u_stop.crc_run_reg && !u_stop.crc_col_valid &&
                                    !u_stop.u_crc.fold_valid_reg && crc_fed_reg == {1'b0, kb});
@@ -256,18 +285,29 @@ module stop_formal (
       if (!busy_reg) assert (opened_reg == 0 && ended_reg == 0 && !close_reg && !decide_wait_reg);
       assert (ended_reg <= opened_reg && opened_reg <= ended_reg + 2'd2);
       assert (opened_reg <= {1'b0, iter_limit_reg});
+      // no iteration ends past the cap, and the cap's own waits for its decision
+      assert (ended_reg < {1'b0, iter_cap_reg} ||
+              (ended_reg == {1'b0, iter_cap_reg} && decide_wait_reg));
       assert (window_reg[ended_reg[0]] == (opened_reg > ended_reg && !close_reg));
       assert (window_reg[!ended_reg[0]] == (opened_reg > ended_reg + 1'b1));
       if (close_reg) assert (busy_reg && opened_reg > ended_reg && ended_reg < {1'b0, iter_limit_reg});
       assert (u_stop.window_open_reg == window_reg);
       if (busy_reg) assert (u_stop.w_member_reg == member_reg);
-      assert ((u_stop.flip_reg | u_stop.layer_fail_reg) == dirty_reg);
+      // a flip is joined a cycle after the harness takes it
+      assert (u_stop.flip_valid_reg == s2_valid_reg);
+      if (u_stop.flip_valid_reg) assert (u_stop.flip_member_reg == member_prev_reg);
+      assert ((u_stop.flip_reg | u_stop.layer_fail_reg |
+               ({2{u_stop.flip_late}} & u_stop.flip_member_reg)) == dirty_reg);
+      assert (u_stop.syn_late_reg == (decide_wait_reg && decide_count_reg == 6'd0));
       assert (u_stop.decide_pending_reg == decide_wait_reg);
       if (decide_wait_reg) begin
         assert (decide_count_reg <= {1'b0, kb} + 6'd6);
         assert (u_stop.decide_count_reg == decide_left);
         assert (u_stop.syn_iter_reg == decide_iter_reg && decide_iter_reg + 1'b1 == ended_reg[5:0]);
-        assert (u_stop.syn_clean_reg == decide_clean_reg);
+        if (decide_count_reg == 6'd0)
+          assert ((u_stop.syn_early_reg && !u_stop.flip_late) == decide_clean_reg);
+        else
+          assert (u_stop.syn_clean_reg == decide_clean_reg);
         assert (since_end_reg == decide_count_reg);
       end
       assert (u_stop.s2_iter_end_reg == (decide_wait_reg && decide_count_reg == 6'd0));
@@ -293,6 +333,8 @@ module stop_formal (
       cover (stop && stop_code == `PUD_STOP_LIMIT && stop_iters == 6'd3);
       cover (stop && stop_code == `PUD_STOP_SYNDROME && stop_iters == 6'd2);
       cover (stop && stop_code == `PUD_STOP_CRC && stop_iters == 6'd1);
+      cover (stop && stop_code == `PUD_STOP_DEADLINE && stop_iters == 6'd2 && iter_cap_reg > 6'd2);
+      cover (stop && stop_code == `PUD_STOP_LIMIT && stop_iters == 6'd2 && iter_limit_reg > 6'd2);
       cover (busy_reg && due && !stop);
     end
   end

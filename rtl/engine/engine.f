@@ -14,5 +14,6 @@ rtl/engine/pud_ldpc_out.v
 rtl/engine/pud_ldpc_read.v
 rtl/engine/pud_ldpc_cnu.v
 rtl/engine/pud_ldpc_write.v
+rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
 rtl/engine/pud_ldpc_engine.v

@@ -429,8 +429,10 @@ module pud_ldpc_engine #(
   );
 
   // APP memory and write pipeline
+  localparam FLIP_GROUPS = (Z_LANES + 7) / 8;
+
   wire s1_valid;
-  wire s1_flipped;
+  wire [FLIP_GROUPS-1:0] s1_flip_groups;
   wire s1_iter_end;
   wire [5:0] s1_iter;
   wire close_valid;
@@ -463,7 +465,7 @@ module pud_ldpc_engine #(
       .oldq_rd_data  (oldq_rd_data),
       .newq_rd_data  (newq_rd_data),
       .s1_valid      (s1_valid),
-      .s1_flipped    (s1_flipped),
+      .s1_flip_groups(s1_flip_groups),
       .s1_iter_end   (s1_iter_end),
       .s1_iter       (s1_iter),
       .close_valid   (close_valid),
@@ -475,8 +477,34 @@ module pud_ldpc_engine #(
       .app_write_hard(app_write_hard)
   );
 
-  // Syndrome, CRC and stop decision
+  // Governor
+  wire decide;
   wire stop;
+  wire [`PUD_ITER_W-1:0] iter_cap;
+  wire capped;
+  wire [`PUD_TIME_W-1:0] stamp;
+  wire [`PUD_TIME_W-1:0] backstop_time;
+  wire [`PUD_DURATION_W-1:0] duration;
+
+  pud_ldpc_gov u_gov (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_accept   (s_cmd_valid && s_cmd_ready),
+      .cmd_in       (s_cmd_data),
+      .load_start   (start_load),
+      .cmd          (cmd_reg),
+      .decide       (decide),
+      .stop         (stop),
+      .time_now     (time_now),
+      .cap          (iter_cap),
+      .capped       (capped),
+      .stamp        (stamp),
+      .backstop_time(backstop_time),
+      .duration     (duration),
+      .start_eta    (start_eta)
+  );
+
+  // Syndrome, CRC and stop decision
   wire [1:0] stop_code;
   wire [5:0] stop_iters;
   wire [22*Z_LANES-1:0] snapshot;
@@ -490,13 +518,17 @@ module pud_ldpc_engine #(
       .load_done(load_done),
       .loading(state_reg == S_LOAD),
       .kb(kb),
-      .iter_limit(iter_limit),
+      .iter_cap(iter_cap),
       .es_syn(cmd_reg[`PUD_ECMD_ES_SYN]),
       .es_crc(cmd_reg[`PUD_ECMD_ES_CRC]),
       .crc_init(start_load),
       .crc_sel       ((loaded_cmd_reg[`PUD_ECMD_C] > 8'd1) ? `PUD_CRC_24B :
                       loaded_cmd_reg[`PUD_ECMD_CRC_SEL]),
       .crc_zc(loaded_cmd_reg[`PUD_ECMD_ZC]),
+      .backstop(cmd_reg[`PUD_ECMD_GOV]),
+      .min_iter(cmd_reg[`PUD_ECMD_MIN_ITER]),
+      .time_now(time_now),
+      .backstop_time(backstop_time),
       .hard_clear(hard_clear_reg),
       .limit_wr_en(load_col_valid_reg && load_col_reg < 7'd22),
       .limit_wr_col(load_col_reg[4:0]),
@@ -506,7 +538,7 @@ module pud_ldpc_engine #(
       .r5_par(r5_par),
       .parity_fail(parity_fail),
       .s1_valid(s1_valid),
-      .s1_flipped(s1_flipped),
+      .s1_flip_groups(s1_flip_groups),
       .s1_iter_end(s1_iter_end),
       .s1_iter(s1_iter),
       .close_valid(close_valid),
@@ -516,6 +548,7 @@ module pud_ldpc_engine #(
       .app_write(app_write),
       .app_write_col(app_write_col),
       .app_write_hard(app_write_hard),
+      .decide(decide),
       .stop(stop),
       .stop_code(stop_code),
       .stop_iters(stop_iters),
@@ -543,9 +576,13 @@ module pud_ldpc_engine #(
   assign out_hdr[`PUD_DHDR_TAG] = cmd_reg[`PUD_ECMD_TAG];
   assign out_hdr[`PUD_DHDR_ITERS] = iters_reg;
   assign out_hdr[`PUD_DHDR_STOP] = stop_code_reg;
-  assign out_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89] = {89{1'b0}};
-  assign start_eta = {`PUD_ETA_W{1'b0}};
-  wire unused_time_now = ^time_now;
+  assign out_hdr[`PUD_DHDR_CAP] = iter_cap;
+  assign out_hdr[`PUD_DHDR_T] = stamp;
+  assign out_hdr[`PUD_DHDR_DURATION] = duration;
+  assign out_hdr[`PUD_DHDR_CAPPED] = capped;
+  assign out_hdr[`PUD_DHDR_GOV] = cmd_reg[`PUD_ECMD_GOV];
+  assign out_hdr[`PUD_DHDR_CBS] = cmd_reg[`PUD_ECMD_CBS];
+  assign out_hdr[`PUD_DHDR_DEADLINE] = cmd_reg[`PUD_ECMD_DEADLINE];
 
   pud_ldpc_out #(
       .Z_LANES(Z_LANES),

@@ -5,12 +5,13 @@
 // sign until the iteration's last write. The hard decisions of the systematic
 // columns follow the APP writes, are copied into a snapshot at each
 // iteration's end and run through the CRC during the next iteration. A clean
-// window, a passing CRC or the iteration limit stops the block.
+// window, a passing CRC, the block's cap or the governor's deadline stops it.
 `include "pud_defs.vh"
 
 module pud_ldpc_stop #(
     parameter Z_LANES = 384,
-    parameter ZC_W = 9
+    parameter ZC_W = 9,
+    parameter FLIP_GROUPS = (Z_LANES + 7) / 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,12 +20,18 @@ module pud_ldpc_stop #(
     input wire            load_done,
     input wire            loading,
     input wire [     4:0] kb,
-    input wire [     5:0] iter_limit,
+    input wire [     5:0] iter_cap,
     input wire            es_syn,
     input wire            es_crc,
     input wire            crc_init,
     input wire [     1:0] crc_sel,
     input wire [ZC_W-1:0] crc_zc,
+
+    // Deadline backstop of a governed block
+    input wire                    backstop,
+    input wire [             5:0] min_iter,
+    input wire [`PUD_TIME_W-1:0] time_now,
+    input wire [`PUD_TIME_W-1:0] backstop_time,
 
     // Hard-decision limits of the systematic columns, from the load
     input wire            hard_clear,
@@ -39,8 +46,8 @@ module pud_ldpc_stop #(
     input wire       parity_fail,
 
     // Write stream
-    input wire               s1_valid,
-    input wire               s1_flipped,
+    input wire                   s1_valid,
+    input wire [FLIP_GROUPS-1:0] s1_flip_groups,
     input wire               s1_iter_end,
     input wire [        5:0] s1_iter,
     input wire               close_valid,
@@ -52,6 +59,7 @@ module pud_ldpc_stop #(
     input wire [Z_LANES-1:0] app_write_hard,
 
     // Decision
+    output wire                  decide,
     output wire                  stop,
     output wire [           1:0] stop_code,
     output wire [           5:0] stop_iters,
@@ -73,7 +81,24 @@ module pud_ldpc_stop #(
     w_member_reg <= window_open_reg | window_opening;
   end
 
+  // Sign flips of the writes, a cycle late
+  // The flip of the write at s1 is registered in groups of lanes and joined
+  // here at s2, so that the re-read's add is not followed by the whole lane OR
+  // in one cycle. The flip of the write before the iteration's last one is
+  // still in flight when the iteration ends and is taken in by hand.
+  reg flip_valid_reg;
+  reg [FLIP_GROUPS-1:0] flip_group_reg;
+  reg [1:0] flip_member_reg;
+  wire flip_late = flip_valid_reg && (|flip_group_reg);
+
+  always @(posedge clk) begin
+    flip_group_reg  <= s1_flip_groups;
+    flip_member_reg <= w_member_reg;
+  end
+
   // Syndrome windows and layer parity
+  reg syn_early_reg;
+  reg syn_late_reg;
   reg syn_clean_reg;
   reg [5:0] syn_iter_reg;
   reg decide_pending_reg;
@@ -84,18 +109,21 @@ module pud_ldpc_stop #(
       window_open_reg    <= 2'b00;
       flip_reg           <= 2'b00;
       layer_fail_reg     <= 2'b00;
+      flip_valid_reg     <= 1'b0;
+      syn_late_reg       <= 1'b0;
       decide_pending_reg <= 1'b0;
     end else begin
+      flip_valid_reg <= s1_valid;
       // member flips
-      if (s1_valid) begin
-        if (w_member_reg[0]) flip_reg[0] <= flip_reg[0] | s1_flipped;
-        if (w_member_reg[1]) flip_reg[1] <= flip_reg[1] | s1_flipped;
-      end
+      if (flip_late) flip_reg <= flip_reg | flip_member_reg;
       if (r5_layer_done && parity_fail) layer_fail_reg[r5_par] <= 1'b1;
       // a window closes with its last write at w
       if (close_valid) window_open_reg[close_par] <= 1'b0;
+      syn_late_reg <= s1_valid && s1_iter_end;
+      if (syn_late_reg) syn_clean_reg <= syn_early_reg && !flip_late;
       if (s1_valid && s1_iter_end) begin
-        syn_clean_reg      <= !layer_fail_reg[s1_par] && !flip_reg[s1_par] && !s1_flipped;
+        syn_early_reg      <= !layer_fail_reg[s1_par] && !flip_reg[s1_par] &&
+                              !(flip_late && flip_member_reg[s1_par]);
         syn_iter_reg       <= s1_iter;
         decide_pending_reg <= 1'b1;
         decide_count_reg   <= {1'b0, kb} + 6'd6;
@@ -117,7 +145,7 @@ module pud_ldpc_stop #(
     end
   end
 
-  wire decide = decide_pending_reg && (decide_count_reg == 6'd0);
+  assign decide = decide_pending_reg && (decide_count_reg == 6'd0);
 
   // Hard-decision limit per systematic column: lanes at or above it are 0
   reg [ZC_W-1:0] hd_limit_reg[0:21];
@@ -220,12 +248,20 @@ module pud_ldpc_stop #(
   );
 
   // Decision
+  // The backstop compares TIME of this very cycle, so both operands come
+  // straight from registers and only the sign of the difference is used.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`PUD_TIME_W-1:0] backstop_left = time_now - backstop_time;
+  // verilator lint_on UNUSEDSIGNAL
   wire stop_syn = es_syn && syn_clean_reg;
   wire stop_crc = es_crc && crc_pass;
-  wire stop_limit = (syn_iter_reg + 6'd1 == iter_limit);
+  wire stop_limit = (syn_iter_reg + 6'd1 == iter_cap);
+  wire stop_deadline = backstop && (syn_iter_reg + 6'd1 >= min_iter) &&
+      !backstop_left[`PUD_TIME_W-1];
 
-  assign stop = decide && (stop_syn || stop_crc || stop_limit);
-  assign stop_code = stop_syn ? `PUD_STOP_SYNDROME : (stop_crc ? `PUD_STOP_CRC : `PUD_STOP_LIMIT);
+  assign stop = decide && (stop_syn || stop_crc || stop_limit || stop_deadline);
+  assign stop_code = stop_syn ? `PUD_STOP_SYNDROME : stop_crc ? `PUD_STOP_CRC :
+                     stop_limit ? `PUD_STOP_LIMIT : `PUD_STOP_DEADLINE;
   assign stop_iters = syn_iter_reg + 6'd1;
   assign snapshot = snap_reg;
 

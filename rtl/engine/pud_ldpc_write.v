@@ -8,7 +8,8 @@
 // the write port instead.
 module pud_ldpc_write #(
     parameter Z_LANES = 384,
-    parameter ZC_W = 9
+    parameter ZC_W = 9,
+    parameter FLIP_GROUPS = (Z_LANES + 7) / 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -36,8 +37,8 @@ module pud_ldpc_write #(
     input wire [        Z_LANES*20-1:0] newq_rd_data,
 
     // Syndrome and hard-decision taps
-    output wire               s1_valid,
-    output wire               s1_flipped,
+    output wire                   s1_valid,
+    output wire [FLIP_GROUPS-1:0] s1_flip_groups,
     output wire               s1_iter_end,
     output wire [        5:0] s1_iter,
     output wire               close_valid,
@@ -237,8 +238,18 @@ module pud_ldpc_write #(
     end
   end
 
-  assign s1_valid    = w_valid_reg[2];
-  assign s1_flipped  = s1_valid && (|s1_flip);
+  // Flips per group of eight lanes, joined by the stop unit a cycle later
+  reg [FLIP_GROUPS-1:0] flip_groups;
+
+  always @* begin
+    flip_groups = {FLIP_GROUPS{1'b0}};
+    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
+      flip_groups[lane>>3] = flip_groups[lane>>3] | s1_flip[lane];
+    end
+  end
+
+  assign s1_valid       = w_valid_reg[2];
+  assign s1_flip_groups = flip_groups;
   assign s1_iter_end = w_iter_end_reg[2];
   assign s1_iter     = w_iter_reg[3];
   assign close_valid = w_valid_reg[1] && w_iter_end_reg[1];

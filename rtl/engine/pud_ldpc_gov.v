@@ -1,0 +1,213 @@
+// Slot-deadline governor of the LDPC engine
+//
+// In the first cycle of a block's APP load we take the time stamp t and work
+// out the block's iteration cap and the backstop time, one step a cycle, with
+// a six-step restoring divider for the quotient. Everything is settled a few
+// cycles into the load, long before the first decision. The unit also keeps
+// the cycles from t to the stop decision and the start estimate that the
+// scheduler reads.
+`include "pud_defs.vh"
+
+module pud_ldpc_gov #(
+    parameter ENGINES = `PUD_ENGINES
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Commands accepted by the engine
+    input wire cmd_accept,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`PUD_ECMD_W-1:0] cmd_in,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Block in the engine, from the first cycle of its load to its stop
+    input wire load_start,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`PUD_ECMD_W-1:0] cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                   decide,
+    input wire                   stop,
+
+    input wire [`PUD_TIME_W-1:0] time_now,
+
+    output wire [    `PUD_ITER_W-1:0] cap,
+    output wire                       capped,
+    output wire [    `PUD_TIME_W-1:0] stamp,
+    output wire [    `PUD_TIME_W-1:0] backstop_time,
+    output wire [`PUD_DURATION_W-1:0] duration,
+    output wire [     `PUD_ETA_W-1:0] start_eta
+);
+
+  localparam TIME_W = `PUD_TIME_W;
+  localparam T_LOAD = `PUD_T_LOAD;
+  localparam T_TAIL = `PUD_T_TAIL;
+  localparam STEPS = 4'd12;
+
+  wire gov = cmd[`PUD_ECMD_GOV];
+  wire [5:0] limit = cmd[`PUD_ECMD_ITER_LIMIT];
+  wire [5:0] min_iter = cmd[`PUD_ECMD_MIN_ITER];
+  wire [8:0] t_iter = cmd[`PUD_ECMD_T_ITER];
+  wire [TIME_W-1:0] deadline = cmd[`PUD_ECMD_DEADLINE];
+  wire [7:0] blocks_left = cmd[`PUD_ECMD_C] - cmd[`PUD_ECMD_CB];
+
+  // Blocks of the job still to come on this engine, this one included
+  function [7:0] per_engine;
+    input [7:0] count;
+    begin
+      if (ENGINES == 2) per_engine = {1'b0, count[7:1]} + {7'd0, count[0]};
+      else per_engine = count;
+    end
+  endfunction
+
+  // Step count from the time stamp
+  reg [3:0] step_reg;
+  reg load_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_first_reg <= 1'b0;
+      step_reg       <= STEPS;
+    end else begin
+      load_first_reg <= load_start;
+      if (load_start) step_reg <= 4'd0;
+      else if (step_reg != STEPS) step_reg <= step_reg + 4'd1;
+    end
+  end
+
+  // Operands
+  reg [TIME_W-1:0] stamp_reg;
+  reg [7:0] blocks_reg;
+  reg [7:0] blocks_before_reg;
+  reg [16:0] block_iter_reg;
+  reg [15:0] block_load_reg;
+  reg [14:0] min_cost_reg;
+  reg [15:0] slot_cost_reg;
+  reg [23:0] backstop_cost_reg;
+  reg [TIME_W-1:0] numerator_reg;
+  reg [TIME_W-1:0] backstop_time_reg;
+
+  always @(posedge clk) begin
+    if (load_first_reg) begin
+      stamp_reg  <= time_now;
+      blocks_reg <= per_engine(blocks_left);
+    end
+    if (step_reg == 4'd1) begin
+      block_iter_reg    <= blocks_reg * t_iter;
+      block_load_reg    <= blocks_reg * T_LOAD;
+      min_cost_reg      <= min_iter * t_iter;
+      blocks_before_reg <= blocks_reg - 8'd1;
+    end
+    if (step_reg == 4'd2) begin
+      numerator_reg <= deadline - stamp_reg - (T_TAIL + {16'd0, block_load_reg});
+      slot_cost_reg <= T_LOAD + {1'b0, min_cost_reg};
+    end
+    if (step_reg == 4'd3) backstop_cost_reg <= blocks_before_reg * slot_cost_reg;
+    if (step_reg == 4'd4) backstop_time_reg <= deadline - T_TAIL - {8'd0, backstop_cost_reg};
+  end
+
+  // Quotient, six restoring steps
+  // A numerator of 64 divisors or more gives the limit anyway, so the
+  // remainder only needs the 23 bits below that.
+  reg negative_reg;
+  reg beyond_reg;
+  reg [22:0] remainder_reg;
+  reg [5:0] quotient_reg;
+  wire [2:0] bit_index = 3'd5 - (step_reg[2:0] - 3'd4);
+  wire [23:0] trial = {1'b0, remainder_reg} - ({7'd0, block_iter_reg} << bit_index);
+
+  always @(posedge clk) begin
+    if (step_reg == 4'd3) begin
+      negative_reg  <= numerator_reg[TIME_W-1];
+      beyond_reg    <= numerator_reg >= {block_iter_reg, 6'd0};
+      remainder_reg <= numerator_reg[22:0];
+      quotient_reg  <= 6'd0;
+    end
+    if (step_reg >= 4'd4 && step_reg <= 4'd9 && !trial[23]) begin
+      remainder_reg          <= trial[22:0];
+      quotient_reg[bit_index] <= 1'b1;
+    end
+  end
+
+  // Cap, the limit until the quotient is known
+  reg [5:0] cap_reg;
+  wire [6:0] quotient = negative_reg ? 7'd0 : beyond_reg ? 7'd64 : {1'b0, quotient_reg};
+  wire [6:0] floored = (quotient > {1'b0, min_iter}) ? quotient : {1'b0, min_iter};
+
+  always @(posedge clk) begin
+    if (load_first_reg) begin
+      cap_reg <= limit;
+    end else if (step_reg == 4'd10 && gov) begin
+      cap_reg <= (floored < {1'b0, limit}) ? floored[5:0] : limit;
+    end
+  end
+
+  // Cycles from the time stamp to the decision, held from the stop on
+  reg [`PUD_DURATION_W-1:0] duration_reg;
+  reg running_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      running_reg <= 1'b0;
+    end else if (load_start) begin
+      running_reg <= 1'b1;
+    end else if (stop) begin
+      running_reg <= 1'b0;
+    end
+    if (load_start) duration_reg <= {`PUD_DURATION_W{1'b0}};
+    else if (running_reg && !stop && duration_reg != {`PUD_DURATION_W{1'b1}})
+      duration_reg <= duration_reg + 1'b1;
+  end
+
+  // Start estimate
+  // Every accepted command adds its whole decode at ITER_LIMIT, and takes it
+  // off again when its load starts. The block in the engine counts with the
+  // iterations left to its cap.
+  localparam ETA_W = `PUD_ETA_W;
+
+  reg accept_reg;
+  reg [5:0] accept_limit_reg;
+  reg [8:0] accept_t_iter_reg;
+  reg accept_cost_valid_reg;
+  reg [15:0] accept_cost_reg;
+  reg [14:0] block_limit_cost_reg;
+  reg [ETA_W-1:0] queued_reg;
+  reg [ETA_W-1:0] left_reg;
+  reg [ETA_W-1:0] eta_reg;
+  wire [14:0] cap_cost = cap_reg * t_iter;
+  wire [ETA_W:0] eta_sum = {1'b0, queued_reg} + {1'b0, left_reg};
+  wire [ETA_W-1:0] queued_add = accept_cost_valid_reg ? {{(ETA_W - 16) {1'b0}}, accept_cost_reg} :
+      {ETA_W{1'b0}};
+  wire [ETA_W-1:0] queued_sub = (step_reg == 4'd1) ?
+      T_LOAD + {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg} : {ETA_W{1'b0}};
+
+  always @(posedge clk) begin
+    accept_limit_reg     <= cmd_in[`PUD_ECMD_ITER_LIMIT];
+    accept_t_iter_reg    <= cmd_in[`PUD_ECMD_T_ITER];
+    accept_cost_reg      <= T_LOAD + accept_limit_reg * accept_t_iter_reg;
+    block_limit_cost_reg <= limit * t_iter;
+    if (!rst_n) begin
+      accept_reg            <= 1'b0;
+      accept_cost_valid_reg <= 1'b0;
+      queued_reg            <= {ETA_W{1'b0}};
+      left_reg              <= {ETA_W{1'b0}};
+      eta_reg               <= {ETA_W{1'b0}};
+    end else begin
+      accept_reg            <= cmd_accept;
+      accept_cost_valid_reg <= accept_reg;
+      queued_reg            <= queued_reg + queued_add - queued_sub;
+      if (step_reg == 4'd1) left_reg <= {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg};
+      else if (step_reg == 4'd11) left_reg <= {{(ETA_W - 15) {1'b0}}, cap_cost};
+      else if (stop) left_reg <= {ETA_W{1'b0}};
+      else if (decide) left_reg <= left_reg - {{(ETA_W - 9) {1'b0}}, t_iter};
+      eta_reg <= eta_sum[ETA_W] ? {ETA_W{1'b1}} : eta_sum[ETA_W-1:0];
+    end
+  end
+
+  assign cap = cap_reg;
+  assign capped = gov && (cap_reg < limit);
+  assign stamp = stamp_reg;
+  assign backstop_time = backstop_time_reg;
+  assign duration = duration_reg;
+  assign start_eta = eta_reg;
+
+endmodule
