@@ -36,6 +36,8 @@ port                     dir  width                 meaning
 ``stat_valid``           out  1                     one-cycle pulse when a block's decode ends
 ``stat_iters``           out  ``PUD_ITER_W``        iterations of that block
 ``stat_cycles``          out  16                    cycles from the end of its load to its decision
+``time_now``             in   ``PUD_TIME_W``        TIME as the register file shows it in this cycle
+``start_eta``            out  ``PUD_ETA_W``         cycles until a block handed over now would start its load
 =======================  ===  ====================  ==============================================
 
 The parameter ``Z_LANES`` (384) sets the lanes. A smaller value serves proofs
@@ -49,9 +51,11 @@ already accepted finish and leave on ``dec``, after which ``idle`` is
 asserted.
 
 The engine uses these command fields: BG, ILS, ZC, KP (K'), F, NF_LEN, ROWS,
-ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C. SLOT, CB, C, KP, CRC_SEL,
-A and TAG are copied into the header. ROWS must be at least 4 and
-ITER_LIMIT at least 1.
+ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C, and for the governor GOV,
+CB, MIN_ITER, DEADLINE and T_ITER. SLOT, CB, C, KP, CRC_SEL, A, TAG, GOV, CBS
+and DEADLINE are copied into the header. ROWS must be at least 4 and
+ITER_LIMIT at least 1, and a governed block needs MIN_ITER from 1 to
+ITER_LIMIT and the T_ITER of its graph and row count.
 
 Numbers and widths
 ------------------
@@ -272,11 +276,16 @@ The check takes ``Kb + 4`` cycles.
    ``PUD_STOP_SYNDROME``.
 #. ES_CRC set and the CRC of snapshot ``i`` passing: stop with
    ``PUD_STOP_CRC``.
-#. ``i + 1 = ITER_LIMIT``: stop with ``PUD_STOP_LIMIT``.
+#. ``i + 1`` equals the block's cap (ITER_LIMIT without GOV): stop with
+   ``PUD_STOP_LIMIT``.
+#. GOV set, ``i + 1 >= MIN_ITER`` and TIME in this cycle not before the
+   block's backstop time (see `Governor`_): stop with ``PUD_STOP_DEADLINE``.
 
 Otherwise the decode goes on. A block whose snapshot passes in its last
 iteration therefore stops with ``PUD_STOP_SYNDROME`` or ``PUD_STOP_CRC`` and
-``ITERS = ITER_LIMIT``. Reads of iteration ``ITER_LIMIT`` never start.
+``ITERS`` equal to its cap. Reads of iteration ``ITER_LIMIT`` never start, and
+the reads of the iteration after a cap or deadline stop are dropped like
+those after an early stop.
 At a stop, reads and writes still in flight are dropped. The block's result
 is snapshot ``i`` and its iteration count is ``i + 1``, whichever rule
 stopped it.
@@ -284,10 +293,79 @@ stopped it.
 **Output.** The result waits in the output buffer and leaves on ``dec`` in
 ``ceil(K' / 64)`` beats, bit ``64 b + i`` of the block in bit ``i`` of beat
 ``b``, with the bits past K' in the last beat at 0. ``m_dec_hdr`` holds SLOT,
-CB, C, KP, CRC_SEL, A and TAG of the command, ITERS (the iteration count) and
-STOP. When the output buffer is still full at a decision, the engine waits
+CB, C, KP, CRC_SEL, A, TAG, GOV, CBS and DEADLINE of the command, ITERS (the
+iteration count), STOP, and the governor's CAP, T, DURATION and CAPPED, which
+every block carries, governed or not. When the output buffer is still full at a decision, the engine waits
 before it copies the result in. This is the one wait of the engine, and it
 comes after the decision, so it never changes a decode.
+
+Governor
+--------
+
+The load of a block starts in the cycle after the engine takes it from its
+channel buffer, with the load count at 0, and this is the cycle whose TIME
+becomes the block's time stamp ``t``. Its first read slot comes ``N_col + 7``
+cycles later. Because the decode never stalls, iteration ``i`` is decided at
+``t + T_DEC + i T_ITER`` exactly, where T_ITER is the iteration's read slots
+and T_DEC the decision of iteration 0 by the rules of `Timing`_ and
+`Early stop and output`_. ``dv/engine/gen_iteration_timing.py`` computes both
+from the schedule and writes the interface chapter's table.
+
+The governor (``pud_ldpc_gov``) works out the cap one step per cycle from
+``t``, counted as step 0:
+
+======  =====================================================================
+step    work
+======  =====================================================================
+0       ``t`` taken, ``n = ceil((C - CB) / ENGINES)``
+1       ``n T_ITER``, ``n T_LOAD``, ``MIN_ITER T_ITER`` and ``n - 1``
+2       numerator ``DEADLINE - t - T_TAIL - n T_LOAD`` (32 bits, signed)
+3       ``(n - 1)(T_LOAD + MIN_ITER T_ITER)``, the numerator's sign, and
+        whether the numerator reaches ``64 n T_ITER``
+4       backstop time ``DEADLINE - T_TAIL - (n - 1)(T_LOAD + MIN_ITER T_ITER)``
+4 to 9  one restoring step per quotient bit, from bit 5 down, on 23 bits
+10      cap ``min(max(q, MIN_ITER), ITER_LIMIT)``, with q taken as 0 for a
+        negative numerator and as 64 from step 3
+======  =====================================================================
+
+Until step 10 the cap is ITER_LIMIT, and without GOV it stays so. The first
+decision comes at least 132 cycles after ``t``, so the cap and the backstop
+time are always settled before they are used. ENGINES is the build's engine
+count (``PUD_ENGINES``), and the ceiling is formed for one or two engines
+only. Every multiplication has registered operands and a registered
+product.
+
+The backstop is the one place where TIME is compared in the cycle it is
+used: the decision subtracts the backstop time from ``time_now`` and takes
+the sign. Both operands come straight from registers (the register file's
+TIME and the governor's backstop time), so the compare ends in the stop
+logic and nowhere else. A write to TIME therefore moves the backstop of a
+block that is decoding from the next cycle on, as the interface chapter
+says, while its cap stays as granted.
+
+``DURATION`` counts from 0 in the stamp's cycle, stops at the decision that
+stops the block and saturates at 65,535, so an ungoverned block reports
+``T_DEC + (ITERS - 1) T_ITER``. CAPPED is GOV and a cap below ITER_LIMIT.
+
+**Start estimate.** ``start_eta`` tells the scheduler when a block handed to
+this engine now would start its load. It is the sum of two terms,
+registered, and saturates at ``2^PUD_ETA_W - 1``:
+
+* for every command the engine has accepted whose load has not started,
+  ``T_LOAD + ITER_LIMIT x T_ITER`` of that command (a block in the command
+  queue or waiting in the channel buffer counts with its whole decode at its
+  limit),
+* for the block in the load or decode, ``(cap - d) x T_ITER``, where ``d`` is
+  the number of its decisions so far, and 0 once it has stopped. Before step
+  11 of its load the cap is taken as ITER_LIMIT.
+
+``start_eta`` shows a command from the fourth cycle after ``s_cmd`` accepts
+it, and the command's term moves from the first sum to the second in the
+third cycle after its load starts (both terms change in the same cycle), so
+the estimate lags the engine by four cycles at most. It leaves out the fill of
+the channel buffer and the wait for the output buffer, which the scheduler
+sees for itself. The scheduler uses the estimate only to place governed
+blocks.
 
 Structure
 ---------
@@ -308,7 +386,9 @@ module                 contents
 ``pud_ldpc_write``     APP memory (two copies), forwarding, message difference,
                        inverse rotation, re-read and saturating add
 ``pud_ldpc_stop``      syndrome windows, hard decisions, snapshot, CRC feed and the
-                       stop decision
+                       stop decision, with the governor's cap and backstop
+``pud_ldpc_gov``       time stamp, cap, backstop time, decision duration and start
+                       estimate
 ``pud_ldpc_crc``       CRC of the snapshot, one column per cycle
 ``pud_ldpc_out``       output buffer and beat packer
 ``pud_ldpc_rem``       shift remainder ``V mod Zc``
@@ -334,9 +414,15 @@ current line as a register and compares the line, column, block and gap
 distances pairwise in parallel, with the difference for every possible take
 formed alongside, so its step is one compare deep. The re-read's forwarding
 selects compare the columns that will meet one cycle ahead and are held in
-eight kept copies, each driving a share of the lanes. None of this adds a cycle,
-so the read and write timeline of this chapter is the same with or without
-it.
+eight kept copies, each driving a share of the lanes. The sign flips of a
+write leave the saturating add as one OR per group of eight lanes, and the
+stop unit registers them and joins the groups a cycle later. The flip of the
+write just before an iteration's last one is then still in that register
+when the iteration ends, so the stop unit takes it into the syndrome by hand,
+and the clean flag is complete one cycle after the iteration end instead of
+in it, still Kb + 6 cycles ahead of the decision. None of this adds a cycle,
+so the read and write timeline and the decision cycles of this chapter are
+the same with or without it.
 
 The active layer lists and the output buffer's columns are padded with zeros
 up to the range of the index that selects from them (64 layers, 32 columns),
@@ -390,7 +476,9 @@ into the re-read is exercised. It also starts each iteration with an idle
 slot.
 
 The stop decision is proved twice, on the stop unit alone for every iteration
-limit and on the whole engine at 32 lanes for small blocks, and a bound
-checker on the stop unit (``pud_ldpc_stop_chk``) asserts the same rules in
-every simulation. The verification chapter describes both under "Engine stop
-bound".
+limit, cap and backstop time, and on the whole engine at 32 lanes for small
+blocks, and a bound checker on the stop unit (``pud_ldpc_stop_chk``) asserts
+the same rules in every simulation. A second checker
+(``pud_engine_gov_chk``) ties each block's ``t`` to the first cycle of its
+load and holds its cap between MIN_ITER and ITER_LIMIT. The verification
+chapter describes them under "Engine stop bound".

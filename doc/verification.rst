@@ -86,6 +86,8 @@ tests                            scope
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
 ``engine_rom``                   the three committed ROM modules equal a fresh generation
+``engine_timing``                every row count of both graphs with two iterations, each decision at ``T_DEC + i T_ITER`` cycles from the block's time stamp as the interface chapter's table gives them, and the committed table equal to a fresh run of its generator
+``engine_gov``                   governed blocks under the testbench's own TIME, which wraps and jumps ahead, with deadlines far ahead, already past and in between, MIN_ITER equal to ITER_LIMIT, and a backstop stop, checked against the reference
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
@@ -196,7 +198,7 @@ Proofs
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
      - unbounded (PDR)
    * - ``engine_stop``
-     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63, with the read and write streams free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration ITER_LIMIT - 1, at every clean syndrome with ES_SYN and every passing CRC with ES_CRC, with the code and iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
+     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
    * - ``engine_bound``
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
@@ -288,10 +290,17 @@ keeps the orders of the read and write streams and nothing more:
 * two iteration ends are at least Kb + 8 cycles apart (an iteration has at
   least 36 edges),
 * a layer of iteration j - 2 never finishes in the cycle where window j opens,
-* the command fields hold from the load end to the stop, and the next load
-  ends at least 8 cycles after a stop.
+* the command fields, the cap, MIN_ITER, GOV and the backstop time hold from
+  the load end to the stop, the cap lies between 1 and ITER_LIMIT, and the next
+  load ends at least 8 cycles after a stop.
 
-Layer parities, sign flips, the CRC result and all data are free. The
+Layer parities, sign flips, the CRC result, TIME in every cycle and all data
+are free. The windows still open only up to ITER_LIMIT, because the read
+stream does not know the cap, so an iteration past the cap may start and must
+be dropped by the cap's stop. The stop unit joins a write's sign flips a cycle
+after the harness takes them, so the invariants tie the unit's flip register,
+together with the flip still in flight, to the harness's window state, and
+its clean flag to the harness's one cycle after the iteration end. The
 harness keeps its own syndrome windows and decision points, and the proof
 closes by k-induction with invariants that tie the unit's counters and
 windows to them. ``pud_ldpc_stop_chk``, bound into every stop unit, asserts
@@ -300,6 +309,16 @@ simulation. With the decision point moved one cycle early, the same harness
 fails at step 35, and a cover run of it reaches a stop at the limit after
 three iterations, a syndrome stop after two, a CRC stop after one and a
 decision that lets the block go on.
+
+A second checker, ``pud_engine_gov_chk``, is bound into every engine next to
+``pud_engine_stop_chk``. It takes TIME itself in the first cycle of each
+block's load (the engine's state going from idle to load) and asserts, when
+the block's header leaves, that its T is that TIME, that its cap lies between
+MIN_ITER and ITER_LIMIT (and is ITER_LIMIT without GOV), that ITERS is at
+most the cap, and that CAPPED and GOV agree with the command. It prints the
+number of blocks it checked, and every engine test fails when that line is
+missing or shows no block. The top-level tests bind it too, but do not yet
+require its count.
 
 ``engine_bound`` elaborates the whole engine at 32 lanes. The syndrome, the
 sign flips, the CRC result, the entry table's shifts and columns, and every
@@ -332,6 +351,34 @@ the first operator of a fixed list that applies. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
 that still need a test or a proof.
+
+The governor added rows M32 to M37 to the engine's share. M32 and M33 are the
+two faults that the design review's row L5 names: the backstop fed with the
+block's time stamp instead of TIME, and the time stamp taken in the cycle
+before the load starts. M34 to M37 were drawn with ``draw.py``'s candidate
+filter, ``shuf`` and operator list (random source ``obihiro-governor``), but
+only over the engine lines that the governor added or changed, two control
+and two data lines. Row M17 follows its line, which now compares with the cap.
+M17, M32, M33, M36 and M37 are killed by ``engine`` and ``engine_gov``. M35,
+which joins the sign flips after every write instead of at the iteration end,
+passes every engine simulation, because a write that flips a sign between a
+clean iteration and its decision does not occur in them, and it is killed by
+``engine_stop_proof``, the stop unit's proof run as a test. M34 survives and is
+listed in ``dv/mutants/known.tsv``.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These are faults planted on purpose in a copy of the tree, in a check and
+not in the design, to show that the check can fail. None of them is in the
+project.
+
+==========================  =======================================================  ==========================================================
+check                       deliberate test bug in the copy                          outcome
+==========================  =======================================================  ==========================================================
+``tb_engine`` read slots    the monitor's test of the first-slot flag tied to 0,     ``engine`` fails: no iteration with every row active was
+                            so no iteration is ever counted                          measured, for either graph
+==========================  =======================================================  ==========================================================
 
 Layout
 ------
@@ -621,8 +668,8 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
-``dv/mutants/known.tsv`` are empty.
+review. No test fails today, so ``KNOWN_ISSUE_TESTS`` is empty, and
+``dv/mutants/known.tsv`` holds one survivor (M34).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -633,7 +680,6 @@ UCI rate recovery macro use                            Each instance places 192 
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
-engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.
 quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.
 output backpressure and the LLR input                  That a stalled output stream eventually stalls the LLR input follows from the demultiplexer's credits and the 16 job slots, and is stated in the interface chapter, but no test asserts it. The HARQ-ACK stream's independence of the other streams is tested (``top_ack_backpressure``).
 descriptor error on the first beat                     The interface chapter leaves TAG and PART1 undefined when the descriptor's first beat has an error response, so the model refuses that case and the random mixes inject errors on beats 1 to 63 only.
@@ -641,5 +687,8 @@ HARQ region after a failed write                       A failed HARQ write is no
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+mutant M34 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
+engine start estimate                                  ``start_eta`` follows the rule of the engine chapter, but no test compares it with a reference yet. The engine tests only run it, and the netlist test asserts that it is known after reset.
+governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 =====================================================  ==================================================================================

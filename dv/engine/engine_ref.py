@@ -257,22 +257,18 @@ def check_codeword(bg, zc, ils, word, rows=None):
 # Slot-deadline governor, from the interface chapter's section of that name
 T_LOAD = 160
 T_TAIL = 200
-TIMING_TABLE = os.path.join(os.path.dirname(__file__), "..", "..", "doc", "iteration_timing.rst")
 
 
 @functools.lru_cache(maxsize=None)
 def iteration_timing():
-    """T_ITER and T_DEC by (graph, rows), read from the published table."""
-    table = {}
-    with open(TIMING_TABLE) as f:
-        for line in f:
-            cells = line.split()
-            if len(cells) == 5 and cells[0].isdigit():
-                rows = int(cells[0])
-                for bg, (t_iter, t_dec) in ((1, cells[1:3]), (2, cells[3:5])):
-                    if t_iter != "-":
-                        table[(bg, rows)] = (int(t_iter), int(t_dec))
-    return table
+    """T_ITER and T_DEC by (graph, rows), as the interface chapter's table gives them.
+
+    The table is generated from the schedule by gen_iteration_timing.py, and
+    test-engine_timing checks that the committed table equals a fresh run.
+    """
+    import gen_iteration_timing
+    return {(bg, rows): gen_iteration_timing.iteration_timing(bg, rows)
+            for bg, top in ((1, 46), (2, 42)) for rows in range(4, top + 1)}
 
 
 def variant_timing(bg, rows, variant):

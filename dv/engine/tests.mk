@@ -37,9 +37,13 @@ test-engine_r2:
 	$(call sim_test,engine_r2,$(ENGINE_BUILD)/r2/tb_engine_r2.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/r2/r2.vec) +expect_r2)
 	@$(call engine_gov_checked,engine_r2)
 
-# Every row count of both graphs: each decision at T_DEC + i T_ITER from the stamp
+# Every row count of both graphs: each decision at T_DEC + i T_ITER from the
+# stamp, with the figures of the committed table, which must equal a fresh run
+# of its generator
 test-engine_timing:
 	@mkdir -p $(ENGINE_BUILD)/timing
+	$(PYTHON) dv/engine/gen_iteration_timing.py $(ENGINE_BUILD)/timing/iteration_timing.rst
+	cmp $(ENGINE_BUILD)/timing/iteration_timing.rst doc/iteration_timing.rst
 	$(PYTHON) dv/engine/gen_vectors.py --suite timing --seed $(SEED) --out $(ENGINE_BUILD)/timing/timing.vec
 	$(call sim_test,engine_timing,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/timing/timing.vec))
 	@$(call engine_gov_checked,engine_timing)
@@ -88,6 +92,16 @@ ENGINE_FORMAL_TASKS_engine_bound := prove weak
 ENGINE_FORMAL_DONE_prove := DONE (PASS, rc=0)
 ENGINE_FORMAL_DONE_cover := DONE (PASS, rc=0)
 ENGINE_FORMAL_DONE_weak := DONE (FAIL, rc=0)
+
+# The stop unit's proof alone, as the test that kills a mutant of the stop
+# unit's syndrome timing, which no simulation reaches
+.PHONY: test-engine_stop_proof
+test-engine_stop_proof:
+	@mkdir -p $(ENGINE_BUILD)/formal
+	sby -f -d $(abspath $(ENGINE_BUILD))/formal/stop_proof formal/engine/stop.sby prove \
+	  > $(ENGINE_BUILD)/formal/stop_proof.log 2>&1; \
+	  grep "DONE" $(ENGINE_BUILD)/formal/stop_proof.log; \
+	  grep -qF "DONE (PASS, rc=0)" $(ENGINE_BUILD)/formal/stop_proof.log
 
 .PHONY: formal-engine_stop formal-engine_bound
 formal-engine_stop formal-engine_bound: formal-%:
