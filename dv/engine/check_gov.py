@@ -26,12 +26,18 @@ def main():
     # TIME of any cycle, from the start value and the jumps
     marks = []
     results = {}
+    accepts = {}
+    eta_changes = []
     for line in open(args.results):
         tag, *rest = line.split()
         if tag in ("S", "J"):
             marks.append((int(rest[0]), int(rest[1], 16)))
         elif tag == "R":
             results[int(rest[0])] = (int(rest[1], 16), int(rest[2]), int(rest[3]), int(rest[4]))
+        elif tag == "A":
+            accepts[int(rest[1])] = int(rest[0])
+        elif tag == "E":
+            eta_changes.append((int(rest[0]), int(rest[1], 16)))
     marks.sort()
 
     def time_at(cycle):
@@ -40,6 +46,7 @@ def main():
 
     errors = 0
     checked = 0
+    spans = []
     reasons = set()
     mid_caps = 0
     wrapped = False
@@ -59,6 +66,9 @@ def main():
             continue
         wrapped |= time_at(first_beat) < t
         if not cmd["gov"]:
+            cap = cmd["iter_limit"]
+            iters = field(hdr, "iters")
+            spans.append((index, stamp_cycle, cap, iters, block["t_dec"], cmd["t_iter"]))
             continue
         checked += 1
         deadline = field(hdr, "deadline")
@@ -75,6 +85,7 @@ def main():
                 "duration": min(block["t_dec"] + (iters - 1) * t_iter, 0xFFFF),
                 "capped": int(cap < cmd["iter_limit"])}
         reasons.add(stop)
+        spans.append((index, stamp_cycle, cap, iters, block["t_dec"], t_iter))
         if cmd["min_iter"] < cap < cmd["iter_limit"]:
             mid_caps += 1
         state = "ok"
@@ -84,6 +95,45 @@ def main():
         print(f"block {index}: t {t:08x} cap {got['cap']} (MIN_ITER {cmd['min_iter']}, ITER_LIMIT "
               f"{cmd['iter_limit']}) iterations {got['iters']} stop {got['stop']} duration "
               f"{got['duration']} {state}")
+
+    # Start estimate, by the rule of the engine chapter: an accepted command
+    # counts T_LOAD + ITER_LIMIT x T_ITER from the fourth cycle after its
+    # acceptance until the third cycle after its load starts, and from then on
+    # the block counts (cap - decisions) x T_ITER, with ITER_LIMIT for the cap
+    # up to step 11 of its load, each change two cycles after its event.
+    def expected_eta(cycle):
+        total = 0
+        for index, stamp_cycle, cap, iters, t_dec, t_iter in spans:
+            cmd = blocks[index]["cmd"]
+            limit = cmd["iter_limit"]
+            if accepts[index] + 4 <= cycle < stamp_cycle + 3:
+                total += engine_ref.T_LOAD + limit * t_iter
+            elif cycle >= stamp_cycle + 3:
+                last = stamp_cycle + t_dec + (iters - 1) * t_iter
+                if cycle >= last + 2:
+                    continue
+                grant = limit if cycle < stamp_cycle + 13 else cap
+                done = sum(1 for i in range(iters) if stamp_cycle + t_dec + i * t_iter + 2 <= cycle)
+                total += (grant - done) * t_iter
+        return min(total, (1 << 20) - 1)
+
+    eta_errors = 0
+    if len(spans) == len(blocks) and len(accepts) == len(blocks) and eta_changes:
+        end = max(c for c, _ in eta_changes) + 10
+        value = 0
+        changes = dict(eta_changes)
+        for cycle in range(end):
+            value = changes.get(cycle, value)
+            want = expected_eta(cycle)
+            if value != want:
+                if eta_errors < 5:
+                    print(f"start estimate at cycle {cycle}: {value}, expected {want}")
+                eta_errors += 1
+        print(f"start estimate checked over {end} cycles, {eta_errors} cycles wrong")
+    else:
+        print("start estimate not checked: results incomplete")
+        eta_errors = 1
+    errors += eta_errors
 
     # the run must reach what it was written for
     for reason in range(4):

@@ -183,6 +183,21 @@ module tb_engine;
     if ($test$plusargs("quiesce") && $urandom_range(63) == 0) quiesce <= !quiesce;
   end
 
+  // Accepted commands and the start estimate, for the reference
+  logic [`PUD_ETA_W-1:0] eta_seen = '0;
+  int accepted = 0;
+
+  always @(posedge clk) begin
+    if (results_fd != 0 && rst_n) begin
+      if (s_cmd_valid && s_cmd_ready) begin
+        $fdisplay(results_fd, "A %0d %0d", cycle, accepted);
+        accepted++;
+      end
+      if (start_eta !== eta_seen) $fdisplay(results_fd, "E %0d %0h", cycle, start_eta);
+      eta_seen <= start_eta;
+    end
+  end
+
   // Monitor
   // The header is compared with its time stamp left out, and for a governed
   // block also without the fields that depend on it (ITERS, STOP, CAP,
