@@ -1,7 +1,35 @@
 // Behavioural engine stand-in with two queued commands, one decode and one output buffer
 `include "pud_defs.vh"
 
-module tb_cb_engine #(
+package tb_cb_pkg;
+
+// Header fields that the scheduler passes through, stop reason and CAPPED
+// taken from spare command bits
+function automatic [`PUD_DHDR_W-1:0] expected_header(input [`PUD_ECMD_W-1:0] cmd);
+  expected_header = '0;
+  expected_header[`PUD_DHDR_SLOT] = cmd[`PUD_ECMD_SLOT];
+  expected_header[`PUD_DHDR_CB] = cmd[`PUD_ECMD_CB];
+  expected_header[`PUD_DHDR_C] = cmd[`PUD_ECMD_C];
+  expected_header[`PUD_DHDR_KP] = cmd[`PUD_ECMD_KP];
+  expected_header[`PUD_DHDR_CRC_SEL] = cmd[`PUD_ECMD_CRC_SEL];
+  expected_header[`PUD_DHDR_A] = cmd[`PUD_ECMD_A];
+  expected_header[`PUD_DHDR_TAG] = cmd[`PUD_ECMD_TAG];
+  expected_header[`PUD_DHDR_ITERS] = cmd[`PUD_ECMD_ITER_LIMIT];
+  expected_header[`PUD_DHDR_STOP] = cmd[`PUD_ECMD_OFFSET] >> 2;
+  expected_header[`PUD_DHDR_CAP] = cmd[`PUD_ECMD_ITER_LIMIT];
+  expected_header[`PUD_DHDR_T] = cmd[`PUD_ECMD_DEADLINE] ^ 32'h5a5a5a5a;
+  expected_header[`PUD_DHDR_DURATION] = cmd[`PUD_ECMD_F] + 16'h0100;
+  expected_header[`PUD_DHDR_CAPPED] = cmd[`PUD_ECMD_OFFSET] & 4'h1;
+  expected_header[`PUD_DHDR_GOV] = cmd[`PUD_ECMD_GOV];
+  expected_header[`PUD_DHDR_CBS] = cmd[`PUD_ECMD_CBS];
+  expected_header[`PUD_DHDR_DEADLINE] = cmd[`PUD_ECMD_DEADLINE];
+endfunction
+
+endpackage
+
+module tb_cb_engine
+  import tb_cb_pkg::*;
+#(
     parameter SEED = 1
 ) (
     input  wire                   clk,
@@ -17,10 +45,13 @@ module tb_cb_engine #(
     input  wire                   m_dec_ready,
     output reg  [ `PUD_DEC_W-1:0] m_dec_data,
     output reg                    m_dec_last,
-    output reg  [`PUD_DHDR_W-1:0] m_dec_hdr
+    output reg  [`PUD_DHDR_W-1:0] m_dec_hdr,
+    output reg  [ `PUD_ETA_W-1:0] start_eta
 );
 
   logic [`PUD_ECMD_W-1:0] cmds[$];
+  integer times[$];
+  integer loaded_time;
   logic [63:0] sig;
   logic loading;
   logic [`PUD_ECMD_W-1:0] decode_cmd;
@@ -51,6 +82,8 @@ module tb_cb_engine #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cmds.delete();
+      times.delete();
+      start_eta <= {`PUD_ETA_W{1'b0}};
       cmd_ready_reg <= 1'b1;
       ld_ready_reg <= 1'b0;
       sig = 64'd0;
@@ -66,11 +99,20 @@ module tb_cb_engine #(
         if (s_ld_last) begin
           loaded = 1'b1;
           loaded_cmd = cmds.pop_front();
+          loaded_time = times.pop_front();
           loaded_sig = sig;
           sig = 64'd0;
         end
       end
-      if (s_cmd_valid && s_cmd_ready) cmds.push_back(s_cmd_data);
+      // Decode time is drawn when the command arrives, so the start estimate
+      // can add up the blocks ahead. Directed blocks (TAG bit 15) take 100
+      // cycles an iteration.
+      if (s_cmd_valid && s_cmd_ready) begin
+        cmds.push_back(s_cmd_data);
+        if (s_cmd_data[`PUD_ECMD_TAG] & 16'h8000)
+          times.push_back(100 * s_cmd_data[`PUD_ECMD_ITER_LIMIT]);
+        else times.push_back(1 + ($urandom % (4 + 40 * s_cmd_data[`PUD_ECMD_ITER_LIMIT] / 8)));
+      end
 
       // Decode time spreads widely so the engines finish out of order
       if (loaded && !decoding) begin
@@ -78,7 +120,7 @@ module tb_cb_engine #(
         loaded = 1'b0;
         decode_cmd = loaded_cmd;
         decode_sig = loaded_sig;
-        decode_left = 1 + ($urandom % (4 + 40 * decode_cmd[`PUD_ECMD_ITER_LIMIT] / 8));
+        decode_left = loaded_time;
       end else if (decoding) begin
         decode_left = decode_left - 1;
         if (decode_left <= 0 && !out_full) begin
@@ -98,13 +140,18 @@ module tb_cb_engine #(
         m_dec_valid <= 1'b1;
         m_dec_data <= out_sig + out_beat;
         m_dec_last <= out_beat == out_cmd[`PUD_ECMD_KP] % 4;
-        m_dec_hdr <= {2'd0, out_cmd[`PUD_ECMD_ITER_LIMIT], out_cmd[`PUD_ECMD_TAG],
-                      out_cmd[`PUD_ECMD_A], out_cmd[`PUD_ECMD_CRC_SEL], out_cmd[`PUD_ECMD_KP],
-                      out_cmd[`PUD_ECMD_C], out_cmd[`PUD_ECMD_CB], out_cmd[`PUD_ECMD_SLOT]};
+        m_dec_hdr <= expected_header(out_cmd);
       end else begin
         m_dec_valid <= 1'b0;
       end
       cmd_ready_reg <= cmds.size() < 2;
+      begin
+        integer eta;
+        eta = (decoding && decode_left > 0) ? decode_left : 0;
+        if (loaded) eta = eta + loaded_time;
+        foreach (times[k]) eta = eta + times[k];
+        start_eta <= eta;
+      end
       ld_ready_reg <= cmds.size() > 0 && !loaded && !stall;
     end
   end

@@ -2,6 +2,7 @@
 `include "pud_defs.vh"
 
 module tb_cb_sched;
+  import tb_cb_pkg::*;
 
   parameter ENGINES = 2;
   localparam BLOCKS = 400;
@@ -43,6 +44,9 @@ module tb_cb_sched;
   wire blk_valid;
   wire [`PUD_ITER_W-1:0] blk_iters;
   wire blk_early;
+  wire blk_deadline;
+  wire blk_capped;
+  wire [ENGINES*`PUD_ETA_W-1:0] start_eta;
   wire idle;
 
   pud_cb_sched
@@ -82,6 +86,9 @@ module tb_cb_sched;
       .blk_valid   (blk_valid),
       .blk_iters   (blk_iters),
       .blk_early   (blk_early),
+      .blk_deadline(blk_deadline),
+      .blk_capped  (blk_capped),
+      .eng_start_eta(start_eta),
       .idle        (idle)
   );
 
@@ -102,7 +109,8 @@ module tb_cb_sched;
           .m_dec_ready(dec_ready[e]),
           .m_dec_data (dec_data[e*`PUD_DEC_W+:`PUD_DEC_W]),
           .m_dec_last (dec_last[e]),
-          .m_dec_hdr  (dec_hdr[e*`PUD_DHDR_W+:`PUD_DHDR_W])
+          .m_dec_hdr  (dec_hdr[e*`PUD_DHDR_W+:`PUD_DHDR_W]),
+          .start_eta  (start_eta[e*`PUD_ETA_W+:`PUD_ETA_W])
       );
     end
   endgenerate
@@ -121,6 +129,7 @@ module tb_cb_sched;
       cmd_of[block][`PUD_ECMD_SLOT] = block[3:0];
       cmd_of[block][`PUD_ECMD_CB] = block[11:4];
       cmd_of[block][`PUD_ECMD_ITER_LIMIT] = 1 + $urandom % 63;
+      cmd_of[block][`PUD_ECMD_TAG] = cmd_of[block][`PUD_ECMD_TAG] & 16'h7fff;
       lines_of[block] = 1 + $urandom % 6;
       sig_of[block] = 64'd0;
       for (line = 0; line < lines_of[block]; line = line + 1) begin
@@ -174,13 +183,14 @@ module tb_cb_sched;
   integer iter_sum;
   integer exp_iter_sum;
   logic [`PUD_ECMD_W-1:0] c;
+  logic [`PUD_DHDR_W-1:0] h;
+  integer blk_first;
 
   always @(posedge clk) begin
     out_ready <= ($urandom % 100) < ready_percent;
     if (rst_n && out_valid && out_ready) begin
       c = cmd_of[out_block % BLOCKS];
-      if (out_hdr[`PUD_DHDR_SLOT] !== c[`PUD_ECMD_SLOT] || out_hdr[`PUD_DHDR_CB] !== c[`PUD_ECMD_CB] ||
-          out_hdr[`PUD_DHDR_TAG] !== c[`PUD_ECMD_TAG] || out_hdr[`PUD_DHDR_ITERS] !== c[`PUD_ECMD_ITER_LIMIT]) begin
+      if (out_hdr !== expected_header(c)) begin
         $error("block %0d: header %h does not match its command", out_block, out_hdr);
         errors = errors + 1;
       end
@@ -201,12 +211,21 @@ module tb_cb_sched;
       end
     end
     if (rst_n && blk_valid) begin
+      h = expected_header(cmd_of[(blk_first + blk_count) % BLOCKS]);
       blk_count = blk_count + 1;
       iter_sum = iter_sum + blk_iters;
-      if (blk_early) begin
-        $error("early stop reported for a block that ran to its limit");
+      if (blk_iters !== h[`PUD_DHDR_ITERS] ||
+          blk_early !== (h[`PUD_DHDR_STOP] == `PUD_STOP_SYNDROME || h[`PUD_DHDR_STOP] == `PUD_STOP_CRC) ||
+          blk_deadline !== (h[`PUD_DHDR_STOP] == `PUD_STOP_DEADLINE) ||
+          blk_capped !== h[`PUD_DHDR_CAPPED]) begin
+        $error("block %0d retired: iters %0d early %b deadline %b capped %b, header %h",
+               blk_first + blk_count - 1, blk_iters, blk_early, blk_deadline, blk_capped, h);
         errors = errors + 1;
       end
+    end
+    if (rst_n && !blk_valid && (blk_deadline || blk_capped)) begin
+      $error("deadline or capped flag without a retired block");
+      errors = errors + 1;
     end
   end
 
@@ -223,12 +242,81 @@ module tb_cb_sched;
     end
   end
 
+  // Engine choice by the chapter's rules, from the values before each edge. An
+  // ungoverned block takes the engine with no lines owed and command room that
+  // has the fewest blocks in flight, then the lowest index. A governed block
+  // takes the engine with command room that reports the earliest start, then
+  // the fewest in flight, then the lowest index, and waits while that engine
+  // owes lines.
+  logic [ENGINES-1:0] model_owed;
+  integer model_flight[ENGINES];
+  integer dispatch_count;
+  integer dispatch_engine[16];
+  integer governed_moves = 0;
+  integer governed_blocks = 0;
+
+  always @(posedge clk) begin
+    integer k;
+    integer old_pick;
+    integer gov_pick;
+    integer expect_engine;
+    bit expect_ok;
+    integer fired;
+    if (!rst_n) begin
+      model_owed = '0;
+      for (k = 0; k < ENGINES; k = k + 1) model_flight[k] = 0;
+    end else begin
+      old_pick = -1;
+      gov_pick = -1;
+      for (k = 0; k < ENGINES; k = k + 1) begin
+        if (!model_owed[k] && cmd_ready[k] &&
+            (old_pick < 0 || model_flight[k] < model_flight[old_pick]))
+          old_pick = k;
+        if (cmd_ready[k] && (gov_pick < 0 ||
+            start_eta[k*`PUD_ETA_W+:`PUD_ETA_W] < start_eta[gov_pick*`PUD_ETA_W+:`PUD_ETA_W] ||
+            (start_eta[k*`PUD_ETA_W+:`PUD_ETA_W] == start_eta[gov_pick*`PUD_ETA_W+:`PUD_ETA_W] &&
+             model_flight[k] < model_flight[gov_pick])))
+          gov_pick = k;
+      end
+      if (ecmd_data[`PUD_ECMD_GOV]) begin
+        expect_engine = gov_pick;
+        expect_ok = gov_pick >= 0 && !model_owed[gov_pick];
+      end else begin
+        expect_engine = old_pick;
+        expect_ok = old_pick >= 0;
+      end
+      fired = -1;
+      for (k = 0; k < ENGINES; k = k + 1) if (cmd_valid[k]) fired = (fired < 0) ? k : 99;
+      if (fired >= 0) begin
+        if (!quiesce && (!expect_ok || fired != expect_engine)) begin
+          $error("block sent to engine %0d, the rules give %0d (allowed %b, governed %b)", fired,
+                 expect_engine, expect_ok, ecmd_data[`PUD_ECMD_GOV]);
+          errors = errors + 1;
+        end
+        if (ecmd_data[`PUD_ECMD_GOV]) begin
+          governed_blocks = governed_blocks + 1;
+          if (old_pick >= 0 && old_pick != fired) governed_moves = governed_moves + 1;
+        end
+        if (dispatch_count < 16) dispatch_engine[dispatch_count] = fired;
+        dispatch_count = dispatch_count + 1;
+      end
+      for (k = 0; k < ENGINES; k = k + 1) begin
+        if (cmd_valid[k]) model_owed[k] = 1'b1;
+        else if (eng_ld_valid[k] && eng_ld_ready[k] && eng_ld_last) model_owed[k] = 1'b0;
+        if (cmd_valid[k]) model_flight[k] = model_flight[k] + 1;
+        if (dec_valid[k] && dec_ready[k] && dec_last[k]) model_flight[k] = model_flight[k] - 1;
+      end
+    end
+  end
+
   task automatic restart(input integer first);
     cmd_next = first;
     ld_block = first;
     ld_line = 0;
     out_block = first;
     out_beat = 0;
+    blk_first = first;
+    dispatch_count = 0;
   endtask
 
   initial begin
@@ -297,6 +385,53 @@ module tb_cb_sched;
       end
     end
 
+    // Review case L1 on two engines. Block 0 decodes for 6000 cycles on engine
+    // 0, and governed block 1 must take the free engine 1. Governed block 2
+    // comes while both engines hold one block, where the release 1.0 rule
+    // picks engine 0, and must still go to engine 1, which starts it first.
+    // Ungoverned block 3 then keeps the release 1.0 choice.
+    if (ENGINES == 2) begin
+      integer expect_engine[4];
+      expect_engine = '{0, 1, 1, 0};
+      for (k = 0; k < 4; k = k + 1) begin
+        cmd_of[k][`PUD_ECMD_TAG] = 16'h8000 | k;
+        cmd_of[k][`PUD_ECMD_GOV] = k == 1 || k == 2;
+      end
+      cmd_of[0][`PUD_ECMD_ITER_LIMIT] = 60;
+      cmd_of[1][`PUD_ECMD_ITER_LIMIT] = 1;
+      cmd_of[2][`PUD_ECMD_ITER_LIMIT] = 5;
+      cmd_of[3][`PUD_ECMD_ITER_LIMIT] = 2;
+      @(negedge clk);
+      restart(0);
+      source_limit = 4;
+      gap_percent = 0;
+      ready_percent = 100;
+      blk_count = 0;
+      timeout = 0;
+      while (out_block < 4 && timeout < 20000) begin
+        @(posedge clk);
+        timeout = timeout + 1;
+      end
+      repeat (4) @(posedge clk);
+      if (out_block != 4 || blk_count != 4 || dispatch_count != 4) begin
+        $error("review case: %0d blocks out, %0d retired, %0d sent", out_block, blk_count,
+               dispatch_count);
+        errors = errors + 1;
+      end
+      for (k = 0; k < 4 && k < dispatch_count; k = k + 1) begin
+        if (dispatch_engine[k] != expect_engine[k]) begin
+          $error("review case: block %0d went to engine %0d, expected %0d", k, dispatch_engine[k],
+                 expect_engine[k]);
+          errors = errors + 1;
+        end
+      end
+    end
+    if (governed_blocks == 0 || (ENGINES > 1 && governed_moves == 0)) begin
+      $error("governed choice not exercised: %0d governed blocks, %0d moved", governed_blocks,
+             governed_moves);
+      errors = errors + 1;
+    end
+
     // Quiesce: commands and their lines are taken and dropped
     @(negedge clk);
     quiesce = 1'b1;
@@ -315,8 +450,8 @@ module tb_cb_sched;
     end
 
     if (errors == 0) begin
-      $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits",
-               ENGINES, cycle, waited_cycles);
+      $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits, %0d governed blocks, %0d placed off the release 1.0 choice",
+               ENGINES, cycle, waited_cycles, governed_blocks, governed_moves);
     end
     if (errors != 0) $error("FAIL tb_cb_sched: %0d errors", errors);
     $finish;

@@ -2,7 +2,8 @@
 //
 // We hand each block command to an engine once that engine has taken every
 // line of its earlier blocks, preferring the engine with fewer blocks in
-// flight, and steer the block's lines from the HARQ manager to it. A retire
+// flight, or for a governed block the engine that reports the earliest start,
+// and steer the block's lines from the HARQ manager to it. A retire
 // queue in block order then pulls each decoded block from the engine that
 // holds it, so blocks leave in order even when engines finish out of order.
 `include "pud_defs.vh"
@@ -72,6 +73,7 @@ module pud_cb_sched #(
   wire [            PAD-1:0] dec_last_pad;
   wire [ PAD*`PUD_DEC_W-1:0] dec_data_pad;
   wire [PAD*`PUD_DHDR_W-1:0] dec_hdr_pad;
+  wire [ PAD*`PUD_ETA_W-1:0] eta_pad;
 
   genvar pad;
   generate
@@ -82,12 +84,14 @@ module pud_cb_sched #(
         assign dec_last_pad[pad] = s_dec_last[pad];
         assign dec_data_pad[pad*`PUD_DEC_W+:`PUD_DEC_W] = s_dec_data[pad*`PUD_DEC_W+:`PUD_DEC_W];
         assign dec_hdr_pad[pad*`PUD_DHDR_W+:`PUD_DHDR_W] = s_dec_hdr[pad*`PUD_DHDR_W+:`PUD_DHDR_W];
+        assign eta_pad[pad*`PUD_ETA_W+:`PUD_ETA_W] = eng_start_eta[pad*`PUD_ETA_W+:`PUD_ETA_W];
       end else begin : g_none
         assign ld_ready_pad[pad] = 1'b0;
         assign dec_valid_pad[pad] = 1'b0;
         assign dec_last_pad[pad] = 1'b0;
         assign dec_data_pad[pad*`PUD_DEC_W+:`PUD_DEC_W] = {`PUD_DEC_W{1'b0}};
         assign dec_hdr_pad[pad*`PUD_DHDR_W+:`PUD_DHDR_W] = {`PUD_DHDR_W{1'b0}};
+        assign eta_pad[pad*`PUD_ETA_W+:`PUD_ETA_W] = {`PUD_ETA_W{1'b1}};
       end
     end
   endgenerate
@@ -104,8 +108,17 @@ module pud_cb_sched #(
   wire    [              ENGINE_W-1:0] retire_head;
   wire    [$clog2(RETIRE_DEPTH+1)-1:0] retire_level;
   wire    [                       2:0] route_level;
+  wire    [                   PAD-1:0] lines_owed_pad;
   wire                                 route_pop;
   wire                                 retire_pop;
+
+  generate
+    if (PAD > ENGINES) begin : g_owed_pad
+      assign lines_owed_pad = {{(PAD - ENGINES) {1'b0}}, lines_owed_reg};
+    end else begin : g_owed
+      assign lines_owed_pad = lines_owed_reg;
+    end
+  endgenerate
 
   // Engine choice
   reg     [              ENGINE_W-1:0] pick;
@@ -126,8 +139,40 @@ module pud_cb_sched #(
     end
   end
 
+  // Governed choice: earliest start among the engines with command room
+  reg  [      ENGINE_W-1:0] gov_pick;
+  reg                       gov_seen;
+  reg  [    `PUD_ETA_W-1:0] gov_eta;
+  reg  [       COUNT_W-1:0] gov_flight;
+  reg  [    `PUD_ETA_W-1:0] candidate_eta;
+
+  always @(*) begin
+    gov_pick      = {ENGINE_W{1'b0}};
+    gov_seen      = 1'b0;
+    gov_eta       = {`PUD_ETA_W{1'b0}};
+    gov_flight    = {COUNT_W{1'b0}};
+    candidate_eta = {`PUD_ETA_W{1'b0}};
+    for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
+      candidate_eta = eta_pad[candidate*`PUD_ETA_W+:`PUD_ETA_W];
+      if (m_cmd_ready[candidate]) begin
+        if (!gov_seen || candidate_eta < gov_eta ||
+            (candidate_eta == gov_eta && in_flight_reg[candidate] <= gov_flight)) begin
+          gov_pick   = candidate[ENGINE_W-1:0];
+          gov_seen   = 1'b1;
+          gov_eta    = candidate_eta;
+          gov_flight = in_flight_reg[candidate];
+        end
+      end
+    end
+  end
+
+  // A governed block waits while its engine still owes lines of an earlier block
+  wire       governed = s_ecmd_data[`PUD_ECMD_GOV];
+  wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
+  wire       choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
+
   // While quiescing, commands are taken and their lines dropped
-  wire dispatch = s_ecmd_valid && route_ready && retire_ready && !quiesce && pick_ok;
+  wire dispatch = s_ecmd_valid && route_ready && retire_ready && !quiesce && choice_ok;
   wire discard = s_ecmd_valid && route_ready && quiesce;
 
   assign s_ecmd_ready = dispatch || discard;
@@ -136,7 +181,7 @@ module pud_cb_sched #(
   genvar index;
   generate
     for (index = 0; index < ENGINES; index = index + 1) begin : g_cmd
-      assign m_cmd_valid[index] = dispatch && pick == index;
+      assign m_cmd_valid[index] = dispatch && choice == index;
     end
   endgenerate
 
@@ -148,7 +193,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(dispatch || discard),
       .s_ready(route_ready),
-      .s_data ({discard, pick}),
+      .s_data ({discard, choice}),
       .m_valid(route_valid),
       .m_ready(route_pop),
       .m_data (route_head),
@@ -163,7 +208,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(dispatch),
       .s_ready(retire_ready),
-      .s_data (pick),
+      .s_data (choice),
       .m_valid(retire_valid),
       .m_ready(retire_pop),
       .m_data (retire_head),
@@ -224,6 +269,8 @@ module pud_cb_sched #(
   reg                   blk_valid_reg;
   reg [`PUD_ITER_W-1:0] blk_iters_reg;
   reg                   blk_early_reg;
+  reg                   blk_deadline_reg;
+  reg                   blk_capped_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -236,13 +283,18 @@ module pud_cb_sched #(
   always @(posedge clk) begin
     if (retire_pop) begin
       blk_iters_reg <= head_hdr[`PUD_DHDR_ITERS];
-      blk_early_reg <= head_hdr[`PUD_DHDR_STOP] != `PUD_STOP_LIMIT;
+      blk_early_reg <= head_hdr[`PUD_DHDR_STOP] == `PUD_STOP_SYNDROME ||
+          head_hdr[`PUD_DHDR_STOP] == `PUD_STOP_CRC;
+      blk_deadline_reg <= head_hdr[`PUD_DHDR_STOP] == `PUD_STOP_DEADLINE;
+      blk_capped_reg <= head_hdr[`PUD_DHDR_CAPPED];
     end
   end
 
   assign blk_valid = blk_valid_reg;
   assign blk_iters = blk_iters_reg;
   assign blk_early = blk_early_reg;
+  assign blk_deadline = blk_valid_reg && blk_deadline_reg;
+  assign blk_capped = blk_valid_reg && blk_capped_reg;
 
   // Per-engine bookkeeping
   always @(posedge clk) begin
@@ -253,13 +305,13 @@ module pud_cb_sched #(
       end
     end else begin
       for (engine = 0; engine < ENGINES; engine = engine + 1) begin
-        if (dispatch && pick == engine[ENGINE_W-1:0]) begin
+        if (dispatch && choice == engine[ENGINE_W-1:0]) begin
           lines_owed_reg[engine] <= 1'b1;
         end else if (route_pop && !route_drop && route_engine == engine[ENGINE_W-1:0]) begin
           lines_owed_reg[engine] <= 1'b0;
         end
         case ({
-          dispatch && pick == engine[ENGINE_W-1:0],
+          dispatch && choice == engine[ENGINE_W-1:0],
           retire_pop && retire_head == engine[ENGINE_W-1:0]
         })
           2'b10:   in_flight_reg[engine] <= in_flight_reg[engine] + 1'b1;
@@ -273,9 +325,5 @@ module pud_cb_sched #(
   assign idle = !route_valid && !retire_valid && !m_dec_valid && !s_ecmd_valid;
 
   wire unused_levels = ^{retire_level, route_level};
-
-  assign blk_deadline = 1'b0;
-  assign blk_capped = 1'b0;
-  wire unused_start_eta = ^eng_start_eta;
 
 endmodule
