@@ -25,7 +25,12 @@ module pud_crc_deseg_chk (
     input wire [47:0] fill_slices,
     input wire [63:0] acc,
     input wire        out_ready,
-    input wire        push
+    input wire        push,
+    input wire [ 2:0] push_kinds,
+
+    // Block words
+    input wire        block_write,
+    input wire        block_words_owed
 );
 
   default clocking cb @(posedge clk);
@@ -78,6 +83,16 @@ module pud_crc_deseg_chk (
   assert property (push |-> out_ready)
   else $error("pud_crc_deseg: output queue overrun");
 
+  a_push_one :
+  assert property ($onehot0(push_kinds))
+  else $error("pud_crc_deseg: two pushes in one cycle");
+
+  // A job's block words are written only after the words of the job before
+  // have been read
+  a_block_write_free :
+  assert property (block_write |-> !block_words_owed)
+  else $error("pud_crc_deseg: block word written over one still to be read");
+
   // Packet framing
   a_status_on_last :
   assert property (m_axis_tb_tvalid |-> m_axis_tb_tlast == m_axis_tb_tuser[`PUD_TB_USER_STATUS])
@@ -118,6 +133,9 @@ module pud_crc_deseg_chk (
   cover property (m_axis_tb_tvalid && !m_axis_tb_tready);
   c_in_stall :
   cover property (s_dec_valid && !s_dec_ready);
+  c_block_word_stall :
+  cover property (m_axis_tb_tvalid && !m_axis_tb_tready && !m_axis_tb_tlast &&
+                  m_axis_tb_tkeep == 8'hFF && block_words_owed);
 
 endmodule
 
@@ -143,7 +161,10 @@ bind pud_crc_deseg pud_crc_deseg_chk u_crc_deseg_chk (
     .fill_slices     (fill_slice_reg),
     .acc             (acc_reg),
     .out_ready       (out_ready),
-    .push            (push_data || push_status)
+    .push            (push_data || push_status || push_block),
+    .push_kinds      ({push_data, push_status, push_block}),
+    .block_write     (block_write),
+    .block_words_owed(cbs_owed_reg)
 );
 
 bind pud_crc_deseg pud_stream_chk #(

@@ -19,13 +19,18 @@ GENERATORS = {
     "16": (16, (16, 12, 5, 0)),
 }
 CRC_SEL = {"24A": 1, "16": 2}
-STOP_LIMIT = 0
+STOP_LIMIT, STOP_SYNDROME, STOP_CRC, STOP_DEADLINE = 0, 1, 2, 3
 
 # Decoded block header fields
 DHDR_FIELDS = (
     ("slot", 0, 4), ("cb", 4, 8), ("c", 12, 8), ("kp", 20, 14), ("crc_sel", 34, 2),
     ("a", 36, 21), ("tag", 57, 16), ("iters", 73, 6), ("stop", 79, 2),
+    ("cap", 81, 6), ("t", 87, 32), ("duration", 119, 16), ("capped", 135, 1),
+    ("gov", 136, 1), ("cbs", 137, 1), ("deadline", 138, 32),
 )
+
+# Deadlines at the ends and the middle of the signed range of TIME
+EDGE_DEADLINES = (0, 1, 2, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFE, 0xFFFFFFFF)
 
 
 def crc_bits(bits, name):
@@ -66,7 +71,12 @@ def pack_header(fields):
     return word
 
 
-def make_job(rng, a_bits, bg, tag, slot, error):
+def block_word(crc_ok, stop, iters, cap, duration, t):
+    """Per-block status word of the interface chapter."""
+    return int(crc_ok) | stop << 1 | iters << 3 | cap << 9 | duration << 16 | t << 32
+
+
+def make_job(rng, a_bits, bg, tag, slot, error, gov=False, cbs=False):
     crc_name, c, kp = segment(a_bits, bg)
     assert c == 1 or (a_bits + 24 + 24 * c) == c * kp
     tb = rng.integers(0, 2, a_bits).tolist()
@@ -94,15 +104,30 @@ def make_job(rng, a_bits, bg, tag, slot, error):
             if rng.random() < 0.6:
                 blocks[r][int(rng.integers(0, kp))] ^= 1
 
+    # Governor fields. Only a governed block can stop on the deadline or be capped.
     headers = []
     iters = []
     stops = []
+    extra = []
+    deadline = 0
+    if gov:
+        deadline = (int(rng.choice(EDGE_DEADLINES)) if rng.random() < 0.4
+                    else int(rng.integers(0, 1 << 32)))
     for r in range(c):
         iters.append(int(rng.integers(1, 64)))
-        stops.append(int(rng.integers(0, 3)))
+        stops.append(int(rng.integers(0, 4 if gov else 3)))
+        fields = {"cap": 0, "t": 0, "duration": 0, "capped": 0}
+        if gov or cbs:
+            fields = {
+                "cap": int(rng.integers(1, 64)), "t": int(rng.integers(0, 1 << 32)),
+                "duration": int(rng.integers(0, 1 << 16)),
+                "capped": int(gov and rng.random() < 0.5),
+            }
+        extra.append(fields)
         headers.append(pack_header({
             "slot": slot, "cb": r, "c": c, "kp": kp, "crc_sel": CRC_SEL[crc_name],
             "a": a_bits, "tag": tag, "iters": iters[-1], "stop": stops[-1],
+            "gov": int(gov), "cbs": int(cbs), "deadline": deadline, **fields,
         }))
 
     # Expected status from the standard's checks on the received blocks
@@ -112,22 +137,32 @@ def make_job(rng, a_bits, bg, tag, slot, error):
     else:
         received = []
         failed_blocks = 0
+        block_ok = []
         for block in blocks:
-            if crc_bits(block[: kp - 24], "24B") != block[kp - 24 :]:
-                failed_blocks += 1
+            block_ok.append(crc_bits(block[: kp - 24], "24B") == block[kp - 24 :])
+            failed_blocks += not block_ok[-1]
             received += block[: kp - 24]
     length = GENERATORS[crc_name][0]
     crc_ok = crc_bits(received[:a_bits], crc_name) == received[a_bits : a_bits + length]
     if c == 1:
         failed_blocks = 0 if crc_ok else 1
+        block_ok = [crc_ok]
     status = (
         int(crc_ok)
         | min(failed_blocks, 255) << 8
         | c << 16
         | max(iters) << 24
-        | min(sum(s != STOP_LIMIT for s in stops), 255) << 32
+        | min(sum(s in (STOP_SYNDROME, STOP_CRC) for s in stops), 255) << 32
         | min(sum(iters), 65535) << 40
+        | min(sum(s == STOP_DEADLINE for s in stops), 255) << 56
     )
+
+    # Governor summary without LATE, which the testbench judges from its own TIME
+    summary = {
+        "gov": int(gov), "deadline": deadline,
+        "min_cap": min(f["cap"] for f in extra) if gov else 0,
+        "capped": sum(f["capped"] for f in extra),
+    }
 
     # TB packet: bytes MSB first, eight to a beat
     payload = received[:a_bits]
@@ -140,6 +175,10 @@ def make_job(rng, a_bits, bg, tag, slot, error):
         chunk = data[8 * beat : 8 * beat + 8]
         keep = (1 << len(chunk)) - 1
         packet.append((0, tag, keep, int.from_bytes(bytes(chunk), "little")))
+    if cbs:
+        for r in range(c):
+            packet.append((0, tag, 0xFF, block_word(block_ok[r], stops[r], iters[r], extra[r]["cap"],
+                                                    extra[r]["duration"], extra[r]["t"])))
     packet.append((1, (1 << 16) | tag, 0xFF, status))
 
     # Decoded beats with junk past K'
@@ -153,7 +192,7 @@ def make_job(rng, a_bits, bg, tag, slot, error):
                 if k < kp:
                     word = (word & ~(1 << i)) | (blocks[r][k] << i)
             beats.append((int(beat == nbeats - 1), word))
-    return headers, beats, packet, status
+    return headers, beats, packet, status, summary
 
 
 def cross_check(rng):
@@ -188,26 +227,46 @@ def main():
             a_bits = max(8, a_bits - a_bits % 8)
         plan.append((a_bits, int(rng.integers(1, 3)),
                      rng.choice([None, None, "data", "parity", "many"])))
+    plan = [(a_bits, bg, error, False, False) for a_bits, bg, error in plan]
+
+    # Governed and CBS jobs from their own generator, so the jobs above stay as they were
+    extra_rng = np.random.default_rng(args.seed + 1000)
+    for gov, cbs in ((True, True), (False, True), (True, False)) * 8:
+        a_bits = int(extra_rng.integers(8, 30000))
+        plan.append((max(8, a_bits - a_bits % 8), int(extra_rng.integers(1, 3)),
+                     extra_rng.choice([None, "data", "parity", "many"]), gov, cbs))
+    plan += [(24, 1, None, True, True), (100, 2, "data", True, True), (3825, 2, "many", False, True),
+             (60000, 1, "parity", True, True), (100000, 1, None, True, True)]
 
     headers_all = []
     beats_all = []
     packets = []
+    summaries = []
     oks = 0
-    for index, (a_bits, bg, error) in enumerate(plan):
+    for index, (a_bits, bg, error, gov, cbs) in enumerate(plan):
         a_bits = valid_size(a_bits, bg)
-        headers, beats, packet, status = make_job(rng, a_bits, bg, 0x1000 + index, index % 16, error)
+        headers, beats, packet, status, summary = make_job(
+            rng if not (gov or cbs) else extra_rng, a_bits, bg, 0x1000 + index, index % 16, error,
+            gov, cbs)
         oks += status & 1
+        summaries.append(summary)
         headers_all += headers
         beats_all += beats
         packets += packet
 
     with open(os.path.join(args.out, "headers.hex"), "w") as handle:
-        handle.write("".join(f"{h:021x}\n" for h in headers_all))
+        handle.write("".join(f"{h:043x}\n" for h in headers_all))
     with open(os.path.join(args.out, "beats.hex"), "w") as handle:
         handle.write("".join(f"{(last << 64) | word:017x}\n" for last, word in beats_all))
     with open(os.path.join(args.out, "packets.hex"), "w") as handle:
         for last, user, keep, data in packets:
             handle.write(f"{(last << 90) | (user << 72) | (keep << 64) | data:023x}\n")
+    # Per job: GOV, DEADLINE, MIN_CAP and CAPPED
+    with open(os.path.join(args.out, "govs.hex"), "w") as handle:
+        for summary in summaries:
+            word = (summary["gov"] << 46 | summary["deadline"] << 14 | summary["min_cap"] << 8
+                    | summary["capped"])
+            handle.write(f"{word:012x}\n")
     with open(os.path.join(args.out, "sizes.hex"), "w") as handle:
         handle.write(f"{len(plan):08x}\n{len(headers_all):08x}\n{len(beats_all):08x}\n"
                      f"{len(packets):08x}\n")

@@ -28,6 +28,8 @@ module tb_crc_deseg;
   wire                      tb_done_valid;
   wire [   `PUD_SLOT_W-1:0] tb_done_slot;
   wire [   `PUD_TBST_W-1:0] tb_done_status;
+  wire [  `PUD_TBGOV_W-1:0] tb_done_gov;
+  reg  [   `PUD_TIME_W-1:0] time_now;
   reg                       quiesce;
   wire                      idle;
 
@@ -48,6 +50,8 @@ module tb_crc_deseg;
       .tb_done_valid   (tb_done_valid),
       .tb_done_slot    (tb_done_slot),
       .tb_done_status  (tb_done_status),
+      .tb_done_gov     (tb_done_gov),
+      .time_now        (time_now),
       .quiesce         (quiesce),
       .idle            (idle)
   );
@@ -57,6 +61,7 @@ module tb_crc_deseg;
   logic   [           64:0] beats             [ 0:MAX_BEATS-1];
   logic   [      OUT_W-1:0] packets           [   0:MAX_OUT-1];
   logic   [           31:0] sizes             [           0:3];
+  logic   [           46:0] govs              [0:MAX_BLOCKS-1];
   integer                   packet_start      [  0:MAX_BLOCKS];
   integer                   num_jobs;
   integer                   num_blocks;
@@ -86,6 +91,22 @@ module tb_crc_deseg;
   integer                   done_seen;
   logic   [`PUD_SLOT_W-1:0] done_slot_queue   [             $];
   logic   [`PUD_TBST_W-1:0] done_status_queue [             $];
+  logic   [`PUD_TBGOV_W-1:0] done_gov_queue   [             $];
+  bit                       done_partial_queue[             $];
+
+  // Governor: LATE is judged from our own TIME at the status beat's transfer.
+  // Some status beats held by backpressure make TIME jump next to their
+  // deadline (a software write), so transfers land on both sides of it.
+  logic   [`PUD_TIME_W-1:0] time_next;
+  integer                   jumped_packet;
+  integer                   ready_hold = 0;
+  bit                       ready_force = 1'b0;
+  integer                   late_count = 0;
+  integer                   on_time_count = 0;
+  integer                   at_deadline_count = 0;
+  integer                   after_deadline_count = 0;
+  integer                   wrap_count = 0;
+  integer                   half_range_count = 0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -109,6 +130,64 @@ module tb_crc_deseg;
     s_dec_valid <= 1'b0;
     done_slot_queue.delete();
     done_status_queue.delete();
+    done_gov_queue.delete();
+    done_partial_queue.delete();
+    jumped_packet = -1;
+  endtask
+
+  // A governed status beat at the head is held for this cycle and 0 to 2
+  // more and then taken, and TIME moves next to its deadline (a software
+  // write), so that the transfer lands on both sides of it. This runs between
+  // the clock edges.
+  always @(negedge clk) begin
+    integer mode;
+    logic [`PUD_TIME_W-1:0] deadline;
+    if (rst_n && checking && m_axis_tb_tvalid && m_axis_tb_tlast &&
+        packet_index != jumped_packet && govs[packet_index][46]) begin
+      jumped_packet = packet_index;
+      mode = $urandom % 4;
+      deadline = govs[packet_index][45:14];
+      if (deadline < 32'h100 || deadline >= 32'hFFFFFF00) mode = 4;
+      if (mode != 0) begin
+        ready_hold = $urandom % 3;
+        ready_force = 1'b1;
+        m_axis_tb_tready = 1'b0;
+        case (mode)
+          3: time_now = deadline + 32'h7FFFFFFD;
+          // Taken at TIME 2^32 - 1 or 0, on the other side of the wrap
+          4: time_now = (deadline < 32'h100 ? 32'hFFFFFFFF : 32'h0) - 1 - ready_hold;
+          default: time_now = deadline - 2;
+        endcase
+      end
+    end
+  end
+
+  // Expected governor summary of the packet whose status beat was just taken
+  function automatic logic [`PUD_TBGOV_W-1:0] expected_gov(input integer job);
+    logic [46:0] summary;
+    logic [`PUD_TIME_W-1:0] past;
+    summary = govs[job];
+    past = time_now - summary[45:14];
+    expected_gov = '0;
+    expected_gov[`PUD_TBGOV_CAPPED] = summary[7:0];
+    expected_gov[`PUD_TBGOV_MIN_CAP] = summary[13:8];
+    expected_gov[`PUD_TBGOV_LATE] = summary[46] && !past[31] && past != 0;
+  endfunction
+
+  task automatic count_deadline(input integer job);
+    logic [46:0] summary;
+    logic [`PUD_TIME_W-1:0] past;
+    summary = govs[job];
+    if (!summary[46]) return;
+    past = time_now - summary[45:14];
+    if (!past[31] && past != 0) late_count++;
+    else on_time_count++;
+    if (past == 0) at_deadline_count++;
+    if (past == 1) after_deadline_count++;
+    if (past == 32'h7FFFFFFF || past == 32'h80000000) half_range_count++;
+    if ((summary[45:14] >= 32'hFFFFFF00 && time_now < 32'h100) ||
+        (summary[45:14] < 32'h100 && time_now >= 32'hFFFFFF00))
+      wrap_count++;
   endtask
 
   task automatic drive_input();
@@ -147,8 +226,22 @@ module tb_crc_deseg;
       if (done_slot_queue.size() > 0) begin
         check(tb_done_slot == done_slot_queue[0] && tb_done_status == done_status_queue[0],
               "completion slot or status differs from the status beat");
+        if (done_partial_queue[0]) begin
+          // Aborted packet: LATE exactly, counts over the blocks packed
+          check(tb_done_gov[`PUD_TBGOV_LATE] == done_gov_queue[0][`PUD_TBGOV_LATE] &&
+                  tb_done_gov[`PUD_TBGOV_CAPPED] <= done_gov_queue[0][`PUD_TBGOV_CAPPED] &&
+                  (tb_done_gov[`PUD_TBGOV_MIN_CAP] == 0 ||
+                   tb_done_gov[`PUD_TBGOV_MIN_CAP] >= done_gov_queue[0][`PUD_TBGOV_MIN_CAP]),
+                $sformatf("aborted packet governor summary %h, full job %h", tb_done_gov,
+                          done_gov_queue[0]));
+        end else begin
+          check(tb_done_gov == done_gov_queue[0], $sformatf(
+                "governor summary %h expected %h", tb_done_gov, done_gov_queue[0]));
+        end
         void'(done_slot_queue.pop_front());
         void'(done_status_queue.pop_front());
+        void'(done_gov_queue.pop_front());
+        void'(done_partial_queue.pop_front());
       end
       done_seen++;
     end
@@ -162,6 +255,13 @@ module tb_crc_deseg;
     if (m_axis_tb_tlast) begin
       done_slot_queue.push_back(headers[packet_start[packet_index]][`PUD_DHDR_SLOT]);
       done_status_queue.push_back(m_axis_tb_tdata);
+      done_gov_queue.push_back(expected_gov(packet_index));
+      done_partial_queue.push_back(m_axis_tb_tuser[`PUD_TB_USER_ABORT]);
+      if (empty_abort[packet_index]) begin
+        done_gov_queue[$][`PUD_TBGOV_CAPPED] = 0;
+        done_gov_queue[$][`PUD_TBGOV_MIN_CAP] = 0;
+      end
+      count_deadline(packet_index);
       done_expected++;
     end
     if (m_axis_tb_tlast && m_axis_tb_tuser[`PUD_TB_USER_ABORT]) begin
@@ -186,7 +286,9 @@ module tb_crc_deseg;
           status[`PUD_TBST_C] == 1 ? status[`PUD_TBST_FAILED_CBS] == 0 :
             status[`PUD_TBST_FAILED_CBS] <= full_status[`PUD_TBST_FAILED_CBS],
           "abort failed count");
-      check(status[63:56] == 0 && status[31:30] == 0 && status[7:2] == 0, "abort status zero bits");
+      check(status[`PUD_TBST_DEADLINE_STOPS] <= full_status[`PUD_TBST_DEADLINE_STOPS],
+            "abort deadline stop count");
+      check(status[31:30] == 0 && status[7:2] == 0, "abort status zero bits");
 
       // Job started under quiesce: the whole word is known
       if (empty_abort[packet_index]) begin
@@ -228,7 +330,17 @@ module tb_crc_deseg;
     cycle++;
     score();
     drive_input();
-    m_axis_tb_tready <= ($urandom % 100) < ready_percent;
+    time_next = time_now + 1;
+    time_now <= time_next;
+    if (ready_hold > 0) begin
+      m_axis_tb_tready <= 1'b0;
+      ready_hold--;
+    end else if (ready_force) begin
+      m_axis_tb_tready <= 1'b1;
+      ready_force = 1'b0;
+    end else begin
+      m_axis_tb_tready <= ($urandom % 100) < ready_percent;
+    end
   endtask
 
   task automatic run_all(input string phase);
@@ -261,6 +373,7 @@ module tb_crc_deseg;
     $readmemh({vec, "/headers.hex"}, headers);
     $readmemh({vec, "/beats.hex"}, beats);
     $readmemh({vec, "/packets.hex"}, packets);
+    $readmemh({vec, "/govs.hex"}, govs);
 
     // First block of every job, for the slot and C of each packet
     block = 0;
@@ -276,6 +389,7 @@ module tb_crc_deseg;
     s_dec_hdr = '0;
     m_axis_tb_tready = 1'b0;
     quiesce = 1'b0;
+    time_now = 32'hFFFF0000;
     hold_input = 1'b0;
     checking = 1'b1;
     allow_abort = 1'b0;
@@ -391,6 +505,14 @@ module tb_crc_deseg;
     check((cycle - start_cycle) <= num_beats + 4 * num_jobs + 20,
           "throughput below one beat per cycle");
     check(done_seen == done_expected, "completion count");
+    check(late_count > 0 && on_time_count > 0 && at_deadline_count > 0 && after_deadline_count > 0 &&
+            wrap_count > 0 && half_range_count > 0, $sformatf(
+          "deadline cases not all reached: %0d late, %0d on time, %0d at, %0d one after, %0d across the wrap, %0d half the range away",
+          late_count, on_time_count, at_deadline_count, after_deadline_count, wrap_count,
+          half_range_count));
+    $display("governed status beats: %0d late, %0d on time, %0d at the deadline, %0d one after, %0d across the wrap, %0d half the range away",
+             late_count, on_time_count, at_deadline_count, after_deadline_count, wrap_count,
+             half_range_count);
 
     if (errors == 0) $display("tb_crc_deseg: scoreboard clean");
     else $error("tb_crc_deseg: %0d scoreboard errors", errors);

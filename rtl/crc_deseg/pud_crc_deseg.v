@@ -3,7 +3,9 @@
 // We check each code block's CRC24B, drop its parity and join the data bits
 // of the blocks into 64-bit transport-block words with a 128-bit packing
 // accumulator. The TB CRC runs over every word, and the words that hold TB
-// bits go out MSB-first per byte, followed by the status beat.
+// bits go out MSB-first per byte, followed by the status beat. A job with
+// CBS keeps one status word per block in a small RAM and sends them between
+// its data beats and its status beat.
 `include "pud_defs.vh"
 
 // The FIFO level output is left open.
@@ -52,7 +54,9 @@ module pud_crc_deseg (
   localparam FILL_W = 6;
   localparam FILL_COPIES = 8;
   localparam SLICE_W = DATA_W / FILL_COPIES;
-  localparam OUT_W = DATA_W + 8 + `PUD_TB_USER_W + 1 + SLOT_W;
+  localparam CAP_W = 6;
+  localparam GOV_W = 1 + `PUD_TIME_W + CAP_W + C_W;
+  localparam OUT_W = GOV_W + DATA_W + 8 + `PUD_TB_USER_W + 1 + SLOT_W;
   localparam [23:0] POLY_24A = 24'h864CFB;
   localparam [23:0] POLY_24B = 24'h800063;
   localparam [15:0] POLY_16 = 16'h1021;
@@ -80,6 +84,14 @@ module pud_crc_deseg (
   reg [TAG_W-1:0] in_tag_reg;
   reg [ITER_W-1:0] in_iters_reg;
   reg [1:0] in_stop_reg;
+  reg [C_W-1:0] in_cb_reg;
+  reg [CAP_W-1:0] in_cap_reg;
+  reg [`PUD_TIME_W-1:0] in_t_reg;
+  reg [`PUD_DURATION_W-1:0] in_duration_reg;
+  reg in_capped_reg;
+  reg in_gov_reg;
+  reg in_cbs_reg;
+  reg [`PUD_TIME_W-1:0] in_deadline_reg;
   reg in_first_reg;
   reg in_job_start_reg;
   reg in_job_end_reg;
@@ -91,8 +103,6 @@ module pud_crc_deseg (
   reg [REM_W-1:0] next_bits_reg;
   reg [REM_W-1:0] next_data_reg;
 
-  wire unused_hdr_gov = ^{s_dec_hdr[`PUD_DHDR_W-1:`PUD_DHDR_W-89], time_now};
-  assign tb_done_gov = {`PUD_TBGOV_W{1'b0}};
   wire [K_W-1:0] offer_kp = s_dec_hdr[`PUD_DHDR_KP];
   wire [C_W-1:0] offer_cb = s_dec_hdr[`PUD_DHDR_CB];
   wire [C_W-1:0] offer_c = s_dec_hdr[`PUD_DHDR_C];
@@ -133,6 +143,14 @@ module pud_crc_deseg (
       in_tag_reg <= s_dec_hdr[`PUD_DHDR_TAG];
       in_iters_reg <= s_dec_hdr[`PUD_DHDR_ITERS];
       in_stop_reg <= s_dec_hdr[`PUD_DHDR_STOP];
+      in_cb_reg <= offer_cb;
+      in_cap_reg <= s_dec_hdr[`PUD_DHDR_CAP];
+      in_t_reg <= s_dec_hdr[`PUD_DHDR_T];
+      in_duration_reg <= s_dec_hdr[`PUD_DHDR_DURATION];
+      in_capped_reg <= s_dec_hdr[`PUD_DHDR_CAPPED];
+      in_gov_reg <= s_dec_hdr[`PUD_DHDR_GOV];
+      in_cbs_reg <= s_dec_hdr[`PUD_DHDR_CBS];
+      in_deadline_reg <= s_dec_hdr[`PUD_DHDR_DEADLINE];
       in_first_reg <= next_first_reg;
       in_job_start_reg <= next_first_reg && (offer_cb == {C_W{1'b0}});
       in_job_end_reg <= s_dec_last && (offer_cb == offer_c - 1'b1);
@@ -167,6 +185,13 @@ module pud_crc_deseg (
   reg [ITER_W-1:0] max_iters_reg;
   reg [C_W-1:0] early_reg;
   reg [SUM_W-1:0] iter_sum_reg;
+  reg [C_W-1:0] deadline_stops_reg;
+  reg [C_W-1:0] capped_reg;
+  reg [CAP_W-1:0] min_cap_reg;
+  reg cbs_owed_reg;
+  reg gov_reg;
+  reg cbs_reg;
+  reg [`PUD_TIME_W-1:0] deadline_reg;
   reg [SLOT_W-1:0] slot_reg;
   reg [TAG_W-1:0] tag_reg;
   reg [C_W-1:0] c_reg;
@@ -188,6 +213,12 @@ module pud_crc_deseg (
   reg [ITER_W-1:0] word_max_iters_reg;
   reg [C_W-1:0] word_early_reg;
   reg [SUM_W-1:0] word_iter_sum_reg;
+  reg [C_W-1:0] word_deadline_stops_reg;
+  reg [C_W-1:0] word_capped_reg;
+  reg [CAP_W-1:0] word_min_cap_reg;
+  reg word_gov_reg;
+  reg word_cbs_reg;
+  reg [`PUD_TIME_W-1:0] word_deadline_reg;
 
   wire word_take;
   wire pack_advance = !word_valid_reg || word_take;
@@ -248,15 +279,23 @@ module pud_crc_deseg (
   wire [C_W-1:0] early_base = job_start ? {C_W{1'b0}} : early_reg;
   wire [SUM_W-1:0] sum_base = job_start ? {SUM_W{1'b0}} : iter_sum_reg;
   wire [SUM_W:0] sum_next = {1'b0, sum_base} + {{(SUM_W + 1 - ITER_W) {1'b0}}, hdr_iters};
+  wire [C_W-1:0] deadline_stops_base = job_start ? {C_W{1'b0}} : deadline_stops_reg;
+  wire [C_W-1:0] capped_base = job_start ? {C_W{1'b0}} : capped_reg;
+  wire [CAP_W-1:0] min_cap_base = job_start ? {CAP_W{1'b1}} : min_cap_reg;
+  wire early_stop = hdr_stop == `PUD_STOP_SYNDROME || hdr_stop == `PUD_STOP_CRC;
 
   // Pack stage actions
   // The scheduler throws away blocks of an aborted job that were not yet
   // dispatched, so the drop also ends on the first beat of the next job.
+  // A job start waits while the block words of the job before are still to be
+  // read, because its blocks overwrite the same RAM entries.
   wire abort_open = quiesce && open_reg;
   wire beat_drop = in_valid_reg && drop_reg && !job_start;
-  wire beat_abort = in_valid_reg && job_start && quiesce;
-  wire beat_pack = in_valid_reg && !beat_drop && !beat_abort;
-  wire pack_busy = flush_reg || abort_open;
+  wire start_hold = in_valid_reg && job_start && cbs_owed_reg;
+  wire beat_abort = in_valid_reg && job_start && quiesce && !cbs_owed_reg;
+  wire beat_pack = in_valid_reg && !beat_drop && !beat_abort && !start_hold;
+  wire pack_busy = flush_reg || abort_open || start_hold;
+  wire cbs_done;
 
   assign in_take = pack_advance && !pack_busy && in_valid_reg;
 
@@ -273,11 +312,16 @@ module pud_crc_deseg (
       max_iters_reg <= {ITER_W{1'b0}};
       early_reg <= {C_W{1'b0}};
       iter_sum_reg <= {SUM_W{1'b0}};
+      deadline_stops_reg <= {C_W{1'b0}};
+      capped_reg <= {C_W{1'b0}};
+      min_cap_reg <= {CAP_W{1'b1}};
+      cbs_owed_reg <= 1'b0;
       word_valid_reg <= 1'b0;
       word_kind_reg <= WORD_DATA;
       word_has_data_reg <= 1'b0;
     end else begin
       if (word_take) word_valid_reg <= 1'b0;
+      if (cbs_done) cbs_owed_reg <= 1'b0;
 
       if (pack_advance) begin
         if (flush_reg) begin
@@ -310,15 +354,25 @@ module pud_crc_deseg (
             max_iters_reg <= {ITER_W{1'b0}};
             early_reg <= {C_W{1'b0}};
             iter_sum_reg <= {SUM_W{1'b0}};
+            deadline_stops_reg <= {C_W{1'b0}};
+            capped_reg <= {C_W{1'b0}};
+            min_cap_reg <= {CAP_W{1'b1}};
           end else if (beat_pack) begin
             block_crc_reg <= block_crc_next;
 
             // Per-block statistics on the first and last beat
             if (in_first_reg) begin
               max_iters_reg <= (hdr_iters > max_base) ? hdr_iters : max_base;
-              early_reg <= (hdr_stop != `PUD_STOP_LIMIT && early_base != {C_W{1'b1}}) ?
+              early_reg <= (early_stop && early_base != {C_W{1'b1}}) ?
                   early_base + 1'b1 : early_base;
               iter_sum_reg <= sum_next[SUM_W] ? {SUM_W{1'b1}} : sum_next[SUM_W-1:0];
+              deadline_stops_reg <= (hdr_stop == `PUD_STOP_DEADLINE &&
+                  deadline_stops_base != {C_W{1'b1}}) ? deadline_stops_base + 1'b1 :
+                  deadline_stops_base;
+              capped_reg <= (in_capped_reg && capped_base != {C_W{1'b1}}) ? capped_base + 1'b1 :
+                  capped_base;
+              min_cap_reg <= (in_gov_reg && in_cap_reg < min_cap_base) ? in_cap_reg :
+                  min_cap_base;
             end
             if (in_last_reg) begin
               failed_reg <= (block_fail && failed_base != {C_W{1'b1}}) ?
@@ -340,6 +394,7 @@ module pud_crc_deseg (
             if (job_end) begin
               flush_reg <= 1'b1;
               open_reg  <= 1'b0;
+              if (in_cbs_reg) cbs_owed_reg <= 1'b1;
             end else if (job_start) begin
               open_reg <= 1'b1;
             end
@@ -370,6 +425,9 @@ module pud_crc_deseg (
       c_reg <= hdr_c;
       a_reg <= hdr_a;
       crc_sel_reg <= hdr_crc_sel;
+      gov_reg <= in_gov_reg;
+      cbs_reg <= in_cbs_reg;
+      deadline_reg <= in_deadline_reg;
     end
 
     // The word register loads on every advance, not only when a word leaves,
@@ -388,6 +446,12 @@ module pud_crc_deseg (
         word_max_iters_reg <= {ITER_W{1'b0}};
         word_early_reg <= {C_W{1'b0}};
         word_iter_sum_reg <= {SUM_W{1'b0}};
+        word_deadline_stops_reg <= {C_W{1'b0}};
+        word_capped_reg <= {C_W{1'b0}};
+        word_min_cap_reg <= {CAP_W{1'b0}};
+        word_gov_reg <= in_gov_reg;
+        word_cbs_reg <= 1'b0;
+        word_deadline_reg <= in_deadline_reg;
       end else if (flush_reg || abort_open) begin
         word_slot_reg <= slot_reg;
         word_tag_reg <= tag_reg;
@@ -398,6 +462,12 @@ module pud_crc_deseg (
         word_max_iters_reg <= max_iters_reg;
         word_early_reg <= early_reg;
         word_iter_sum_reg <= iter_sum_reg;
+        word_deadline_stops_reg <= deadline_stops_reg;
+        word_capped_reg <= capped_reg;
+        word_min_cap_reg <= gov_reg ? min_cap_reg : {CAP_W{1'b0}};
+        word_gov_reg <= gov_reg;
+        word_cbs_reg <= cbs_reg && flush_reg;
+        word_deadline_reg <= deadline_reg;
       end else begin
         word_slot_reg <= job_start ? hdr_slot : slot_reg;
         word_tag_reg <= job_start ? hdr_tag : tag_reg;
@@ -420,6 +490,11 @@ module pud_crc_deseg (
   reg [ITER_W-1:0] status_max_iters_reg;
   reg [C_W-1:0] status_early_reg;
   reg [SUM_W-1:0] status_iter_sum_reg;
+  reg [C_W-1:0] status_deadline_stops_reg;
+  reg [C_W-1:0] status_capped_reg;
+  reg [CAP_W-1:0] status_min_cap_reg;
+  reg status_gov_reg;
+  reg [`PUD_TIME_W-1:0] status_deadline_reg;
 
   wire out_ready;
   wire sel16 = word_crc_sel_reg == `PUD_CRC_16;
@@ -480,24 +555,81 @@ module pud_crc_deseg (
   assign status_word[31:30] = 2'd0;
   assign status_word[`PUD_TBST_EARLY_STOPS] = status_early_reg;
   assign status_word[`PUD_TBST_ITER_SUM] = status_iter_sum_reg;
-  assign status_word[63:56] = 8'd0;
+  assign status_word[`PUD_TBST_DEADLINE_STOPS] = status_deadline_stops_reg;
+
+  // Block words
+  // Each block of a job with CBS leaves its word in the RAM at its CB index
+  // as its last beat is packed. After the job's last data beat the words are
+  // read back in order, one a cycle, with CRC_OK of a single block replaced
+  // by the TB CRC result.
+  wire [DATA_W-1:0] block_word_in;
+  assign block_word_in[`PUD_CBST_CRC_OK] = block_crc_next == 24'd0;
+  assign block_word_in[`PUD_CBST_STOP] = in_stop_reg;
+  assign block_word_in[`PUD_CBST_ITERS] = in_iters_reg;
+  assign block_word_in[`PUD_CBST_CAP] = in_cap_reg;
+  assign block_word_in[15] = 1'b0;
+  assign block_word_in[`PUD_CBST_DURATION] = in_duration_reg;
+  assign block_word_in[`PUD_CBST_T] = in_t_reg;
+
+  wire block_write = in_take && beat_pack && in_last_reg && in_cbs_reg;
+
+  reg block_more_reg;
+  reg block_have_reg;
+  reg [C_W-1:0] block_read_reg;
+  wire [DATA_W-1:0] block_word_out;
+  wire push_block = block_have_reg && out_ready;
+  wire block_read = block_more_reg && (!block_have_reg || push_block);
+  wire block_read_last = block_read_reg == status_c_reg - 1'b1;
+  assign cbs_done = block_read && block_read_last;
+
+  pud_ram_1r1w #(
+      .DEPTH(1 << C_W),
+      .WIDTH(DATA_W)
+  ) u_block_words (
+      .clk    (clk),
+      .wr_en  (block_write),
+      .wr_addr(in_cb_reg),
+      .wr_data(block_word_in),
+      .rd_en  (block_read),
+      .rd_addr(block_read_reg),
+      .rd_data(block_word_out)
+  );
+
+  wire single_block = status_c_reg == {{(C_W - 1) {1'b0}}, 1'b1};
+  wire [DATA_W-1:0] block_word = {block_word_out[DATA_W-1:1],
+      single_block ? crc_ok : block_word_out[`PUD_CBST_CRC_OK]};
 
   assign word_take = word_valid_reg && !status_pending_reg && out_ready;
 
   wire push_data = word_take && word_has_data_reg && in_packet;
-  wire push_status = status_pending_reg && out_ready;
+  wire push_status = status_pending_reg && out_ready && !block_more_reg && !block_have_reg;
   wire [`PUD_TB_USER_W-1:0] data_user = {1'b0, 1'b0, word_tag_reg};
+  wire [`PUD_TB_USER_W-1:0] block_user = {1'b0, 1'b0, status_tag_reg};
   wire [`PUD_TB_USER_W-1:0] status_user = {status_abort_reg, 1'b1, status_tag_reg};
+  wire [GOV_W-1:0] status_gov = {status_gov_reg, status_deadline_reg, status_min_cap_reg,
+      status_capped_reg};
   wire [OUT_W-1:0] out_entry = push_status ?
-      {status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
-      {word_slot_reg, 1'b0, data_user, data_keep, data_msb_first};
+      {status_gov, status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
+      push_block ? {{GOV_W{1'b0}}, status_slot_reg, 1'b0, block_user, 8'hFF, block_word} :
+      {{GOV_W{1'b0}}, word_slot_reg, 1'b0, data_user, data_keep, data_msb_first};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       status_pending_reg <= 1'b0;
       tb_crc_reg <= 24'd0;
       status_abort_reg <= 1'b0;
+      block_more_reg <= 1'b0;
+      block_have_reg <= 1'b0;
+      block_read_reg <= {C_W{1'b0}};
     end else begin
+      if (block_read) begin
+        block_have_reg <= 1'b1;
+        block_read_reg <= block_read_reg + 1'b1;
+        if (block_read_last) block_more_reg <= 1'b0;
+      end else if (push_block) begin
+        block_have_reg <= 1'b0;
+      end
+
       if (push_status) begin
         status_pending_reg <= 1'b0;
         tb_crc_reg <= 24'd0;
@@ -507,6 +639,8 @@ module pud_crc_deseg (
         if (word_kind_reg != WORD_DATA) begin
           status_pending_reg <= 1'b1;
           status_abort_reg   <= word_kind_reg == WORD_ABORT;
+          block_more_reg     <= word_cbs_reg;
+          block_read_reg     <= {C_W{1'b0}};
         end
       end
     end
@@ -522,6 +656,11 @@ module pud_crc_deseg (
       status_max_iters_reg <= word_max_iters_reg;
       status_early_reg <= word_early_reg;
       status_iter_sum_reg <= word_iter_sum_reg;
+      status_deadline_stops_reg <= word_deadline_stops_reg;
+      status_capped_reg <= word_capped_reg;
+      status_min_cap_reg <= word_min_cap_reg;
+      status_gov_reg <= word_gov_reg;
+      status_deadline_reg <= word_deadline_reg;
     end
   end
 
@@ -535,7 +674,7 @@ module pud_crc_deseg (
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_data || push_status),
+      .s_valid(push_data || push_status || push_block),
       .s_ready(out_ready),
       .s_data (out_entry),
       .m_valid(out_valid),
@@ -550,7 +689,17 @@ module pud_crc_deseg (
   assign m_axis_tb_tuser  = out_data[DATA_W+8+:`PUD_TB_USER_W];
   assign m_axis_tb_tlast  = out_data[DATA_W+8+`PUD_TB_USER_W];
 
+  // LATE is judged by TIME in the cycle of the status beat's transfer
+  wire [GOV_W-1:0] out_gov = out_data[OUT_W-1-:GOV_W];
+  wire out_governed = out_gov[GOV_W-1];
+  wire [`PUD_TIME_W-1:0] out_deadline = out_gov[CAP_W+C_W+:`PUD_TIME_W];
+  wire [`PUD_TIME_W-1:0] past_deadline = time_now - out_deadline;
+  wire late = out_governed && !past_deadline[`PUD_TIME_W-1] && past_deadline != {`PUD_TIME_W{1'b0}};
+
   reg done_valid_reg;
+  reg [`PUD_TBGOV_W-1:0] done_gov_reg;
+
+  assign tb_done_gov = done_gov_reg;
 
   assign tb_done_valid = rst_n && done_valid_reg;
 
@@ -559,11 +708,15 @@ module pud_crc_deseg (
       done_valid_reg <= 1'b0;
       tb_done_slot   <= {SLOT_W{1'b0}};
       tb_done_status <= {`PUD_TBST_W{1'b0}};
+      done_gov_reg   <= {`PUD_TBGOV_W{1'b0}};
     end else begin
       done_valid_reg <= out_valid && m_axis_tb_tready && m_axis_tb_tlast;
       if (out_valid && m_axis_tb_tready && m_axis_tb_tlast) begin
-        tb_done_slot   <= out_data[OUT_W-1-:SLOT_W];
+        tb_done_slot   <= out_data[OUT_W-GOV_W-1-:SLOT_W];
         tb_done_status <= out_data[DATA_W-1:0];
+        done_gov_reg[`PUD_TBGOV_CAPPED] <= out_gov[C_W-1:0];
+        done_gov_reg[`PUD_TBGOV_MIN_CAP] <= out_gov[C_W+:CAP_W];
+        done_gov_reg[`PUD_TBGOV_LATE] <= late;
       end
     end
   end
