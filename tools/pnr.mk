@@ -144,7 +144,7 @@ pnr_gate_args_regs :=
 pnr_gate_vec_regs :=
 
 pnr_gate_tb_crc_deseg := tb_crc_deseg
-pnr_gate_files_crc_deseg := dv/crc_deseg/tb_crc_deseg.sv
+pnr_gate_files_crc_deseg := dv/models/fakeregfile_128x64.v dv/crc_deseg/tb_crc_deseg.sv
 pnr_gate_args_crc_deseg = +vec=$(CRC_DESEG_VEC)
 pnr_gate_vec_crc_deseg = $(CRC_DESEG_VEC)/sizes.hex
 pnr_gate_tb_ulsch_rr := tb_ulsch_rr
