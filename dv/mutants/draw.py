@@ -46,10 +46,24 @@ def outside_brackets(text):
     return "".join(chars)
 
 
-def candidates(files, kind):
+def changed_lines(path, since):
+    """Line numbers that a change since the given revision added or rewrote."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(files, kind, since=None):
     found = []
     for path in files:
+        allowed = changed_lines(path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
+            if allowed is not None and number not in allowed:
+                continue
             if SKIP.match(text):
                 continue
             is_control = bool(CONTROL.search(text))
@@ -83,6 +97,7 @@ def main():
     parser.add_argument("--control", type=int, default=2)
     parser.add_argument("--data", type=int, default=2)
     parser.add_argument("--seed", default="obihiro")
+    parser.add_argument("--since", help="draw only from lines changed since this revision")
     args = parser.parse_args()
 
     files = sorted((ROOT / "rtl" / args.unit).glob("*.v"))
@@ -93,7 +108,7 @@ def main():
     next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     added = []
     for kind, wanted in (("control", args.control), ("data", args.data)):
-        for place in shuffle(candidates(files, kind), args.seed):
+        for place in shuffle(candidates(files, kind, args.since), args.seed):
             if wanted == 0:
                 break
             name, number = place.rsplit(":", 1)
