@@ -20,6 +20,26 @@ that already holds a decoded block in its output buffer can still take the
 next command and lines, because the engine queues two commands and fills its
 channel buffer while it decodes.
 
+A governed block (GOV set in its command) is placed by when it will start
+instead. Each engine reports ``start_eta``, the cycles until it would start
+the APP load of a block handed to it now, and we give the block to the engine
+with command room that reports the smallest value, then to the one with fewer
+blocks in flight, then to the lower index. Engines without command room are
+not considered, because a block cannot be handed to them now. If the chosen
+engine still owes lines of its earlier block, the block waits for those lines
+rather than going to another engine, since lines reach the engines in block
+order whichever engine takes the block, and so the wait costs the block
+nothing. A governed block's own lines still come after every line queued
+before it, so the queues add the same delay on either engine and do not
+change the choice.
+
+For example, on the large build engine 0 decodes a long ungoverned block
+while engine 1 holds a decoded block that waits behind it for retirement.
+Both have one block in flight, so the release 1.0 rule picks engine 0, where
+the next block would wait thousands of cycles. A governed block goes to
+engine 1, whose ``start_eta`` is near zero. With one engine both rules give
+the same engine at the same cycle.
+
 The choice is recorded twice. A route queue (4 entries) tells the line path
 which engine the next block's lines go to, and a retire queue
 (``RETIRE_DEPTH``, 8) holds the engine of every block not yet retired, in
@@ -36,7 +56,11 @@ The head of the retire queue selects the engine whose ``dec`` beats are
 passed on, through a skid buffer, to ``m_dec``. The other engine keeps its
 finished block in its output buffer until it becomes the head. On the last
 beat of a block the entry is popped and ``blk_valid`` reports the block's
-ITERS, and whether it stopped before its limit, to the statistics.
+ITERS and the stop reason to the statistics: ``blk_early`` for a syndrome or
+CRC stop, and ``blk_deadline`` with ``blk_valid`` for a deadline stop, which
+is not an early stop. ``blk_capped`` comes with ``blk_valid`` when the header
+has CAPPED set. The decoded header, which carries STOP, CAP, CAPPED, ``t``
+and DURATION from the engine, passes through unchanged.
 
 Ports
 -----
@@ -50,7 +74,9 @@ port                                         dir  meaning
 ``m_ld_valid[e]``, ``m_ld_ready[e]``         out  lines to engine e, data and last are shared
 ``s_dec_*[e]``                               in   decoded beats and header of engine e
 ``m_dec_*``                                  out  decoded beats in block order
-``blk_valid``, ``blk_iters``, ``blk_early``  out  one block retired
+``blk_valid``, ``blk_iters``, ``blk_early``  out  one block retired, early for a syndrome or CRC stop
+``blk_deadline``, ``blk_capped``             out  with ``blk_valid``: deadline stop, CAPPED set
+``eng_start_eta[e]``                         in   cycles until engine e would start a block handed to it now
 ``quiesce``                                  in   take commands and drop their blocks
 ``idle``                                     out  no block queued, routed or unretired
 ===========================================  ===  =============================================
@@ -99,9 +125,34 @@ Verification
 ``make test-cb_sched_e1`` and ``make test-cb_sched_e2`` run 400 blocks through
 the scheduler with one and two behavioural engines. The engines decode for a
 random time that grows with ITER_LIMIT, so blocks often finish out of order,
-and the test counts those cycles to make sure they happen. Sources and the
-output stall at random, a reset hits in the middle of the traffic with the
-sources offering in the first cycle after it, and a final quiesce phase checks
-that commands and lines are taken and dropped. Every beat is compared with
-the block it belongs to, and the block statistics with their sum.
-``make formal-cb_sched`` runs both proof runs above in a few minutes.
+and the test counts those cycles to make sure they happen. About half of the
+blocks are governed. Each engine draws a block's decode time when it takes
+the command and reports ``start_eta`` as the sum of what it still has to
+decode, and the testbench checks every dispatch against the rules above from
+the values before the clock edge. On two engines it also requires that some
+governed blocks went elsewhere than the release 1.0 rule would have sent them
+(30 to 39 of about 150 at seeds 1, 2, 3 and 7).
+
+Sources and the output stall at random, a reset hits in the middle of the
+traffic with the sources offering in the first cycle after it, and a final
+quiesce phase checks that commands and lines are taken and dropped. Every
+beat and its whole header are compared with the block they belong to, and
+the block statistics with their sum. Each block's stop reason and CAPPED flag
+come from spare command bits, so every retirement report is checked against
+its own block.
+
+On two engines a directed case of design review row L1 runs before the
+quiesce phase. An ungoverned block of 6,000 cycles goes to engine 0, a
+governed block must then take the free engine 1, a second governed block
+arriving while both engines hold one block must also go to engine 1, and a
+last ungoverned block must keep the release 1.0 choice of engine 0.
+
+With ``+ungoverned`` every block is ungoverned, and ``+trace=FILE`` lists every
+transfer at the ports and every retirement report. At seed 7, runs with one
+and with two engines gave the same lists (4,605 and 4,631 lines), cycle for
+cycle, with this design and with the release 1.0 design taken from version
+control. This comparison has no make target.
+
+``make formal-cb_sched`` runs both proof runs above in a few minutes. The
+proof harness sends ungoverned commands only, so the governed choice is
+checked in simulation alone.

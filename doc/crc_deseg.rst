@@ -4,7 +4,9 @@ CRC and desegmentation
 ``pud_crc_deseg`` takes the decoded code blocks of each job in retirement
 order, checks the code-block CRCs, joins the blocks back into the transport
 block, checks the transport-block CRC and sends the TB packet with its status
-beat. It takes one 64-bit beat per cycle.
+beat. It takes one 64-bit beat per cycle. For a job with CBS it also sends one
+status word per code block, and for a governed job it reports whether the
+status beat left after the job's deadline.
 
 Ports
 -----
@@ -28,6 +30,8 @@ signal                  dir    width                   meaning
 ``tb_done_valid``       out    1                       one-cycle event when a status beat is taken
 ``tb_done_slot``        out    ``PUD_SLOT_W``          job slot of that packet
 ``tb_done_status``      out    ``PUD_TBST_W``          status word of that packet
+``tb_done_gov``         out    ``PUD_TBGOV_W``         governor summary of that packet, ``PUD_TBGOV_*``
+``time_now``            in     32                      TIME as the register file shows it in this cycle
 ``quiesce``             in     1                       quiesce request
 ``idle``                out    1                       no packet open and nothing held
 ======================  =====  ======================  =================================================
@@ -39,7 +43,9 @@ A code block arrives as ``ceil(K' / 64)`` beats with ``s_dec_last`` on the
 final one, where K' comes from the header. The bits past K' in the last beat
 are ignored. Blocks arrive in order ``CB = 0`` to ``C - 1`` for each job, and
 jobs arrive in ring order. The header fields used are SLOT, CB, C, KP (K'),
-CRC_SEL, A, TAG, ITERS and STOP. CRC_SEL names the transport-block CRC
+CRC_SEL, A, TAG, ITERS and STOP, and for the governor CAP, T, DURATION,
+CAPPED, GOV, CBS and DEADLINE. GOV, CBS and DEADLINE are the same in every
+block of a job, and the unit takes them from block 0. CRC_SEL names the transport-block CRC
 (``PUD_CRC_24A`` or ``PUD_CRC_16``). It is CRC24A when A > 3824 and CRC16
 otherwise (38.212, 7.2.1), and the unit takes it from the header as given.
 
@@ -99,16 +105,65 @@ bits   field             value
 15:8   ``FAILED_CBS``    C > 1: blocks whose CRC24B failed. C = 1: 1 when the TB CRC failed
 23:16  ``C``             C from the header
 29:24  ``MAX_ITERS``     largest ITERS of the job's blocks
-39:32  ``EARLY_STOPS``   blocks whose STOP is not ``PUD_STOP_LIMIT``, saturating at 255
+39:32  ``EARLY_STOPS``   blocks whose STOP is syndrome or CRC, saturating at 255
 55:40  ``ITER_SUM``      sum of ITERS over the blocks, saturating at 65535
+63:56  ``DL_STOPS``      blocks whose STOP is deadline, saturating at 255
 =====  ================  ======================================================================
 
 The other bits are 0. When the status beat is taken, ``tb_done_valid`` pulses
-for one cycle with the job's SLOT and the same status word.
+for one cycle with the job's SLOT, the same status word and the governor
+summary below. Between pulses ``tb_done_slot``, ``tb_done_status`` and
+``tb_done_gov`` hold the last report, and after reset they are 0. A deadline stop is not an early stop, so a governed block
+counts in at most one of EARLY_STOPS and DL_STOPS.
 
 For example, A = 100 with CRC16 gives C = 1 and K' = 116. The block is two
 beats, and the packet has two data beats (13 bytes, ``tkeep`` 0x1F on the
 second) and the status beat.
+
+Block status words
+------------------
+
+A job whose blocks have CBS set gets C more beats between its last data beat
+and its status beat, one per code block in block order. They have every
+``tkeep`` bit set, ``tuser`` STATUS and ``tlast`` clear and the job TAG in
+``tuser``, and carry this word.
+
+=====  ================  ======================================================================
+bits   field             value
+=====  ================  ======================================================================
+0      ``CRC_OK``        C > 1: the block's CRC24B passed. C = 1: the TB CRC passed
+2:1    ``STOP``          STOP from the header
+8:3    ``ITERS``         ITERS from the header
+14:9   ``CAP``           CAP from the header
+31:16  ``DURATION``      DURATION from the header
+63:32  ``t``             T from the header
+=====  ================  ======================================================================
+
+Bit 15 is 0. With A = 100 and CBS, the packet above becomes two data beats,
+one block word and the status beat.
+
+Governor summary
+----------------
+
+``tb_done_gov`` comes with ``tb_done_valid`` and holds three fields.
+
+===========  =========  =============================================================================
+field        bits       value
+===========  =========  =============================================================================
+``CAPPED``   7:0        blocks whose header has CAPPED set
+``MIN_CAP``  13:8       smallest CAP among the blocks of a governed job, 0 when GOV is clear
+``LATE``     14         GOV is set and TIME in the cycle of the status beat's transfer is after DEADLINE
+===========  =========  =============================================================================
+
+TIME is after DEADLINE when ``time_now - DEADLINE``, taken modulo 2^32 as a
+signed number, is above 0, so a transfer exactly at DEADLINE is on time. For
+example, with DEADLINE = 0xFFFFFFFF a transfer at TIME 0 is late (the
+difference is 1), and with DEADLINE = 0 a transfer at 0xFFFFFFFF is on time.
+LATE is decided at the output of the unit's queue, in the cycle in which
+``m_axis_tb_tready`` takes the status beat, so a stream partner that holds
+the status beat past the deadline makes the job late. A job with neither GOV
+nor CBS gets exactly the release 1.0 packet, at the same cycles, and a
+summary of 0.
 
 Quiesce
 -------
@@ -128,7 +183,12 @@ before then. Dropping also ends at the first beat of block 0 of any job,
 because the scheduler throws away the blocks of an aborted job that were not
 yet given to an engine, so block ``C - 1`` may never come. That beat is
 handled as the start of a new job. A packet whose job has already delivered
-all of its blocks finishes normally.
+all of its blocks finishes normally, with its block words if it has CBS.
+
+An aborted packet carries no block words, even for a job with CBS, because
+its blocks may never all arrive. Its governor summary counts CAPPED and
+MIN_CAP over the blocks of which a beat was packed (MIN_CAP is 0 when there
+are none), and LATE is judged as for any status beat.
 
 ``idle`` is high when no packet is open, no beat or word is held in the
 pipeline, the output queue is empty and no ``tb_done_valid`` is pending.
@@ -176,6 +236,18 @@ between the pack and word stages loads on every advance of the pack stage,
 and its contents are read only while it is valid, which keeps the word-out
 flag off the enable of its 64 data bits.
 
+A block's status word is written to a 256-word RAM at its CB index when its
+last beat is packed, with the block's CRC24B result. After the word stage has
+taken the job's last word, it reads the words back one a cycle and places
+them in the output queue ahead of the status beat, taking CRC_OK of a single
+block from the TB CRC. The first beat of the next job waits at the pack
+stage until the last word has been read, because the next job writes the
+same entries. The wait only follows a job with CBS, so a run of jobs without
+CBS keeps the release 1.0 timing. The governor fields of the status beat
+(GOV, DEADLINE, MIN_CAP, CAPPED) travel with it through the output queue, and
+the subtraction for LATE sits between the queue's output and the
+``tb_done_gov`` register.
+
 The job start and job end flags (first beat of block 0, last beat of block
 C - 1) are decoded from the offered header as the input register loads, not
 from its outputs. The job start flag decides whether a beat is packed,
@@ -186,25 +258,41 @@ Verification
 ------------
 
 The testbench (``dv/crc_deseg``) drives vectors from a Python reference
-written from this chapter, whose CRCs are checked against py3gpp's
-``nrCRCEncode``. The vectors hold 54 jobs: sizes at the CRC16 and CRC24A
-boundary (A = 3824 and 3825), single and multiple blocks in both graphs up
-to C = 12, and random sizes, with bit errors in data or parity bits of some
-blocks and junk past K' in every last beat. Each run goes through four
-phases: random gaps and backpressure, a reset in mid-packet followed by
-traffic in the first cycle after it, quiesce windows that abort packets
-(checked as a prefix of the expected packet and an abort status beat), and
-full rate.
+written from this chapter and the interface chapter, whose CRCs are checked
+against py3gpp's ``nrCRCEncode``. The vectors hold 83 jobs: sizes at the
+CRC16 and CRC24A boundary (A = 3824 and 3825), single and multiple blocks in
+both graphs up to C = 12, and random sizes, with bit errors in data or parity
+bits of some blocks and junk past K' in every last beat. 29 of the jobs have
+GOV, CBS or both, with every stop reason, random CAP, CAPPED, ``t`` and
+DURATION, and deadlines at 0, 1, 2, 2^31 - 1, 2^31, 2^32 - 2 and 2^32 - 1 or
+at random. The reference gives every packet beat, block words included, and
+each job's CAPPED and MIN_CAP. Each run goes through four phases: random gaps
+and backpressure, a reset in mid-packet followed by traffic in the first cycle
+after it, quiesce windows that abort packets (checked as a prefix of the
+expected packet and an abort status beat), and full rate.
 
-=====================================  ====================================  ===========================
-test or run                            command                               result
-=====================================  ====================================  ===========================
-all phases, seed 7                     ``make test-crc_deseg``               pass
-seeds 1, 2, 3, 11, 29                  ``make test-crc_deseg SEED=n``        pass
-full rate                              (last phase)                          12565 beats in 12679 cycles
-unit synthesis, slow corner, 2.5 ns    ``make synth`` with ``SYNTH_TOP``     met, 664 ps worst slack
-=====================================  ====================================  ===========================
+The testbench keeps its own TIME, which starts at 0xFFFF0000 and so wraps
+early in the run, and judges LATE from it at the transfer of each status
+beat. When a governed status beat reaches the head of the stream, the
+testbench holds it for 1 to 3 cycles and at random moves TIME (as a software
+write would) so that the transfer lands 1 cycle before, at or 1 cycle after
+the deadline, 2^31 - 2 to 2^31 cycles after it, or on the other side of the
+wrap from a deadline near it. The run fails unless each of these cases and
+both outcomes occur. The testbench also checks that the completion outputs
+hold between reports and are 0 after reset.
 
-A run from a random register state (seed 7) passed when started by hand,
-but it has no make target yet. Line and branch coverage and a routed layout
-have not been run for this unit.
+With ``+trace=FILE`` the testbench lists every transfer at the ports and
+every report. A run of the 54 jobs without GOV or CBS (the first 54 of seed
+7, all four phases) gave the same list, 125,128 lines, cycle for cycle and
+bit for bit, with this design and with the release 1.0 design taken from
+version control. This comparison has no make target.
+
+=====================================  ==============================================  ===============================================================
+test or run                            command                                         result
+=====================================  ==============================================  ===============================================================
+all phases, seed 7                     ``make test-crc_deseg``                         pass
+seeds 1, 2, 3, 5, 11, 29               ``make test-crc_deseg SEED=n``                  pass
+full rate, seed 7                      (last phase of ``make test-crc_deseg``)         21557 beats in 21840 cycles
+=====================================  ==============================================  ===============================================================
+
+Synthesis and layout figures of the unit are in the verification chapter.

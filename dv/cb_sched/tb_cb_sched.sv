@@ -121,15 +121,28 @@ module tb_cb_sched;
   logic [`PUD_LINE_W-1:0] line_of[BLOCKS][6];
   logic [63:0] sig_of[BLOCKS];
 
+  // +ungoverned makes every block ungoverned, and +trace=FILE lists every
+  // transfer at the ports, for comparing a run with the release 1.0 design
+  bit ungoverned;
+  integer trace_file = 0;
+
   integer block;
   integer line;
   initial begin
+    string trace_name;
+    ungoverned = $test$plusargs("ungoverned");
+    if ($value$plusargs("trace=%s", trace_name)) trace_file = $fopen(trace_name, "w");
     for (block = 0; block < BLOCKS; block = block + 1) begin
       cmd_of[block] = {$urandom, $urandom, $urandom, $urandom, $urandom};
       cmd_of[block][`PUD_ECMD_SLOT] = block[3:0];
       cmd_of[block][`PUD_ECMD_CB] = block[11:4];
       cmd_of[block][`PUD_ECMD_ITER_LIMIT] = 1 + $urandom % 63;
       cmd_of[block][`PUD_ECMD_TAG] = cmd_of[block][`PUD_ECMD_TAG] & 16'h7fff;
+      // An ungoverned block never stops on the deadline and is never capped
+      if (ungoverned) begin
+        cmd_of[block][`PUD_ECMD_GOV] = 1'b0;
+        cmd_of[block][`PUD_ECMD_OFFSET] = cmd_of[block][`PUD_ECMD_OFFSET] & 4'b0110;
+      end
       lines_of[block] = 1 + $urandom % 6;
       sig_of[block] = 64'd0;
       for (line = 0; line < lines_of[block]; line = line + 1) begin
@@ -226,6 +239,23 @@ module tb_cb_sched;
     if (rst_n && !blk_valid && (blk_deadline || blk_capped)) begin
       $error("deadline or capped flag without a retired block");
       errors = errors + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    integer k;
+    if (trace_file != 0 && rst_n) begin
+      if (ecmd_valid && ecmd_ready) $fdisplay(trace_file, "%0d ecmd %h", cycle, ecmd_data);
+      if (ld_valid && ld_ready) $fdisplay(trace_file, "%0d ld %b", cycle, ld_last);
+      for (k = 0; k < ENGINES; k = k + 1) begin
+        if (cmd_valid[k] && cmd_ready[k]) $fdisplay(trace_file, "%0d cmd %0d", cycle, k);
+        if (eng_ld_valid[k] && eng_ld_ready[k]) $fdisplay(trace_file, "%0d eng_ld %0d", cycle, k);
+        if (dec_valid[k] && dec_ready[k]) $fdisplay(trace_file, "%0d dec %0d", cycle, k);
+      end
+      if (out_valid && out_ready) $fdisplay(trace_file, "%0d out %h %h %b", cycle, out_data, out_hdr, out_last);
+      if (blk_valid)
+        $fdisplay(trace_file, "%0d blk %0d %b %b %b", cycle, blk_iters, blk_early, blk_deadline,
+                  blk_capped);
     end
   end
 
@@ -390,7 +420,7 @@ module tb_cb_sched;
     // comes while both engines hold one block, where the release 1.0 rule
     // picks engine 0, and must still go to engine 1, which starts it first.
     // Ungoverned block 3 then keeps the release 1.0 choice.
-    if (ENGINES == 2) begin
+    if (ENGINES == 2 && !ungoverned) begin
       integer expect_engine[4];
       expect_engine = '{0, 1, 1, 0};
       for (k = 0; k < 4; k = k + 1) begin
@@ -426,7 +456,7 @@ module tb_cb_sched;
         end
       end
     end
-    if (governed_blocks == 0 || (ENGINES > 1 && governed_moves == 0)) begin
+    if (!ungoverned && (governed_blocks == 0 || (ENGINES > 1 && governed_moves == 0))) begin
       $error("governed choice not exercised: %0d governed blocks, %0d moved", governed_blocks,
              governed_moves);
       errors = errors + 1;

@@ -162,6 +162,10 @@ module tb_crc_deseg;
     end
   end
 
+  bit report_since_reset = 1'b0;
+  logic [`PUD_SLOT_W+`PUD_TBST_W+`PUD_TBGOV_W-1:0] last_report;
+  always @(posedge clk) if (!rst_n) report_since_reset = 1'b0;
+
   // Expected governor summary of the packet whose status beat was just taken
   function automatic logic [`PUD_TBGOV_W-1:0] expected_gov(input integer job);
     logic [46:0] summary;
@@ -221,6 +225,18 @@ module tb_crc_deseg;
     logic [`PUD_TBST_W-1:0] full_status;
     logic [`PUD_TBST_W-1:0] empty_status;
     if (!rst_n) return;
+
+    // Between reports the outputs hold the last one, and 0 after reset
+    if (!tb_done_valid) begin
+      check({tb_done_slot, tb_done_status, tb_done_gov} ===
+                (report_since_reset ? last_report : '0), $sformatf(
+            "completion outputs changed between reports: %h %h %h", tb_done_slot, tb_done_status,
+            tb_done_gov));
+    end else begin
+      last_report = {tb_done_slot, tb_done_status, tb_done_gov};
+      report_since_reset = 1'b1;
+    end
+
     if (tb_done_valid && checking) begin
       check(done_slot_queue.size() > 0, "completion without a status beat");
       if (done_slot_queue.size() > 0) begin
@@ -325,9 +341,23 @@ module tb_crc_deseg;
     end
   endtask
 
+  // Optional trace of every transfer at the ports, for comparing two runs
+  integer trace_file = 0;
+
+  task automatic trace();
+    if (trace_file == 0 || !rst_n) return;
+    if (s_dec_valid && s_dec_ready) $fdisplay(trace_file, "%0d in %h %b", cycle, s_dec_data, s_dec_last);
+    if (m_axis_tb_tvalid && m_axis_tb_tready)
+      $fdisplay(trace_file, "%0d out %h %h %h %b", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
+                m_axis_tb_tuser, m_axis_tb_tlast);
+    if (tb_done_valid)
+      $fdisplay(trace_file, "%0d done %h %h %h", cycle, tb_done_slot, tb_done_status, tb_done_gov);
+  endtask
+
   task automatic step();
     @(posedge clk);
     cycle++;
+    trace();
     score();
     drive_input();
     time_next = time_now + 1;
@@ -364,7 +394,9 @@ module tb_crc_deseg;
     string  vec;
     integer block;
     integer start_cycle;
+    string  trace_name;
     if (!$value$plusargs("vec=%s", vec)) vec = "build/crc_deseg/vec";
+    if ($value$plusargs("trace=%s", trace_name)) trace_file = $fopen(trace_name, "w");
     $readmemh({vec, "/sizes.hex"}, sizes);
     num_jobs = sizes[0];
     num_blocks = sizes[1];
