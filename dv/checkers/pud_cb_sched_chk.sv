@@ -21,7 +21,15 @@ module pud_cb_sched_chk #(
     input wire                   m_dec_ready,
     input wire                   m_dec_last,
     input wire [`PUD_DHDR_W-1:0] m_dec_hdr,
-    input wire [`PUD_DEC_W-1:0]  m_dec_data
+    input wire [`PUD_DEC_W-1:0]  m_dec_data,
+
+    // Governor
+    input wire [ENGINES-1:0]            m_cmd_valid,
+    input wire [ENGINES-1:0]            m_cmd_ready,
+    input wire [ENGINES*`PUD_ETA_W-1:0] eng_start_eta,
+    input wire                          blk_valid,
+    input wire                          blk_deadline,
+    input wire                          blk_capped
 );
 
   pud_stream_chk #(
@@ -97,6 +105,33 @@ module pud_cb_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) head_age <= head_bound)
   else $error("cb_sched: oldest block took %0d cycles, bound %0d", head_age, head_bound);
 
+  // A governed block goes to no engine that reports a later start than
+  // another engine with command room
+  logic governed_late_pick;
+  always @(*) begin
+    integer taken;
+    integer other;
+    governed_late_pick = 1'b0;
+    for (taken = 0; taken < ENGINES; taken = taken + 1) begin
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        if (m_cmd_valid[taken] && s_ecmd_data[`PUD_ECMD_GOV] && m_cmd_ready[other] &&
+            eng_start_eta[other*`PUD_ETA_W+:`PUD_ETA_W] < eng_start_eta[taken*`PUD_ETA_W+:`PUD_ETA_W])
+          governed_late_pick = 1'b1;
+      end
+    end
+  end
+
+  a_governed_earliest :
+  assert property (@(posedge clk) disable iff (!rst_n) !governed_late_pick)
+  else $error("cb_sched: governed block sent to an engine that starts it later");
+
+  a_flags_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (blk_deadline || blk_capped) |-> blk_valid)
+  else $error("cb_sched: deadline or capped flag without a retired block");
+
+  c_governed_choice :
+  cover property (@(posedge clk) disable iff (!rst_n) |m_cmd_valid && s_ecmd_data[`PUD_ECMD_GOV]);
+
   c_two_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) order_id.size() >= 2);
 
@@ -119,5 +154,11 @@ bind pud_cb_sched pud_cb_sched_chk #(
     .m_dec_ready (m_dec_ready),
     .m_dec_last  (m_dec_last),
     .m_dec_hdr   (m_dec_hdr),
-    .m_dec_data  (m_dec_data)
+    .m_dec_data  (m_dec_data),
+    .m_cmd_valid (m_cmd_valid),
+    .m_cmd_ready (m_cmd_ready),
+    .eng_start_eta(eng_start_eta),
+    .blk_valid   (blk_valid),
+    .blk_deadline(blk_deadline),
+    .blk_capped  (blk_capped)
 );

@@ -127,8 +127,8 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_harq` | 20,872 | 21 | +403 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 11,038 | 0 | +393 ps |
-| `pud_crc_deseg` | 5,894 | 0 | +617 ps |
-| `pud_cb_sched` | 1,707 | 0 | +1056 ps |
+| `pud_crc_deseg` | 7,625 | 2 | +468 ps |
+| `pud_cb_sched` | 2,481 | 0 | +626 ps |
 
 `make pnr` takes each unit whole through synthesis, placement and routing
 under the OpenROAD flow scripts, from one configuration (`syn/config.mk`)
@@ -147,7 +147,7 @@ routed:
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 41,843 | 21 | +358.0 / +29.5 | +971.6 / +6.5 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
-| `pud_crc_deseg` | 9,043 | 0 | +909.8 / +72.9 | +1188.7 / +9.0 | 0 | proved |
+| `pud_crc_deseg` | 13,460 | 2 | +447.4 / +76.6 | +1022.7 / +5.0 | 0 | proved |
 | `pud_frontend` | 41,079 | 5 | +497.9 / +20.9 | +1035.0 / +8.7 | 0 | proved |
 | `pud_uci_rr` | 134,178 | 192 | +515.3 / +50.2 | +1022.2 / +15.2 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
