@@ -398,11 +398,11 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 1,707
-     - 3,953
+     - 2,481
+     - 6,496
      - 0
-     - +969.4 / +30.6
-     - +1225.0 / +10.1
+     - +495.4 / +30.4
+     - +991.4 / +9.8
      - 0
      - proved
      - passed (``cb_sched_e2``)

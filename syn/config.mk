@@ -45,8 +45,8 @@ export HOLD_SLACK_MARGIN = 25
 endif
 
 ifeq ($(PNR_UNIT),cb_sched)
-# Pin-limited: 1,248 ports need a die perimeter of about 120 um
-export CORE_UTILIZATION = 25
+# Pin-limited: 1,655 ports need a die perimeter of about 160 um
+export CORE_UTILIZATION = 20
 endif
 
 ifeq ($(PNR_UNIT),uci_rr)

@@ -142,7 +142,7 @@ routed:
 
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
-| `pud_cb_sched` | 3,953 | 0 | +969.4 / +30.6 | +1225.0 / +10.1 | 0 | proved |
+| `pud_cb_sched` | 6,496 | 0 | +495.4 / +30.4 | +991.4 / +9.8 | 0 | proved |
 | `pud_regs` | 18,159 | 0 | +899.0 / +79.8 | +1188.7 / +9.7 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 41,843 | 21 | +358.0 / +29.5 | +971.6 / +6.5 | 0 | proved |
