@@ -3,27 +3,27 @@
 
 package tb_cb_pkg;
 
-// Header fields that the scheduler passes through, stop reason and CAPPED
-// taken from spare command bits
-function automatic [`PUD_DHDR_W-1:0] expected_header(input [`PUD_ECMD_W-1:0] cmd);
-  expected_header = '0;
-  expected_header[`PUD_DHDR_SLOT] = cmd[`PUD_ECMD_SLOT];
-  expected_header[`PUD_DHDR_CB] = cmd[`PUD_ECMD_CB];
-  expected_header[`PUD_DHDR_C] = cmd[`PUD_ECMD_C];
-  expected_header[`PUD_DHDR_KP] = cmd[`PUD_ECMD_KP];
-  expected_header[`PUD_DHDR_CRC_SEL] = cmd[`PUD_ECMD_CRC_SEL];
-  expected_header[`PUD_DHDR_A] = cmd[`PUD_ECMD_A];
-  expected_header[`PUD_DHDR_TAG] = cmd[`PUD_ECMD_TAG];
-  expected_header[`PUD_DHDR_ITERS] = cmd[`PUD_ECMD_ITER_LIMIT];
-  expected_header[`PUD_DHDR_STOP] = cmd[`PUD_ECMD_OFFSET] >> 2;
-  expected_header[`PUD_DHDR_CAP] = cmd[`PUD_ECMD_ITER_LIMIT];
-  expected_header[`PUD_DHDR_T] = cmd[`PUD_ECMD_DEADLINE] ^ 32'h5a5a5a5a;
-  expected_header[`PUD_DHDR_DURATION] = cmd[`PUD_ECMD_F] + 16'h0100;
-  expected_header[`PUD_DHDR_CAPPED] = cmd[`PUD_ECMD_OFFSET] & 4'h1;
-  expected_header[`PUD_DHDR_GOV] = cmd[`PUD_ECMD_GOV];
-  expected_header[`PUD_DHDR_CBS] = cmd[`PUD_ECMD_CBS];
-  expected_header[`PUD_DHDR_DEADLINE] = cmd[`PUD_ECMD_DEADLINE];
-endfunction
+  // Header fields that the scheduler passes through, stop reason and CAPPED
+  // taken from spare command bits
+  function automatic [`PUD_DHDR_W-1:0] expected_header(input [`PUD_ECMD_W-1:0] cmd);
+    expected_header = '0;
+    expected_header[`PUD_DHDR_SLOT] = cmd[`PUD_ECMD_SLOT];
+    expected_header[`PUD_DHDR_CB] = cmd[`PUD_ECMD_CB];
+    expected_header[`PUD_DHDR_C] = cmd[`PUD_ECMD_C];
+    expected_header[`PUD_DHDR_KP] = cmd[`PUD_ECMD_KP];
+    expected_header[`PUD_DHDR_CRC_SEL] = cmd[`PUD_ECMD_CRC_SEL];
+    expected_header[`PUD_DHDR_A] = cmd[`PUD_ECMD_A];
+    expected_header[`PUD_DHDR_TAG] = cmd[`PUD_ECMD_TAG];
+    expected_header[`PUD_DHDR_ITERS] = cmd[`PUD_ECMD_ITER_LIMIT];
+    expected_header[`PUD_DHDR_STOP] = cmd[`PUD_ECMD_OFFSET] >> 2;
+    expected_header[`PUD_DHDR_CAP] = cmd[`PUD_ECMD_ITER_LIMIT];
+    expected_header[`PUD_DHDR_T] = cmd[`PUD_ECMD_DEADLINE] ^ 32'h5a5a5a5a;
+    expected_header[`PUD_DHDR_DURATION] = cmd[`PUD_ECMD_F] + 16'h0100;
+    expected_header[`PUD_DHDR_CAPPED] = cmd[`PUD_ECMD_OFFSET] & 4'h1;
+    expected_header[`PUD_DHDR_GOV] = cmd[`PUD_ECMD_GOV];
+    expected_header[`PUD_DHDR_CBS] = cmd[`PUD_ECMD_CBS];
+    expected_header[`PUD_DHDR_DEADLINE] = cmd[`PUD_ECMD_DEADLINE];
+  endfunction
 
 endpackage
 
@@ -73,7 +73,7 @@ module tb_cb_engine
   reg ld_ready_reg;
 
   assign s_cmd_ready = rst_n && cmd_ready_reg;
-  assign s_ld_ready = rst_n && ld_ready_reg;
+  assign s_ld_ready  = rst_n && ld_ready_reg;
 
   function automatic [63:0] fold(input [`PUD_LINE_W-1:0] line);
     fold = line[63:0] ^ line[127:64] ^ line[191:128] ^ line[255:192];
@@ -126,8 +126,8 @@ module tb_cb_engine
         if (decode_left <= 0 && !out_full) begin
           decoding = 1'b0;
           out_full = 1'b1;
-          out_cmd = decode_cmd;
-          out_sig = decode_sig;
+          out_cmd  = decode_cmd;
+          out_sig  = decode_sig;
           out_beat = 0;
         end
       end
@@ -138,9 +138,9 @@ module tb_cb_engine
       end
       if (out_full) begin
         m_dec_valid <= 1'b1;
-        m_dec_data <= out_sig + out_beat;
-        m_dec_last <= out_beat == out_cmd[`PUD_ECMD_KP] % 4;
-        m_dec_hdr <= expected_header(out_cmd);
+        m_dec_data  <= out_sig + out_beat;
+        m_dec_last  <= out_beat == out_cmd[`PUD_ECMD_KP] % 4;
+        m_dec_hdr   <= expected_header(out_cmd);
       end else begin
         m_dec_valid <= 1'b0;
       end

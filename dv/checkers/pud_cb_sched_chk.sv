@@ -21,11 +21,11 @@ module pud_cb_sched_chk #(
     input wire                   m_dec_ready,
     input wire                   m_dec_last,
     input wire [`PUD_DHDR_W-1:0] m_dec_hdr,
-    input wire [`PUD_DEC_W-1:0]  m_dec_data,
+    input wire [ `PUD_DEC_W-1:0] m_dec_data,
 
     // Governor
-    input wire [ENGINES-1:0]            m_cmd_valid,
-    input wire [ENGINES-1:0]            m_cmd_ready,
+    input wire [           ENGINES-1:0] m_cmd_valid,
+    input wire [           ENGINES-1:0] m_cmd_ready,
     input wire [ENGINES*`PUD_ETA_W-1:0] eng_start_eta,
     input wire                          blk_valid,
     input wire                          blk_deadline,
@@ -98,8 +98,14 @@ module pud_cb_sched_chk #(
   a_retire_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_dec_valid |-> head_known && {m_dec_hdr[`PUD_DHDR_CB], m_dec_hdr[`PUD_DHDR_SLOT]} == head_id)
-  else $error("cb_sched: block %h out of order, expected %h", {m_dec_hdr[`PUD_DHDR_CB],
-                                                              m_dec_hdr[`PUD_DHDR_SLOT]}, head_id);
+  else
+    $error(
+        "cb_sched: block %h out of order, expected %h",
+        {
+          m_dec_hdr[`PUD_DHDR_CB], m_dec_hdr[`PUD_DHDR_SLOT]
+        },
+        head_id
+    );
 
   a_retire_bound :
   assert property (@(posedge clk) disable iff (!rst_n) head_age <= head_bound)
@@ -140,25 +146,25 @@ endmodule
 bind pud_cb_sched pud_cb_sched_chk #(
     .ENGINES(ENGINES)
 ) u_cb_sched_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .quiesce     (quiesce),
-    .s_ecmd_valid(s_ecmd_valid),
-    .s_ecmd_ready(s_ecmd_ready),
-    .s_ecmd_data (s_ecmd_data),
-    .s_ld_valid  (s_ld_valid),
-    .s_ld_ready  (s_ld_ready),
-    .s_ld_last   (s_ld_last),
-    .route_drop  (route_drop),
-    .m_dec_valid (m_dec_valid),
-    .m_dec_ready (m_dec_ready),
-    .m_dec_last  (m_dec_last),
-    .m_dec_hdr   (m_dec_hdr),
-    .m_dec_data  (m_dec_data),
-    .m_cmd_valid (m_cmd_valid),
-    .m_cmd_ready (m_cmd_ready),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .quiesce      (quiesce),
+    .s_ecmd_valid (s_ecmd_valid),
+    .s_ecmd_ready (s_ecmd_ready),
+    .s_ecmd_data  (s_ecmd_data),
+    .s_ld_valid   (s_ld_valid),
+    .s_ld_ready   (s_ld_ready),
+    .s_ld_last    (s_ld_last),
+    .route_drop   (route_drop),
+    .m_dec_valid  (m_dec_valid),
+    .m_dec_ready  (m_dec_ready),
+    .m_dec_last   (m_dec_last),
+    .m_dec_hdr    (m_dec_hdr),
+    .m_dec_data   (m_dec_data),
+    .m_cmd_valid  (m_cmd_valid),
+    .m_cmd_ready  (m_cmd_ready),
     .eng_start_eta(eng_start_eta),
-    .blk_valid   (blk_valid),
-    .blk_deadline(blk_deadline),
-    .blk_capped  (blk_capped)
+    .blk_valid    (blk_valid),
+    .blk_deadline (blk_deadline),
+    .blk_capped   (blk_capped)
 );

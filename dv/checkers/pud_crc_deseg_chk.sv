@@ -29,8 +29,8 @@ module pud_crc_deseg_chk (
     input wire [ 2:0] push_kinds,
 
     // Block words
-    input wire        block_write,
-    input wire        block_words_owed
+    input wire block_write,
+    input wire block_words_owed
 );
 
   default clocking cb @(posedge clk);

@@ -57,56 +57,56 @@ module tb_crc_deseg;
   );
 
   // Vectors
-  logic   [`PUD_DHDR_W-1:0] headers           [0:MAX_BLOCKS-1];
-  logic   [           64:0] beats             [ 0:MAX_BEATS-1];
-  logic   [      OUT_W-1:0] packets           [   0:MAX_OUT-1];
-  logic   [           31:0] sizes             [           0:3];
-  logic   [           46:0] govs              [0:MAX_BLOCKS-1];
-  integer                   packet_start      [  0:MAX_BLOCKS];
-  integer                   num_jobs;
-  integer                   num_blocks;
-  integer                   num_beats;
-  integer                   num_out;
+  logic   [ `PUD_DHDR_W-1:0] headers                  [0:MAX_BLOCKS-1];
+  logic   [            64:0] beats                    [ 0:MAX_BEATS-1];
+  logic   [       OUT_W-1:0] packets                  [   0:MAX_OUT-1];
+  logic   [            31:0] sizes                    [           0:3];
+  logic   [            46:0] govs                     [0:MAX_BLOCKS-1];
+  integer                    packet_start             [  0:MAX_BLOCKS];
+  integer                    num_jobs;
+  integer                    num_blocks;
+  integer                    num_beats;
+  integer                    num_out;
 
   // Traffic and scoreboard state
-  integer                   errors = 0;
-  integer                   cycle = 0;
-  integer                   beat_index;
-  integer                   block_index;
-  integer                   out_index;
-  integer                   packet_index;
-  integer                   packets_seen;
-  integer                   aborted_packets;
-  integer                   empty_aborts;
-  integer                   offered_job;
-  bit                       offered_job_start;
-  integer                   packet_beats;
-  bit                       empty_abort       [  0:MAX_BLOCKS];
-  integer                   valid_percent;
-  integer                   ready_percent;
-  bit                       hold_input;
-  bit                       checking;
-  bit                       allow_abort;
-  integer                   done_expected;
-  integer                   done_seen;
-  logic   [`PUD_SLOT_W-1:0] done_slot_queue   [             $];
-  logic   [`PUD_TBST_W-1:0] done_status_queue [             $];
-  logic   [`PUD_TBGOV_W-1:0] done_gov_queue   [             $];
-  bit                       done_partial_queue[             $];
+  integer                    errors = 0;
+  integer                    cycle = 0;
+  integer                    beat_index;
+  integer                    block_index;
+  integer                    out_index;
+  integer                    packet_index;
+  integer                    packets_seen;
+  integer                    aborted_packets;
+  integer                    empty_aborts;
+  integer                    offered_job;
+  bit                        offered_job_start;
+  integer                    packet_beats;
+  bit                        empty_abort              [  0:MAX_BLOCKS];
+  integer                    valid_percent;
+  integer                    ready_percent;
+  bit                        hold_input;
+  bit                        checking;
+  bit                        allow_abort;
+  integer                    done_expected;
+  integer                    done_seen;
+  logic   [ `PUD_SLOT_W-1:0] done_slot_queue          [             $];
+  logic   [ `PUD_TBST_W-1:0] done_status_queue        [             $];
+  logic   [`PUD_TBGOV_W-1:0] done_gov_queue           [             $];
+  bit                        done_partial_queue       [             $];
 
   // Governor: LATE is judged from our own TIME at the status beat's transfer.
   // Some status beats held by backpressure make TIME jump next to their
   // deadline (a software write), so transfers land on both sides of it.
-  logic   [`PUD_TIME_W-1:0] time_next;
-  integer                   jumped_packet;
-  integer                   ready_hold = 0;
-  bit                       ready_force = 1'b0;
-  integer                   late_count = 0;
-  integer                   on_time_count = 0;
-  integer                   at_deadline_count = 0;
-  integer                   after_deadline_count = 0;
-  integer                   wrap_count = 0;
-  integer                   half_range_count = 0;
+  logic   [ `PUD_TIME_W-1:0] time_next;
+  integer                    jumped_packet;
+  integer                    ready_hold = 0;
+  bit                        ready_force = 1'b0;
+  integer                    late_count = 0;
+  integer                    on_time_count = 0;
+  integer                    at_deadline_count = 0;
+  integer                    after_deadline_count = 0;
+  integer                    wrap_count = 0;
+  integer                    half_range_count = 0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -228,10 +228,13 @@ module tb_crc_deseg;
 
     // Between reports the outputs hold the last one, and 0 after reset
     if (!tb_done_valid) begin
-      check({tb_done_slot, tb_done_status, tb_done_gov} ===
-                (report_since_reset ? last_report : '0), $sformatf(
-            "completion outputs changed between reports: %h %h %h", tb_done_slot, tb_done_status,
-            tb_done_gov));
+      check({tb_done_slot, tb_done_status, tb_done_gov} === (report_since_reset ? last_report : '0),
+            $sformatf(
+            "completion outputs changed between reports: %h %h %h",
+            tb_done_slot,
+            tb_done_status,
+            tb_done_gov
+            ));
     end else begin
       last_report = {tb_done_slot, tb_done_status, tb_done_gov};
       report_since_reset = 1'b1;
@@ -244,12 +247,13 @@ module tb_crc_deseg;
               "completion slot or status differs from the status beat");
         if (done_partial_queue[0]) begin
           // Aborted packet: LATE exactly, counts over the blocks packed
-          check(tb_done_gov[`PUD_TBGOV_LATE] == done_gov_queue[0][`PUD_TBGOV_LATE] &&
+          check(
+              tb_done_gov[`PUD_TBGOV_LATE] == done_gov_queue[0][`PUD_TBGOV_LATE] &&
                   tb_done_gov[`PUD_TBGOV_CAPPED] <= done_gov_queue[0][`PUD_TBGOV_CAPPED] &&
                   (tb_done_gov[`PUD_TBGOV_MIN_CAP] == 0 ||
                    tb_done_gov[`PUD_TBGOV_MIN_CAP] >= done_gov_queue[0][`PUD_TBGOV_MIN_CAP]),
-                $sformatf("aborted packet governor summary %h, full job %h", tb_done_gov,
-                          done_gov_queue[0]));
+              $sformatf(
+              "aborted packet governor summary %h, full job %h", tb_done_gov, done_gov_queue[0]));
         end else begin
           check(tb_done_gov == done_gov_queue[0], $sformatf(
                 "governor summary %h expected %h", tb_done_gov, done_gov_queue[0]));
@@ -274,7 +278,7 @@ module tb_crc_deseg;
       done_gov_queue.push_back(expected_gov(packet_index));
       done_partial_queue.push_back(m_axis_tb_tuser[`PUD_TB_USER_ABORT]);
       if (empty_abort[packet_index]) begin
-        done_gov_queue[$][`PUD_TBGOV_CAPPED] = 0;
+        done_gov_queue[$][`PUD_TBGOV_CAPPED]  = 0;
         done_gov_queue[$][`PUD_TBGOV_MIN_CAP] = 0;
       end
       count_deadline(packet_index);
@@ -346,10 +350,18 @@ module tb_crc_deseg;
 
   task automatic trace();
     if (trace_file == 0 || !rst_n) return;
-    if (s_dec_valid && s_dec_ready) $fdisplay(trace_file, "%0d in %h %b", cycle, s_dec_data, s_dec_last);
+    if (s_dec_valid && s_dec_ready)
+      $fdisplay(trace_file, "%0d in %h %b", cycle, s_dec_data, s_dec_last);
     if (m_axis_tb_tvalid && m_axis_tb_tready)
-      $fdisplay(trace_file, "%0d out %h %h %h %b", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
-                m_axis_tb_tuser, m_axis_tb_tlast);
+      $fdisplay(
+          trace_file,
+          "%0d out %h %h %h %b",
+          cycle,
+          m_axis_tb_tdata,
+          m_axis_tb_tkeep,
+          m_axis_tb_tuser,
+          m_axis_tb_tlast
+      );
     if (tb_done_valid)
       $fdisplay(trace_file, "%0d done %h %h %h", cycle, tb_done_slot, tb_done_status, tb_done_gov);
   endtask
@@ -537,14 +549,22 @@ module tb_crc_deseg;
     check((cycle - start_cycle) <= num_beats + 4 * num_jobs + 20,
           "throughput below one beat per cycle");
     check(done_seen == done_expected, "completion count");
-    check(late_count > 0 && on_time_count > 0 && at_deadline_count > 0 && after_deadline_count > 0 &&
-            wrap_count > 0 && half_range_count > 0, $sformatf(
-          "deadline cases not all reached: %0d late, %0d on time, %0d at, %0d one after, %0d across the wrap, %0d half the range away",
-          late_count, on_time_count, at_deadline_count, after_deadline_count, wrap_count,
-          half_range_count));
-    $display("governed status beats: %0d late, %0d on time, %0d at the deadline, %0d one after, %0d across the wrap, %0d half the range away",
-             late_count, on_time_count, at_deadline_count, after_deadline_count, wrap_count,
-             half_range_count);
+    check(
+        late_count > 0 && on_time_count > 0 && at_deadline_count > 0 && after_deadline_count > 0 &&
+            wrap_count > 0 && half_range_count > 0,
+        $sformatf(
+        "deadline cases not all reached: %0d late, %0d on time, %0d at, %0d one after, %0d across the wrap, %0d half the range away",
+        late_count,
+        on_time_count,
+        at_deadline_count,
+        after_deadline_count,
+        wrap_count,
+        half_range_count
+        ));
+    $display(
+        "governed status beats: %0d late, %0d on time, %0d at the deadline, %0d one after, %0d across the wrap, %0d half the range away",
+        late_count, on_time_count, at_deadline_count, after_deadline_count, wrap_count,
+        half_range_count);
 
     if (errors == 0) $display("tb_crc_deseg: scoreboard clean");
     else $error("tb_crc_deseg: %0d scoreboard errors", errors);

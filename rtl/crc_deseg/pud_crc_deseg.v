@@ -31,9 +31,9 @@ module pud_crc_deseg (
     output wire                      m_axis_tb_tlast,
 
     // Completion report
-    output wire                   tb_done_valid,
-    output reg  [`PUD_SLOT_W-1:0] tb_done_slot,
-    output reg  [`PUD_TBST_W-1:0] tb_done_status,
+    output wire                    tb_done_valid,
+    output reg  [ `PUD_SLOT_W-1:0] tb_done_slot,
+    output reg  [ `PUD_TBST_W-1:0] tb_done_status,
     output wire [`PUD_TBGOV_W-1:0] tb_done_gov,
     input  wire [ `PUD_TIME_W-1:0] time_now,
 
@@ -371,8 +371,7 @@ module pud_crc_deseg (
                   deadline_stops_base;
               capped_reg <= (in_capped_reg && capped_base != {C_W{1'b1}}) ? capped_base + 1'b1 :
                   capped_base;
-              min_cap_reg <= (in_gov_reg && in_cap_reg < min_cap_base) ? in_cap_reg :
-                  min_cap_base;
+              min_cap_reg <= (in_gov_reg && in_cap_reg < min_cap_base) ? in_cap_reg : min_cap_base;
             end
             if (in_last_reg) begin
               failed_reg <= (block_fail && failed_base != {C_W{1'b1}}) ?
@@ -596,8 +595,9 @@ module pud_crc_deseg (
   );
 
   wire single_block = status_c_reg == {{(C_W - 1) {1'b0}}, 1'b1};
-  wire [DATA_W-1:0] block_word = {block_word_out[DATA_W-1:1],
-      single_block ? crc_ok : block_word_out[`PUD_CBST_CRC_OK]};
+  wire [DATA_W-1:0] block_word = {
+    block_word_out[DATA_W-1:1], single_block ? crc_ok : block_word_out[`PUD_CBST_CRC_OK]
+  };
 
   assign word_take = word_valid_reg && !status_pending_reg && out_ready;
 
@@ -606,8 +606,9 @@ module pud_crc_deseg (
   wire [`PUD_TB_USER_W-1:0] data_user = {1'b0, 1'b0, word_tag_reg};
   wire [`PUD_TB_USER_W-1:0] block_user = {1'b0, 1'b0, status_tag_reg};
   wire [`PUD_TB_USER_W-1:0] status_user = {status_abort_reg, 1'b1, status_tag_reg};
-  wire [GOV_W-1:0] status_gov = {status_gov_reg, status_deadline_reg, status_min_cap_reg,
-      status_capped_reg};
+  wire [GOV_W-1:0] status_gov = {
+    status_gov_reg, status_deadline_reg, status_min_cap_reg, status_capped_reg
+  };
   wire [OUT_W-1:0] out_entry = push_status ?
       {status_gov, status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
       push_block ? {{GOV_W{1'b0}}, status_slot_reg, 1'b0, block_user, 8'hFF, block_word} :
@@ -699,7 +700,7 @@ module pud_crc_deseg (
   reg done_valid_reg;
   reg [`PUD_TBGOV_W-1:0] done_gov_reg;
 
-  assign tb_done_gov = done_gov_reg;
+  assign tb_done_gov   = done_gov_reg;
 
   assign tb_done_valid = rst_n && done_valid_reg;
 
@@ -712,7 +713,7 @@ module pud_crc_deseg (
     end else begin
       done_valid_reg <= out_valid && m_axis_tb_tready && m_axis_tb_tlast;
       if (out_valid && m_axis_tb_tready && m_axis_tb_tlast) begin
-        tb_done_slot   <= out_data[OUT_W-GOV_W-1-:SLOT_W];
+        tb_done_slot <= out_data[OUT_W-GOV_W-1-:SLOT_W];
         tb_done_status <= out_data[DATA_W-1:0];
         done_gov_reg[`PUD_TBGOV_CAPPED] <= out_gov[C_W-1:0];
         done_gov_reg[`PUD_TBGOV_MIN_CAP] <= out_gov[C_W+:CAP_W];

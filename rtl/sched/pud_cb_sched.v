@@ -97,20 +97,20 @@ module pud_cb_sched #(
   endgenerate
 
   // Blocks per engine whose lines are still to come, and blocks not yet retired
-  reg     [               ENGINES-1:0] lines_owed_reg;
-  reg     [               COUNT_W-1:0] in_flight_reg  [0:ENGINES-1];
+  reg  [               ENGINES-1:0] lines_owed_reg;
+  reg  [               COUNT_W-1:0] in_flight_reg  [0:ENGINES-1];
 
-  wire                                 route_ready;
-  wire                                 route_valid;
-  wire    [               ROUTE_W-1:0] route_head;
-  wire                                 retire_ready;
-  wire                                 retire_valid;
-  wire    [              ENGINE_W-1:0] retire_head;
-  wire    [$clog2(RETIRE_DEPTH+1)-1:0] retire_level;
-  wire    [                       2:0] route_level;
-  wire    [                   PAD-1:0] lines_owed_pad;
-  wire                                 route_pop;
-  wire                                 retire_pop;
+  wire                              route_ready;
+  wire                              route_valid;
+  wire [               ROUTE_W-1:0] route_head;
+  wire                              retire_ready;
+  wire                              retire_valid;
+  wire [              ENGINE_W-1:0] retire_head;
+  wire [$clog2(RETIRE_DEPTH+1)-1:0] retire_level;
+  wire [                       2:0] route_level;
+  wire [                   PAD-1:0] lines_owed_pad;
+  wire                              route_pop;
+  wire                              retire_pop;
 
   generate
     if (PAD > ENGINES) begin : g_owed_pad
@@ -121,10 +121,10 @@ module pud_cb_sched #(
   endgenerate
 
   // Engine choice
-  reg     [              ENGINE_W-1:0] pick;
-  reg                                  pick_ok;
-  integer                              candidate;
-  integer                              engine;
+  reg     [ENGINE_W-1:0] pick;
+  reg                    pick_ok;
+  integer                candidate;
+  integer                engine;
 
   always @(*) begin
     pick    = {ENGINE_W{1'b0}};
@@ -140,11 +140,11 @@ module pud_cb_sched #(
   end
 
   // Governed choice: earliest start among the engines with command room
-  reg  [      ENGINE_W-1:0] gov_pick;
-  reg                       gov_seen;
-  reg  [    `PUD_ETA_W-1:0] gov_eta;
-  reg  [       COUNT_W-1:0] gov_flight;
-  reg  [    `PUD_ETA_W-1:0] candidate_eta;
+  reg [  ENGINE_W-1:0] gov_pick;
+  reg                  gov_seen;
+  reg [`PUD_ETA_W-1:0] gov_eta;
+  reg [   COUNT_W-1:0] gov_flight;
+  reg [`PUD_ETA_W-1:0] candidate_eta;
 
   always @(*) begin
     gov_pick      = {ENGINE_W{1'b0}};
@@ -167,9 +167,9 @@ module pud_cb_sched #(
   end
 
   // A governed block waits while its engine still owes lines of an earlier block
-  wire       governed = s_ecmd_data[`PUD_ECMD_GOV];
+  wire governed = s_ecmd_data[`PUD_ECMD_GOV];
   wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
-  wire       choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
+  wire choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
 
   // While quiescing, commands are taken and their lines dropped
   wire dispatch = s_ecmd_valid && route_ready && retire_ready && !quiesce && choice_ok;
