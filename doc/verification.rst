@@ -95,8 +95,8 @@ tests                            scope
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, and word 3 of every record
-``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
-``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs
+``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1)
+``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ===============================  ================================================================
 
@@ -200,7 +200,7 @@ Proofs
      - the HARQ combine with mutant M37 applied equals the combine from reset, at two values a line, with every output compared when it is taken
      - unbounded (PDR), about 1 min
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
+     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines and ungoverned commands only
      - unbounded (PDR)
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
@@ -454,11 +454,11 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 1,707
-     - 3,953
+     - 2,481
+     - 6,496
      - 0
-     - +969.4 / +30.6
-     - +1225.0 / +10.1
+     - +495.4 / +30.4
+     - +991.4 / +9.8
      - 0
      - proved
      - passed (``cb_sched_e2``)
@@ -499,11 +499,11 @@ row register at all.
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 5,894
-     - 9,043
-     - 0
-     - +909.8 / +72.9
-     - +1188.7 / +9.0
+     - 7,625
+     - 13,460
+     - 2
+     - +447.4 / +76.6
+     - +1022.7 / +5.0
      - 0
      - proved
      - passed (``crc_deseg``)
@@ -703,5 +703,7 @@ BG2 at Zc = 2                                          A PUSCH TB cannot segment
 mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
 mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
+governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
+release 1.0 comparison of the governor's units         That jobs without GOV and CBS pass the scheduler and CRC and desegmentation exactly as in release 1.0 was shown once per unit by comparing transfer lists with ``+trace`` against the release 1.0 design from version control. The comparison has no make target, so a later change is not compared again.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 =====================================================  ==================================================================================
