@@ -136,7 +136,7 @@ unless the option ends in ``:decerr``, and can be given several times:
 ===============================  ==========================================================================
 form                             transfer
 ===============================  ==========================================================================
-``JOB:desc:BEAT``                beat 1 to 63 of the job's descriptor read, so the job is rejected with DESC_AXI
+``JOB:desc:BEAT``                beat 0 to 63 of the job's descriptor read, so the job is rejected with DESC_AXI
 ``JOB:harq-read:BLOCK:LINE``     the read of one line by a combining job, taken as zeros
 ``JOB:harq-write:BLOCK:BURST``   one burst that the job writes back (burst ``b`` holds lines ``16 b`` on)
 ===============================  ==========================================================================
@@ -144,9 +144,9 @@ form                             transfer
 A job with a failed HARQ read or write is marked with HARQ_AXI and still
 decodes and sends its TB. The model follows the testbench's memory, which
 writes a burst answered with SLVERR and drops one answered with DECERR, so a
-later job on the region combines with what the memory holds. Beat 0 of a
-descriptor is refused, because it carries TAG and PART1 and the
-specification does not say what the record of such a job holds.
+later job on the region combines with what the memory holds. An error on
+beat 0 of a descriptor, which carries TAG and PART1, leaves both at 0 in the
+job's record, as the interface chapter says.
 ``axi_err.txt`` names each failing transfer by its address and by its count
 among the run's transfers to that address (1 for the first), so the memory
 models can answer exactly that transfer.
@@ -235,7 +235,7 @@ file                      line
 ``csi1.txt``              CSI part 1 beat, as ``ack.txt``
 ``csi2.txt``              CSI part 2 beat, as ``ack.txt``
 ``tb.txt``                TB beat: ``tuser tlast tkeep tdata`` (5, 1, 2, 16 digits)
-``comp.txt``              completion record: words 0 to 3 (8 digits each)
+``comp.txt``              completion record: words 0 to 3 (8 digits each), with job ``i`` in ring slot ``i``
 ``stats.txt``             expected statistics counter after the run: ``name value``
 ``harq_before.txt``       HARQ memory line before the run: ``address data`` (10, 64 digits)
 ``harq_after.txt``        HARQ memory line after the run, same format
@@ -326,8 +326,7 @@ Receiver rules
 The receiver follows the interface chapter and the unit chapters, including
 the order of the clamped additions in UL-SCH rate recovery. Where they leave
 a value at the ports undefined, the model refuses the case rather than guess
-one (an error response on a descriptor's first beat, whose TAG and PART1 the
-record then carries as they arrived).
+one.
 
 Fixed-point loss
 ----------------

@@ -140,7 +140,7 @@ def parse(argv):
                      "may be given more than once")
     err.add_argument("--axi-error", type=axi_error, action="append", default=[],
                      metavar="JOB:KIND:...[:RESP]",
-                     help="an error response on one AXI transfer of a job: JOB:desc:BEAT (beat 1 to 63 of its "
+                     help="an error response on one AXI transfer of a job: JOB:desc:BEAT (beat 0 to 63 of its "
                      "descriptor read), JOB:harq-read:BLOCK:LINE (a combining job's read of that line) or "
                      "JOB:harq-write:BLOCK:BURST (a burst that the job writes), with RESP slverr (default) or "
                      "decerr, where a DECERR write leaves the memory unchanged; also used with --random; "

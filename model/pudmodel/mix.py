@@ -286,6 +286,7 @@ def _draw_axi_errors(rng, run, busy):
     They are drawn from their own generator, so the jobs and their other
     errors are those of the run without them."""
     errors = []
+    desc_failures = 0
     for index in range(len(run.jobs) - 1):
         if index in busy:
             continue
@@ -294,7 +295,16 @@ def _draw_axi_errors(rng, run, busy):
         roll = rng.random()
         if roll < 0.08:
             beats = rng.choice(np.arange(1, 64), size=int(rng.integers(1, 4)), replace=False)
-            errors += [session.AxiError(index, "desc", int(beat), resp=_response(rng)) for beat in sorted(beats)]
+            failing = [session.AxiError(index, "desc", int(beat), resp=_response(rng)) for beat in sorted(beats)]
+            # Every second failing descriptor read also fails on its first
+            # beat, which carries TAG and PART1, with SLVERR and DECERR in
+            # turn. It takes no draw, so the other errors of a seed stay as
+            # they were.
+            if desc_failures % 2 == 0:
+                resp = receiver.RESP_SLVERR if desc_failures % 4 == 0 else receiver.RESP_DECERR
+                failing.insert(0, session.AxiError(index, "desc", 0, resp=resp))
+            desc_failures += 1
+            errors += failing
         elif roll < 0.30 and setup.ulsch is not None:
             bursts = _written_bursts(run.jobs[index])
             if not bursts:

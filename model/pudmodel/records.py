@@ -95,6 +95,17 @@ def job_records(job_index, desc):
     return out
 
 
+def completion_words(record, ring_index, first_beat_lost=False):
+    """The completion record as software reads it. Word 3 carries the ring
+    index, and a descriptor whose first beat had an error response leaves
+    TAG and PART1 at 0."""
+    words = list(record)
+    if first_beat_lost:
+        words[0] &= ~(0xFFFF | 1 << 26)
+    words[3] = (words[3] & ~0xFFFF) | (ring_index & 0xFFFF)
+    return words
+
+
 def write_records(folder, descs):
     widths = {}
     for line in open(DEFS):

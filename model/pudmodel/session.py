@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, nrcore, plan, receiver, transmitter, vectors
+from . import channel, nrcore, plan, receiver, records, transmitter, vectors
 from .descriptor import Descriptor
 
 RING_BASE = 0x0000100000
@@ -272,10 +272,8 @@ def _check_axi_errors(errors, jobs, setups):
         if e.kind not in AXI_ERROR_KINDS or e.resp not in RESPONSES.values():
             raise ValueError(f"unknown AXI error {e}")
         if e.kind == "desc":
-            # Beat 0 carries TAG and PART1, which the record of the job would
-            # then have to take from an error beat
-            if not 1 <= e.index < DESC_BYTES // DESC_BEAT_BYTES:
-                raise ValueError(f"job {e.job}: a descriptor read error needs a beat of 1 to 63")
+            if not 0 <= e.index < DESC_BYTES // DESC_BEAT_BYTES:
+                raise ValueError(f"job {e.job}: a descriptor read error needs a beat of 0 to 63")
             continue
         p = setups[e.job].ulsch
         if p is None:
@@ -407,4 +405,10 @@ def finish(session, rng):
             session.decode_error = f"engine model failed ({type(exc).__name__}: {exc})"
     session.decoded = decode
     session.memory_after = memory
+
+    # Records as software reads them
+    first_beat_lost = {e.job for e in errors if e.kind == "desc" and e.index == 0}
+    for index, job in enumerate(session.jobs):
+        job.result.record = records.completion_words(job.result.record, index % session.ring_size,
+                                                     index in first_beat_lost)
     return session

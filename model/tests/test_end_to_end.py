@@ -352,7 +352,7 @@ def test_failed_descriptor_read_rejects_the_job_alone():
     assert sess.jobs[0].result.status & 1
 
 
-@pytest.mark.parametrize("error", [session.AxiError(0, "desc", 0), session.AxiError(0, "harq-read", 0),
+@pytest.mark.parametrize("error", [session.AxiError(0, "desc", 64), session.AxiError(0, "harq-read", 0),
                                    session.AxiError(1, "harq-write", 0, 3), session.AxiError(2, "desc", 1)])
 def test_impossible_axi_errors_are_refused(error):
     with pytest.raises(ValueError):

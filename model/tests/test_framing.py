@@ -106,3 +106,37 @@ def test_uci_packet_layout():
     assert [b[1] for b in beats] == [0, 1]
     assert beats[1][2] == 0xFF and beats[0][0] == 7 | 1 << 16
     assert beats[0][3] & 0xFF == 0xEC
+
+
+def test_records_carry_the_ring_index_and_lose_the_tag_on_a_first_beat_error():
+    errors = [session.AxiError(0, "desc", 0), session.AxiError(2, "desc", 0, resp=receiver.RESP_DECERR),
+              session.AxiError(2, "desc", 30)]
+    sess = session.build(session.Settings(
+        bg=2, zc=52, jobs=2, part1=True, ack=4, csi1=12, csi2=20, snr=30.0, seed=5, axi_errors=errors,
+    ))
+    assert [job.desc.part1 for job in sess.jobs] == [True, False, True, False]
+    words = [job.result.record for job in sess.jobs]
+    assert [w[3] for w in words] == [0, 1, 2, 3]
+    for index in (0, 2):
+        assert words[index][0] == 1 << 16 + receiver.ERR_DESC_AXI
+        assert words[index][1:3] == [0, 0]
+    for index in (1, 3):
+        desc = sess.jobs[index].desc
+        assert words[index][0] & 0xFFFF == desc.tag and not words[index][0] >> 16 & 0xFF
+    assert sess.axi_errors[0][1] == session.RING_BASE and sess.axi_errors[1][1] == session.RING_BASE + 2 * 512
+
+
+def test_a_later_beat_keeps_the_tag_and_part1():
+    sess = session.build(session.Settings(
+        bg=2, zc=52, jobs=1, part1=True, ack=4, csi1=12, csi2=20, snr=30.0, seed=5,
+        axi_errors=[session.AxiError(0, "desc", 63)],
+    ))
+    word = sess.jobs[0].result.record[0]
+    assert word & 0xFFFF == sess.jobs[0].desc.tag and word >> 26 & 1
+    assert word >> 16 & 0xFF == 1 << receiver.ERR_DESC_AXI
+
+
+def test_a_descriptor_beat_past_the_burst_is_refused():
+    with pytest.raises(ValueError):
+        session.build(session.Settings(bg=2, zc=52, jobs=1, snr=30.0, seed=5,
+                                       axi_errors=[session.AxiError(0, "desc", 64)]))

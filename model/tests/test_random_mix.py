@@ -140,3 +140,21 @@ def test_axi_errors_of_the_ci_seeds(error_runs):
         assert dict(run.statistics())["axi_err"] == len(run.axi_errors)
     assert kinds == {(kind, resp) for kind in ("desc", "harq-read", "harq-write")
                      for resp in (receiver.RESP_SLVERR, receiver.RESP_DECERR)}
+
+
+def test_error_mixes_fail_first_beats(error_runs):
+    for run in error_runs:
+        first = {e.job for e in run.settings.axi_errors if e.kind == "desc" and e.index == 0}
+        later = {e.job for e in run.settings.axi_errors if e.kind == "desc"} - first
+        assert first and later
+        for index in first:
+            assert run.jobs[index].result.record[0] == 1 << 16 + receiver.ERR_DESC_AXI
+        for index in later:
+            word = run.jobs[index].result.record[0]
+            assert word & 0xFFFF == run.jobs[index].desc.tag
+            assert word >> 26 & 1 == int(run.jobs[index].desc.part1)
+
+
+def test_every_record_carries_its_ring_index(runs, error_runs):
+    for run in runs + error_runs:
+        assert [job.result.record[3] for job in run.jobs] == list(range(len(run.jobs)))
