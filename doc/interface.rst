@@ -415,6 +415,20 @@ HARQ-ACK RE, holds whatever the readiness of ``m_axis_csi1``,
 outputs in the same way (see Completion records). Every stream partner must
 therefore keep taking beats for the block to make progress.
 
+The input stops within a bound that the job slots give. While a partner
+holds ``tready`` low, let job ``k`` be the oldest job in ring order with a
+packet on that stream still to leave. Job ``k`` cannot complete, and because
+records are written in ring order, no later job can either. Jobs ``k`` to
+``k + 15`` can therefore hold every slot, the descriptor of job ``k + 16`` is
+not fetched, and the block holds ``s_axis_llr_tready`` low on the job-start
+beat of job ``k + 16`` at the latest. For example, when ``m_axis_tb`` stops
+while the TB packet of job 1 waits, the beats of jobs 1 to 16 may still be
+taken, but not the first beat of job 17. The unit buffers usually stop the
+input well before that beat. Their sizes are given in the unit chapters in
+groups, lines, code blocks and segments rather than in LLRs, and how many
+LLRs fill them depends on each job's plan and rate matching, so no tighter
+bound is stated.
+
 HARQ soft buffer
 ----------------
 

@@ -104,7 +104,9 @@ writes, programs the ring through AXI4-Lite, serves descriptors and the HARQ
 buffer from an AXI memory model with random latency up to 400 cycles and
 out-of-order read returns, drives the LLR stream, and compares every output
 stream, every completion record and the final HARQ image with the model bit
-for bit. A cycle watchdog ends a hung run as a failure.
+for bit. A cycle watchdog ends a hung run as a failure. Word 3 of every
+record is also checked against the ring slot in which the testbench posted
+the descriptor, and its bits 31 to 16 must be 0 for a job without GOV.
 
 ===========================  ======================================================================
 test                         case
@@ -123,7 +125,7 @@ test                         case
 ``top_low_snr_bg1``          blocks near the BLER knee, where stale reads show in the decoded bits
 ``top_low_snr_bg2``          the same at BG2
 ``top_reset``                reset while HARQ reads are outstanding, with the memory reset too (R8)
-``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun
+``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun. Every beat under the quiesce is compared with the model's packet as a prefix, and each ABORT record with its own job (below)
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
 ``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
 ``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
@@ -132,7 +134,7 @@ test                         case
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
 ``top_axi_errors``           a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
-``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats, HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
+``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats (the first beat included, on every second failing descriptor read), HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
 ``top_random_err_s2``        the same on the mix of ``top_random_s2``
 ``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
@@ -145,6 +147,9 @@ test                         case
 ``top_quiesce_full``         the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
+``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
+``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
+``top_stall_csi2``           the same with ``m_axis_csi2`` held
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -161,11 +166,51 @@ reset while HARQ reads are outstanding             ``top_reset`` (memories reset
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
-backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure`` and ``engine_large``
+backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, a stream held not ready for 20,000 cycles in ``top_stall_tb`` and ``top_stall_csi2``, and ``harq_backpressure`` and ``engine_large``
 errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq_stray``
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
+
+Checks under a quiesce
+~~~~~~~~~~~~~~~~~~~~~~
+
+While a quiesce runs, a packet may close early, and a packet that had not
+started may never come. Each output checker therefore matches the first
+beat of a packet to the first expected packet from its position with the
+same TAG (and segment on a UCI stream), and compares every beat with that
+packet as a prefix. The closing beat of a cut packet is the only one not
+compared, and it must carry the packet's TAG and ABORT (on the TB stream, in
+a status beat whose ABORT bit is set). A packet that ends normally must equal
+the model's in full.
+
+A record with ABORT must still belong to its own job. TAG and PART1 are the
+ones the model gives the job, and no error flag other than ABORT may appear
+that the model does not give it. TB_PRESENT is set exactly when a TB packet of
+the job has closed, and then CRC_OK, C, FAILED_CBS, MAX_ITERS, EARLY_STOPS and
+ITER_SUM must equal the status word on its closing beat. Without a TB packet
+they must be 0, which the interface chapter implies but does not state.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs, planted only to show that a check
+can fail. ``dv/tb/plant_fault.py FAULT DIR`` copies the tree to ``DIR`` and
+places the fault in a wrapper between the copied ``pud_top`` and its ports,
+so the RTL of the product is never changed. Each row names the run in the
+copy and what it reported, all on the large build at seed 7 with
+``TB_OPTS=+no_ring_index`` (the RTL does not yet write the ring index). The
+testbench before the checks of this section passed the first two faults
+with no error of theirs.
+
+=====================  ==================================================================  =========================================================================================
+fault                  planted behaviour                                                   run and result
+=====================  ==================================================================  =========================================================================================
+``cut_packet_tag``     TAG one higher on the closing beat of a TB packet cut by a quiesce  ``make test-top_quiesce`` fails: the cut packet matches no expected packet, and the ABORT record sees no TB packet
+``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
+``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
+                       cycles
+=====================  ==================================================================  =========================================================================================
 
 Proofs
 ------
@@ -621,8 +666,8 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
-``dv/mutants/known.tsv`` are empty.
+review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, and
+``dv/mutants/known.tsv`` is empty.
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -634,12 +679,12 @@ hold buffers                                           Inputs have a 20 ps minim
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
 engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.
-quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.
-output backpressure and the LLR input                  That a stalled output stream eventually stalls the LLR input follows from the demultiplexer's credits and the 16 job slots, and is stated in the interface chapter, but no test asserts it. The HARQ-ACK stream's independence of the other streams is tested (``top_ack_backpressure``).
-descriptor error on the first beat                     The interface chapter leaves TAG and PART1 undefined when the descriptor's first beat has an error response, so the model refuses that case and the random mixes inject errors on beats 1 to 63 only.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+ring index and first-beat records                      The RTL does not yet write the ring index into word 3 of a record, nor clear TAG and PART1 after an error response on a descriptor's first beat, so ``top_desc_first_beat`` fails on both builds, and so does every other top-level test with more than one job, on its word 3 check, until that RTL lands. ``top_random_err_s1`` and ``_s2`` also fail on the records of their first-beat errors.
+output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
+aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 =====================================================  ==================================================================================

@@ -4,6 +4,7 @@ module tb_axis_sink #(
     parameter int USER_W = 18,
     parameter string NAME = "stream",
     parameter bit EXACT = 1'b0,
+    parameter bit SEGMENTS = 1'b1,
     parameter int SALT = 1
 ) (
     input  wire                 clk,
@@ -40,6 +41,13 @@ module tb_axis_sink #(
   bit                relaxed = 1'b0;
   bit                packet_open = 1'b0;
   int                aborted = 0;
+
+  // Closing beat per tag, the TB status word and its ABORT flag
+  logic [DATA_W-1:0] closing_data[int];
+  bit                closing_abort[int];
+
+  // Expected position of the packet open under a quiesce
+  int                packet_beat;
 
   function automatic int unsigned next_random();
     state = state ^ (state << 13);
@@ -80,6 +88,32 @@ module tb_axis_sink #(
     return mask;
   endfunction
 
+  // Under a quiesce a packet may be dropped before it starts, so the next
+  // packet seen is matched to the first expected packet from `from` with
+  // its tag (and segment on the UCI streams)
+  function automatic int find_packet(input int from, input logic [USER_W-1:0] user);
+    for (int i = from; i < expect_data.size(); i++) begin
+      if (i > 0 && !expect_last[i-1]) continue;
+      if (expect_user[i][15:0] === user[15:0] && (!SEGMENTS || expect_user[i][16] === user[16]))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int packet_end(input int position);
+    while (position < expect_data.size() - 1 && !expect_last[position]) position++;
+    return position;
+  endfunction
+
+  function automatic bit beat_matches(input int position);
+    logic [DATA_W-1:0] mask;
+    if (position < 0 || position >= expect_data.size()) return 1'b0;
+    mask = EXACT ? '1 : keep_mask(expect_keep[position]);
+    return s_axis_tuser === expect_user[position] && s_axis_tlast === expect_last[position] &&
+        s_axis_tkeep === expect_keep[position] &&
+        (s_axis_tdata & mask) === (expect_data[position] & mask);
+  endfunction
+
   assign done = (index == expect_data.size());
   assign beats = index;
   assign errors = error_count;
@@ -94,17 +128,40 @@ module tb_axis_sink #(
       s_axis_tready <= (next_random() % 100) < ready_percent;
 
       if (s_axis_tvalid && s_axis_tready && relaxed) begin
-        // A packet cut short must close with ABORT (tuser bit 17)
-        if (s_axis_tlast && s_axis_tuser[17]) aborted++;
-        if (s_axis_tlast && !s_axis_tuser[17] &&
-            (index >= expect_data.size() || !expect_last[index] ||
-             s_axis_tuser !== expect_user[index] || s_axis_tdata !== expect_data[index])) begin
+        int position;
+        position = packet_open ? packet_beat : find_packet(index, s_axis_tuser);
+        if (position < 0) begin
           error_count++;
-          $error("%s: beat %0d closes a packet early without ABORT (tuser %h)", NAME, index,
-                 s_axis_tuser);
+          $error("%s: beat %0d opens a packet that no expected packet from beat %0d matches (tuser %h)",
+                 NAME, index, index, s_axis_tuser);
+        end else if (s_axis_tlast && s_axis_tuser[17]) begin
+          // The closing beat of a cut packet is the only one not compared
+          // with the model, since the packet ends there
+          aborted++;
+          if (s_axis_tuser[15:0] !== expect_user[position][15:0] ||
+              (!SEGMENTS && !(s_axis_tuser[16] && s_axis_tdata[1]))) begin
+            error_count++;
+            $error("%s: beat %0d closes a cut packet with tuser %h data %h, expected tag %h%s", NAME,
+                   index, s_axis_tuser, s_axis_tdata, expect_user[position][15:0],
+                   SEGMENTS ? "" : " and a status word with ABORT");
+          end
+          position = packet_end(position);
+        end else if (!beat_matches(position)) begin
+          error_count++;
+          $error("%s: beat %0d under quiesce got user %h last %b keep %h data %h, expected beat %0d %h %b %h %h",
+                 NAME, index, s_axis_tuser, s_axis_tlast, s_axis_tkeep, s_axis_tdata, position,
+                 expect_user[position], expect_last[position], expect_keep[position],
+                 expect_data[position]);
+        end
+        if (s_axis_tlast) begin
+          closing_data[int'(s_axis_tuser[15:0])] = s_axis_tdata;
+          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[17];
+          index <= position < 0 ? index + 1 : position + 1;
+        end else begin
+          packet_beat <= position < 0 ? position : position + 1;
+          index <= index + 1;
         end
         packet_open <= !s_axis_tlast;
-        index <= index + 1;
       end else if (s_axis_tvalid && s_axis_tready) begin
         if (index >= expect_data.size()) begin
           error_count++;
@@ -133,8 +190,13 @@ module tb_axis_sink #(
               );
           end
         end
-        if (s_axis_tlast) last_cycle[int'(s_axis_tuser[15:0])] = cycle;
+        if (s_axis_tlast) begin
+          last_cycle[int'(s_axis_tuser[15:0])] = cycle;
+          closing_data[int'(s_axis_tuser[15:0])] = s_axis_tdata;
+          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[17];
+        end
         packet_open <= !s_axis_tlast;
+        packet_beat <= index + 1;
         index <= index + 1;
       end
     end

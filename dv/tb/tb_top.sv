@@ -84,6 +84,17 @@ module tb_top;
   int ring_slots = 0;
   longint comp_hold = 0;
   bit reset_alone = 1'b0;
+  bit no_ring_index = 1'b0;
+  string stall_stream = "";
+  int stall_after_beats = 0;
+  longint stall_cycles = 0;
+
+  // Output streams that the partner holds not ready
+  localparam STREAM_ACK = 0;
+  localparam STREAM_CSI1 = 1;
+  localparam STREAM_CSI2 = 2;
+  localparam STREAM_TB = 3;
+  bit [3:0] stream_stalled = '0;
 
   int errors = 0;
   int reset_errors = 0;
@@ -500,7 +511,8 @@ module tb_top;
       .rst_n        (rst_n),
       .cycle        (cycle),
       .seed         (seed),
-      .ready_percent(ack_ready_percent >= 0 ? ack_ready_percent : ready_percent),
+      .ready_percent(stream_stalled[STREAM_ACK] ? 0 :
+                     ack_ready_percent >= 0 ? ack_ready_percent : ready_percent),
       .s_axis_tvalid(m_axis_ack_tvalid),
       .s_axis_tready(m_axis_ack_tready),
       .s_axis_tdata (m_axis_ack_tdata),
@@ -522,7 +534,7 @@ module tb_top;
       .rst_n        (rst_n),
       .cycle        (cycle),
       .seed         (seed),
-      .ready_percent(ready_percent),
+      .ready_percent(stream_stalled[STREAM_CSI1] ? 0 : ready_percent),
       .s_axis_tvalid(m_axis_csi1_tvalid),
       .s_axis_tready(m_axis_csi1_tready),
       .s_axis_tdata (m_axis_csi1_tdata),
@@ -544,7 +556,7 @@ module tb_top;
       .rst_n        (rst_n),
       .cycle        (cycle),
       .seed         (seed),
-      .ready_percent(ready_percent),
+      .ready_percent(stream_stalled[STREAM_CSI2] ? 0 : ready_percent),
       .s_axis_tvalid(m_axis_csi2_tvalid),
       .s_axis_tready(m_axis_csi2_tready),
       .s_axis_tdata (m_axis_csi2_tdata),
@@ -559,15 +571,16 @@ module tb_top;
   tb_axis_sink #(
       .DATA_W(64),
       .USER_W(`PUD_TB_USER_W),
-      .NAME  ("m_axis_tb"),
-      .EXACT (1'b1),
+      .NAME    ("m_axis_tb"),
+      .EXACT   (1'b1),
+      .SEGMENTS(1'b0),
       .SALT  (5)
   ) u_tb (
       .clk          (clk),
       .rst_n        (rst_n),
       .cycle        (cycle),
       .seed         (seed),
-      .ready_percent(ready_percent),
+      .ready_percent(stream_stalled[STREAM_TB] ? 0 : ready_percent),
       .s_axis_tvalid(m_axis_tb_tvalid),
       .s_axis_tready(m_axis_tb_tready),
       .s_axis_tdata (m_axis_tb_tdata),
@@ -679,6 +692,44 @@ module tb_top;
   function automatic logic [31:0] desc_word(input int job, input int word);
     return desc_words[job*DESC_WORDS+word];
   endfunction
+
+  // Ring index and governor fields of completion records. The testbench
+  // posts every descriptor itself, so it knows each job's ring slot without
+  // the model. With +no_ring_index (a design from before the ring index)
+  // word 3 is left unchecked.
+  localparam DESC_GOV_BIT = 22;
+
+  function automatic int ring_slot(input int job);
+    return ring_slots > 0 ? job % ring_slots : job % ring_size;
+  endfunction
+
+  function automatic logic [31:0] expected_record(input int job, input int word);
+    logic [31:0] value;
+    value = comp_words[4*job+word];
+    if (word == 3) value[15:0] = 16'(ring_slot(job));
+    return value;
+  endfunction
+
+  function automatic void check_record_index(input int job, input logic [31:0] word3);
+    if (no_ring_index) return;
+    if (word3[15:0] !== 16'(ring_slot(job))) begin
+      errors++;
+      $error("completion %0d carries ring index %0d, but its descriptor was posted in slot %0d", job,
+             word3[15:0], ring_slot(job));
+    end
+    if (!desc_word(job, 0)[DESC_GOV_BIT] && word3[31:16] !== 16'h0) begin
+      errors++;
+      $error("completion %0d of a job without GOV has word 3 bits 31:16 at %h", job, word3[31:16]);
+    end
+  endfunction
+
+  // The model numbers ring slots from 0 in job order
+  task automatic check_model_records();
+    for (int j = 0; 4 * j + 3 < comp_words.size(); j++)
+      if (comp_words[4*j+3][15:0] !== 16'(j % ring_size))
+        $fatal(1, "comp.txt: record %0d carries ring index %0d, expected %0d", j,
+               comp_words[4*j+3][15:0], j % ring_size);
+  endtask
 
   // Register access, called and returning at a falling edge
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data);
@@ -841,10 +892,11 @@ module tb_top;
       check_irq_status(taken, int'(level[4:0]), irq_status, fresh);
       for (int w = 0; w < 4; w++) begin
         axil_read(REG_COMP_DATA0 + 12'(4 * w), word);
-        if (word !== comp_words[4*taken+w]) begin
+        if (w == 3) check_record_index(taken, word);
+        if (!(w == 3 && no_ring_index) && word !== expected_record(taken, w)) begin
           errors++;
           $error("completion %0d word %0d: got %h, expected %h", taken, w, word,
-                 comp_words[4*taken+w]);
+                 expected_record(taken, w));
         end
       end
       axil_write(REG_COMP_POP, 1);
@@ -1212,6 +1264,40 @@ module tb_top;
     foreach (summary[i]) $display("%s", summary[i]);
   endtask
 
+  // A record with ABORT still belongs to its own job. TAG and PART1 are the
+  // job's, no error flag appears that the model does not give the job, and
+  // the TB fields are those of the status word on the beat that closed the
+  // job's TB packet, or 0 when no TB packet was sent.
+  function automatic void check_aborted_record(input int job, input logic [31:0] word[4]);
+    logic [31:0] expected;
+    logic [63:0] status;
+    logic [7:0] extra;
+    int tag;
+    bit sent;
+    expected = comp_words[4*job];
+    tag = int'(desc_word(job, 0) & 32'hFFFF);
+    sent = u_tb.closing_data.exists(tag);
+    status = sent ? u_tb.closing_data[tag] : '0;
+    extra = word[0][23:16] & ~expected[23:16] & ~8'(COMP_ABORT >> 16);
+    $display("aborted completion %0d: %h %h %h %h, TB packet %s", job, word[0], word[1], word[2],
+             word[3], sent ? $sformatf("closed with status %h%s", status,
+                                       u_tb.closing_abort[tag] ? " and ABORT" : "") : "not sent");
+    if (word[0][15:0] !== expected[15:0] || word[0][26] !== expected[26] ||
+        word[0][31:27] !== 5'h0 || extra != 0) begin
+      errors++;
+      $error("aborted completion %0d: word 0 %h, expected TAG %h, PART1 %b and no flag beyond %h",
+             job, word[0], expected[15:0], expected[26], expected[23:16] | 8'(COMP_ABORT >> 16));
+    end
+    if (word[0][25] !== sent || word[0][24] !== (sent & status[0]) ||
+        word[1] !== {status[39:32], 2'b00, status[29:24], status[15:8], status[23:16]} ||
+        word[2] !== {16'h0, status[55:40]}) begin
+      errors++;
+      $error("aborted completion %0d: words %h %h %h, but the job's TB packet %s", job, word[0],
+             word[1], word[2],
+             sent ? $sformatf("closed with status %h", status) : "was never sent");
+    end
+  endfunction
+
   // Quiesce at the reset point. Jobs in flight must complete with ABORT or
   // exactly as the model says, and open packets must close with ABORT.
   task automatic quiesce_block();
@@ -1242,16 +1328,21 @@ module tb_top;
       while (level[4:0] != 0) begin
         for (int w = 0; w < 4; w++) axil_read(REG_COMP_DATA0 + 12'(4 * w), word[w]);
         axil_write(REG_COMP_POP, 1);
-        if (word[0] & COMP_ABORT) begin
+        if (4 * comp_taken + 3 >= comp_words.size()) begin
+          errors++;
+          $error("completion %0d under quiesce is beyond the %0d jobs of the run", comp_taken,
+                 comp_words.size() / 4);
+        end else if (word[0] & COMP_ABORT) begin
           aborted_jobs++;
-        end else if (4 * comp_taken + 3 >= comp_words.size() ||
-                     {word[0], word[1], word[2], word[3]} !== {comp_words[4*comp_taken],
-                      comp_words[4*comp_taken+1], comp_words[4*comp_taken+2],
-                      comp_words[4*comp_taken+3]}) begin
+          check_aborted_record(comp_taken, word);
+        end else if ({word[0], word[1], word[2]} !== {comp_words[4*comp_taken],
+                      comp_words[4*comp_taken+1], comp_words[4*comp_taken+2]} ||
+                     !no_ring_index && word[3] !== expected_record(comp_taken, 3)) begin
           errors++;
           $error("completion %0d under quiesce is neither aborted nor as expected: %h %h %h %h",
                  comp_taken, word[0], word[1], word[2], word[3]);
         end
+        if (4 * comp_taken + 3 < comp_words.size()) check_record_index(comp_taken, word[3]);
         comp_taken++;
         axil_read(REG_COMP_LEVEL, level);
       end
@@ -1356,6 +1447,88 @@ module tb_top;
     end
     $display("quiesce held %0d cycles against a full completion FIFO with %0d jobs in flight",
              comp_hold, status[8:4]);
+  endtask
+
+  // With +stall_stream=NAME the partner of that stream holds tready low for
+  // +stall_cycles once +stall_after_beats LLR beats have been taken. Job k,
+  // the oldest with a packet on the stream still to leave, cannot complete,
+  // so jobs k to k + 15 hold every job slot and the block must not take the
+  // job-start beat of job k + 16. By the end of the stall the input must
+  // have stopped for half of it with beats still to send. The sinks then
+  // check every value in order, and the HARQ-ACK bound still holds for a
+  // stall on another stream.
+  bit stall_finished = 1'b0;
+
+  function automatic int next_packet_tag(input int stream);
+    case (stream)
+      STREAM_ACK: return u_ack.done ? -1 : int'(u_ack.expect_user[u_ack.index][15:0]);
+      STREAM_CSI1: return u_csi1.done ? -1 : int'(u_csi1.expect_user[u_csi1.index][15:0]);
+      STREAM_CSI2: return u_csi2.done ? -1 : int'(u_csi2.expect_user[u_csi2.index][15:0]);
+      default: return u_tb.done ? -1 : int'(u_tb.expect_user[u_tb.index][15:0]);
+    endcase
+  endfunction
+
+  task automatic stall_output();
+    int stream;
+    int tag;
+    int oldest;
+    int bound_beat;
+    int taken_at_start;
+    longint start;
+    longint last_taken;
+    int taken;
+    case (stall_stream)
+      "ack": stream = STREAM_ACK;
+      "csi1": stream = STREAM_CSI1;
+      "csi2": stream = STREAM_CSI2;
+      "tb": stream = STREAM_TB;
+      default: $fatal(1, "+stall_stream=%s names no output stream", stall_stream);
+    endcase
+    while (u_llr.transfer_cycle.size() < stall_after_beats) @(negedge clk);
+    stream_stalled[stream] = 1'b1;
+    start = cycle;
+    taken_at_start = u_llr.transfer_cycle.size();
+
+    // The sink's tready is registered, so one more beat may pass
+    repeat (2) @(negedge clk);
+    tag = next_packet_tag(stream);
+    oldest = -1;
+    for (int j = 0; j < jobs; j++) if (int'(desc_word(j, 0) & 32'hFFFF) == tag) oldest = j;
+    if (oldest < 0 || oldest + 16 >= u_llr.job_first_beat.size()) begin
+      errors++;
+      $error("stall of %s: the oldest job with a packet to leave is %0d (tag %h), so the run needs more than %0d jobs",
+             stall_stream, oldest, tag, oldest + 16);
+      stream_stalled[stream] = 1'b0;
+      stall_finished = 1'b1;
+      return;
+    end
+    bound_beat = u_llr.job_first_beat[oldest+16];
+    last_taken = start;
+    taken = u_llr.transfer_cycle.size();
+    while (cycle - start < stall_cycles) begin
+      @(negedge clk);
+      if (u_llr.transfer_cycle.size() != taken) begin
+        taken = u_llr.transfer_cycle.size();
+        last_taken = cycle;
+      end
+      if (taken > bound_beat) begin
+        errors++;
+        $error("stall of %s: LLR beat %0d taken, but job %0d, which starts on beat %0d, cannot have a job slot",
+               stall_stream, taken - 1, oldest + 16, bound_beat);
+        break;
+      end
+    end
+    $display("stall of %s for %0d cycles from cycle %0d: %0d LLR beats taken during it, the last %0d cycles in, oldest job %0d, bound %0d beats",
+             stall_stream, stall_cycles, start, taken - taken_at_start, last_taken - start, oldest,
+             bound_beat - taken_at_start);
+    if (u_llr.done || cycle - last_taken < stall_cycles / 2) begin
+      errors++;
+      $error("stall of %s: the LLR input %s", stall_stream,
+             u_llr.done ? "ran out of beats, so the stall stopped nothing" :
+             $sformatf("still took a beat %0d cycles before the end", cycle - last_taken));
+    end
+    stream_stalled[stream] = 1'b0;
+    stall_finished = 1'b1;
   endtask
 
   // Every statistics counter against the model's stats.txt
@@ -1464,6 +1637,12 @@ module tb_top;
     void'($value$plusargs("ring_slots=%d", ring_slots));
     void'($value$plusargs("comp_hold=%d", comp_hold));
     reset_alone = $test$plusargs("reset_alone");
+    no_ring_index = $test$plusargs("no_ring_index");
+    void'($value$plusargs("stall_stream=%s", stall_stream));
+    void'($value$plusargs("stall_after_beats=%d", stall_after_beats));
+    void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    if (stall_stream != "" && (reset_beats > 0 || stall_cycles <= 0))
+      $fatal(1, "+stall_stream needs +stall_cycles and no reset");
     if (ring_slots == 1 || (ring_slots > 0 && reset_beats > 0))
       $fatal(1, "+ring_slots needs at least 2 slots and no reset");
     if (reset_alone && !quiesce_first) $fatal(1, "+reset_alone needs +quiesce");
@@ -1471,6 +1650,7 @@ module tb_top;
     read_job();
     read_words("desc.txt", desc_words);
     read_words("comp.txt", comp_words);
+    check_model_records();
     read_lines("harq_before.txt", harq_before_addr, harq_before_data);
     read_lines("harq_after.txt", harq_after_addr, harq_after_data);
     foreach (harq_before_addr[i]) harq_owned[harq_before_addr[i]] = 1'b1;
@@ -1493,6 +1673,9 @@ module tb_top;
 
     apply_reset();
     configure();
+    if (stall_stream != "") fork
+      stall_output();
+    join_none
     collect_completions(interrupted);
     if (interrupted) begin
       $display("%s at cycle %0d after %0d LLR beats with %0d HARQ reads outstanding",
@@ -1506,6 +1689,10 @@ module tb_top;
       collect_completions(interrupted);
     end
 
+    if (stall_stream != "" && !stall_finished) begin
+      errors++;
+      $error("the output stall on %s never ended", stall_stream);
+    end
     if (reset_beats > 0 && !reset_done) begin
       errors++;
       $error("the run ended before the reset point");

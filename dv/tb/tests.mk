@@ -35,7 +35,8 @@ test-top_$(1): $(TB_TOP_F)
 endef
 
 $(eval $(call top_test,smoke,$(TB_SMALL),))
-$(eval $(call top_test,customer,--bg 1 --zc 384 --qm 8 --layers 4 --rv 2 --ack 4 --csi1 12 --csi2 40 --snr 9.5,))
+TB_CUSTOMER := --bg 1 --zc 384 --qm 8 --layers 4 --rv 2 --ack 4 --csi1 12 --csi2 40 --snr 9.5
+$(eval $(call top_test,customer,$(TB_CUSTOMER),))
 $(eval $(call top_test,bg1_z2,--bg 1 --zc 2 --ack 3 --csi1 8,))
 # BG2 cannot reach Zc = 2, since the TB CRC alone needs K' of 17 or more
 $(eval $(call top_test,bg2_z3,--bg 2 --zc 3 --ack 3,))
@@ -174,3 +175,25 @@ $(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +res
 $(eval $(call top_random_test,6,top_random_s6))
 $(eval test-top_random_s6: override SEED := 6)
 TESTS += top_random_s6
+
+# A descriptor read that fails on its first beat, which carries TAG and PART1,
+# once on a part-1 pass and once with DECERR among other failing beats, each
+# followed by a good job
+TB_DESC_FIRST_BEAT := --bg 2 --zc 52 --jobs 2 --part1 --ack 4 --csi1 12 --csi2 20 --snr 10 \
+  --axi-error 0:desc:0 --axi-error 2:desc:0:decerr --axi-error 2:desc:9
+$(eval $(call top_test,desc_first_beat,$(TB_DESC_FIRST_BEAT),+check_stats))
+
+# Output backpressure. The TB stream, and in the second case CSI part 2, is
+# held not ready for 20,000 cycles in the fourth job of 40. The LLR input
+# must stop before the job-start beat of the job 16 places after the oldest
+# one held back, every value must then leave as the model says, and the
+# HARQ-ACK stream must keep its 64-cycle bound.
+TB_OUTPUT_STALL := $(TB_SMALL) --jobs 40 --combine-seq 0
+TB_OUTPUT_STALL_OPTS := +stall_after_beats=500 +stall_cycles=20000 +ack_ready_pct=100 +max_ack_latency=64 +check_stats
+$(eval $(call top_test,stall_tb,$(TB_OUTPUT_STALL),+stall_stream=tb $(TB_OUTPUT_STALL_OPTS)))
+$(eval $(call top_test,stall_csi2,$(TB_OUTPUT_STALL),+stall_stream=csi2 $(TB_OUTPUT_STALL_OPTS)))
+
+# Fail until the RTL writes the ring index into record word 3 and clears TAG
+# and PART1 after an error on a descriptor's first beat (known issues of the
+# verification chapter)
+KNOWN_ISSUE_TESTS += top_desc_first_beat top_stall_tb top_stall_csi2

@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Copy the tree and wrap pud_top with one deliberate test bug."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+# Each fault sits between the copied core and the ports of pud_top, so the
+# RTL itself is never changed. `quiescing` is set by a register write that
+# sets CTRL.QUIESCE and cleared by reset.
+FAULTS = {
+    "cut_packet_tag": (
+        "TAG of the closing beat of a TB packet cut by a quiesce one higher",
+        ["m_axis_tb_tuser"],
+        """
+  assign m_axis_tb_tuser = m_axis_tb_tuser_core +
+      ((m_axis_tb_tlast && m_axis_tb_tuser_core[17]) ? 18'd1 : 18'd0);
+""",
+    ),
+    "abort_record_tag": (
+        "TAG of a record with ABORT read back one higher",
+        ["s_axil_rdata"],
+        """
+  assign s_axil_rdata = s_axil_rdata_core +
+      ((read_address == 12'h040 && s_axil_rdata_core[20]) ? 32'd1 : 32'd0);
+""",
+    ),
+    "llr_overflow_drop": (
+        "LLR beats taken and dropped once the TB stream has been held for 1,000 cycles",
+        ["s_axis_llr_tready"],
+        """
+  reg [10:0] tb_held;
+  always @(posedge clk)
+    if (!rst_n || !m_axis_tb_tvalid || m_axis_tb_tready) tb_held <= 11'd0;
+    else if (tb_held != 11'd1000) tb_held <= tb_held + 11'd1;
+  assign s_axis_llr_tready = s_axis_llr_tready_core || (rst_n && tb_held == 11'd1000);
+""",
+    ),
+}
+
+COMMON = """
+  // Register accesses seen at the port
+  reg [11:0] write_address;
+  reg write_address_valid;
+  reg [31:0] write_data;
+  reg write_data_valid;
+  reg [11:0] read_address;
+  reg quiescing;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_address_valid <= 1'b0;
+      write_data_valid <= 1'b0;
+      quiescing <= 1'b0;
+      read_address <= 12'd0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        write_address <= s_axil_awaddr;
+        write_address_valid <= 1'b1;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_data <= s_axil_wdata;
+        write_data_valid <= 1'b1;
+      end
+      if (write_address_valid && write_data_valid) begin
+        write_address_valid <= 1'b0;
+        write_data_valid <= 1'b0;
+        if (write_address == 12'h008 && write_data[1]) quiescing <= 1'b1;
+      end
+      if (s_axil_arvalid && s_axil_arready) read_address <= s_axil_araddr;
+    end
+  end
+"""
+
+
+def copy_tree(dest):
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, check=True,
+                           capture_output=True, text=True).stdout.split()
+    for name in files:
+        source = os.path.join(ROOT, name)
+        if not os.path.isfile(source):
+            continue
+        target = os.path.join(dest, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def wrap_top(dest, fault):
+    path = os.path.join(dest, "rtl", "top", "pud_top.v")
+    text = open(path).read()
+    header = re.search(r"module pud_top #\((.*?)\)\s*\((.*?)\);", text, re.S)
+    if not header:
+        raise SystemExit("plant_fault.py: no port list of pud_top found")
+    params = re.findall(r"parameter\s+(\w+)", header.group(1))
+    ports = re.findall(r"(input|output)\s+wire\s*(\[[^\]]*\])?\s*(\w+)", header.group(2))
+    if not ports:
+        raise SystemExit("plant_fault.py: pud_top has no ports")
+    _, faulted, body = FAULTS[fault]
+    for name in faulted:
+        if name not in [p[2] for p in ports]:
+            raise SystemExit(f"plant_fault.py: pud_top has no port {name}")
+    open(path, "w").write(text.replace("module pud_top #(", "module pud_top_core #(", 1))
+
+    lines = ["// Deliberate test bug: " + FAULTS[fault][0], "`include \"pud_defs.vh\"", "",
+             "module pud_top #(" + header.group(1) + ") (" + header.group(2) + ");", ""]
+    for direction, width, name in ports:
+        if name in faulted:
+            lines.append(f"  wire {width or ''} {name}_core;")
+    lines.append(COMMON)
+    lines.append("  pud_top_core #(")
+    lines.append(",\n".join(f"      .{p}({p})" for p in params))
+    lines.append("  ) u_core (")
+    lines.append(",\n".join(f"      .{n}({n + '_core' if n in faulted else n})" for _, _, n in ports))
+    lines.append("  );")
+    lines.append(body)
+    lines.append("endmodule")
+    wrapper = os.path.join(dest, "rtl", "top", "pud_top_fault.v")
+    open(wrapper, "w").write("\n".join(lines) + "\n")
+    for build in ("large", "small"):
+        file_list = os.path.join(dest, "rtl", f"pud_{build}.f")
+        with open(file_list, "a") as out:
+            out.write("rtl/top/pud_top_fault.v\n")
+
+
+def main():
+    ap = argparse.ArgumentParser(description="Copy the tree into DEST with one deliberate test bug "
+                                 "between pud_top and its ports")
+    ap.add_argument("fault", choices=sorted(FAULTS))
+    ap.add_argument("dest")
+    args = ap.parse_args()
+    dest = os.path.abspath(args.dest)
+    if dest == ROOT or ROOT.startswith(dest + os.sep):
+        raise SystemExit("plant_fault.py: DEST must not hold the tree itself")
+    copy_tree(dest)
+    wrap_top(dest, args.fault)
+    print(f"{args.fault}: {FAULTS[args.fault][0]}, in {dest}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
