@@ -198,7 +198,9 @@ of simulation.
 ``--axi-errors`` adds AXI error responses to the draw, each SLVERR or
 DECERR with equal odds, on jobs that carry no other error, never the last:
 
-* 1 to 3 beats (1 to 63) of the descriptor read, 8 times in a hundred;
+* 1 to 3 beats (1 to 63) of the descriptor read, 8 times in a hundred, and
+  on every second job so drawn also its first beat, which carries TAG and
+  PART1, with SLVERR and DECERR in turn;
 * 1 or 2 of the bursts that a job with UL-SCH writes back, 22 times in a
   hundred;
 * 1 to 3 lines, or every line of one burst one time in four, of the reads
