@@ -474,8 +474,10 @@ the smaller magnitude, and to index 7 above 120, with the sign of ``v`` for a
 non-zero index. A read code is expanded to its level, combined with the new
 values with saturation to [-127, 127] as in 8-bit mode, and the sum goes to the
 decoder and is compressed for the write-back. Codes past ``Ncb - F`` in the
-last line are written as 0. Bursts stay 16 lines long, counted from the start
-of the region. In a burst of a job with COMBINE, a half line (32 codes, 16
+last line are written as 0. When a block's last line holds only its lower
+half (32 codes or fewer), the upper half goes out as codes 0 with the strobes
+of the lower half. Bursts stay 16 lines long, counted from the start of the
+region. In a burst of a job with COMBINE, a half line (32 codes, 16
 strobes) that the transmission did not reach is sent with its strobes off,
 and a burst with no half line that it reached is not written. The combine
 still runs one 32-value line per cycle, so a retransmission keeps up with the
