@@ -399,11 +399,13 @@ Mutants
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
-with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
-that still need a test or a proof. M37, a mutant of the HARQ combine drawn
-with the 4-bit storage, is listed there too, but it is proved equal to the
-combine by ``make formal-harq_equiv_M37`` rather than waived on an argument.
-The HARQ rows from M37 on were drawn over the lines changed for 4-bit storage
+with their reasons (two at most), ``dv/mutants/proved.tsv`` the survivors
+proved equivalent, each with the make target of its proof, and
+``dv/mutants/known.tsv`` the survivors that still need a test or a proof. A
+proved row counts only when ``run.py`` has run its proof again and it passed.
+M37, a mutant of the HARQ combine drawn with the 4-bit storage, is proved
+equal to the combine by ``make formal-harq_equiv_M37``. The HARQ rows from
+M37 on were drawn over the lines changed for 4-bit storage
 (``draw.py --since``).
 
 The governor added rows M43 to M48 to the engine's share. M43 and M44 are the

@@ -11,6 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVED = Path(__file__).with_name("waived.tsv")
 KNOWN = Path(__file__).with_name("known.tsv")
+PROVED = Path(__file__).with_name("proved.tsv")
 COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include", "doc"]
 
 
@@ -58,6 +59,11 @@ def main():
     waived = set()
     if WAIVED.exists():
         waived = {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:] if line}
+    # A survivor proved equivalent counts only when its proof passes again here
+    proofs = {}
+    if PROVED.exists():
+        proofs = {line.split("\t")[0]: line.split("\t")[1]
+                  for line in PROVED.read_text().splitlines()[1:] if line}
     known = set()
     if KNOWN.exists():
         known = {line.split("\t")[0] for line in KNOWN.read_text().splitlines()[1:] if line}
@@ -72,7 +78,12 @@ def main():
         outcomes = list(pool.map(lambda row: run_one(row, Path(args.work), args.timeout), rows))
     for row, outcome in zip(rows, outcomes):
         print(f"{row[0]} {row[1]} {row[3]}:{row[4]} {outcome}")
-        if outcome == "killed" or row[0] in waived:
+        if outcome == "survived" and row[0] in proofs:
+            proof = subprocess.run(["make", "--no-print-directory", proofs[row[0]]], cwd=ROOT,
+                                   capture_output=True, text=True)
+            outcome = "proved equivalent" if proof.returncode == 0 else "survived, proof failed"
+            print(f"{row[0]} {outcome} by make {proofs[row[0]]}")
+        if outcome in ("killed", "proved equivalent") or row[0] in waived:
             killed += 1
         elif row[0] in known:
             listed += 1
