@@ -383,7 +383,10 @@ bits     status word field
 
 A job with CBS gets C per-block status words between its data beats and its
 status beat, one 64-bit beat per block in block order, with every ``tkeep``
-bit set and ``tuser[16]`` clear. A job without CBS has none.
+bit set and ``tuser[16]`` clear. A job without CBS has none, and neither
+has a packet cut short by a quiesce. The record of such a job counts CAPPED
+and MIN_CAP over the blocks that reached the TB stream (MIN_CAP is 0 when none
+did) and judges LATE at the transfer of the closing beat.
 
 =======  ==================================================================
 bits     per-block status word field
