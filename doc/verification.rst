@@ -193,8 +193,8 @@ Proofs
      - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
      - fails at step 13 of 20
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines and ungoverned commands only
-     - unbounded (PDR)
+     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
+     - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63, with the read and write streams free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration ITER_LIMIT - 1, at every clean syndrome with ES_SYN and every passing CRC with ES_CRC, with the code and iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 20 s with its failing and cover runs

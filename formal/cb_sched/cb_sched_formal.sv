@@ -6,6 +6,8 @@ module cb_sched_formal (
     input wire                   in_rst_n,
     input wire                   in_ecmd_valid,
     input wire [            1:0] in_limit,
+    input wire                   in_gov,
+    input wire [2*`PUD_ETA_W-1:0] in_eta,
     input wire                   in_ld_valid,
     input wire                   in_ld_last,
     input wire                   in_dec_ready,
@@ -36,17 +38,34 @@ module cb_sched_formal (
   // Each block has its own iteration limit of 1 to 3
   always @(*) assume (in_limit != 2'd0);
 
-  // Commands carry a sequence number in CB and are held until taken
+  // Commands carry a sequence number in CB and are held until taken. In the
+  // governed run any command may be governed, and the engines' start
+  // estimates are free.
+`ifdef CB_SCHED_GOVERNED
+  wire governed = in_gov;
+  wire [2*`PUD_ETA_W-1:0] start_eta = in_eta;
+`else
+  wire governed = 1'b0;
+  wire [2*`PUD_ETA_W-1:0] start_eta = {(2 * `PUD_ETA_W) {1'b0}};
+  wire unused_governed = ^{in_gov, in_eta};
+`endif
+
   reg  [SEQ_W-1:0] cmd_seq_reg;
   reg              cmd_wait_reg;
   wire             ecmd_ready;
   wire [`PUD_ECMD_W-1:0] ecmd_data;
   assign ecmd_data = ({`PUD_ECMD_W{1'b0}} | ({{(`PUD_ECMD_W - SEQ_W) {1'b0}}, cmd_seq_reg} << 4)) |
-      ({{(`PUD_ECMD_W - 2) {1'b0}}, in_limit} << 82);
+      ({{(`PUD_ECMD_W - 2) {1'b0}}, in_limit} << 82) |
+      ({{(`PUD_ECMD_W - 1) {1'b0}}, governed} << `PUD_ECMD_GOV);
 
   reg [1:0] held_limit_reg;
   always @(posedge clk) held_limit_reg <= in_limit;
   always @(*) assume (!cmd_wait_reg || (in_ecmd_valid && in_limit == held_limit_reg));
+`ifdef CB_SCHED_GOVERNED
+  reg held_gov_reg;
+  always @(posedge clk) held_gov_reg <= in_gov;
+  always @(*) assume (!cmd_wait_reg || in_gov == held_gov_reg);
+`endif
   reg [1:0] limit_of[0:(1<<SEQ_W)-1];
   always @(posedge clk) begin
     if (in_ecmd_valid && ecmd_ready) limit_of[cmd_seq_reg] <= in_limit;
@@ -134,6 +153,9 @@ module cb_sched_formal (
       .blk_valid   (blk_valid),
       .blk_iters   (blk_iters),
       .blk_early   (blk_early),
+      .blk_deadline(),
+      .blk_capped  (),
+      .eng_start_eta(start_eta),
       .idle        (idle)
   );
 
