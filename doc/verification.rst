@@ -328,7 +328,9 @@ Mutants
 -------
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
-the first operator of a fixed list that applies. A unit's rows join CI once
+the first operator of a fixed list that applies. With ``--since REV`` it draws
+only from the lines changed since that revision, which is how the rows of the
+governor's changes to the scheduler and to CRC and desegmentation were drawn. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
 that still need a test or a proof.
