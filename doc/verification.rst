@@ -245,8 +245,8 @@ Proofs
      - the HARQ combine with mutant M37 applied equals the combine from reset, at two values a line, with every output compared when it is taken
      - unbounded (PDR), about 1 min
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines and ungoverned commands only
-     - unbounded (PDR)
+     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
+     - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
@@ -397,7 +397,9 @@ Mutants
 -------
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
-the first operator of a fixed list that applies. A unit's rows join CI once
+the first operator of a fixed list that applies. With ``--since REV`` it draws
+only from the lines changed since that revision, which is how the rows of the
+governor's changes to the scheduler and to CRC and desegmentation were drawn. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), ``dv/mutants/proved.tsv`` the survivors
 proved equivalent, each with the make target of its proof, and
