@@ -38,6 +38,16 @@ and an 8-LLR ingest, for a small-cell SoC.
   stop on syndrome or CRC, and in-order retirement.
 - CRC24B per code block, CRC24A or CRC16 per transport block, and packed
   transport block output with a status word.
+- Per-job descriptor options added after release 1.0, each off by default,
+  so that a job without them runs exactly as in release 1.0:
+  - HARQ4, 4-bit compressed HARQ storage (sign and a 3-bit index into a
+    fixed companding table), which halves the HARQ memory and its traffic;
+  - GOV, a slot-deadline iteration governor that caps each code block's
+    iterations from a free-running TIME register, a DEADLINE and a floor
+    MIN_ITER, with a deadline backstop;
+  - CBS, a status word per code block in the TB packet (CRC result, stop
+    reason, iterations, cap, time stamp and decode time).
+- Every completion record carries the ring index of its descriptor.
 
 ## Using it
 
