@@ -108,6 +108,8 @@ bind pud_uci_rr_seg pud_uci_rr_seg_chk u_seg_chk (
     .rst_n      (rst_n),
     .lane_valid (lane_valid),
     .lane_bank  (lane_bank),
+    .lane_half  (lane_half),
+    .lane_addr  (lane_addr),
     .st3_write  (st3_valid_reg[0] != 0 || st3_valid_reg[1] != 0),
     .st3_buf    (st3_buf_reg),
     .full       (full_reg),

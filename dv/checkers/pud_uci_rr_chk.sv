@@ -284,7 +284,9 @@ module pud_uci_rr_seg_chk (
     input wire        clk,
     input wire        rst_n,
     input wire [15:0] lane_valid [0:1],
-    input wire [ 4:0] lane_bank  [0:1][0:15],
+    input wire [ 3:0] lane_bank  [0:1][0:15],
+    input wire        lane_half  [0:1][0:15],
+    input wire [ 4:0] lane_addr  [0:1][0:15],
     input wire        st3_write,
     input wire        st3_buf,
     input wire [ 1:0] full,
@@ -315,7 +317,7 @@ module pud_uci_rr_seg_chk (
           (seg_data[21:20] != `PUD_RM_PUNCTURE || puncture_shift == head_offset[9:0]))
   else $error("uci_rr: segment fields differ from the segment queue head");
 
-  // The bank skew keeps every run conflict-free
+  // Two lanes of a run meet in a bank only in the two halves of one word
   integer copy;
   integer first;
   integer second;
@@ -325,10 +327,14 @@ module pud_uci_rr_seg_chk (
       for (copy = 0; copy < 2; copy = copy + 1) begin
         for (first = 0; first < 16; first = first + 1) begin
           for (second = first + 1; second < 16; second = second + 1) begin
-            if (lane_valid[copy][first] && lane_valid[copy][second]) begin
-              a_run_bank :
-              assert (lane_bank[copy][first] != lane_bank[copy][second])
-              else $error("uci_rr: run lanes %0d and %0d share segment bank", first, second);
+            if (lane_valid[copy][first] && lane_valid[copy][second] &&
+                lane_bank[copy][first] == lane_bank[copy][second]) begin
+              a_run_word :
+              assert (lane_addr[copy][first] == lane_addr[copy][second] &&
+                      lane_half[copy][first] != lane_half[copy][second])
+              else
+                $error("uci_rr: run lanes %0d and %0d meet in segment bank %0d at two addresses",
+                       first, second, lane_bank[copy][first]);
             end
           end
         end

@@ -1,10 +1,12 @@
 // Polar segment buffer of one UCI class
 //
 // Row runs from the staging flush are mapped through bit selection and the
-// sub-block deinterleave and added into 32 banks at their d addresses, runs of
-// even rows into copy 0 and of odd rows into copy 1. A full segment is read
-// one address (32 values of d) per cycle, the two copies are summed and
-// saturated, and every entry read is cleared for the next use.
+// sub-block deinterleave and added into 16 banks at their d addresses, runs of
+// even rows into copy 0 and of odd rows into copy 1. A bank word holds two
+// entries, and the lanes of a run that meet in a bank always meet in one word.
+// A full segment is read one address (32 values of d) per cycle, the two
+// copies are summed and saturated, and every word read is cleared for the
+// next use.
 `include "pud_defs.vh"
 
 // The FIFO status outputs that we do not need are left open.
@@ -37,8 +39,9 @@ module pud_uci_rr_seg (
     output wire                   busy
 );
 
-  localparam BANKS = 32;
+  localparam BANKS = 16;
   localparam ENTRY_W = 17;
+  localparam WORD_W = 2 * ENTRY_W;
   localparam SEG_W = 42;
   localparam BEAT_W = 256 + 1 + 1 + 1 + `PUD_TAG_W + `PUD_SLOT_W;
   localparam [159:0] SUBBLOCK_PERM = {
@@ -76,13 +79,14 @@ module pud_uci_rr_seg (
     5'd0
   };
 
-  // Bank skew: 16 at a few addresses for N = 128 and 256 keeps every run of
-  // 16 consecutive y conflict-free
+  // Bank skew of the narrow layout: bank bit 3 flips at a few addresses for
+  // N = 128 and 256, so that two lanes of a run never meet in one bank at two
+  // addresses
   function skew;
     input [3:0] nlog2;
     input [4:0] addr;
     begin
-      skew = (nlog2 == 4'd7 && addr == 5'd2) || (nlog2 == 4'd8 && (addr == 5'd4 || addr == 5'd5));
+      skew = (nlog2 == 4'd7 && addr == 5'd2) || (nlog2 == 4'd8 && (addr == 5'd3 || addr == 5'd4));
     end
   endfunction
 
@@ -95,6 +99,7 @@ module pud_uci_rr_seg (
   reg  [ 9:0] n_mask;
   reg  [ 9:0] puncture_shift;
   reg  [ 2:0] block_log;
+  reg         seg_wide;
   wire [ 3:0] head_nlog2 = s_seg_data[39:36];
   wire [13:0] head_e = s_seg_data[35:22];
   wire [10:0] head_n = 11'd1 << head_nlog2;
@@ -110,6 +115,7 @@ module pud_uci_rr_seg (
     n_mask <= head_n[9:0] - 10'd1;
     puncture_shift <= head_shift[9:0];
     block_log <= head_block[2:0];
+    seg_wide <= (head_nlog2 >= 4'd9);
   end
 
   reg         init_reg;
@@ -181,9 +187,11 @@ module pud_uci_rr_seg (
   end
 
   // Deinterleave of every lane. A run of repetition wraps modulo N, and the
-  // other two kinds never reach N.
+  // other two kinds never reach N. For N of 512 and more a bank pairs d with
+  // d + 16, and below that d with d + 1.
   reg [15:0] lane_valid [0:1];
-  reg [ 4:0] lane_bank  [0:1] [0:15];
+  reg [ 3:0] lane_bank  [0:1] [0:15];
+  reg        lane_half  [0:1] [0:15];
   reg [ 4:0] lane_addr  [0:1] [0:15];
   // verilator lint_off UNUSEDSIGNAL
   reg [ 9:0] block_wide;
@@ -205,13 +213,20 @@ module pud_uci_rr_seg (
         d_index = ({5'd0, block_perm} << block_log) | (y_index & low_mask);
         lane_valid[copy][lane] = sty_valid_reg[copy] && (lane < sty_n_reg[copy*5+:5]);
         lane_addr[copy][lane] = d_index[9:5];
-        lane_bank[copy][lane] = {d_index[4] ^ skew(seg_nlog2, d_index[9:5]), d_index[3:0]};
+        if (seg_wide) begin
+          lane_bank[copy][lane] = d_index[3:0];
+          lane_half[copy][lane] = d_index[4];
+        end else begin
+          lane_bank[copy][lane] = {d_index[4] ^ skew(seg_nlog2, d_index[9:5]), d_index[3:1]};
+          lane_half[copy][lane] = d_index[0];
+        end
       end
     end
   end
 
   reg [15:0] st2_valid_reg[0:1];
-  reg [4:0] st2_bank_reg[0:1][0:15];
+  reg [3:0] st2_bank_reg[0:1][0:15];
+  reg st2_half_reg[0:1][0:15];
   reg [4:0] st2_addr_reg[0:1][0:15];
   reg [7:0] st2_value_reg[0:1][0:15];
   reg st2_end_reg;
@@ -234,16 +249,19 @@ module pud_uci_rr_seg (
     for (copy = 0; copy < 2; copy = copy + 1) begin
       for (lane = 0; lane < 16; lane = lane + 1) begin
         st2_bank_reg[copy][lane]  <= lane_bank[copy][lane];
+        st2_half_reg[copy][lane]  <= lane_half[copy][lane];
         st2_addr_reg[copy][lane]  <= lane_addr[copy][lane];
         st2_value_reg[copy][lane] <= sty_values_reg[(copy*16+lane)*8+:8];
       end
     end
   end
 
-  // Stage 2: one lane per bank, read the old entry
+  // Stage 2: up to two lanes per bank, one in each half of the word, read the
+  // old word
   reg [BANKS-1:0] acc_rd_en[0:1];
   reg [4:0] acc_rd_addr[0:1][0:BANKS-1];
-  reg [7:0] acc_value[0:1][0:BANKS-1];
+  reg [1:0] acc_add[0:1][0:BANKS-1];
+  reg [15:0] acc_value[0:1][0:BANKS-1];
   integer bank;
 
   always @(*) begin
@@ -251,12 +269,19 @@ module pud_uci_rr_seg (
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         acc_rd_en[copy][bank]   = 1'b0;
         acc_rd_addr[copy][bank] = 5'd0;
-        acc_value[copy][bank]   = 8'd0;
+        acc_add[copy][bank]     = 2'b00;
+        acc_value[copy][bank]   = 16'd0;
         for (lane = 0; lane < 16; lane = lane + 1) begin
-          if (st2_valid_reg[copy][lane] && st2_bank_reg[copy][lane] == bank[4:0]) begin
+          if (st2_valid_reg[copy][lane] && st2_bank_reg[copy][lane] == bank[3:0]) begin
             acc_rd_en[copy][bank]   = 1'b1;
             acc_rd_addr[copy][bank] = st2_addr_reg[copy][lane];
-            acc_value[copy][bank]   = st2_value_reg[copy][lane];
+            if (st2_half_reg[copy][lane]) begin
+              acc_add[copy][bank][1]    = 1'b1;
+              acc_value[copy][bank][15:8] = st2_value_reg[copy][lane];
+            end else begin
+              acc_add[copy][bank][0] = 1'b1;
+              acc_value[copy][bank][7:0] = st2_value_reg[copy][lane];
+            end
           end
         end
       end
@@ -265,7 +290,8 @@ module pud_uci_rr_seg (
 
   reg [BANKS-1:0] st3_valid_reg[0:1];
   reg [4:0] st3_addr_reg[0:1][0:BANKS-1];
-  reg [7:0] st3_value_reg[0:1][0:BANKS-1];
+  reg [1:0] st3_add_reg[0:1][0:BANKS-1];
+  reg [15:0] st3_value_reg[0:1][0:BANKS-1];
   reg st3_end_reg;
   reg st3_buf_reg;
 
@@ -286,21 +312,23 @@ module pud_uci_rr_seg (
     for (copy = 0; copy < 2; copy = copy + 1) begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         st3_addr_reg[copy][bank]  <= acc_rd_addr[copy][bank];
+        st3_add_reg[copy][bank]   <= acc_add[copy][bank];
         st3_value_reg[copy][bank] <= acc_value[copy][bank];
       end
     end
   end
 
-  // Stage 3: add and write back, forwarding the previous write of the bank
-  wire [ENTRY_W-1:0] ram_rd_data[0:1][0:1][0:BANKS-1];
+  // Stage 3: add and write back, forwarding the previous write of the bank.
+  // A half without a lane keeps its old entry.
+  wire [WORD_W-1:0] ram_rd_data[0:1][0:1][0:BANKS-1];
   reg [BANKS-1:0] fwd_valid_reg[0:1];
   reg [4:0] fwd_addr_reg[0:1][0:BANKS-1];
-  reg [ENTRY_W-1:0] fwd_data_reg[0:1][0:BANKS-1];
-  reg [ENTRY_W-1:0] acc_new[0:1][0:BANKS-1];
-  // verilator lint_off UNUSEDSIGNAL
-  // The touched bit of the old entry is implied by the write
-  reg [ENTRY_W-1:0] acc_old;
-  // verilator lint_on UNUSEDSIGNAL
+  reg [WORD_W-1:0] fwd_data_reg[0:1][0:BANKS-1];
+  reg [WORD_W-1:0] acc_new[0:1][0:BANKS-1];
+  reg [WORD_W-1:0] acc_old;
+  reg [ENTRY_W-1:0] old_entry;
+  reg [7:0] add_value;
+  integer half;
 
   always @(*) begin
     for (copy = 0; copy < 2; copy = copy + 1) begin
@@ -308,9 +336,15 @@ module pud_uci_rr_seg (
         acc_old = ram_rd_data[st3_buf_reg][copy][bank];
         if (fwd_valid_reg[copy][bank] && fwd_addr_reg[copy][bank] == st3_addr_reg[copy][bank])
           acc_old = fwd_data_reg[copy][bank];
-        acc_new[copy][bank] = {
-          1'b1, acc_old[15:0] + {{8{st3_value_reg[copy][bank][7]}}, st3_value_reg[copy][bank]}
-        };
+        for (half = 0; half < 2; half = half + 1) begin
+          old_entry = acc_old[half*ENTRY_W+:ENTRY_W];
+          add_value = st3_value_reg[copy][bank][half*8+:8];
+          if (st3_add_reg[copy][bank][half])
+            acc_new[copy][bank][half*ENTRY_W+:ENTRY_W] = {
+              1'b1, old_entry[15:0] + {{8{add_value[7]}}, add_value}
+            };
+          else acc_new[copy][bank][half*ENTRY_W+:ENTRY_W] = old_entry;
+        end
       end
     end
   end
@@ -394,6 +428,7 @@ module pud_uci_rr_seg (
 
   reg                   rd1_buf_reg;
   reg                   rd1_skew_reg;
+  reg                   rd1_wide_reg;
   reg                   rd1_shorten_reg;
   reg                   rd1_last_reg;
   reg                   rd1_job_end_reg;
@@ -409,6 +444,7 @@ module pud_uci_rr_seg (
   always @(posedge clk) begin
     rd1_buf_reg <= rd_buf;
     rd1_skew_reg <= skew(rd_nlog2, rd_addr_reg);
+    rd1_wide_reg <= (rd_nlog2 >= 4'd9);
     rd1_shorten_reg <= (rd_rm_type == `PUD_RM_SHORTEN);
     rd1_last_reg <= rd_last;
     rd1_job_end_reg <= rd_job_end && rd_last;
@@ -417,24 +453,27 @@ module pud_uci_rr_seg (
     rd1_slot_reg <= rd_slot;
   end
 
-  // Sum the copies of each bank
+  // Sum the copies of each entry, indexed by half and bank
+  localparam SLOTS = 2 * BANKS;
   reg [ENTRY_W-1:0] entry0;
   reg [ENTRY_W-1:0] entry1;
-  reg [16:0] pair_sum[0:BANKS-1];
-  reg [BANKS-1:0] pair_touched;
+  reg [16:0] pair_sum[0:SLOTS-1];
+  reg [SLOTS-1:0] pair_touched;
+  integer slot;
 
   always @(*) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      entry0 = ram_rd_data[rd1_buf_reg][0][bank];
-      entry1 = ram_rd_data[rd1_buf_reg][1][bank];
-      pair_sum[bank] = {entry0[15], entry0[15:0]} + {entry1[15], entry1[15:0]};
-      pair_touched[bank] = entry0[16] || entry1[16];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      entry0 = ram_rd_data[rd1_buf_reg][0][slot[3:0]][slot[4]*ENTRY_W+:ENTRY_W];
+      entry1 = ram_rd_data[rd1_buf_reg][1][slot[3:0]][slot[4]*ENTRY_W+:ENTRY_W];
+      pair_sum[slot] = {entry0[15], entry0[15:0]} + {entry1[15], entry1[15:0]};
+      pair_touched[slot] = entry0[16] || entry1[16];
     end
   end
 
-  reg [           16:0] mid_sum_reg     [0:BANKS-1];
-  reg [      BANKS-1:0] mid_touched_reg;
+  reg [           16:0] mid_sum_reg     [0:SLOTS-1];
+  reg [      SLOTS-1:0] mid_touched_reg;
   reg                   mid_skew_reg;
+  reg                   mid_wide_reg;
   reg                   mid_shorten_reg;
   reg                   mid_last_reg;
   reg                   mid_job_end_reg;
@@ -448,11 +487,12 @@ module pud_uci_rr_seg (
   end
 
   always @(posedge clk) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      mid_sum_reg[bank] <= pair_sum[bank];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      mid_sum_reg[slot] <= pair_sum[slot];
     end
     mid_touched_reg <= pair_touched;
     mid_skew_reg <= rd1_skew_reg;
+    mid_wide_reg <= rd1_wide_reg;
     mid_shorten_reg <= rd1_shorten_reg;
     mid_last_reg <= rd1_last_reg;
     mid_job_end_reg <= rd1_job_end_reg;
@@ -461,21 +501,22 @@ module pud_uci_rr_seg (
     mid_slot_reg <= rd1_slot_reg;
   end
 
-  // Saturate, or the default of an untouched entry, and undo the skew
+  // Undo the layout, then saturate, or the default of an untouched entry
   reg [255:0] beat_next;
   reg signed [16:0] total;
   reg [7:0] value;
   reg [4:0] source;
 
   always @(*) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      source = bank[4:0] ^ {mid_skew_reg, 4'd0};
-      total  = mid_sum_reg[source];
+    for (lane = 0; lane < 32; lane = lane + 1) begin
+      if (mid_wide_reg) source = lane[4:0];
+      else source = {lane[0], lane[4] ^ mid_skew_reg, lane[3:1]};
+      total = mid_sum_reg[source];
       if (!mid_touched_reg[source]) value = mid_shorten_reg ? 8'd127 : 8'd0;
       else if (total > 17'sd127) value = 8'd127;
       else if (total < -17'sd127) value = 8'h81;
       else value = total[7:0];
-      beat_next[bank*8+:8] = value;
+      beat_next[lane*8+:8] = value;
     end
   end
 
@@ -550,15 +591,15 @@ module pud_uci_rr_seg (
           wire wr_acc = wr_here && st3_valid_reg[copy_index][bank_index];
 
           pud_ram_1r1w #(
-              .DEPTH(BANKS),
-              .WIDTH(ENTRY_W),
+              .DEPTH(32),
+              .WIDTH(WORD_W),
               .MACRO(1)
           ) u_ram (
               .clk(clk),
               .wr_en(init_reg || rd_here || wr_acc),
               .wr_addr(init_reg ? init_addr_reg : rd_here ? rd_addr_reg :
                        st3_addr_reg[copy_index][bank_index]),
-              .wr_data((init_reg || rd_here) ? {ENTRY_W{1'b0}} : acc_new[copy_index][bank_index]),
+              .wr_data((init_reg || rd_here) ? {WORD_W{1'b0}} : acc_new[copy_index][bank_index]),
               .rd_en(rd_here || (acc_here && acc_rd_en[copy_index][bank_index])),
               .rd_addr(rd_here ? rd_addr_reg : acc_rd_addr[copy_index][bank_index]),
               .rd_data(ram_rd_data[buf_index][copy_index][bank_index])
