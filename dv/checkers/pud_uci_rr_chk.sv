@@ -333,7 +333,7 @@ module pud_uci_rr_seg_chk (
               assert (lane_addr[copy][first] == lane_addr[copy][second] &&
                       lane_half[copy][first] != lane_half[copy][second])
               else
-                $error("uci_rr: run lanes %0d and %0d meet in segment bank %0d at two addresses",
+                $error("uci_rr: run lanes %0d and %0d meet in segment bank %0d outside one word",
                        first, second, lane_bank[copy][first]);
             end
           end

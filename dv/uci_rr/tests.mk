@@ -45,3 +45,9 @@ test-uci_rr_quiesce:
 test-uci_rr_lanes8:
 	$(call uci_rr_vectors,lanes8,mixed,8)
 	$(call sim_test,uci_rr_lanes8,$(UCI_RR_F),tb_uci_rr,-G LLR_LANES=8 +vec=$(CURDIR)/$(call UCI_RR_VEC,lanes8))
+
+# The segment buffer layout of the chapter, for every N and every run start
+TESTS += uci_rr_layout
+
+test-uci_rr_layout:
+	$(PYTHON) dv/uci_rr/check_layout.py
