@@ -44,7 +44,7 @@ signal                 dir    width                           meaning
 =====================  =====  ==============================  ====================================================
 
 ``LLR_LANES`` is 16 in the large build and 8 in the small one. ``UCI_LANES``
-must be 32, because the segment buffer has 32 banks.
+must be 32, because one segment buffer address holds 32 values.
 
 Job record
 ----------
@@ -200,8 +200,8 @@ triangle ingest        splits each group into chunks of at most four columns, ho
 staging buffer         64 banks of 64 x 8 bits, two buffers of 16 triangle columns
 flush                  picks up to two complete rows of a 16-column group per cycle and reads them a cycle later
 accumulate             bit selection, deinterleave and a read-modify-write, in four stages
-segment buffer         two buffers, each two copies of 32 banks of 32 x 17 bits
-readout                one address of both copies per cycle, then sum, saturate and undo the skew in two stages
+segment buffer         two buffers, each two copies of 16 banks of 32 words, two 17-bit entries a word
+readout                one address of both copies per cycle, then sum, saturate and undo the layout in two stages
 order queue            four entries, the kind (fold, polar or none) and slot of each job
 beat queue             five beats, credited by the readout
 output slice           register slice in front of ``m_axis``, where quiesce is applied
@@ -218,16 +218,26 @@ threshold. The wrapper takes the smallest macro that holds the bank's depth.
 memory          instances  words x bits  macro                   bits used
 ==============  =========  ============  ======================  ============
 staging bank    64         64 x 8        ``fakeregfile_64x64``   8 of 64
-segment bank    128        32 x 17       ``fakeregfile_32x46``   17 of 46
+segment bank    64         32 x 34       ``fakeregfile_32x46``   34 of 46
 ==============  =========  ============  ======================  ============
 
-We keep one macro per bank because neither buffer can merge banks into a
-wider word. The staging buffer is written down columns and read along rows,
-and the segment buffer scatters every lane of a run to its own bank and
-address, so in both a bank needs an address of its own on one side. The two
-segment buffers cannot share a macro either, because the accumulation reads
-one of them while the readout reads the other, and a macro has a single read
-port. The same holds for the two copies, which are both written in one cycle.
+The unit places 128 macros, so the three classes place 384. A segment word
+holds two entries, laid out so that the lanes of a run that meet in a bank
+always meet in one word (see the segment buffer below). The two segment
+buffers cannot share a macro, because the accumulation reads one of them
+while the readout reads the other, and a macro has a single read port. The
+same holds for the two copies, which are both written in one cycle at
+different addresses.
+
+The staging banks stay one macro each, with only 8 of 64 bits used, because
+no two of them can share a word. The ingest writes up to 16 LLRs of up to
+four columns in one cycle, and the end of one column and the start of the
+next can be any number of rows apart, so two banks in one word would be
+written at two addresses. We enumerated every run of up to 16 positions over
+up to four columns, for every start and column length up to 128, which
+includes every chunk that the ingest can form, and only 34 of the 2,016 pairs
+of staging banks are never written at two addresses in one cycle. The two staging
+buffers already share each bank as its top address bit.
 
 Control and pipeline state stays in flops. Its largest parts are the lane and
 bank routing of the staging writes and of the segment accumulation, the
@@ -336,21 +346,40 @@ Segment buffer
 
 Each run covers up to 16 consecutive e indices. The run of an even row goes
 to copy 0 and that of an odd row to copy 1, and the readout adds the two
-copies, so two runs never compete for a bank. Value ``d_m`` is kept in bank
-``(m + H) mod 32`` at address ``m div 32``, where H is the skew below.
+copies, so two runs never compete for a bank. Each copy has 16 banks of 32
+words, and a word holds two entries (half 0 in bits 16 to 0, half 1 in bits
+33 to 17). Value ``d_m`` is kept at address ``m div 32``, in the bank and half
+below.
 
-=====  ======================  ====
-N      address ``m div 32``    H
-=====  ======================  ====
-128    2                       16
-256    4 and 5                 16
-any    other                   0
-=====  ======================  ====
+============  ===========================================  ============
+N             bank                                         half
+============  ===========================================  ============
+512, 1024     ``m mod 16``                                 bit 4 of m
+32 to 256     ``(m div 2) mod 16``, bit 3 inverted if S    bit 0 of m
+============  ===========================================  ============
 
-We picked H so that any 16 consecutive y (modulo N) land in 16 different
-banks for every N from 32 to 1024. Without it, N = 128 and N = 256 map two
-neighbouring sub-blocks onto the same banks. Because the readout always takes
-a whole address, the skew costs only a rotation by 16 there.
+S is set at address 2 for N = 128 and at addresses 3 and 4 for N = 256, and
+clear everywhere else. With this layout, any two lanes of a run of 16
+consecutive y (modulo N) that land in the same bank land at the same address,
+in the two halves of one word, for every N from 32 to 1024. A run therefore
+reads and writes each bank at most once, and two lanes in one word are added
+in one read-modify-write. The test ``uci_rr_layout`` checks this table for
+every run start and every N, and the bound checker asserts the rule on every
+run of the RTL.
+
+For N of 512 and more a run covers at most two sub-blocks, and its lanes
+have different ``m mod 16``. Below 512 a run covers several sub-blocks of B <
+16 values, and the word pairs the neighbours m and m + 1. For example, N = 256
+(B = 8) and y = 20 to 35 covers sub-blocks 2 to 4 (P = 2, 4 and 3), so the
+lanes land on m = 20 to 23 at address 0, m = 32 to 39 at address 1 and m = 24
+to 27 at address 0. Address 0 uses banks 10, 11, 12 and 13, and address 1
+uses banks 0 to 3, so no bank sees two addresses. Without S, N = 128 and N =
+256 put two neighbouring sub-blocks of different addresses onto one bank.
+
+We also searched for a layout of four entries a word in eight banks, with a
+choice of bank bits and an inversion per address as above, and found none
+for N = 64 and N = 512. Four entries would also not fit a 64-bit word with
+their touched bits.
 
 The segment fields that bit selection and the deinterleave need (N, the
 puncturing offset, the block size) are registered from the head of the
@@ -359,11 +388,17 @@ of the next segment reaches stage 1 at least two cycles after that.
 
 Each entry holds a 16-bit exact sum (at most 256 LLRs fold onto one value,
 since E <= 8192 and N >= 32) and a touched bit. Bit selection of each run's
-first index takes one stage and the deinterleave of every lane the next. The
-read-modify-write issues the read in one cycle and adds and writes in the
-next, and the previous write of each bank is forwarded when it hit the same
-address. The readout writes zero to every entry it reads. After reset the
-unit clears all entries in 32 cycles before the first accumulation.
+first index takes one stage and the deinterleave of every lane, with its
+bank and half, the next. The read-modify-write issues the read of a word in
+one cycle, and in the next adds the lane of each half that has one and
+writes the whole word back. A half without a lane keeps its entry. The
+previous write of each bank is forwarded when it hit the same address. The
+readout writes zero to every word it reads. After reset the unit clears all
+words in 32 cycles before the first accumulation.
+
+The readout takes one address of every bank of both copies, sums the two
+copies of each of the 32 entries, and puts each sum on the lane of its m
+(``m mod 32``) by the table above.
 
 A segment's buffer goes to the readout queue when its last run has been
 written. The next segment accumulates into the other buffer, and its flush
@@ -456,8 +491,9 @@ vectors and expected packets come from ``dv/uci_rr/gen_uci_rr.py``, a
 reference written from this chapter and 38.212. For repetition without
 saturation its polar output is compared with py3gpp's
 ``nrRateRecoverPolar`` after the triangle step. The bound checkers
-``pud_uci_rr_chk`` check the handshakes, the packet framing, staging and
-segment bank conflicts, flushes of incomplete rows and queue overflows. They
+``pud_uci_rr_chk`` check the handshakes, the packet framing, staging bank
+conflicts, that two lanes of a run meet in a segment bank only in the two
+halves of one word, flushes of incomplete rows and queue overflows. They
 also recompute the last columns that the flush keeps in its row registers,
 and compare the registered segment fields with the head of the segment queue
 whenever a run is mapped.
@@ -473,6 +509,7 @@ uci_rr_latency      the latency table above, with no gaps and no backpressure, f
 uci_rr_reset        reset in the middle of a packet, then the whole vector set again from the first cycle
 uci_rr_quiesce      quiesce with a packet open, two records taken under quiesce, the aborted beat, done pulses, idle, then the jobs after the release
 uci_rr_lanes8       the small build's 8 input lanes
+uci_rr_layout       the segment buffer layout table, for every N and every run start
 ==================  =============================================================================
 
 Every test runs with ``make test-<name>`` on fixed seeds.
@@ -480,13 +517,22 @@ Every test runs with ``make test-<name>`` on fixed seeds.
 Status
 ------
 
-The eight tests above pass in the simulator with the bound checkers on, at
-the default seed and at seeds 1 to 5, with every bank in its macro model.
-Verilator's ``-Wall`` lint and slang are clean for 16 and 8 input lanes, with
-every waiver commented in the source. The top-level smoke, customer, part-1,
-2-bit HARQ-ACK on a hop boundary, UCI quiesce, HARQ-ACK latency and first
-random job mix tests pass with this unit in both builds, and the HARQ-ACK
-latency test measures 36 cycles in both.
+The eight simulation tests above pass in the simulator with the bound
+checkers on, at the default seed and at seeds 1 to 5, with every bank in its
+macro model, and ``uci_rr_layout`` passes. Verilator's ``-Wall`` lint and
+slang are clean for 16 and 8 input lanes, with every waiver commented in the
+source. The top-level smoke, customer, part-1, 2-bit HARQ-ACK on a hop
+boundary, UCI quiesce, HARQ-ACK latency (dense, pi/2-BPSK and with
+backpressure) and random job mix tests (seeds 1 to 3) pass with this unit in
+both builds. The HARQ-ACK latency tests measure 35 cycles (dense and with
+backpressure) in both builds, 56 (large) and 52 (small) at pi/2-BPSK, and
+the random mixes at most 57 (large) and 52 (small).
+
+The two-entry segment words left the unit's ports unchanged cycle for cycle.
+We ran the ``uci_rr_mixed``, ``uci_rr_polar`` and ``uci_rr_random`` vectors
+on this RTL and on that of release 1.0 with a trace of every handshake and
+output beat, and the traces were identical. The mutants of this unit
+(``make mutants MUTANT_UNITS=uci_rr``) are all killed.
 
 The unit alone was synthesized at the slow corner
 (``make synth SYNTH_TOP=pud_uci_rr SYNTH_F=rtl/uci_rr/uci_rr.f``).
@@ -494,33 +540,38 @@ The unit alone was synthesized at the slow corner
 =====================================  ===========================================
 figure                                 value
 =====================================  ===========================================
-cells                                  70,596, of them 10,842 flops and 192 macros
-area                                   34,944 µm², of it 25,226 µm² in macros
-slack by synthesis's layout estimate   +164 ps
-slack of the unbuffered netlist        +120 ps
+cells                                  71,605, of them 10,607 flops and 128 macros
+area                                   29,525 µm², of it 19,951 µm² in macros
+slack by synthesis's layout estimate   +219 ps
+slack of the unbuffered netlist        +123 ps
 =====================================  ===========================================
 
 The worst unbuffered paths are the flush's read address registers, each of
 which drives 16 staging macros. The chunk loop of the triangle ingest missed
 the clock by 60 ps here before its window moved to end positions and its
 shift to a registered select. Synthesized for the small build (with
-``PUD_SMALL`` defined, so 8 input lanes), the unbuffered netlist meets the
-clock by 120 ps as well.
+``PUD_SMALL`` defined, so 8 input lanes), the unit has 61,204 cells and the
+unbuffered netlist meets the clock by 124 ps.
 
 ``make pnr-uci_rr`` placed and routed the unit from the same RTL.
 
 =====================================  ===========================================
 figure                                 value
 =====================================  ===========================================
-routed cells (no fill or tap)          137,914, with 192 macros
-die area                               128,764 µm²
-setup slack, slow and fast corner      +236.9 ps and +886.9 ps
-hold slack, slow and fast corner       +73.2 ps and +11.6 ps
+routed cells (no fill or tap)          120,520, with 128 macros
+die area                               106,227 µm²
+setup slack, slow and fast corner      +393.9 ps and +949.4 ps
+hold slack, slow and fast corner       +63.0 ps and +2.5 ps
 unrouted nets, router DRC violations   0 and 0
 equivalence of the routed netlist      proved (exit 0)
 netlist test                           ``uci_rr_mixed`` vectors pass from unknown values
-layout time                            481 s on four threads
+layout time                            2,446 s on four threads, on a loaded machine
 =====================================  ===========================================
 
-Before the banks moved into macros the unit took about 461,000 cells and
-66,000 µm².
+The fast-corner hold slack of 2.5 ps is on a read enable of the staging
+flush, which drives its macros through one inverter. Hold repair aims at 30
+ps for this unit, and routing took the rest off, but no path is negative.
+
+Release 1.0 placed 192 macros here, because its segment words held one entry
+(128 banks of 32 x 17 bits). Before the banks moved into macros the unit took
+about 461,000 cells and 66,000 µm².

@@ -77,7 +77,7 @@ tests                            scope
 ``ingest_random``                the ingest from a random register state
 ``uci_demux``, ``_small``        routing of every class, 1- and 2-bit HARQ-ACK on reserved REs, the 120-RE case (S3), two hops, part-1 pass (R6), UCI-only jobs
 ``uci_demux_random``             the demultiplexer from a random register state
-``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, and the latency of the dense case (S1, R4)
+``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, the latency of the dense case (S1, R4), and the segment buffer layout for every N and run start
 ``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
@@ -461,11 +461,11 @@ row register at all.
      - proved
      - passed (``frontend``)
    * - ``pud_uci_rr``
-     - 70,702
-     - 134,178
-     - 192
-     - +515.3 / +50.2
-     - +1022.2 / +15.2
+     - 71,605
+     - 120,520
+     - 128
+     - +393.9 / +63.0
+     - +949.4 / +2.5
      - 0
      - proved
      - passed (``uci_rr_mixed``)
@@ -494,7 +494,7 @@ repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
 at 10 ps. ``pud_harq``, the ingest and the demultiplexer end hold repair at
 the fast corner with 6.5 to 8.5 ps, short of the 10 ps that the repair aims
-at, but not negative.
+at, and ``pud_uci_rr`` with 2.5 ps against its 30 ps, but none is negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -629,8 +629,8 @@ item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
 whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
-UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
-hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
+UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
 engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.

@@ -50,7 +50,7 @@ export CORE_UTILIZATION = 25
 endif
 
 ifeq ($(PNR_UNIT),uci_rr)
-# 192 register files take three quarters of the area, and their rows need a taller core
+# 128 register files take two thirds of the area, and their rows need a taller core
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 # Routing took 12 ps of hold off a flop-to-flop path of the segment pipeline

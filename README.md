@@ -120,7 +120,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | unit | cells | macros | worst setup slack before buffering |
 |---|---|---|---|
 | `pud_ldpc_engine` (one engine) | 516,830 | 559 | +230 ps |
-| `pud_uci_rr` (one of three) | 70,702 | 192 | +120 ps |
+| `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 27,499 | 5 | +221 ps |
@@ -129,6 +129,11 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_regs` | 11,038 | 0 | +393 ps |
 | `pud_crc_deseg` | 5,894 | 0 | +617 ps |
 | `pud_cb_sched` | 1,707 | 0 | +1056 ps |
+
+Each `pud_uci_rr` places 64 `fakeregfile_64x64` for its triangle staging
+banks, using 8 of 64 bits, and 64 `fakeregfile_32x46` for its segment banks,
+using 34 of 46 (two entries a word). The aim of 96 macros a unit is not met,
+as the known issues in `doc/verification.rst` say.
 
 `make pnr` takes each unit whole through synthesis, placement and routing
 under the OpenROAD flow scripts, from one configuration (`syn/config.mk`)
@@ -149,7 +154,7 @@ routed:
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 9,043 | 0 | +909.8 / +72.9 | +1188.7 / +9.0 | 0 | proved |
 | `pud_frontend` | 41,079 | 5 | +497.9 / +20.9 | +1035.0 / +8.7 | 0 | proved |
-| `pud_uci_rr` | 134,178 | 192 | +515.3 / +50.2 | +1022.2 / +15.2 | 0 | proved |
+| `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 102,163 | 49 | +659.0 / +51.5 | +1086.5 / +11.0 | 0 | proved |
 
@@ -162,16 +167,17 @@ This is release 1.0. Every unit is built and runs end to end in both builds
 under the top-level testbench, bit for bit against the model, on directed
 cases, on the requirements' corner cases and on random job mixes over the
 whole parameter range, with backpressure, AXI error responses, quiesce and
-resets in traffic. `make test` runs 92 unit and top-level tests on the large
-build and 90 on the small one, `make formal` eight proof runs, and
+resets in traffic. `make test` runs 93 unit and top-level tests on the large
+build and 91 on the small one, `make formal` eight proof runs, and
 `make mutants` 30 one-line faults. Every unit closes `make pnr` with its
 equivalence proved, and the whole top meets 2.5 ns at the slow corner in both
 builds.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
 They list the thin BG2 margin, the thin margin of the whole top's timing,
-the engine's proof and netlist test at 32 lanes only, and weaknesses of some
-checks, each with its reason.
+the UCI rate recovery's macro count above its aim, the engine's proof and
+netlist test at 32 lanes only, and weaknesses of some checks, each with its
+reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
