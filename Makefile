@@ -19,7 +19,7 @@ include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 include tools/pnr.mk
 
-.PHONY: all ci lint elab test ber formal model coverage mutants synth pnr clean
+.PHONY: all ci lint elab test ber ber-harq formal model coverage mutants synth pnr clean
 
 all: lint elab test
 
@@ -171,6 +171,12 @@ BER_JOBS ?= $(shell nproc)
 ber:
 	$(PYTHON) model/ber.py --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS) \
 	  $(if $(BLOCKS),--blocks $(BLOCKS)) $(if $(REFINE),--refine $(REFINE))
+
+# Loss of 4-bit against 8-bit HARQ storage after combining rv 0 and rv 2;
+# TABLES runs candidate level sets of model/pudmodel/harq4.py instead
+ber-harq:
+	$(PYTHON) model/ber.py --harq --bg $(BG) --zc $(ZC) --seed $(SEED) --jobs $(BER_JOBS) \
+	  $(if $(BLOCKS),--blocks $(BLOCKS)) $(if $(REFINE),--refine $(REFINE)) $(if $(TABLES),--tables $(TABLES))
 
 clean:
 	rm -rf $(BUILD_DIR)

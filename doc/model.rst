@@ -30,10 +30,11 @@ file                                  contents
 ``model/pudmodel/receiver.py``        front end, descrambler, demultiplexer, rate recovery, HARQ, CRC
 ``model/pudmodel/records.py``         front-end records packed by the shared include
 ``model/pudmodel/session.py``         job sequences and HARQ memory
+``model/pudmodel/harq4.py``           4-bit HARQ storage: level table, compression, line packing, combine
 ``model/pudmodel/vectors.py``         vector file writers
 ``model/ldpc_decoder.py``             bit-exact engine decoder and the floating-point layered decoder
 ``model/ldpc_schedule.py``            base graphs, the engine's layer schedule and its search, the ROM generator
-``model/ber.py``                      fixed-point against floating-point BLER, run by ``make ber``
+``model/ber.py``                      fixed-point against floating-point BLER (``make ber``), 4-bit against 8-bit storage (``make ber-harq``)
 ``model/tests/``                      pytest suite, run by ``make test-model``
 ====================================  ==========================================================
 
@@ -101,11 +102,22 @@ options                                                    run
 ``--rv-seq 0,0 --qm-seq 2,4``                              a retransmission at a different modulation order
 ``--combine-seq 0,0 --cbs 3 --zc 384``                     two new TBs of three blocks back to back on one process
 ``--combine-seq 1,1``                                      two combining jobs over old memory contents
+``--jobs 4 --rv-seq 0,2,3,1 --harq4``                      the same TB in four transmissions in 4-bit storage
+``--process-seq 0,1 --harq4-seq 0,1 --jobs 4``             8-bit and 4-bit processes interleaved
 ``--part1 --csi1 20 --csi2 60``                            a part-1 pass followed by the full job
 =========================================================  ====================================================
 
 Every job keeps the PRB count of the first one, so a retransmission at
 another modulation order has another G and E.
+
+``--harq4`` sets HARQ4 on every job, and ``--harq4-seq`` sets it job by job.
+When every job of a run has HARQ4, the process stride is C x 12800 bytes,
+the halved stride that the format allows. Otherwise it stays at C x 25600
+bytes, so the 4-bit and 8-bit processes of one run never overlap. A run that
+gives one process both formats (``--harq4-seq 0,1`` on one process) makes
+the combining job read the other format's bytes as codes. The model follows
+the interface chapter there as everywhere, so the testbench checks that such
+a job gets exactly those wrong values, no error flag and no hang.
 
 Errors
 ~~~~~~
@@ -128,7 +140,8 @@ kind             damage
 
 ``--harq-error JOB:BLOCK:LINE`` makes the HARQ read of one line by one
 combining job fail with SLVERR. The block then takes the old values of that
-line as zeros and marks the job with HARQ_AXI.
+line as zeros and marks the job with HARQ_AXI. In a 4-bit region LINE counts
+lines of 64 codes, so the failed read zeroes 64 old values.
 
 ``--axi-error`` gives one AXI transfer of a job an error response, SLVERR
 unless the option ends in ``:decerr``, and can be given several times:
@@ -184,7 +197,15 @@ draws:
 * an Es/N0 near the BLER knee of its Qm three times in ten, otherwise well
   above it;
 * a part-1 pass ahead of the job about one time in eight when it has CSI
-  part 1.
+  part 1;
+* for a new TB, 4-bit HARQ storage one time in three. Every retransmission
+  of the TB keeps that format, so a region is read only in the format that
+  wrote it, unless a new TB combines over old memory.
+
+The storage format comes from a generator of its own (seeded from the seed
+and a fixed constant), so a seed draws the same jobs, noise and errors as
+before HARQ4 existed, and only the flag and the old memory contents of the
+4-bit regions differ.
 
 After the draw, every job but the last gets at most one error: a rejected
 descriptor one time in twenty (wrong MAGIC, an ITER_LIMIT of 0, a G_ULSCH
@@ -271,7 +292,11 @@ the beats. In the output files a beat's ``tdata`` lanes past ``tkeep`` are
 written as 0, and the testbench compares only the lanes that ``tkeep``
 marks, except in ``tb.txt``, where the interface fixes them to 0.
 
-HARQ lines hold value ``32 L + i`` of a block in bits ``8 i + 7 : 8 i``. The
+HARQ lines hold value ``32 L + i`` of a block in bits ``8 i + 7 : 8 i``, or
+in a 4-bit region code ``64 L + i`` in bits ``4 i + 3 : 4 i``, in the same
+file format. Internally the model keeps every line as 32 byte lanes, and a
+4-bit line holds codes ``2 i`` and ``2 i + 1`` in the low and high nibble of
+lane ``i``. The
 before file holds every line that some job of the run reads or writes, and
 the testbench loads it into its memory model. Lines that a new transmission
 overwrites start with random values, so a stale value shows. The after file
@@ -362,6 +387,27 @@ otherwise.
 worker processes (every core by default). ``--split`` also runs the engine
 model with fresh reads, which splits the loss into quantization and stale
 reads.
+
+4-bit HARQ storage
+~~~~~~~~~~~~~~~~~~
+
+``make ber-harq BG=2 ZC=52`` (or ``BG=1 ZC=384``) measures the loss of 4-bit
+against 8-bit HARQ storage. Each block (the same K' as ``make ber``) is sent
+twice, rv 0 and then rv 2, each with E = 1.5 K' rounded up to even (624 at
+BG2 Zc = 52, 12,672 at BG1 Zc = 384), QPSK over AWGN with its own noise, and
+quantized at 4 LSBs per natural unit. The first transmission is recovered and
+stored either as it is or compressed to 4-bit codes and expanded again. The
+second is recovered and added to the stored values with saturation to
+[-127, 127], and the sum goes through the engine model with every row of the
+graph (as for a job with COMBINE), 8 iterations, offset 2 and no early stop.
+Both storages see the same noise on every block, so the loss is paired, and
+the Wilson intervals, the refinement pass and the paired bootstrap are those
+above. The refinement adds ``--refine`` blocks (1,000 by default) on a grid of
+``--step`` dB that spans the crossings of every table that runs. The target
+is met only when the whole 95% interval of the loss lies below 0.25 dB.
+``TABLES="uniform two-slope ..."`` runs candidate level sets of
+``harq4.CANDIDATES`` side by side on the same blocks instead of the chosen
+table.
 
 Tests
 -----

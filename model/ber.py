@@ -12,13 +12,21 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import ldpc_decoder as ldpc  # noqa: E402
+from model.pudmodel import harq4  # noqa: E402
+from model.pudmodel.nrcore import K0_FACTOR  # noqa: E402
 
 TARGET_BLER = 0.1
 LOSS_LIMIT_DB = 0.2
+HARQ_LOSS_LIMIT_DB = 0.25
 
 DEFAULT_POINTS = {
     1: [round(-0.9 + 0.05 * i, 2) for i in range(6)],
     2: [round(-1.25 + 0.25 * i, 2) for i in range(8)],
+}
+
+HARQ_POINTS = {
+    1: [round(-0.9 + 0.1 * i, 2) for i in range(8)],
+    2: [round(-1.2 + 0.2 * i, 2) for i in range(9)],
 }
 
 
@@ -152,6 +160,59 @@ def run_chunk(task):
     return point, pairs, fresh_errors, fixed.stale_reads
 
 
+def nonfiller_start(bg, zc, kp, k, rv):
+    k0 = K0_FACTOR[bg][rv] * zc
+    fs = kp - 2 * zc
+    return k0 - min(max(k0 - fs, 0), k - kp)
+
+
+def run_harq_chunk(task):
+    """Two transmissions (rv 0, rv 2) combined through 8-bit and 4-bit storage."""
+    point, es_n0_db, stream, count, options = task
+    bg, zc, kp = options["bg"], options["zc"], options["kp"]
+    k = ldpc.SYSTEMATIC_COLUMNS[bg] * zc
+    f = k - kp
+    ncb = (ldpc.SYSTEMATIC_COLUMNS[bg] + ldpc.GRAPH_ROWS[bg] - 2) * zc
+    nf_len = ncb - f
+    e = options["e"]
+    scale = options["scale"]
+    rng = np.random.default_rng([options["seed"], *stream])
+
+    info = np.zeros((count, k), np.uint8)
+    info[:, :kp] = rng.integers(0, 2, (count, kp))
+    buffer = circular_buffer(encode(info, bg, zc).astype(np.int64), zc, kp, k, ncb)
+    n0 = 10.0 ** (-es_n0_db / 10.0)
+
+    # Each transmission on its own noise, recovered into the non-filler buffer
+    recovered = []
+    for rv in (0, 2):
+        positions = (nonfiller_start(bg, zc, kp, k, rv) + np.arange(e)) % nf_len
+        received = (1.0 - 2.0 * buffer[:, positions]) / np.sqrt(2.0)
+        received = received + rng.normal(0.0, np.sqrt(n0 / 2.0), received.shape)
+        llr = np.clip(np.rint(2.0 * np.sqrt(2.0) * received / n0 * scale), -127, 127)
+        values = np.zeros((count, nf_len), np.int64)
+        for column_start in range(0, e, nf_len):
+            span = min(nf_len, e - column_start)
+            moved = positions[column_start:column_start + span]
+            values[:, moved] = np.clip(values[:, moved] + llr[:, column_start:column_start + span],
+                                       -127, 127)
+        recovered.append(values)
+    first, second = recovered
+
+    def decode(stored):
+        total = np.clip(stored + second, -127, 127).astype(np.int8)
+        out = ldpc.decode_fixed(total, bg, zc, kp, f, ncb, options["rows"], options["iters"],
+                                options["offset"], 0, 0, ldpc.CRC_24A)
+        return np.any(out.bits != info[:, :kp], axis=1)
+
+    wide_wrong = decode(first)
+    pairs = {}
+    for name, levels in options["tables"]:
+        narrow_wrong = decode(harq4.expand(harq4.compress(first, levels), levels))
+        pairs[name] = np.bincount(2 * narrow_wrong + wide_wrong, minlength=4)
+    return point, pairs
+
+
 # Statistics
 
 
@@ -254,6 +315,101 @@ def refine_points(points, fixed_bler, float_bler, step):
     return sorted(grid)
 
 
+def run_harq_points(pool, points, blocks, chunk, options, stream, totals):
+    tasks = []
+    for snr in points:
+        for index, start in enumerate(range(0, blocks, chunk)):
+            tasks.append((snr, snr, (stream, int(round(snr * 1000)) + 100000, index),
+                          min(chunk, blocks - start), options))
+    for snr, pairs in pool.imap_unordered(run_harq_chunk, tasks):
+        entry = totals.setdefault(snr, {})
+        for name, counts in pairs.items():
+            entry[name] = entry.get(name, np.zeros(4, np.int64)) + counts
+
+
+def harq_tables(names):
+    if not names:
+        return [("chosen", tuple(harq4.LEVELS))]
+    unknown = [n for n in names if n not in harq4.CANDIDATES]
+    if unknown:
+        raise SystemExit(f"unknown table {unknown[0]}, known: {', '.join(harq4.CANDIDATES)}")
+    return [(n, harq4.CANDIDATES[n]) for n in names]
+
+
+def main_harq(args):
+    """Loss of 4-bit against 8-bit HARQ storage after combining rv 0 and rv 2."""
+    kp = args.kp or single_block_kp(args.bg, args.zc)
+    e = 3 * kp // 2
+    e += e % 2
+    tables = harq_tables(args.tables)
+    points = args.points or HARQ_POINTS[args.bg]
+    refine = args.refine if args.refine is not None else 1000
+    step = args.step or {1: 0.05, 2: 0.1}[args.bg]
+    rows = args.rows or ldpc.GRAPH_ROWS[args.bg]
+    options = dict(bg=args.bg, zc=args.zc, kp=kp, e=e, rows=rows, iters=args.iters,
+                   offset=args.offset, scale=args.scale, seed=args.seed, tables=tables)
+
+    print(f"HARQ BG{args.bg} Zc={args.zc} K'={kp} E={e} per transmission, rv 0 then rv 2, QPSK "
+          f"rows={rows} iterations={args.iters} offset={args.offset} scale={args.scale} "
+          f"blocks={args.blocks} refine={refine} seed={args.seed}")
+    for name, levels in tables:
+        print(f"table {name}: {' '.join(str(v) for v in levels)}")
+    started = time.time()
+    ldpc.engine_timeline(args.bg, args.zc, rows, args.iters, True)
+    totals = {}
+    with multiprocessing.Pool(args.jobs) as pool:
+        run_harq_points(pool, points, args.blocks, args.chunk, options, 0, totals)
+        if refine:
+            grid = sorted(totals)
+            spans = []
+            for name, _ in tables:
+                pairs = np.array([totals[snr][name] for snr in grid])
+                narrow = (pairs[:, 2] + pairs[:, 3]) / pairs.sum(axis=1)
+                wide = (pairs[:, 1] + pairs[:, 3]) / pairs.sum(axis=1)
+                spans.extend(refine_points(grid, narrow, wide, step))
+            run_harq_points(pool, sorted(set(spans)), refine, args.chunk, options, 1, totals)
+
+    grid = sorted(totals)
+    names = [name for name, _ in tables]
+    pairs = {name: np.array([totals[snr][name] for snr in grid]) for name in names}
+    blocks = pairs[names[0]].sum(axis=1)
+    wide_errors = pairs[names[0]][:, 1] + pairs[names[0]][:, 3]
+    wide_low, wide_high = wilson(wide_errors, blocks)
+    print("BLER of the combined decode with 95% Wilson intervals")
+    print(f"{'Es/N0 dB':>9} {'blocks':>7} {'8-bit':>26}" + "".join(f" {n:>26}" for n in names))
+    for i, snr in enumerate(grid):
+        line = (f"{snr:9.3f} {blocks[i]:7d} {wide_errors[i] / blocks[i]:8.4f} "
+                f"[{wide_low[i]:.4f}, {wide_high[i]:.4f}]")
+        for name in names:
+            errors = pairs[name][i, 2] + pairs[name][i, 3]
+            low, high = wilson(errors, blocks[i])
+            line += f" {errors / blocks[i]:8.4f} [{float(low):.4f}, {float(high):.4f}]"
+        print(line)
+    print(f"elapsed: {time.time() - started:.0f} s")
+
+    wide_snr = snr_at_target(grid, wide_errors / blocks)
+    if wide_snr is None:
+        print("FAIL: the points do not bracket 10% BLER for 8-bit storage")
+        return 1
+    print(f"Es/N0 at 10% BLER: 8-bit {wide_snr:.3f} dB")
+    met = True
+    for name in names:
+        narrow_errors = pairs[name][:, 2] + pairs[name][:, 3]
+        narrow_snr = snr_at_target(grid, narrow_errors / blocks)
+        if narrow_snr is None:
+            print(f"FAIL {name}: the points do not bracket 10% BLER for 4-bit storage")
+            met = False
+            continue
+        low, high, undecided = loss_interval(grid, pairs[name], args.replicates, args.seed)
+        ok = high < HARQ_LOSS_LIMIT_DB
+        met = met and ok
+        print(f"{'PASS' if ok else 'FAIL'} {name}: 4-bit {narrow_snr:.3f} dB, loss "
+              f"{narrow_snr - wide_snr:.3f} dB, 95% interval [{low:.3f}, {high:.3f}] dB by a "
+              f"paired bootstrap of {args.replicates} replicates, {undecided} without a crossing")
+    print(f"{'PASS' if met else 'FAIL'}: the loss interval must lie below {HARQ_LOSS_LIMIT_DB} dB")
+    return 0 if met else 1
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--bg", type=int, choices=(1, 2), required=True)
@@ -276,7 +432,13 @@ def main(argv=None):
     parser.add_argument("--split", action="store_true",
                         help="also run the fixed-point decoder with fresh reads")
     parser.add_argument("--rows", type=int, help="active rows, default those the transmission reaches")
+    parser.add_argument("--harq", action="store_true",
+                        help="loss of 4-bit against 8-bit HARQ storage after two transmissions")
+    parser.add_argument("--tables", nargs="+",
+                        help="with --harq, candidate level sets instead of the chosen one")
     args = parser.parse_args(argv)
+    if args.harq:
+        return main_harq(args)
 
     kp = args.kp or single_block_kp(args.bg, args.zc)
     e = 3 * kp + (3 * kp) % 2

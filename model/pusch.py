@@ -112,6 +112,8 @@ def parse(argv):
                      help="1 combines with the HARQ buffer, 0 starts a new TB (default 0,1,1,...)")
     seq.add_argument("--process-seq", type=int_list, metavar="LIST",
                      help="HARQ process of each transmission (default 0)")
+    seq.add_argument("--harq4-seq", type=int_list, metavar="LIST",
+                     help="1 keeps the transmission's HARQ regions in 4-bit codes (default --harq4)")
     seq.add_argument("--part1", action="store_true",
                      help="precede every job by a part-1 pass over the same LLRs")
 
@@ -121,6 +123,7 @@ def parse(argv):
     dec.add_argument("--no-es-syn", action="store_true", help="clear the zero-syndrome early stop")
     dec.add_argument("--no-es-crc", action="store_true", help="clear the block-CRC early stop")
     dec.add_argument("--bypass", action="store_true", help="send LLRs already descrambled")
+    dec.add_argument("--harq4", action="store_true", help="set HARQ4, 4-bit HARQ storage, on every job")
     dec.add_argument("--rnti", type=lambda v: int(v, 0), default="0x4601", help="RNTI of the scrambling")
     dec.add_argument("--nid", type=lambda v: int(v, 0), default="0x155", help="data scrambling identity")
     dec.add_argument("--records", action="store_true",
@@ -170,6 +173,7 @@ def main(argv=None):
         tbs=args.tbs, cbs=args.cbs, prb=args.prb, symbols=args.symbols, hops=args.hops,
         rate=args.rate, jobs=args.jobs, rv_seq=args.rv_seq, qm_seq=args.qm_seq,
         combine_seq=args.combine_seq, process_seq=args.process_seq, part1=args.part1,
+        harq4=args.harq4, harq4_seq=args.harq4_seq,
         bypass=args.bypass, nref=args.nref, iter_limit=args.iter_limit, offset=args.offset,
         es_syn=not args.no_es_syn, es_crc=not args.no_es_crc, rnti=args.rnti, nid=args.nid,
         llr_scale=args.llr_scale, noiseless=args.noiseless, decode=not args.no_decode,

@@ -37,6 +37,7 @@ class Descriptor:
     combine: bool = False
     es_syn: bool = True
     es_crc: bool = True
+    harq4: bool = False
     magic: int = MAGIC
     iter_limit: int = 8
     offset: int = 1
@@ -73,6 +74,7 @@ def pack(desc):
         | int(desc.combine) << 18
         | int(desc.es_syn) << 19
         | int(desc.es_crc) << 20
+        | int(desc.harq4) << 21
         | (desc.magic & 0xFF) << 24
     )
     words[1] = (desc.a & 0x1FFFFF) | (desc.bg - 1) << 24 | (desc.qm & 0xF) << 28
@@ -116,6 +118,7 @@ def unpack(words):
         combine=bool(_field(w[0], 18, 1)),
         es_syn=bool(_field(w[0], 19, 1)),
         es_crc=bool(_field(w[0], 20, 1)),
+        harq4=bool(_field(w[0], 21, 1)),
         magic=_field(w[0], 24, 8),
         a=_field(w[1], 0, 21),
         bg=_field(w[1], 24, 1) + 1,

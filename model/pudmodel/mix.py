@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import nrcore, plan, receiver, session, transmitter
+from . import harq4, nrcore, plan, receiver, session, transmitter
 from .descriptor import Descriptor
 from .vectors import FRAME_ERRORS
 
@@ -15,6 +15,9 @@ UES = 3
 MAX_BLOCKS = 3
 PROC_STRIDE = MAX_BLOCKS * nrcore.HARQ_CB_STRIDE
 UE_STRIDE = 0x40_0000
+
+# Share of new TBs whose process keeps 4-bit codes
+HARQ4_SHARE = 1 / 3
 
 # Rough Es/N0 in dB of the BLER knee at the default code rate of each Qm
 KNEE_SNR = {1: -6.0, 2: -0.5, 4: 5.5, 6: 11.0, 8: 17.0}
@@ -34,6 +37,7 @@ class Chain:
     nref: int
     bits: np.ndarray
     tb_id: int
+    harq4: bool = False
 
 
 def _pick(rng, values, weights=None):
@@ -271,8 +275,9 @@ def _written_bursts(job):
     first = receiver.block_address(job.desc, 0)
     burst_bytes = session.LINE_BYTES * receiver.HARQ_BURST_LINES
     bursts = []
+    stride = harq4.CB_STRIDE if job.desc.harq4 else nrcore.HARQ_CB_STRIDE
     for address in result.writes:
-        block, offset = divmod(address - first, nrcore.HARQ_CB_STRIDE)
+        block, offset = divmod(address - first, stride)
         bursts.append((block, offset // burst_bytes))
     return bursts
 
@@ -305,14 +310,15 @@ def _draw_axi_errors(rng, run, busy):
                 errors.append(session.AxiError(index, "harq-write", burst, block, _response(rng)))
         elif roll < 0.45 and setup.ulsch is not None and desc.combine:
             p = setup.ulsch
+            count = receiver.memory_lines(desc, p)
             block = int(rng.integers(p.c))
             if rng.random() < 0.25:
                 # every line of one burst
-                burst = int(rng.integers(-(-p.nlines // receiver.HARQ_BURST_LINES)))
+                burst = int(rng.integers(-(-count // receiver.HARQ_BURST_LINES)))
                 lines = range(receiver.HARQ_BURST_LINES * burst,
-                              min(p.nlines, receiver.HARQ_BURST_LINES * (burst + 1)))
+                              min(count, receiver.HARQ_BURST_LINES * (burst + 1)))
             else:
-                lines = sorted(rng.choice(p.nlines, size=min(p.nlines, int(rng.integers(1, 4))), replace=False))
+                lines = sorted(rng.choice(count, size=min(count, int(rng.integers(1, 4))), replace=False))
             code = _response(rng)
             errors += [session.AxiError(index, "harq-read", int(line), block, code) for line in lines]
     return errors
@@ -332,6 +338,10 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=()):
     tb_count = 0
     tag = session.FIRST_TAG + 0x100 * (seed % 0x80)
     drawer = _draw_mix if profile == "mix" else _draw_short
+    # The storage format is drawn per TB from a generator of its own, so a
+    # seed keeps its jobs, and every transmission of a TB keeps the format
+    # of its first one.
+    formats = np.random.default_rng([seed, 0x4B1]) if profile == "mix" else None
     notes = []
     while len(run.jobs) < count:
         draw = drawer(rng, chains, tb_count)
@@ -341,6 +351,10 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=()):
         desc, tx, n_prb, betas = built
         if draw.chain is not None and draw.chain.tb_id == tb_count:
             tb_count += 1
+            if formats is not None:
+                draw.chain.harq4 = bool(formats.random() < HARQ4_SHARE)
+        if draw.chain is not None:
+            desc.harq4 = draw.chain.harq4
         if draw.chain is not None:
             chains[(draw.ue, draw.process)] = draw.chain
         passes = []
@@ -374,7 +388,7 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=()):
             elif roll < 0.22 and job.desc.combine and job.desc.a and not job.desc.part1:
                 p = receiver.derive(job.desc).ulsch
                 block = int(rng.integers(p.c))
-                line = int(rng.integers(p.nlines))
+                line = int(rng.integers(receiver.memory_lines(job.desc, p)))
                 settings.harq_errors.append((index, block, line))
                 notes.append(f"job {index} HARQ read error at block {block} line {line}")
     if axi_errors:

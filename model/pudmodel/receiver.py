@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import nrcore
+from . import harq4, nrcore
 from .coding import subblock_permutation, triangle_order
 from .descriptor import MAGIC, MAX_SYMBOLS
 
@@ -288,12 +288,20 @@ def ulsch_recover(values, p, qm):
 
 
 def block_address(desc, r):
-    return (desc.harq_base + desc.process * desc.proc_stride + r * nrcore.HARQ_CB_STRIDE) % (1 << 40)
+    stride = harq4.CB_STRIDE if desc.harq4 else nrcore.HARQ_CB_STRIDE
+    return (desc.harq_base + desc.process * desc.proc_stride + r * stride) % (1 << 40)
+
+
+def memory_lines(desc, p):
+    """Lines of one block's region in the job's format."""
+    return harq4.memory_lines(p) if desc.harq4 else p.nlines
 
 
 def written_bursts(desc, p, blocks):
     """Burst indices that the job writes back, per block: every burst of a new
     transmission, and of a combining one every burst with a touched line."""
+    if desc.harq4:
+        return [harq4.written_bursts(p, touched, desc.combine, HARQ_BURST_LINES) for _, touched in blocks]
     count = -(-p.nlines // HARQ_BURST_LINES)
     if not desc.combine:
         return [list(range(count)) for _ in blocks]
@@ -308,6 +316,10 @@ def harq_combine(memory, desc, p, blocks, read_errors=(), dropped_writes=()):
     are taken as zeros. Bursts whose address is in `dropped_writes` never
     reach the memory (the memory model answers them with DECERR).
     """
+    if desc.harq4:
+        return [harq4.combine_block(memory, block_address(desc, r), p, new, touched, desc.combine,
+                                    read_errors, dropped_writes, HARQ_BURST_LINES)
+                for r, (new, touched) in enumerate(blocks)]
     inputs = []
     zero = np.zeros(32, dtype=np.int64)
     for r, (new, touched) in enumerate(blocks):

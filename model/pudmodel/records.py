@@ -84,7 +84,7 @@ def job_records(job_index, desc):
     for r in range(p.c):
         out["HBLK"].append(pack("HBLK", {
             "SLOT": slot, "CB": r, "ADDR": receiver.block_address(desc, r), "NLINES": p.nlines,
-            "COMBINE": int(desc.combine), "LAST_CB": int(r == p.c - 1),
+            "COMBINE": int(desc.combine), "LAST_CB": int(r == p.c - 1), "HARQ4": int(desc.harq4),
         }))
         out["ECMD"].append(pack("ECMD", {
             "SLOT": slot, "CB": r, "C": p.c, "BG": p.bg - 1, "ILS": p.ils, "ZC": p.zc, "KP": p.kp,

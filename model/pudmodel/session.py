@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, nrcore, plan, receiver, transmitter, vectors
+from . import channel, harq4, nrcore, plan, receiver, transmitter, vectors
 from .descriptor import Descriptor
 
 RING_BASE = 0x0000100000
@@ -65,6 +65,8 @@ class Settings:
     qm_seq: list = None
     combine_seq: list = None
     process_seq: list = None
+    harq4: bool = False
+    harq4_seq: list = None
     part1: bool = False
     bypass: bool = False
     nref: int = 0
@@ -141,6 +143,7 @@ class Session:
             text = (
                 f"# job {index} tag {d.tag:#06x}: A {d.a} BG{d.bg} Qm {d.qm} NL {d.nl} rv {d.rv}"
                 f" combine {int(d.combine)} part1 {int(d.part1)} process {d.process}"
+                + (" harq4 1" if d.harq4 else "") +
                 f" O ack/csi1/csi2 {d.o_ack}/{d.o_csi1}/{d.o_csi2}"
                 f" G ack/csi1/csi2/ulsch {d.g_ack}/{d.g_csi1}/{d.g_csi2}/{d.g_ulsch}"
                 f" symbols {len(d.symbols)} PRB {self.n_prb if job.n_prb is None else job.n_prb}"
@@ -208,6 +211,7 @@ def build(settings):
     combines = s.combine_seq or ([0] + [1] * (count - 1))
     combines = _sequence(combines, 0, count)
     processes = _sequence(s.process_seq, 0, count)
+    narrow = _sequence(s.harq4_seq, int(s.harq4), count)
 
     a = s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, s.cbs)
     o = (s.ack, s.csi1, s.csi2)
@@ -226,6 +230,9 @@ def build(settings):
         c_max = p.c
     session = Session(settings=s, n_prb=n_prb, betas=betas)
     stride = c_max * nrcore.HARQ_CB_STRIDE
+    # A run in 4-bit storage alone uses the halved stride that the format allows
+    if all(narrow):
+        stride = c_max * harq4.CB_STRIDE
 
     tb_bits = None
     tb_id = -1
@@ -239,6 +246,7 @@ def build(settings):
         desc = Descriptor(
             tag=tag, a=a, bg=s.bg, qm=qms[index], nl=s.layers, rv=rvs[index],
             bypass=s.bypass, combine=bool(combines[index]), es_syn=s.es_syn, es_crc=s.es_crc,
+            harq4=bool(narrow[index]),
             iter_limit=s.iter_limit, offset=s.offset, process=processes[index],
             harq_base=HARQ_BASE, proc_stride=stride, nref=s.nref, rnti=s.rnti, nid=s.nid,
             o_ack=s.ack, g_ack=job_plan.g["ack"], o_csi1=s.csi1, g_csi1=job_plan.g["csi1"],
@@ -282,7 +290,8 @@ def _check_axi_errors(errors, jobs, setups):
             raise ValueError(f"job {e.job} is rejected or has no UL-SCH, so it makes no HARQ access")
         if e.kind == "harq-read" and not jobs[e.job].desc.combine:
             raise ValueError(f"job {e.job} does not combine, so it reads no HARQ line")
-        count = p.nlines if e.kind == "harq-read" else -(-p.nlines // receiver.HARQ_BURST_LINES)
+        lines = receiver.memory_lines(jobs[e.job].desc, p)
+        count = lines if e.kind == "harq-read" else -(-lines // receiver.HARQ_BURST_LINES)
         if not (0 <= e.block < p.c and 0 <= e.index < count):
             raise ValueError(f"job {e.job} has no {e.kind[5:]} {e.index} in block {e.block}")
 
@@ -311,6 +320,11 @@ def finish(session, rng):
             continue
         for r in range(setup.ulsch.c):
             base = receiver.block_address(job.desc, r)
+            if job.desc.harq4:
+                count = receiver.memory_lines(job.desc, setup.ulsch)
+                for line, lanes in enumerate(harq4.random_region(rng, setup.ulsch, count)):
+                    memory.setdefault(base + 32 * line, lanes)
+                continue
             for line in range(setup.ulsch.nlines):
                 address = base + 32 * line
                 if address not in memory:
@@ -376,7 +390,7 @@ def finish(session, rng):
             continue
         for block in range(setup.ulsch.c):
             base = receiver.block_address(job.desc, block)
-            for line in range(setup.ulsch.nlines):
+            for line in range(receiver.memory_lines(job.desc, setup.ulsch)):
                 address = base + 32 * line
                 reads[address] = reads.get(address, 0) + 1
                 if address in failing.get(job_index, {}):
