@@ -246,3 +246,17 @@ the RTL for tape-out added Q5 to Q8.
        and when a descriptor's memory may be reused.
      - ``frontend_rate`` (64 cycles a job, limit 128); ``frontend`` (reset
        with reads outstanding); ``frontend_random``; ``top_short_jobs``.
+   * - L4
+     - A HARQ4 retransmission at BG1 Zc = 384 with Ncb - F = 25,344 and
+       E = 8,448. The plan said 4-bit storage keeps up while
+       E >= (Ncb - F) / 4, but the combine still drains 792 32-value lines at
+       one a cycle against 528 cycles of ingest, so the input runs at 67%.
+     - medium
+     - The combine and the engine load keep one 32-value line per cycle, and
+       the keep-up bound is stated as (Ncb - F) / 2 for HARQ4 as for 8-bit
+       storage. 4-bit storage halves the memory traffic, not the combine
+       time.
+     - ``top_h4_retx_stall`` at E = 12,672, half of Ncb - F (stall limit 80
+       cycles, as in ``top_retx_stall``); ``top_h4_retx_stall_low`` at
+       E = 8,448 (stall limit 344 cycles, the 264 cycles by which the
+       combine outlasts the ingest plus the same 80).

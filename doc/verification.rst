@@ -130,7 +130,7 @@ test                         case
 ``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
 ``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
-``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
+``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
 ``top_axi_errors``           a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
 ``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats, HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
 ``top_random_err_s2``        the same on the mix of ``top_random_s2``
@@ -145,6 +145,16 @@ test                         case
 ``top_quiesce_full``         the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
+``top_h4_rv_bg1``            4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
+``top_h4_rv_bg2``            the same sequence at BG2 Zc = 20, QPSK near the BLER knee
+``top_h4_qm_change``         4-bit storage, a retransmission at a different modulation order (the jobs of ``top_qm_change``)
+``top_h4_same_process``      4-bit storage, a new transmission of three BG1 Zc = 288 blocks and its combining retransmission back to back on one process
+``top_h4_same_process_c1``   the same with one BG2 Zc = 52 block
+``top_h4_mixed``             8-bit and 4-bit processes interleaved in one run, six jobs on two processes, new then combining twice
+``top_h4_wrong_format``      a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
+``top_h4_ack_latency``       the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
+``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall limit 80 cycles as in ``top_retx_stall`` (L4)
+``top_h4_retx_stall_low``    the same at E = 8448, below (Ncb - F) / 2, input stall limit 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -620,9 +630,9 @@ layout time                      5.9 min on four threads
 Known issues
 ------------
 
-Each line is a target that is missed or a weakness found by a probe or by
-review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
-``dv/mutants/known.tsv`` are empty.
+Each line is a target that is missed, a test that fails, or a weakness found
+by a probe or by review. The failing tests are listed in
+``KNOWN_ISSUE_TESTS``, and ``dv/mutants/known.tsv`` is empty.
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -642,4 +652,6 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
+``top_h4_*`` (ten tests)                               The HARQ4 flag is not yet carried by the RTL of this tree, which keeps every region in 8-bit values at the 25,600-byte block stride. The tests fail on the HARQ addresses and the final HARQ image, as they must until the HARQ manager and the front end take the flag.
+retransmission stall bound below (Ncb - F) / 2         ``top_h4_retx_stall_low`` holds the stall to the 264 cycles that the combine's line rate implies plus the 80-cycle allowance of ``top_retx_stall``. The allowance is that test's and was not derived for this case.
 =====================================================  ==================================================================================

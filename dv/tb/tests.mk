@@ -174,3 +174,40 @@ $(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +res
 $(eval $(call top_random_test,6,top_random_s6))
 $(eval test-top_random_s6: override SEED := 6)
 TESTS += top_random_s6
+
+# 4-bit HARQ storage. Every test checks the HARQ memory image against the
+# model, so each compressed write-back is compared code by code. A region is
+# read back only by jobs in its own format, except in h4_wrong_format.
+TB_H4_RV_BG1 := $(TB_BG1_Z384) --qm 4 --snr 5 --jobs 4 --rv-seq 0,2,3,1 --harq4
+TB_H4_RV_BG2 := --bg 2 --zc 20 --jobs 4 --rv-seq 0,2,3,1 --snr 1 --ack 6 --harq4
+TB_H4_QM_CHANGE := $(TB_QM_CHANGE) --harq4
+TB_H4_SAME_PROCESS := --bg 1 --zc 288 --cbs 3 --jobs 2 --combine-seq 0,1 --rv-seq 0,2 --snr 6 --qm 4 --harq4
+TB_H4_SAME_PROCESS_C1 := --bg 2 --zc 52 --jobs 2 --combine-seq 0,1 --rv-seq 0,2 --snr 1 --harq4
+TB_H4_MIXED := --bg 2 --zc 52 --jobs 6 --process-seq 0,1 --combine-seq 0,0,1,1,1,1 --rv-seq 0,0,2,2,3,3 \
+  --harq4-seq 0,1 --snr 1 --ack 4
+TB_H4_WRONG_FORMAT := --bg 2 --zc 52 --jobs 2 --combine-seq 0,1 --rv-seq 0,2 --harq4-seq 0,1 --snr 3
+TB_H4_ACK_LATENCY := $(TB_ACK_LATENCY) --harq4
+TB_H4_RETX_STALL := $(TB_RETX_STALL) --harq4
+TB_H4_RETX_STALL_LOW := $(TB_BG1_Z384) --jobs 2 --rv-seq 0,2 --prb 32 --symbols 12 --harq4
+
+$(eval $(call top_test,h4_rv_bg1,$(TB_H4_RV_BG1),+check_stats))
+$(eval $(call top_test,h4_rv_bg2,$(TB_H4_RV_BG2),+check_stats))
+$(eval $(call top_test,h4_qm_change,$(TB_H4_QM_CHANGE),+check_stats))
+$(eval $(call top_test,h4_same_process,$(TB_H4_SAME_PROCESS),+check_stats))
+$(eval $(call top_test,h4_same_process_c1,$(TB_H4_SAME_PROCESS_C1),+check_stats))
+$(eval $(call top_test,h4_mixed,$(TB_H4_MIXED),+check_stats))
+$(eval $(call top_test,h4_wrong_format,$(TB_H4_WRONG_FORMAT),+check_stats))
+$(eval $(call top_test,h4_ack_latency,$(TB_H4_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
+
+# Input stall of a 4-bit retransmission at BG1 Zc = 384 (Ncb - F = 25344),
+# whose combine still takes one 32-value line a cycle. At E = 12672, half of
+# Ncb - F, the bound is that of the 8-bit test. At E = 8448 the combine needs
+# 792 cycles against 528 beats of ingest, so the stated figure allows those
+# 264 cycles on top of the same 80.
+$(eval $(call top_test,h4_retx_stall,$(TB_H4_RETX_STALL),+stall_job=1 +max_stall=80 +llr_gap_pct=0))
+$(eval $(call top_test,h4_retx_stall_low,$(TB_H4_RETX_STALL_LOW),+stall_job=1 +max_stall=344 +llr_gap_pct=0))
+
+# These fail until the HARQ4 flag reaches the RTL (see the known issues)
+KNOWN_ISSUE_TESTS += top_h4_rv_bg1 top_h4_rv_bg2 top_h4_qm_change top_h4_same_process \
+  top_h4_same_process_c1 top_h4_mixed top_h4_wrong_format top_h4_ack_latency \
+  top_h4_retx_stall top_h4_retx_stall_low
