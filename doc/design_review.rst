@@ -256,7 +256,10 @@ the RTL for tape-out added Q5 to Q8.
        the keep-up bound is stated as (Ncb - F) / 2 for HARQ4 as for 8-bit
        storage. 4-bit storage halves the memory traffic, not the combine
        time.
-     - ``top_h4_retx_stall`` at E = 12,672, half of Ncb - F (stall limit 80
-       cycles, as in ``top_retx_stall``); ``top_h4_retx_stall_low`` at
-       E = 8,448 (stall limit 344 cycles, the 264 cycles by which the
-       combine outlasts the ingest plus the same 80).
+     - ``top_h4_retx_stall`` at E = 12,672, half of Ncb - F, behind a new
+       transmission (stall limit 80 cycles, as in ``top_retx_stall``);
+       ``top_h4_retx_train`` and ``top_h4_retx_train_low``, four combining
+       retransmissions back to back at E = 12,672 and E = 8,448 (limits 80
+       and 344 cycles, the 264 cycles by which the combine outlasts the
+       ingest plus the same 80). Both trains fail today, as the 8-bit train
+       does (see the known issues).

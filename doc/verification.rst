@@ -154,7 +154,9 @@ test                         case
 ``top_h4_wrong_format``      a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
 ``top_h4_ack_latency``       the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
 ``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall limit 80 cycles as in ``top_retx_stall`` (L4)
-``top_h4_retx_stall_low``    the same at E = 8448, below (Ncb - F) / 2, input stall limit 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
+``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of the last one limited to 80 cycles, as the interface chapter's keep-up figure (L4)
+``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, input stall of the last one limited to 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
+``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, limit 80 cycles
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -652,6 +654,7 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-``top_h4_*`` (ten tests)                               The HARQ4 flag is not yet carried by the RTL of this tree, which keeps every region in 8-bit values at the 25,600-byte block stride. The tests fail on the HARQ addresses and the final HARQ image, as they must until the HARQ manager and the front end take the flag.
-retransmission stall bound below (Ncb - F) / 2         ``top_h4_retx_stall_low`` holds the stall to the 264 cycles that the combine's line rate implies plus the 80-cycle allowance of ``top_retx_stall``. The allowance is that test's and was not derived for this case.
+``top_h4_*`` (eleven tests)                            The HARQ4 flag is not yet carried by the RTL of this tree, which keeps every region in 8-bit values at the 25,600-byte block stride. The tests fail on the HARQ addresses and the final HARQ image, as they must until the HARQ manager and the front end take the flag.
+retransmission trains (``top_retx_train``)            Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. ``top_retx_stall`` measures only the first case. ``top_h4_retx_train`` and ``top_h4_retx_train_low`` hold 4-bit storage to the stated figures and are expected to fail in the same way.
+stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
 =====================================================  ==================================================================================

@@ -188,7 +188,9 @@ TB_H4_MIXED := --bg 2 --zc 52 --jobs 6 --process-seq 0,1 --combine-seq 0,0,1,1,1
 TB_H4_WRONG_FORMAT := --bg 2 --zc 52 --jobs 2 --combine-seq 0,1 --rv-seq 0,2 --harq4-seq 0,1 --snr 3
 TB_H4_ACK_LATENCY := $(TB_ACK_LATENCY) --harq4
 TB_H4_RETX_STALL := $(TB_RETX_STALL) --harq4
-TB_H4_RETX_STALL_LOW := $(TB_BG1_Z384) --jobs 2 --rv-seq 0,2 --prb 32 --symbols 12 --harq4
+TB_H4_RETX_TRAIN := $(TB_BG1_Z384) --jobs 4 --process-seq 0,1,2,3 --combine-seq 1 --rv-seq 2 --prb 48 --symbols 12 --harq4
+TB_H4_RETX_TRAIN_LOW := $(TB_BG1_Z384) --jobs 4 --process-seq 0,1,2,3 --combine-seq 1 --rv-seq 2 --prb 32 --symbols 12 --harq4
+TB_RETX_TRAIN := $(TB_BG1_Z384) --jobs 4 --process-seq 0,1,2,3 --combine-seq 1 --rv-seq 2 --prb 48 --symbols 12
 
 $(eval $(call top_test,h4_rv_bg1,$(TB_H4_RV_BG1),+check_stats))
 $(eval $(call top_test,h4_rv_bg2,$(TB_H4_RV_BG2),+check_stats))
@@ -199,15 +201,21 @@ $(eval $(call top_test,h4_mixed,$(TB_H4_MIXED),+check_stats))
 $(eval $(call top_test,h4_wrong_format,$(TB_H4_WRONG_FORMAT),+check_stats))
 $(eval $(call top_test,h4_ack_latency,$(TB_H4_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
 
-# Input stall of a 4-bit retransmission at BG1 Zc = 384 (Ncb - F = 25344),
-# whose combine still takes one 32-value line a cycle. At E = 12672, half of
-# Ncb - F, the bound is that of the 8-bit test. At E = 8448 the combine needs
-# 792 cycles against 528 beats of ingest, so the stated figure allows those
-# 264 cycles on top of the same 80.
+# Input stall of 4-bit retransmissions at BG1 Zc = 384 (Ncb - F = 25344),
+# whose combine still takes one 32-value line a cycle. A retransmission
+# behind a new transmission at E = 12672, half of Ncb - F, has the bound of
+# top_retx_stall. The trains are four combining jobs back to back on four
+# processes, so the last one meets the HARQ path busy with the one before.
+# At E = 12672 the input must keep up as the interface chapter states, within
+# the same 80 cycles. At E = 8448 the combine needs 792 cycles against 528
+# beats of ingest, so the stated figure allows those 264 cycles plus the 80.
+# The 8-bit train shows where release 1.0 stands on the same figure.
 $(eval $(call top_test,h4_retx_stall,$(TB_H4_RETX_STALL),+stall_job=1 +max_stall=80 +llr_gap_pct=0))
-$(eval $(call top_test,h4_retx_stall_low,$(TB_H4_RETX_STALL_LOW),+stall_job=1 +max_stall=344 +llr_gap_pct=0))
+$(eval $(call top_test,h4_retx_train,$(TB_H4_RETX_TRAIN),+stall_job=3 +max_stall=80 +llr_gap_pct=0))
+$(eval $(call top_test,h4_retx_train_low,$(TB_H4_RETX_TRAIN_LOW),+stall_job=3 +max_stall=344 +llr_gap_pct=0))
+$(eval $(call top_test,retx_train,$(TB_RETX_TRAIN),+stall_job=3 +max_stall=80 +llr_gap_pct=0))
 
-# These fail until the HARQ4 flag reaches the RTL (see the known issues)
+# These fail, each for the reason that the known issues give
 KNOWN_ISSUE_TESTS += top_h4_rv_bg1 top_h4_rv_bg2 top_h4_qm_change top_h4_same_process \
   top_h4_same_process_c1 top_h4_mixed top_h4_wrong_format top_h4_ack_latency \
-  top_h4_retx_stall top_h4_retx_stall_low
+  top_h4_retx_stall top_h4_retx_train top_h4_retx_train_low top_retx_train
