@@ -655,7 +655,7 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-``top_h4_*`` (eleven tests)                            The HARQ4 flag is not yet carried by the RTL of this tree, which keeps every region in 8-bit values at the 25,600-byte block stride. The tests fail on the HARQ addresses and the final HARQ image, as they must until the HARQ manager and the front end take the flag.
-retransmission trains (``top_retx_train``)            Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. ``top_retx_stall`` measures only the first case. ``top_h4_retx_train`` and ``top_h4_retx_train_low`` hold 4-bit storage to the stated figures and are expected to fail in the same way.
+``top_h4_*`` (eleven tests)                            The RTL writes the ring index into word 3 of every completion record, and the model of this tree does not give it yet, so every record after the first differs in that word. Every other output, record word, counter and HARQ line of these tests matches the model on the large build (seed 7). ``top_h4_retx_train`` and ``top_h4_retx_train_low`` meet their stall limits there (1 and 265 cycles on the fourth job).
+retransmission trains (``top_retx_train``)            Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
 stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
 =====================================================  ==================================================================================

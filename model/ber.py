@@ -25,7 +25,7 @@ DEFAULT_POINTS = {
 }
 
 HARQ_POINTS = {
-    1: [round(-0.9 + 0.1 * i, 2) for i in range(8)],
+    1: [round(-1.0 + 0.1 * i, 2) for i in range(6)],
     2: [round(-1.2 + 0.2 * i, 2) for i in range(9)],
 }
 
@@ -359,6 +359,7 @@ def main_harq(args):
     totals = {}
     with multiprocessing.Pool(args.jobs) as pool:
         run_harq_points(pool, points, args.blocks, args.chunk, options, 0, totals)
+        print(f"first pass: {len(points)} points in {time.time() - started:.0f} s", flush=True)
         if refine:
             grid = sorted(totals)
             spans = []
@@ -367,6 +368,7 @@ def main_harq(args):
                 narrow = (pairs[:, 2] + pairs[:, 3]) / pairs.sum(axis=1)
                 wide = (pairs[:, 1] + pairs[:, 3]) / pairs.sum(axis=1)
                 spans.extend(refine_points(grid, narrow, wide, step))
+            print(f"refining {len(set(spans))} points", flush=True)
             run_harq_points(pool, sorted(set(spans)), refine, args.chunk, options, 1, totals)
 
     grid = sorted(totals)
