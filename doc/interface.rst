@@ -452,11 +452,11 @@ negative zero is never written and reads as 0.
 =====  ===  ===  ===  ===  ===  ===  ===
 index  1    2    3    4    5    6    7
 =====  ===  ===  ===  ===  ===  ===  ===
-value  4    10   18   30   48   76   120
+value  3    6    9    12   42   72   102
 =====  ===  ===  ===  ===  ===  ===  ===
 
 A value ``v`` is compressed to the level nearest to ``|v|``, with ties toward
-the smaller magnitude, and to index 7 above 120, with the sign of ``v`` for a
+the smaller magnitude, and to index 7 above 102, with the sign of ``v`` for a
 non-zero index. A read code is expanded to its level, combined with the new
 values with saturation to [-127, 127] as in 8-bit mode, and the sum goes to the
 decoder and is compressed for the write-back. Codes past ``Ncb - F`` in the

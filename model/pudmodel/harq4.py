@@ -3,7 +3,7 @@
 import numpy as np
 
 # Magnitudes of code indices 1 to 7, as the interface chapter's level table
-LEVELS = (4, 10, 18, 30, 48, 76, 120)
+LEVELS = (3, 6, 9, 12, 42, 72, 102)
 
 CB_STRIDE = 12800
 LINE_CODES = 64

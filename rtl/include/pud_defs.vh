@@ -246,13 +246,13 @@
 
 // 4-bit HARQ storage: the seven magnitudes of code indices 1 to 7
 `define PUD_H4_CODES 64
-`define PUD_H4_LEVEL1 7'd4
-`define PUD_H4_LEVEL2 7'd10
-`define PUD_H4_LEVEL3 7'd18
-`define PUD_H4_LEVEL4 7'd30
-`define PUD_H4_LEVEL5 7'd48
-`define PUD_H4_LEVEL6 7'd76
-`define PUD_H4_LEVEL7 7'd120
+`define PUD_H4_LEVEL1 7'd3
+`define PUD_H4_LEVEL2 7'd6
+`define PUD_H4_LEVEL3 7'd9
+`define PUD_H4_LEVEL4 7'd12
+`define PUD_H4_LEVEL5 7'd42
+`define PUD_H4_LEVEL6 7'd72
+`define PUD_H4_LEVEL7 7'd102
 
 // Output stream sideband
 `define PUD_UCI_USER_TAG 15:0
