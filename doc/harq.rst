@@ -375,3 +375,58 @@ synthesis of ``pud_harq`` alone  20,317 cells, 4,960 registers, 8,688 um2 and 23
 ``harq_random_init`` needs the simulator's random start option from the tool
 include, which does not define it yet, so that test fails in ``make test``.
 Run by hand with the option, it passes.
+
+4-bit level table
+-----------------
+
+The seven magnitudes of the 4-bit codes were chosen with the model's BLER
+runs. ``make ber-harq`` sends rv 0 and then rv 2 of one block, each QPSK at
+E = 1.5 K' with its own noise, stores the first transmission either as 8-bit
+values or as 4-bit codes, and decodes the combined buffer through the engine
+model. Both storages see the same noise, so the loss of the 4-bit table is a
+paired figure. The model chapter gives the settings.
+
+Five candidates ran side by side on the same blocks at BG2 Zc = 52, seed 1
+(``make ber-harq BG=2 ZC=52 SEED=1 TABLES="uniform uniform-short two-slope
+geometric geometric-1.6" REFINE=4000``), with 1,000 blocks at each point
+0.2 dB apart from -1.2 to 0.4 dB and 4,000 more at each point 0.1 dB apart
+from -0.5 to 0.4 dB, so 4,000 or 5,000 at the points around the crossings.
+The 8-bit decode crosses 10% BLER at -0.392 dB.
+
+=================  ===========================  =====================  ===========  ===============
+table              levels                       4-bit at 10% BLER      loss         95% interval
+=================  ===========================  =====================  ===========  ===============
+uniform            15 30 45 60 75 90 105        0.241 dB               0.633 dB     0.617 to 0.653
+uniform-short      3 6 9 12 15 18 21            -0.372 dB              0.019 dB     0.011 to 0.030
+two-slope          3 6 9 12 42 72 102           -0.353 dB              0.039 dB     0.029 to 0.053
+geometric          2 4 8 15 29 56 110           -0.337 dB              0.055 dB     0.043 to 0.071
+geometric-1.6      4 10 18 30 48 76 120         -0.306 dB              0.086 dB     0.069 to 0.107
+=================  ===========================  =====================  ===========  ===============
+
+The levels of each family were set beforehand, by a one-off search that is
+not kept in the tree, to the set that loses the least mutual information of a
+stored LLR at Es/N0 = -0.5 dB, averaged over one to three summed
+transmissions at 2 and 4 LSBs per natural unit, with the largest level at 100
+or more. The uniform-short set was left free and saturates at 21, and
+geometric-1.6 is a plain geometric set with a ratio near 1.6.
+
+We fixed the two-slope table. The uniform-short set loses 0.02 dB less in
+this run, but it clips every stored magnitude at 21. A region that holds the
+sum of several transmissions would then lose its weight against a new
+transmission of up to 127, and a demapper with more LSBs per natural unit
+would saturate most of its values. Only two transmissions at one LLR scale
+were measured, so that reason is a judgement and not a figure. The uniform
+set shows why the small magnitudes need fine steps, since most stored values
+at the BLER knee lie below 20.
+
+Loss of the fixed table
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The target is a loss of at most 0.25 dB at 10% BLER of the combined decode,
+with the whole 95% interval below, at BG1 Zc = 384 and BG2 Zc = 52.
+
+=========================================  =====  ==================================  ===========  ===============
+run                                        seed   blocks                              loss         95% interval
+=========================================  =====  ==================================  ===========  ===============
+``make ber-harq BG=2 ZC=52`` (candidates)  1      4,000 or 5,000 a point near 10%     0.039 dB     0.029 to 0.053
+=========================================  =====  ==================================  ===========  ===============
