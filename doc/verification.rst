@@ -136,7 +136,7 @@ test                         case
 ``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
 ``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
-``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
+``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
 ``top_axi_errors``           a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
 ``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats (the first beat included, on every second failing descriptor read), HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
 ``top_random_err_s2``        the same on the mix of ``top_random_s2``
@@ -154,6 +154,18 @@ test                         case
 ``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
 ``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
 ``top_stall_csi2``           the same with ``m_axis_csi2`` held
+``top_h4_rv_bg1``            4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
+``top_h4_rv_bg2``            the same sequence at BG2 Zc = 20, QPSK near the BLER knee
+``top_h4_qm_change``         4-bit storage, a retransmission at a different modulation order (the jobs of ``top_qm_change``)
+``top_h4_same_process``      4-bit storage, a new transmission of three BG1 Zc = 288 blocks and its combining retransmission back to back on one process
+``top_h4_same_process_c1``   the same with one BG2 Zc = 52 block
+``top_h4_mixed``             8-bit and 4-bit processes interleaved in one run, six jobs on two processes, new then combining twice
+``top_h4_wrong_format``      a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
+``top_h4_ack_latency``       the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
+``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall limit 80 cycles as in ``top_retx_stall`` (L4)
+``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of the last one limited to 80 cycles, as the interface chapter's keep-up figure (L4)
+``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, input stall of the last one limited to 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
+``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, limit 80 cycles
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -752,4 +764,6 @@ release 1.0 comparison of the governor's units         That jobs without GOV and
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
 aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
+retransmission trains (``top_retx_train``)            Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
+stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
 =====================================================  ==================================================================================
