@@ -28,6 +28,7 @@ make target        what it runs
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
+``trace-release``  port traces of six top-level tests on both builds against the release 1.0 RTL (outside CI, below)
 ``ci``             lint, elab, formal, mutants, coverage, and test on both builds, side by side, with one closing count
 =================  ==========================================================================
 
@@ -210,7 +211,37 @@ fault                  planted behaviour                                        
 ``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
 ``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
                        cycles
+``irq_delay``          ``irq`` one cycle late                                              ``make trace-smoke BUILD=large`` fails: the traces differ at the first ``irq`` line
 =====================  ==================================================================  =========================================================================================
+
+Release 1.0 port traces
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A job that leaves HARQ4, GOV and CBS clear must behave exactly as in release
+1.0 at every port. ``make trace-release`` checks this on both builds for
+``top_smoke``, ``top_customer``, ``top_rv_sequence``, ``top_ack_latency``,
+``top_random_s1`` and ``top_quiesce``. It takes the RTL of the release commit
+(``TRACE_RELEASE``) out of the repository history into the build folder,
+with the checkers and memory models that bind to it, and runs each test on
+the same vectors twice under this tree's testbench, once with each RTL. With
+``+trace=FILE`` the testbench writes one line per transfer at every port of
+``pud_top`` with its cycle, and every change of ``irq``. The two traces must
+be equal line for line, except the data of COMP_DATA3 reads, which now
+carries the ring index (``dv/trace/compare.py``). The release run gets
+``+no_ring_index``, so its word 3 is not checked. The target fails when
+either run fails, when a trace has no closing line, or at the first line
+that differs.
+
+It stays outside CI because it needs the repository history, which a clone
+of the delivered tree may not have, and because it doubles the run time of
+the tests it covers.
+
+``make trace-release TB_OPTS=+no_ring_index`` was run at seed 7 on a tree
+whose RTL does not yet write the ring index, so this tree's runs also left
+word 3 unchecked. All twelve pairs of traces were equal, from 462 transfers
+(``top_smoke``, large) to 24,909 (``top_random_s1``, small). Without
+``TB_OPTS`` the target fails on that tree, because this tree's runs fail
+their word 3 checks.
 
 Proofs
 ------
@@ -684,7 +715,8 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 ring index and first-beat records                      The RTL does not yet write the ring index into word 3 of a record, nor clear TAG and PART1 after an error response on a descriptor's first beat, so ``top_desc_first_beat`` fails on both builds, and so does every other top-level test with more than one job, on its word 3 check, until that RTL lands. ``top_random_err_s1`` and ``_s2`` also fail on the records of their first-beat errors.
-output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
+output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
 aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
+release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 =====================================================  ==================================================================================

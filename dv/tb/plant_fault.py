@@ -14,6 +14,15 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 # RTL itself is never changed. `quiescing` is set by a register write that
 # sets CTRL.QUIESCE and cleared by reset.
 FAULTS = {
+    "irq_delay": (
+        "irq one cycle late",
+        ["irq"],
+        """
+  reg irq_reg;
+  always @(posedge clk) irq_reg <= rst_n ? irq_core : 1'b0;
+  assign irq = irq_reg;
+""",
+    ),
     "cut_packet_tag": (
         "TAG of the closing beat of a TB packet cut by a quiesce one higher",
         ["m_axis_tb_tuser"],

@@ -574,7 +574,7 @@ module tb_top;
       .NAME    ("m_axis_tb"),
       .EXACT   (1'b1),
       .SEGMENTS(1'b0),
-      .SALT  (5)
+      .SALT    (5)
   ) u_tb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -1089,6 +1089,69 @@ module tb_top;
     end
   endtask
 
+  // With +trace=FILE every transfer at a port of pud_top is written as one
+  // line, its cycle, the port and the fields in hex. An R line of the
+  // register slave also gives the address of its read, and irq gives a line
+  // at every change.
+  int trace_fd = 0;
+  logic [11:0] trace_read_addr = '0;
+  logic trace_irq = 1'b0;
+
+  always @(posedge clk) begin
+    if (trace_fd != 0 && rst_n) begin
+      if (s_axil_awvalid && s_axil_awready) $fwrite(trace_fd, "%0d axil_aw %h\n", cycle, s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) $fwrite(trace_fd, "%0d axil_w %h\n", cycle, s_axil_wdata);
+      if (s_axil_bvalid && s_axil_bready) $fwrite(trace_fd, "%0d axil_b %h\n", cycle, s_axil_bresp);
+      if (s_axil_arvalid && s_axil_arready) begin
+        $fwrite(trace_fd, "%0d axil_ar %h\n", cycle, s_axil_araddr);
+        trace_read_addr <= s_axil_araddr;
+      end
+      if (s_axil_rvalid && s_axil_rready)
+        $fwrite(trace_fd, "%0d axil_r %h %h %h\n", cycle,
+                s_axil_arvalid && s_axil_arready ? s_axil_araddr : trace_read_addr, s_axil_rdata,
+                s_axil_rresp);
+      if (m_axi_desc_arvalid && m_axi_desc_arready)
+        $fwrite(trace_fd, "%0d desc_ar %h %h %h %h %h\n", cycle, m_axi_desc_arid, m_axi_desc_araddr,
+                m_axi_desc_arlen, m_axi_desc_arsize, m_axi_desc_arburst);
+      if (m_axi_desc_rvalid && m_axi_desc_rready)
+        $fwrite(trace_fd, "%0d desc_r %h %h %h %h\n", cycle, m_axi_desc_rid, m_axi_desc_rdata,
+                m_axi_desc_rresp, m_axi_desc_rlast);
+      if (s_axis_llr_tvalid && s_axis_llr_tready)
+        $fwrite(trace_fd, "%0d llr %h %h %h %h\n", cycle, s_axis_llr_tdata, s_axis_llr_tkeep,
+                s_axis_llr_tuser, s_axis_llr_tlast);
+      if (m_axi_harq_awvalid && m_axi_harq_awready)
+        $fwrite(trace_fd, "%0d harq_aw %h %h %h %h %h\n", cycle, m_axi_harq_awid, m_axi_harq_awaddr,
+                m_axi_harq_awlen, m_axi_harq_awsize, m_axi_harq_awburst);
+      if (m_axi_harq_wvalid && m_axi_harq_wready)
+        $fwrite(trace_fd, "%0d harq_w %h %h %h\n", cycle, m_axi_harq_wdata, m_axi_harq_wstrb,
+                m_axi_harq_wlast);
+      if (m_axi_harq_bvalid && m_axi_harq_bready)
+        $fwrite(trace_fd, "%0d harq_b %h %h\n", cycle, m_axi_harq_bid, m_axi_harq_bresp);
+      if (m_axi_harq_arvalid && m_axi_harq_arready)
+        $fwrite(trace_fd, "%0d harq_ar %h %h %h %h %h\n", cycle, m_axi_harq_arid, m_axi_harq_araddr,
+                m_axi_harq_arlen, m_axi_harq_arsize, m_axi_harq_arburst);
+      if (m_axi_harq_rvalid && m_axi_harq_rready)
+        $fwrite(trace_fd, "%0d harq_r %h %h %h %h\n", cycle, m_axi_harq_rid, m_axi_harq_rdata,
+                m_axi_harq_rresp, m_axi_harq_rlast);
+      if (m_axis_ack_tvalid && m_axis_ack_tready)
+        $fwrite(trace_fd, "%0d ack %h %h %h %h\n", cycle, m_axis_ack_tdata, m_axis_ack_tkeep,
+                m_axis_ack_tuser, m_axis_ack_tlast);
+      if (m_axis_csi1_tvalid && m_axis_csi1_tready)
+        $fwrite(trace_fd, "%0d csi1 %h %h %h %h\n", cycle, m_axis_csi1_tdata, m_axis_csi1_tkeep,
+                m_axis_csi1_tuser, m_axis_csi1_tlast);
+      if (m_axis_csi2_tvalid && m_axis_csi2_tready)
+        $fwrite(trace_fd, "%0d csi2 %h %h %h %h\n", cycle, m_axis_csi2_tdata, m_axis_csi2_tkeep,
+                m_axis_csi2_tuser, m_axis_csi2_tlast);
+      if (m_axis_tb_tvalid && m_axis_tb_tready)
+        $fwrite(trace_fd, "%0d tb %h %h %h %h\n", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
+                m_axis_tb_tuser, m_axis_tb_tlast);
+      if (irq !== trace_irq) begin
+        $fwrite(trace_fd, "%0d irq %b\n", cycle, irq);
+        trace_irq <= irq;
+      end
+    end
+  end
+
   // Progress of long runs
   always @(posedge clk) begin
     if (cycle > 0 && cycle % 250000 == 0)
@@ -1592,6 +1655,10 @@ module tb_top;
         tb_errors;
     $display("beats checked: ack %0d csi1 %0d csi2 %0d tb %0d, cycles %0d", ack_beats, csi1_beats,
              csi2_beats, tb_beats, cycle);
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d end\n", cycle);
+      $fclose(trace_fd);
+    end
     if (timed_out || total != 0) $error("FAIL: %0d errors%s", total, timed_out ? ", timed out" : "");
     else $display("PASS");
     $finish;
@@ -1638,6 +1705,13 @@ module tb_top;
     void'($value$plusargs("comp_hold=%d", comp_hold));
     reset_alone = $test$plusargs("reset_alone");
     no_ring_index = $test$plusargs("no_ring_index");
+    begin
+      string trace_path;
+      if ($value$plusargs("trace=%s", trace_path)) begin
+        trace_fd = $fopen(trace_path, "w");
+        if (trace_fd == 0) $fatal(1, "cannot write the trace %s", trace_path);
+      end
+    end
     void'($value$plusargs("stall_stream=%s", stall_stream));
     void'($value$plusargs("stall_after_beats=%d", stall_after_beats));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));

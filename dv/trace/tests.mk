@@ -1,0 +1,64 @@
+# Port traces against release 1.0, outside CI. Each listed top-level test
+# runs twice on the same vectors, once on this tree's RTL and once on the
+# RTL of the release commit taken from the repository history, both under
+# this tree's testbench, and the traces of every transfer at every port of
+# pud_top must be equal apart from completion record word 3. This adds
+# nothing to TESTS.
+TRACE_RELEASE ?= f264e90
+TRACE_TESTS ?= smoke customer rv_sequence ack_latency random_s1 quiesce
+TRACE_BUILDS := large small
+TRACE_DIR := $(BUILD_DIR)/trace
+TRACE_TREE := $(TRACE_DIR)/release
+TRACE_RELEASE_F := $(TRACE_DIR)/release_$(BUILD).f
+
+# Model options, testbench options and seed of each test, as in dv/tb/tests.mk
+TRACE_MODEL_smoke := $(TB_SMALL)
+TRACE_MODEL_customer := $(TB_CUSTOMER)
+TRACE_MODEL_rv_sequence := $(TB_RV_SEQUENCE)
+TRACE_MODEL_ack_latency := $(TB_ACK_LATENCY)
+TRACE_TB_ack_latency := +max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100
+TRACE_MODEL_random_s1 := --random $(TOP_RANDOM_JOBS)
+TRACE_TB_random_s1 := $(TOP_RANDOM_OPTS)
+TRACE_SEED_random_s1 := 1
+TRACE_MODEL_quiesce := $(TB_RESET)
+TRACE_TB_quiesce := +reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000
+
+.PHONY: trace-release trace-release-build
+trace-release:
+	@for b in $(TRACE_BUILDS); do \
+	  $(MAKE) --no-print-directory -k trace-release-build BUILD=$$b || fail=1; \
+	done; \
+	[ -z "$$fail" ] && echo "trace-release: every trace equals release $(TRACE_RELEASE)"
+
+trace-release-build: $(addprefix trace-,$(TRACE_TESTS))
+
+# The release RTL comes out of the history into the build folder, with the
+# checkers and memory models that bind to it. The testbench itself is this
+# tree's, so both runs trace the same way.
+$(TRACE_TREE)/.done:
+	rm -rf $(TRACE_TREE)
+	mkdir -p $(TRACE_TREE)
+	top=$$(git rev-parse --show-toplevel) && git -C "$$top" archive -o $(abspath $(TRACE_DIR))/release.tar $(TRACE_RELEASE) rtl dv/checkers dv/models dv/tb/tb_top.f
+	tar -x -f $(TRACE_DIR)/release.tar -C $(TRACE_TREE)
+	touch $@
+
+$(TRACE_RELEASE_F): $(TRACE_TREE)/.done dv/tb/tb_top.f
+	sed -e 's#^+incdir+\([^/]\)#+incdir+$(abspath $(TRACE_TREE))/\1#' -e '/^[+-]/!s#^\([^/]\)#$(abspath $(TRACE_TREE))/\1#' \
+	  $(TRACE_TREE)/rtl/pud_$(BUILD).f > $@.tmp
+	grep -v -e '^+' -e '^dv/tb/' -e '^dv/common/' $(TRACE_TREE)/dv/tb/tb_top.f | sed 's#^#$(abspath $(TRACE_TREE))/#' >> $@.tmp
+	grep -e '^dv/tb/' -e '^dv/common/' dv/tb/tb_top.f | sed 's#^#$(CURDIR)/#' >> $@.tmp
+	mv $@.tmp $@
+
+# $(1) test name
+define trace_test
+.PHONY: trace-$(1)
+trace-$(1): $(TB_TOP_F) $(TRACE_RELEASE_F)
+	@mkdir -p $(TRACE_DIR)/$(1)
+	$(PYTHON) model/pusch.py $(TRACE_MODEL_$(1)) --seed $(or $(TRACE_SEED_$(1)),$(SEED)) --out $(TRACE_DIR)/$(1)/vec > $(TRACE_DIR)/$(1)/model.log 2>&1 || { cat $(TRACE_DIR)/$(1)/model.log; exit 1; }
+	rm -f $(TRACE_DIR)/$(1)/current_$(BUILD).trace $(TRACE_DIR)/$(1)/release_$(BUILD).trace
+	$$(call sim_test,trace_current_$(BUILD)_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(TRACE_DIR)/$(1)/vec) +seed=$(or $(TRACE_SEED_$(1)),$(SEED)) $(TRACE_TB_$(1)) +trace=$(abspath $(TRACE_DIR)/$(1)/current_$(BUILD).trace) $(TB_OPTS))
+	$$(call sim_test,trace_release_$(BUILD)_$(1),$(TRACE_RELEASE_F),tb_top,+vec=$(abspath $(TRACE_DIR)/$(1)/vec) +seed=$(or $(TRACE_SEED_$(1)),$(SEED)) $(TRACE_TB_$(1)) +no_ring_index +trace=$(abspath $(TRACE_DIR)/$(1)/release_$(BUILD).trace))
+	$(PYTHON) dv/trace/compare.py $(TRACE_DIR)/$(1)/current_$(BUILD).trace $(TRACE_DIR)/$(1)/release_$(BUILD).trace
+endef
+
+$(foreach t,$(TRACE_TESTS),$(eval $(call trace_test,$(t))))
