@@ -383,7 +383,10 @@ bits     status word field
 
 A job with CBS gets C per-block status words between its data beats and its
 status beat, one 64-bit beat per block in block order, with every ``tkeep``
-bit set and ``tuser[16]`` clear. A job without CBS has none.
+bit set and ``tuser[16]`` clear. A job without CBS has none, and neither
+has a packet cut short by a quiesce. The record of such a job counts CAPPED
+and MIN_CAP over the blocks that reached the TB stream (MIN_CAP is 0 when none
+did) and judges LATE at the transfer of the closing beat.
 
 =======  ==================================================================
 bits     per-block status word field
@@ -474,8 +477,10 @@ the smaller magnitude, and to index 7 above 120, with the sign of ``v`` for a
 non-zero index. A read code is expanded to its level, combined with the new
 values with saturation to [-127, 127] as in 8-bit mode, and the sum goes to the
 decoder and is compressed for the write-back. Codes past ``Ncb - F`` in the
-last line are written as 0. Bursts stay 16 lines long, counted from the start
-of the region. In a burst of a job with COMBINE, a half line (32 codes, 16
+last line are written as 0. When a block's last line holds only its lower
+half (32 codes or fewer), the upper half goes out as codes 0 with the strobes
+of the lower half. Bursts stay 16 lines long, counted from the start of the
+region. In a burst of a job with COMBINE, a half line (32 codes, 16
 strobes) that the transmission did not reach is sent with its strobes off,
 and a burst with no half line that it reached is not written. The combine
 still runs one 32-value line per cycle, so a retransmission keeps up with the
@@ -556,10 +561,12 @@ T_LOAD   160    160    a block's load and decision overhead, in cycles
 T_TAIL   200    200    from a block's decision to the TB status beat, TB stream ready
 =======  =====  =====  ===============================================================
 
-T_ITER is the job's iteration length in cycles. An iteration of a block takes
-exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block is
-decided at ``t + T_DEC + i x T_ITER``. Both depend on the base graph and the
-active row count alone, as the table under `Iteration timing`_ gives.
+T_ITER is the block's iteration length in cycles. An iteration of a block
+takes exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block
+is decided at ``t + T_DEC + i x T_ITER``. Both depend on the base graph and
+the block's active row count alone, as the table under `Iteration timing`_
+gives. The blocks of a job can differ in their row count when the job has two
+values of E, and each block then uses its own T_ITER in both formulas.
 
 **Backstop.** A governed block also stops at the first decision of an
 iteration at which it has run at least MIN_ITER iterations and TIME is not
@@ -591,8 +598,8 @@ count the syndrome and CRC reasons only.
 Iteration timing
 ~~~~~~~~~~~~~~~~
 
-T_ITER and T_DEC in cycles, by base graph and the active row count of the job
-(ROWS, every row of the graph for a job with COMBINE).
+T_ITER and T_DEC in cycles, by base graph and the active row count of the
+block (every row of the graph for a job with COMBINE).
 
 .. include:: iteration_timing.rst
 

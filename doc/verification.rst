@@ -78,22 +78,26 @@ tests                            scope
 ``ingest_random``                the ingest from a random register state
 ``uci_demux``, ``_small``        routing of every class, 1- and 2-bit HARQ-ACK on reserved REs, the 120-RE case (S3), two hops, part-1 pass (R6), UCI-only jobs
 ``uci_demux_random``             the demultiplexer from a random register state
-``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, and the latency of the dense case (S1, R4)
+``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, the latency of the dense case (S1, R4), and the segment buffer layout for every N and run start
 ``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``harq_tail``                    blocks that end inside their last line, on regions that hold old values there, combining or not and with the last line touched or not
+``harq4_*``                      4-bit storage: new and combining blocks with half lines untouched, every length of the last burst up to the region end, 8-bit and 4-bit blocks mixed with out-of-order returns, error responses on R and B, reset with and without the memory reset, quiesce, backpressure, a full write line queue, blocks that end inside their last line, throughput
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
 ``engine_rom``                   the three committed ROM modules equal a fresh generation
+``engine_timing``                every row count of both graphs with two iterations, each decision at ``T_DEC + i T_ITER`` cycles from the block's time stamp as the interface chapter's table gives them, and the committed table equal to a fresh run of its generator
+``engine_gov``                   governed blocks under the testbench's own TIME, which wraps and jumps ahead, with deadlines far ahead, already past and in between, MIN_ITER equal to ITER_LIMIT, and a backstop stop, checked against the reference, and ``start_eta`` in every cycle against the rule of the engine chapter
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
-``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason
+``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason, HARQ4, GOV and CBS with the governor's floor check, T_ITER per block, the ring index over a wrapping ring, and an error response on a first beat
+``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
-``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce
-``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
-``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs
+``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, and word 3 of every record
+``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1)
+``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ===============================  ================================================================
 
@@ -163,7 +167,7 @@ smallest and largest lifting sizes, both graphs    ``top_bg1_z2``, ``top_custome
 rv 3 wrapping through filler bits                  ``top_rv3_filler`` (A = 8048, F = 376, k0 = 21504 of Ncb = 25344, E = 24336, so the pass wraps and crosses the fillers), ``ulsch_rr_large``
 2-bit HARQ-ACK puncturing data on a hop boundary   ``top_ack2_hop`` (the first symbol after each hop's DMRS), ``top_ack2_hop_edge`` (the symbols either side of the boundary), ``uci_demux``
 retransmission at a different modulation order     ``top_qm_change`` (QPSK, then 16QAM combining), and the random mixes, which draw Qm for every transmission
-reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
+reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``, ``harq4_reset_keep``, ``harq4_reset_mem``
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
@@ -268,11 +272,14 @@ Proofs
    * - ``harq_collision``
      - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
      - fails at step 13 of 20
+   * - ``harq_equiv_M37``
+     - the HARQ combine with mutant M37 applied equals the combine from reset, at two values a line, with every output compared when it is taken
+     - unbounded (PDR), about 1 min
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
-     - unbounded (PDR)
+     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
+     - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
    * - ``engine_stop``
-     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63, with the read and write streams free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration ITER_LIMIT - 1, at every clean syndrome with ES_SYN and every passing CRC with ES_CRC, with the code and iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
+     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
    * - ``engine_bound``
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
@@ -364,10 +371,17 @@ keeps the orders of the read and write streams and nothing more:
 * two iteration ends are at least Kb + 8 cycles apart (an iteration has at
   least 36 edges),
 * a layer of iteration j - 2 never finishes in the cycle where window j opens,
-* the command fields hold from the load end to the stop, and the next load
-  ends at least 8 cycles after a stop.
+* the command fields, the cap, MIN_ITER, GOV and the backstop time hold from
+  the load end to the stop, the cap lies between 1 and ITER_LIMIT, and the next
+  load ends at least 8 cycles after a stop.
 
-Layer parities, sign flips, the CRC result and all data are free. The
+Layer parities, sign flips, the CRC result, TIME in every cycle and all data
+are free. The windows still open only up to ITER_LIMIT, because the read
+stream does not know the cap, so an iteration past the cap may start and must
+be dropped by the cap's stop. The stop unit joins a write's sign flips a cycle
+after the harness takes them, so the invariants tie the unit's flip register,
+together with the flip still in flight, to the harness's window state, and
+its clean flag to the harness's one cycle after the iteration end. The
 harness keeps its own syndrome windows and decision points, and the proof
 closes by k-induction with invariants that tie the unit's counters and
 windows to them. ``pud_ldpc_stop_chk``, bound into every stop unit, asserts
@@ -376,6 +390,16 @@ simulation. With the decision point moved one cycle early, the same harness
 fails at step 35, and a cover run of it reaches a stop at the limit after
 three iterations, a syndrome stop after two, a CRC stop after one and a
 decision that lets the block go on.
+
+A second checker, ``pud_engine_gov_chk``, is bound into every engine next to
+``pud_engine_stop_chk``. It takes TIME itself in the first cycle of each
+block's load (the engine's state going from idle to load) and asserts, when
+the block's header leaves, that its T is that TIME, that its cap lies between
+MIN_ITER and ITER_LIMIT (and is ITER_LIMIT without GOV), that ITERS is at
+most the cap, and that CAPPED and GOV agree with the command. It prints the
+number of blocks it checked, and every engine test fails when that line is
+missing or shows no block. The top-level tests bind it too, but do not yet
+require its count.
 
 ``engine_bound`` elaborates the whole engine at 32 lanes. The syndrome, the
 sign flips, the CRC result, the entry table's shifts and columns, and every
@@ -404,10 +428,46 @@ Mutants
 -------
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
-the first operator of a fixed list that applies. A unit's rows join CI once
+the first operator of a fixed list that applies. With ``--since REV`` it draws
+only from the lines changed since that revision, which is how the rows of the
+governor's changes to the scheduler and to CRC and desegmentation were drawn. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
-with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
-that still need a test or a proof.
+with their reasons (two at most), ``dv/mutants/proved.tsv`` the survivors
+proved equivalent, each with the make target of its proof, and
+``dv/mutants/known.tsv`` the survivors that still need a test or a proof. A
+proved row counts only when ``run.py`` has run its proof again and it passed.
+M37, a mutant of the HARQ combine drawn with the 4-bit storage, is proved
+equal to the combine by ``make formal-harq_equiv_M37``. The HARQ rows from
+M37 on were drawn over the lines changed for 4-bit storage
+(``draw.py --since``).
+
+The governor added rows M43 to M48 to the engine's share. M43 and M44 are the
+two faults that the design review's row L5 names: the backstop fed with the
+block's time stamp instead of TIME, and the time stamp taken in the cycle
+before the load starts. M45 to M48 were drawn with ``draw.py``'s candidate
+filter, ``shuf`` and operator list (random source ``obihiro-governor``), but
+only over the engine lines that the governor added or changed, two control
+and two data lines. Row M17 follows its line, which now compares with the cap.
+M17, M43, M44, M47 and M48 are killed by ``engine`` and ``engine_gov``. M46,
+which joins the sign flips after every write instead of at the iteration end,
+passes every engine simulation, because a write that flips a sign between a
+clean iteration and its decision does not occur in them, and it is killed by
+``engine_stop_proof``, the stop unit's proof run as a test. M45 survives and is
+listed in ``dv/mutants/known.tsv``.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These are faults planted on purpose in a copy of the tree, in a check and
+not in the design, to show that the check can fail. None of them is in the
+project.
+
+==========================  =======================================================  ==========================================================
+check                       deliberate test bug in the copy                          outcome
+==========================  =======================================================  ==========================================================
+``tb_engine`` read slots    the monitor's test of the first-slot flag tied to 0,     ``engine`` fails: no iteration with every row active was
+                            so no iteration is ever counted                          measured, for either graph
+==========================  =======================================================  ==========================================================
 
 Layout
 ------
@@ -437,9 +497,9 @@ A unit passes when all of the following hold:
   internal state. In ``tb_regs`` these are the bound checker's stale-event
   switch and the saturation of a counter preset near its top, and in
   ``tb_harq`` the count of write commands that ``harq_write_wait`` makes. The
-  HARQ netlist runs ``harq_r1`` and every reset and quiesce case, where the
-  testbench takes the read bursts still open at the AXI port in place of the
-  reorder buffer's outstanding flag.
+  HARQ netlist runs ``harq_r1``, every reset and quiesce case, ``harq4_r1``
+  and ``harq4_quiesce``, where the testbench takes the read bursts still open
+  at the AXI port in place of the reorder buffer's outstanding flag.
 
 Memory macros are placed in rows along the bottom and the top of the core, and
 M5 is blocked over the pin edge of each macro so that the router reaches the
@@ -474,20 +534,20 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 1,707
-     - 3,953
+     - 2,481
+     - 6,496
      - 0
-     - +969.4 / +30.6
-     - +1225.0 / +10.1
+     - +495.4 / +30.4
+     - +991.4 / +9.8
      - 0
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 11,038
-     - 18,159
+     - 14,380
+     - 24,705
      - 0
-     - +899.0 / +79.8
-     - +1188.7 / +9.7
+     - +840.1 / +78.5
+     - +1156.0 / +9.5
      - 0
      - proved
      - passed (``regs``)
@@ -501,14 +561,14 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,872
-     - 41,843
+     - 23,965
+     - 49,710
      - 21
-     - +358.0 / +29.5
-     - +971.6 / +6.5
+     - +394.6 / +12.3
+     - +1097.1 / +8.3
      - 0
      - proved
-     - passed (``harq_r1``, both reset and all three quiesce cases)
+     - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
    * - ``pud_uci_demux``
      - 53,310
      - 81,062
@@ -519,29 +579,29 @@ row register at all.
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 5,894
-     - 9,043
-     - 0
-     - +909.8 / +72.9
-     - +1188.7 / +9.0
+     - 7,625
+     - 13,460
+     - 2
+     - +447.4 / +76.6
+     - +1022.7 / +5.0
      - 0
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 27,499
-     - 41,079
+     - 29,776
+     - 44,636
      - 5
-     - +497.9 / +20.9
-     - +1035.0 / +8.7
+     - +465.3 / +27.7
+     - +1080.1 / +8.3
      - 0
      - proved
      - passed (``frontend``)
    * - ``pud_uci_rr``
-     - 70,702
-     - 134,178
-     - 192
-     - +515.3 / +50.2
-     - +1022.2 / +15.2
+     - 71,605
+     - 120,520
+     - 128
+     - +393.9 / +63.0
+     - +949.4 / +2.5
      - 0
      - proved
      - passed (``uci_rr_mixed``)
@@ -568,9 +628,10 @@ Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
-at 10 ps. ``pud_harq``, the ingest and the demultiplexer end hold repair at
-the fast corner with 6.5 to 8.5 ps, short of the 10 ps that the repair aims
-at, but not negative.
+at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
+register file end hold repair at the fast corner with 7.8 to 9.5 ps, short of
+the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
+30 ps, but none is negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -698,23 +759,27 @@ Known issues
 
 Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, and
-``dv/mutants/known.tsv`` is empty.
+``dv/mutants/known.tsv`` holds one survivor (M45).
 
 =====================================================  ==================================================================================
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
 whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
-UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
-hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
+UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
-engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
-ring index and first-beat records                      The RTL does not yet write the ring index into word 3 of a record, nor clear TAG and PART1 after an error response on a descriptor's first beat, so ``top_desc_first_beat`` fails on both builds, and so does every other top-level test with more than one job, on its word 3 check, until that RTL lands. ``top_random_err_s1`` and ``_s2`` also fail on the records of their first-beat errors.
+4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
+mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
+mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
+governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
+governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
+release 1.0 comparison of the governor's units         That jobs without GOV and CBS pass the scheduler and CRC and desegmentation exactly as in release 1.0 was shown once per unit by comparing transfer lists with ``+trace`` against the release 1.0 design from version control. The comparison has no make target, so a later change is not compared again.
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
 aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.

@@ -10,6 +10,7 @@ rtl/frontend/pud_fe_fetch.v
 rtl/frontend/pud_fe_calc.v
 rtl/frontend/pud_fe_srec_out.v
 rtl/frontend/pud_fe_hblk_out.v
+rtl/frontend/pud_fe_iter_rom.v
 rtl/frontend/pud_fe_ecmd_out.v
 rtl/frontend/pud_frontend.v
 rtl/regs/pud_regs_comp.v
@@ -51,6 +52,7 @@ rtl/engine/pud_ldpc_out.v
 rtl/engine/pud_ldpc_read.v
 rtl/engine/pud_ldpc_cnu.v
 rtl/engine/pud_ldpc_write.v
+rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v

@@ -73,6 +73,7 @@ module pud_frontend (
     output wire [ `PUD_TAG_W-1:0] job_tag,
     output wire                   job_part1,
     output wire [ `PUD_ERR_W-1:0] job_flags,
+    output wire [            15:0] job_ring_index,
     output wire [            3:0] job_expect,
     output wire                   desc_stray,
     output wire                   desc_axi_err
@@ -242,6 +243,7 @@ module pud_frontend (
   wire [  `PUD_ADDR_W-1:0] harq_addr;
   wire [`PUD_NLINES_W-1:0] nlines;
   wire                     combine;
+  wire                     harq4;
   wire [     `PUD_C_W-1:0] code_blocks;
   wire [              3:0] nsym;
   wire [  `PUD_SLOT_W-1:0] calc_slot;
@@ -276,6 +278,7 @@ module pud_frontend (
       .harq_addr      (harq_addr),
       .nlines         (nlines),
       .combine        (combine),
+      .harq4          (harq4),
       .code_blocks    (code_blocks),
       .nsym           (nsym),
       .slot           (calc_slot),
@@ -421,6 +424,7 @@ module pud_frontend (
       .s_addr      (harq_addr),
       .s_nlines    (nlines),
       .s_combine   (combine),
+      .s_harq4     (harq4),
       .m_hblk_valid(m_hblk_valid),
       .m_hblk_ready(m_hblk_ready),
       .m_hblk_data (m_hblk_data),
@@ -447,5 +451,18 @@ module pud_frontend (
   assign idle = !fetch_busy && !pending_valid && !calc_busy && srec_idle && hblk_idle && ecmd_idle &&
       (ijob_level == 3'd0) && (ujob_ack_level == 3'd0) && (ujob_csi1_level == 3'd0) &&
       (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0);
+
+  // Ring slot of each job, RING_HEAD as its fetch was issued. RING_HEAD only
+  // moves after the issue, so we take it with the read address and keep the
+  // slot array off the ring_head input, which already feeds the address adder.
+  reg [15:0] fetch_index_reg;
+  reg [15:0] ring_index_reg[0:`PUD_SLOTS-1];
+
+  always @(posedge clk) begin
+    if (fetch_start && fetch_can_start) fetch_index_reg <= ring_head;
+    if (fetch_issued) ring_index_reg[alloc_slot_reg] <= fetch_index_reg;
+  end
+
+  assign job_ring_index = ring_index_reg[calc_slot];
 
 endmodule
