@@ -192,8 +192,3 @@ TB_OUTPUT_STALL := $(TB_SMALL) --jobs 40 --combine-seq 0
 TB_OUTPUT_STALL_OPTS := +stall_after_beats=500 +stall_cycles=20000 +ack_ready_pct=100 +max_ack_latency=64 +check_stats
 $(eval $(call top_test,stall_tb,$(TB_OUTPUT_STALL),+stall_stream=tb $(TB_OUTPUT_STALL_OPTS)))
 $(eval $(call top_test,stall_csi2,$(TB_OUTPUT_STALL),+stall_stream=csi2 $(TB_OUTPUT_STALL_OPTS)))
-
-# Fail until the RTL writes the ring index into record word 3 and clears TAG
-# and PART1 after an error on a descriptor's first beat (known issues of the
-# verification chapter)
-KNOWN_ISSUE_TESTS += top_desc_first_beat top_stall_tb top_stall_csi2
