@@ -240,12 +240,13 @@ It stays outside CI because it needs the repository history, which a clone
 of the delivered tree may not have, and because it doubles the run time of
 the tests it covers.
 
-``make trace-release TB_OPTS=+no_ring_index`` was run at seed 7 on a tree
-whose RTL does not yet write the ring index, so this tree's runs also left
-word 3 unchecked. All twelve pairs of traces were equal, from 462 transfers
-(``top_smoke``, large) to 24,909 (``top_random_s1``, small). Without
-``TB_OPTS`` the target fails on that tree, because this tree's runs fail
-their word 3 checks.
+``make trace-release TB_OPTS=+no_ring_index`` was run at seed 7 twice,
+first on the tree before the ring index, 4-bit HARQ storage and the governor
+were in the RTL, and again with all three in it. The option leaves word 3
+unchecked in this tree's runs as well, because the RTL did not write the
+ring index the first time. Both times all twelve pairs of traces were equal,
+from 462 transfers (``top_smoke``, large) to 24,909 (``top_random_s1``,
+small).
 
 Proofs
 ------
@@ -758,8 +759,8 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, and
-``dv/mutants/known.tsv`` holds one survivor (M45).
+review. ``KNOWN_ISSUE_TESTS`` is empty, and ``dv/mutants/known.tsv`` holds
+one survivor (M45).
 
 =====================================================  ==================================================================================
 item                                                   reason

@@ -21,7 +21,3 @@ TEST_PREP += $(REGS_TOP_F)
 
 test-regs_top_ulsch: $(REGS_TOP_F)
 	$(call sim_test,regs_top_ulsch,$(REGS_TOP_F),tb_regs_top,+ulsch)
-
-# Completion record word 3 carries the ring index, which the model does not
-# give yet, so these fail on word 3 alone (verification chapter, known issues)
-KNOWN_ISSUE_TESTS += top_random_s1 top_random_err_s1 top_quiesce top_quiesce_uci top_quiesce_full top_quiesce_stall
