@@ -771,7 +771,8 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. ``KNOWN_ISSUE_TESTS`` is empty, and ``dv/mutants/known.tsv`` holds
+review. ``KNOWN_ISSUE_TESTS`` names the one test that fails today
+(``top_retx_train``, on the large build), and ``dv/mutants/known.tsv`` holds
 one survivor (M45).
 
 =====================================================  ==================================================================================
