@@ -51,6 +51,11 @@ engine's layer and column order with fresh reads, no quantization and no
 saturation, and with ``es_syn`` stops once the hard decisions satisfy every
 active row. ``natural`` runs rows 0 up and columns in ascending order.
 
+With a list as ``trace`` every decision appends an
+``IterationDecision(bits, clean, crc_ok)``, one array per block, whatever
+the early-stop enables say, so a block can be replayed at any cap or stop
+iteration. Iterations past the last block's stop are not decided.
+
 ``channel_columns(nf_values, bg, zc, kp, f, ncb)`` gives the APP memory
 image after the load, shape ``(B, columns, zc)``, and ``engine_timeline(bg,
 zc, rows, iter_limit)`` the cycle of every read and write.
@@ -105,6 +110,7 @@ CRC_POLYS = {
 
 FixedResult = namedtuple("FixedResult", "bits iterations stop_reason stale_reads")
 FloatResult = namedtuple("FloatResult", "bits iterations stop_reason")
+IterationDecision = namedtuple("IterationDecision", "bits clean crc_ok")
 
 
 def lifting_set(zc):
@@ -310,6 +316,7 @@ def decode_fixed(
     crc_sel,
     stale=True,
     c=1,
+    trace=None,
 ):
     single = np.asarray(nf_values).ndim == 1
     channel = channel_columns(nf_values, bg, zc, kp, f, ncb).astype(np.int16)
@@ -375,6 +382,9 @@ def decode_fixed(
             snapshot = snapshot.astype(np.uint8)
             count = iteration + 1
             clean = ~failed.pop(iteration) & ~flipped[iteration]
+            if trace is not None:
+                trace.append(IterationDecision(snapshot.copy(), clean.copy(),
+                                               crc_passes(snapshot, crc_kind)))
             stop_syn = ~done & bool(es_syn) & clean
             stop_crc = ~done & ~stop_syn
             if es_crc:

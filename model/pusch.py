@@ -8,7 +8,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from pudmodel import mix  # noqa: E402
+from pudmodel import governor, mix  # noqa: E402
 from pudmodel import session as session_module  # noqa: E402
 from pudmodel import records, vectors  # noqa: E402
 from pudmodel.channel import DEFAULT_LLR_SCALE  # noqa: E402
@@ -24,6 +24,11 @@ def frame_error(text):
     if kind not in FRAME_ERRORS:
         raise argparse.ArgumentTypeError(f"unknown framing error {kind}")
     return int(job), kind, int(symbol)
+
+
+def time_write(text):
+    job, value = text.split(":")
+    return int(job, 0), int(value, 0)
 
 
 class HelpFormatter(argparse.ArgumentDefaultsHelpFormatter):
@@ -128,6 +133,29 @@ def parse(argv):
     dec.add_argument("--no-decode", action="store_true",
                      help="skip the engine model and leave out tb.txt and comp.txt")
 
+    gov = ap.add_argument_group("slot-deadline governor and per-block status")
+    gov.add_argument("--gov", action="store_true", help="set GOV, so the governor caps every block's iterations")
+    gov.add_argument("--block-status", action="store_true",
+                     help="set CBS, so the TB packet carries a status word per block")
+    gov.add_argument("--min-iter", type=int, default=1, help="MIN_ITER, the governor's iteration floor")
+    gov.add_argument("--deadline", choices=governor.DEADLINE_MODES, default="far",
+                     help="DEADLINE of each governed job: far ahead of the run, already past, near the middle "
+                     "of the caps (mid), or a train whose decoding needs --load times the time before the "
+                     "deadlines (train); mid and train are estimated for --build, so the vectors leave the "
+                     "governed outputs to the post-check")
+    gov.add_argument("--load", type=float, default=1.5,
+                     help="with --deadline train: decoding at the iterations without the governor over the "
+                     "time before the deadlines")
+    gov.add_argument("--build", choices=tuple(governor.ENGINES), default="large",
+                     help="build whose engines and LLR width the deadlines are estimated for")
+    gov.add_argument("--time-base", type=lambda v: int(v, 0), default=0,
+                     help="TIME that the testbench writes before the first job; deadlines count from it")
+    gov.add_argument("--time-write", type=time_write, metavar="JOB:VALUE",
+                     help="the testbench writes VALUE to TIME between this job's record and the next job's "
+                     "first LLR beat, and later deadlines count from it")
+    gov.add_argument("--no-gov-jobs", type=int_list, default=[], metavar="LIST",
+                     help="jobs that leave GOV clear in a run with --gov")
+
     err = ap.add_argument_group("errors")
     err.add_argument("--bad-desc", type=int_list, default=[], metavar="LIST",
                      help="jobs (counted from 0 in ring order) whose descriptor has a wrong MAGIC")
@@ -175,6 +203,8 @@ def main(argv=None):
         llr_scale=args.llr_scale, noiseless=args.noiseless, decode=not args.no_decode,
         bad_desc=args.bad_desc, frame_errors=args.frame_error, harq_errors=args.harq_error,
         axi_errors=args.axi_error, betas=args.beta, alpha=args.alpha,
+        gov=args.gov, block_status=args.block_status, min_iter=args.min_iter, deadline=args.deadline, build=args.build,
+        time_base=args.time_base, time_write=args.time_write, load=args.load, no_gov_jobs=args.no_gov_jobs,
     )
     try:
         if args.random:

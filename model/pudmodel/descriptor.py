@@ -37,6 +37,10 @@ class Descriptor:
     combine: bool = False
     es_syn: bool = True
     es_crc: bool = True
+    gov: bool = False
+    cbs: bool = False
+    min_iter: int = 0
+    deadline: int = 0
     magic: int = MAGIC
     iter_limit: int = 8
     offset: int = 1
@@ -73,6 +77,8 @@ def pack(desc):
         | int(desc.combine) << 18
         | int(desc.es_syn) << 19
         | int(desc.es_crc) << 20
+        | int(desc.gov) << 22
+        | int(desc.cbs) << 23
         | (desc.magic & 0xFF) << 24
     )
     words[1] = (desc.a & 0x1FFFFF) | (desc.bg - 1) << 24 | (desc.qm & 0xF) << 28
@@ -87,7 +93,7 @@ def pack(desc):
     words[3] = desc.harq_base & 0xFFFFFE00
     words[4] = (desc.harq_base >> 32) & 0xFF
     words[5] = desc.proc_stride & 0xFFFFFE00
-    words[6] = desc.nref & 0x7FFF
+    words[6] = desc.nref & 0x7FFF | (desc.min_iter & 0x3F) << 16
     words[7] = (desc.rnti & 0xFFFF) | (desc.nid & 0x3FF) << 16
     words[8] = desc.o_ack & 0x7FF
     words[9] = desc.g_ack & 0x1FFFFF
@@ -96,6 +102,7 @@ def pack(desc):
     words[12] = desc.o_csi2 & 0x7FF
     words[13] = desc.g_csi2 & 0x1FFFFF
     words[14] = desc.g_ulsch & 0x1FFFFF
+    words[15] = desc.deadline & 0xFFFFFFFF
     for s, sym in enumerate(desc.symbols):
         base = SYMBOL_BASE + SYMBOL_WORDS * s
         words[base] = (sym.nre & 0xFFF) | int(sym.hop) << 12 | int(sym.dmrs) << 13
@@ -116,6 +123,10 @@ def unpack(words):
         combine=bool(_field(w[0], 18, 1)),
         es_syn=bool(_field(w[0], 19, 1)),
         es_crc=bool(_field(w[0], 20, 1)),
+        gov=bool(_field(w[0], 22, 1)),
+        cbs=bool(_field(w[0], 23, 1)),
+        min_iter=_field(w[6], 16, 6),
+        deadline=w[15] & 0xFFFFFFFF,
         magic=_field(w[0], 24, 8),
         a=_field(w[1], 0, 21),
         bg=_field(w[1], 24, 1) + 1,

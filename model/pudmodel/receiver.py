@@ -19,6 +19,12 @@ RESP_SLVERR = 2
 RESP_DECERR = 3
 HARQ_BURST_LINES = 16
 
+# Stop reasons of a code block
+STOP_LIMIT = 0
+STOP_SYNDROME = 1
+STOP_CRC = 2
+STOP_DEADLINE = 3
+
 CLASSES = ("ack", "csi1", "csi2")
 
 
@@ -65,6 +71,8 @@ def derive(desc):
     if desc.qm not in (1, 2, 4, 6, 8) or not 1 <= desc.nl <= 4:
         bad = True
     if not 1 <= nsym <= MAX_SYMBOLS or desc.iter_limit == 0:
+        bad = True
+    if desc.gov and not 1 <= desc.min_iter <= desc.iter_limit:
         bad = True
     small_ack = desc.o_ack <= 2
     lpr = desc.nl * desc.qm
@@ -379,7 +387,8 @@ def desegment(results, p):
     if p.c == 1:
         failed = 0 if crc_ok else 1
     iters = [res.iterations for res in results]
-    early = sum(1 for res in results if res.stop != 0)
+    early = sum(1 for res in results if res.stop in (STOP_SYNDROME, STOP_CRC))
+    deadline_stops = sum(1 for res in results if res.stop == STOP_DEADLINE)
     status = (
         int(crc_ok)
         | (min(failed, 255) << 8)
@@ -387,6 +396,7 @@ def desegment(results, p):
         | (max(iters) & 0x3F) << 24
         | min(early, 255) << 32
         | min(sum(iters), 65535) << 40
+        | min(deadline_stops, 255) << 56
     )
     return b[:p.a].astype(np.uint8), crc_ok, status
 
@@ -406,6 +416,7 @@ class JobResult:
     flags: int = 0
     decoded: list = field(default_factory=list)
     writes: list = field(default_factory=list)
+    gov: object = None
 
 
 def completion_record(desc, errors, tb_present, status):

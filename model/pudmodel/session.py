@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, nrcore, plan, receiver, transmitter, vectors
+from . import channel, governor, nrcore, plan, receiver, transmitter, vectors
 from .descriptor import Descriptor
 
 RING_BASE = 0x0000100000
@@ -83,6 +83,15 @@ class Settings:
     frame_errors: list = None
     noiseless: bool = False
     decode: bool = True
+    gov: bool = False
+    block_status: bool = False
+    min_iter: int = 1
+    deadline: str = "far"
+    build: str = "large"
+    time_base: int = 0
+    time_write: tuple = None
+    load: float = 1.5
+    no_gov_jobs: list = None
 
 
 @dataclass
@@ -95,6 +104,7 @@ class Job:
     tb_id: int = 0
     n_prb: int = None
     betas: tuple = None
+    deadline_mode: str = "far"
 
 
 @dataclass
@@ -112,6 +122,7 @@ class Session:
     n_prb: int = 0
     betas: tuple = ()
     notes: list = field(default_factory=list)
+    governor: dict = None
 
     @property
     def read_errors(self):
@@ -134,6 +145,12 @@ class Session:
             f"frame_drops16 {self.dropped.get(16, 0):x}",
             f"frame_drops8 {self.dropped.get(8, 0):x}",
         ]
+        if self.settings.time_base:
+            lines.append(f"time_set {self.settings.time_base & 0xFFFFFFFF:x}")
+        if self.settings.time_write:
+            job, value = self.settings.time_write
+            lines.append(f"time_write_job {job:x}")
+            lines.append(f"time_write_value {value & 0xFFFFFFFF:x}")
         if not self.decoded:
             lines.append(f"# TB and completion expectations left out: {self.decode_error}")
         for index, job in enumerate(self.jobs):
@@ -161,6 +178,9 @@ class Session:
                     f" C {p.c} K' {p.kp} Zc {p.zc} F {p.f} Ncb {p.ncb} k0 {p.k0}"
                     f" E {'/'.join(str(e) for e in sorted(set(p.e)))} rows {'/'.join(str(r) for r in sorted(set(p.rows)))}"
                 )
+            if job.desc.gov or job.desc.cbs:
+                text += (f" gov {int(job.desc.gov)} cbs {int(job.desc.cbs)} min_iter {job.desc.min_iter}"
+                         f" deadline {job.desc.deadline:#010x} ({job.deadline_mode})")
             if job.result.tb_bits is not None:
                 sent_ok = np.array_equal(job.result.tb_bits, job.tb_bits)
                 text += f" crc_ok {job.result.status & 1} matches_sent {int(sent_ok)}"
@@ -174,18 +194,22 @@ class Session:
         records = [job.result.record[0] for job in self.jobs]
         flags = [word >> 16 & 0xFF for word in records]
         blocks = [block for job in self.jobs for block in job.result.decoded]
+        governed = [job.result.gov for job in self.jobs if getattr(job.result, "gov", None) is not None]
         frame_jobs = sum(1 for f in flags if f & 1 << receiver.ERR_FRAME)
         return [
             ("jobs", len(self.jobs)),
             ("blocks", len(blocks)),
             ("crc_fail", sum(1 for word in records if word >> 25 & 1 and not word >> 24 & 1)),
             ("iters", sum(block.iterations for block in blocks)),
-            ("early_stop", sum(1 for block in blocks if block.stop != 0)),
+            ("early_stop", sum(1 for block in blocks if block.stop in governor.EARLY_REASONS)),
             ("frame_err16", frame_jobs + self.dropped.get(16, 0)),
             ("frame_err8", frame_jobs + self.dropped.get(8, 0)),
             ("desc_err", sum(1 for f in flags if f & 1 << receiver.ERR_DESC)),
             ("axi_err", len(self.axi_errors)),
             ("stray", 0),
+            ("late", sum(1 for g in governed if g.summary.late)),
+            ("capped", sum(g.summary.capped for g in governed)),
+            ("dl_stop", sum(1 for block in blocks if block.stop == governor.STOP_DEADLINE)),
         ]
 
 
@@ -239,7 +263,8 @@ def build(settings):
         desc = Descriptor(
             tag=tag, a=a, bg=s.bg, qm=qms[index], nl=s.layers, rv=rvs[index],
             bypass=s.bypass, combine=bool(combines[index]), es_syn=s.es_syn, es_crc=s.es_crc,
-            iter_limit=s.iter_limit, offset=s.offset, process=processes[index],
+            gov=s.gov and index not in (s.no_gov_jobs or []), cbs=s.block_status,
+            min_iter=s.min_iter if s.gov else 0, iter_limit=s.iter_limit, offset=s.offset, process=processes[index],
             harq_base=HARQ_BASE, proc_stride=stride, nref=s.nref, rnti=s.rnti, nid=s.nid,
             o_ack=s.ack, g_ack=job_plan.g["ack"], o_csi1=s.csi1, g_csi1=job_plan.g["csi1"],
             o_csi2=s.csi2, g_csi2=job_plan.g["csi2"], g_ulsch=job_plan.g["ulsch"],
@@ -257,7 +282,8 @@ def build(settings):
         tag += 1
         passes.append(desc)
         for job_desc in passes:
-            session.jobs.append(Job(desc=job_desc, llrs=tx.llrs, tx=tx, tb_bits=tb_bits, tb_id=tb_id))
+            session.jobs.append(Job(desc=job_desc, llrs=tx.llrs, tx=tx, tb_bits=tb_bits, tb_id=tb_id,
+                                    deadline_mode=s.deadline))
 
     for job_index in s.bad_desc or []:
         session.jobs[job_index].desc.magic = 0x5A
@@ -407,4 +433,9 @@ def finish(session, rng):
             session.decode_error = f"engine model failed ({type(exc).__name__}: {exc})"
     session.decoded = decode
     session.memory_after = memory
+    if decode and any(job.desc.gov or job.desc.cbs for job in session.jobs):
+        traces = governor.apply(session, [job.deadline_mode for job in session.jobs], s.build,
+                                s.time_base, s.time_write, s.load)
+        session.governor = {"build": s.build, "time_base": s.time_base, "time_write": s.time_write,
+                            "traces": traces}
     return session

@@ -4,6 +4,7 @@ import os
 
 import numpy as np
 
+from . import governor
 from .descriptor import pack
 
 LLR_BUILDS = (16, 8)
@@ -77,7 +78,7 @@ def uci_beats(tag, segment, values):
     return beats
 
 
-def tb_beats(tag, bits, status):
+def tb_beats(tag, bits, status, block_words=()):
     bits = np.asarray(bits, dtype=np.uint8)
     nbytes = -(-bits.size // 8)
     padded = np.zeros(nbytes * 8, dtype=np.uint8)
@@ -87,6 +88,7 @@ def tb_beats(tag, bits, status):
     for start in range(0, nbytes, TB_BYTES):
         part = data[start:start + TB_BYTES]
         beats.append((tag & 0xFFFF, 0, (1 << part.size) - 1, lanes_to_int(part, 8)))
+    beats.extend((tag & 0xFFFF, 0, 0xFF, word) for word in block_words)
     beats.append((tag & 0xFFFF | 1 << 16, 1, 0xFF, status))
     return beats
 
@@ -128,7 +130,9 @@ def write_all(folder, session):
         beats = []
         for job in session.jobs:
             if job.result.tb_bits is not None:
-                beats.extend(tb_beats(job.desc.tag, job.result.tb_bits, job.result.status))
+                gov = getattr(job.result, "gov", None)
+                words = gov.summary.words if gov is not None and job.desc.cbs else ()
+                beats.extend(tb_beats(job.desc.tag, job.result.tb_bits, job.result.status, words))
         write_beats(os.path.join(folder, "tb.txt"), beats, 5, 2, 16)
         with open(os.path.join(folder, "comp.txt"), "w") as out:
             for job in session.jobs:
@@ -136,8 +140,16 @@ def write_all(folder, session):
         with open(os.path.join(folder, "stats.txt"), "w") as out:
             for name, value in session.statistics():
                 out.write(f"{name} {value:x}\n")
+        if session.governor is not None:
+            g = session.governor
+            governor.write_files(folder, session, g["build"], g["time_base"], g["time_write"], g["traces"])
     else:
         for name in ("tb.txt", "comp.txt", "stats.txt"):
+            path = os.path.join(folder, name)
+            if os.path.exists(path):
+                os.remove(path)
+    if not session.decoded or session.governor is None:
+        for name in governor.FILES:
             path = os.path.join(folder, name)
             if os.path.exists(path):
                 os.remove(path)
