@@ -186,6 +186,10 @@ def parse(argv):
                       help="with --random: also draw AXI error responses on descriptor reads, HARQ reads "
                       "and HARQ writes of jobs that carry no other error")
 
+    rand.add_argument("--gov-mix", action="store_true",
+                      help="with --random: also draw GOV, CBS, MIN_ITER and the deadline of every job from a "
+                      "generator of their own, so the jobs are those of the seed without the option")
+
     ap.add_argument("--out", default="vec", help="output folder")
     return ap.parse_args(argv)
 
@@ -209,7 +213,8 @@ def main(argv=None):
     try:
         if args.random:
             run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode,
-                            axi_errors=args.axi_errors, chosen=args.axi_error)
+                            axi_errors=args.axi_errors, chosen=args.axi_error, governed=args.gov_mix,
+                            build=args.build)
         else:
             run = session_module.build(settings)
     except ValueError as exc:
@@ -229,6 +234,9 @@ def main(argv=None):
         crc = f", TB CRC passed {passed}/{with_tb}"
     else:
         crc = f", no TB expectation ({run.decode_error})"
+    for note in run.notes:
+        if note.startswith("train of"):
+            print(note)
     if args.random:
         what = f"random {args.profile} mix of seed {args.seed}"
     else:

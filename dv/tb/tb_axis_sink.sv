@@ -29,6 +29,9 @@ module tb_axis_sink #(
   logic [KEEP_W-1:0] expect_keep [$];
   logic [DATA_W-1:0] expect_data [$];
 
+  // Data bits compared per beat, all of them past the end of the mask file
+  logic [DATA_W-1:0] expect_mask [$];
+
   // Cycle of the latest tlast per tag
   longint            last_cycle  [int];
 
@@ -74,6 +77,21 @@ module tb_axis_sink #(
     $fclose(fd);
   endtask
 
+  task automatic load_mask(input string path);
+    int fd;
+    logic [DATA_W-1:0] mask;
+    expect_mask.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h", mask) == 1) expect_mask.push_back(mask);
+    $fclose(fd);
+  endtask
+
+  function automatic logic [DATA_W-1:0] data_mask(input int beat);
+    if (beat < expect_mask.size()) return expect_mask[beat];
+    return '1;
+  endfunction
+
   function automatic logic [DATA_W-1:0] keep_mask(input logic [KEEP_W-1:0] keep);
     logic [DATA_W-1:0] mask;
     for (int i = 0; i < KEEP_W; i++) mask[8*i+:8] = {8{keep[i]}};
@@ -112,7 +130,7 @@ module tb_axis_sink #(
                  s_axis_tdata);
         end else begin
           logic [DATA_W-1:0] mask;
-          mask = EXACT ? '1 : keep_mask(expect_keep[index]);
+          mask = (EXACT ? '1 : keep_mask(expect_keep[index])) & data_mask(index);
           if (s_axis_tuser !== expect_user[index] || s_axis_tlast !== expect_last[index] ||
               s_axis_tkeep !== expect_keep[index] ||
               (s_axis_tdata & mask) !== (expect_data[index] & mask)) begin

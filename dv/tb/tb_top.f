@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_64x256.v
 dv/models/fakeregfile_128x64.v

@@ -65,6 +65,7 @@ module tb_top;
   int ack_ready_percent = -1;
   int llr_gap_percent = 20;
   int harq_latency_max = 400;
+  int harq_latency_min = 1;
   int harq_ready_percent = 70;
   int desc_latency_max = 100;
   int desc_latency_min = 1;
@@ -418,7 +419,7 @@ module tb_top;
   ) u_harq_mem (
       .clk          (clk),
       .rst_n        (partner_rst_n),
-      .min_latency  (1),
+      .min_latency  (harq_latency_min),
       .max_latency  (harq_latency_max),
       .ready_percent(harq_ready_percent),
       .stray_r      (0),
@@ -595,6 +596,8 @@ module tb_top;
   function automatic string path(input string name);
     return {vec_dir, "/", name};
   endfunction
+
+`include "tb_governor.svh"
 
   task automatic read_job();
     int fd;
@@ -780,6 +783,7 @@ module tb_top;
     axil_write(REG_RING_BASE_HI, 32'(ring_base[39:32]));
     axil_write(REG_RING_SIZE, ring_slots > 0 ? ring_slots : ring_size);
     axil_write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR);
+    gov_configure();
     axil_write(REG_CTRL, CTRL_ENABLE);
     axil_write(REG_RING_TAIL, ring_slots > 0 ? posted % ring_slots : ring_tail);
     llr_enable = 1'b1;
@@ -815,7 +819,7 @@ module tb_top;
   // Completion records in ring order; returns early at the reset point
   task automatic collect_completions(output bit interrupted);
     logic [31:0] level;
-    logic [31:0] word;
+    logic [31:0] record[4];
     logic [31:0] irq_status;
     int records;
     int taken = 0;
@@ -830,6 +834,7 @@ module tb_top;
         comp_taken  = taken;
         return;
       end
+      gov_poll();
       axil_read(REG_COMP_LEVEL, level);
       if (level[4:0] == 0) begin
         fresh = 1'b1;
@@ -840,15 +845,17 @@ module tb_top;
       axil_read(REG_COMP_LEVEL, level);
       check_irq_status(taken, int'(level[4:0]), irq_status, fresh);
       for (int w = 0; w < 4; w++) begin
-        axil_read(REG_COMP_DATA0 + 12'(4 * w), word);
-        if (word !== comp_words[4*taken+w]) begin
+        axil_read(REG_COMP_DATA0 + 12'(4 * w), record[w]);
+        if ((record[w] & gov_record_mask(taken, w)) !== (comp_words[4*taken+w] & gov_record_mask(taken, w))) begin
           errors++;
-          $error("completion %0d word %0d: got %h, expected %h", taken, w, word,
+          $error("completion %0d word %0d: got %h, expected %h", taken, w, record[w],
                  comp_words[4*taken+w]);
         end
       end
+      gov_log_record(record[0], record[1], record[2], record[3]);
       axil_write(REG_COMP_POP, 1);
       axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
+      gov_after_pop(taken);
       fresh = 1'b0;
       taken++;
       comp_taken_now = taken;
@@ -1383,6 +1390,9 @@ module tb_top;
         "desc_err": addr = REG_STAT_DESC_ERR;
         "axi_err": addr = REG_STAT_AXI_ERR;
         "stray": addr = REG_STAT_STRAY;
+        "late": addr = REG_STAT_LATE;
+        "capped": addr = REG_STAT_CAPPED;
+        "dl_stop": addr = REG_STAT_DL_STOP;
         default: begin
           errors++;
           $error("stats.txt: unknown counter %s", name);
@@ -1390,6 +1400,11 @@ module tb_top;
         end
       endcase
       if (addr == 12'hFFF) continue;
+      // Counters of governed blocks whose outcome the post-check replays
+      if (gov_free_counter(name)) begin
+        checked++;
+        continue;
+      end
       // Beats left over from the quiesced job and the stray beats of a reset
       // of the block alone count on top of the model's figures
       if (addr == REG_STAT_FRAME_ERR) value += u_llr.leftover;
@@ -1406,9 +1421,9 @@ module tb_top;
       checked++;
     end
     $fclose(fd);
-    if (checked != 9) begin
+    if (checked != 12) begin
       errors++;
-      $error("stats.txt gave %0d counters for this build, expected 9", checked);
+      $error("stats.txt gave %0d counters for this build, expected 12", checked);
     end
   endtask
 
@@ -1446,6 +1461,7 @@ module tb_top;
     void'($value$plusargs("ack_ready_pct=%d", ack_ready_percent));
     void'($value$plusargs("llr_gap_pct=%d", llr_gap_percent));
     void'($value$plusargs("harq_latency=%d", harq_latency_max));
+    void'($value$plusargs("harq_latency_min=%d", harq_latency_min));
     void'($value$plusargs("mem_ready_pct=%d", harq_ready_percent));
     void'($value$plusargs("desc_latency=%d", desc_latency_max));
     void'($value$plusargs("desc_latency_min=%d", desc_latency_min));
@@ -1485,6 +1501,7 @@ module tb_top;
     u_csi1.load(path("csi1.txt"));
     u_csi2.load(path("csi2.txt"));
     u_tb.load(path("tb.txt"));
+    gov_load_vectors();
     $display("%0d jobs from %s, seed %0d, %0d engines, %0d LLR lanes", jobs, vec_dir, seed, ENGINES,
              LLR_LANES);
     $display("output ready %0d%%, LLR gaps %0d%%, memory ready %0d%%, HARQ latency up to %0d, descriptor latency %0d to %0d",
@@ -1545,6 +1562,7 @@ module tb_top;
           $error("HARQ line %h: got %h, expected %h", harq_after_addr[i], data, harq_after_data[i]);
       end
     end
+    gov_finish();
     report_and_finish(1'b0);
   end
 

@@ -174,3 +174,95 @@ $(eval $(call top_test,reset_alone,$(TB_RESET_ALONE),+reset_after_beats=200 +res
 $(eval $(call top_random_test,6,top_random_s6))
 $(eval test-top_random_s6: override SEED := 6)
 TESTS += top_random_s6
+
+# Slot-deadline governor and per-block status words. The testbench keeps its
+# own TIME and logs every TB beat with it, the records and the counters, and
+# gov_check.py then replays each block with the model at the iterations that
+# its status word reports and checks the cap, the stop reason, DURATION, the
+# time stamp, LATE and every governed field. A test fails when either step
+# fails. Deadlines near the middle are estimated for the build, so the model
+# runs with --build.
+GOV_CHECK = $(PYTHON) dv/tb/gov_check.py
+
+# $(1) test name, $(2) model options, $(3) testbench options, $(4) post-check options
+define gov_test
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/$(1)
+	$(PYTHON) model/pusch.py $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
+	rm -f $(BUILD_DIR)/tb/$(1)/governor.log
+	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/$(1)/governor.log) $(3) $(TB_OPTS))
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/$(1)/vec --log $(BUILD_DIR)/tb/$(1)/governor.log $(4)
+endef
+
+TB_GOV_MULTI := --bg 1 --zc 384 --cbs 3 --snr -0.5 --iter-limit 12
+TB_GOV_TWO := --bg 1 --zc 384 --cbs 2 --jobs 3 --combine-seq 0 --snr -1 --iter-limit 12 --min-iter 2
+
+# Per-block status alone, then a deadline far ahead, one already past and
+# deadlines near the middle of the caps, with early stop on and off
+$(eval $(call gov_test,gov_cbs,$(TB_GOV_MULTI) --block-status,+check_stats,))
+$(eval $(call gov_test,gov_far,$(TB_GOV_TWO) --gov --block-status --deadline far,+check_stats,))
+$(eval $(call gov_test,gov_past,$(TB_GOV_TWO) --gov --block-status --deadline past,+check_stats,))
+$(eval $(call gov_test,gov_past_no_cbs,$(TB_GOV_TWO) --gov --deadline past,+check_stats,))
+$(eval $(call gov_test,gov_mid,$(TB_GOV_TWO) --gov --block-status --deadline mid,+check_stats,--expect-middle 1))
+$(eval $(call gov_test,gov_mid_no_es,$(TB_GOV_TWO) --gov --block-status --deadline mid --no-es-syn --no-es-crc,+check_stats,--expect-middle 1))
+$(eval $(call gov_test,gov_min_is_limit,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 4 --min-iter 4,+check_stats,))
+
+# TIME across its 32-bit wrap, written between jobs, and moved on while
+# governed blocks decode, which must give deadline stops
+$(eval $(call gov_test,gov_time_wrap,$(TB_GOV_TWO) --gov --block-status --deadline mid --time-base 0xFFFFC000 --time-write 1:0x7FFFE000,+check_stats,--expect-middle 1))
+$(eval $(call gov_test,gov_time_jump,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 20,+check_stats +gov_jump_after_beats=1200 +gov_jump=4000,--expect-deadline-stops 1))
+
+# One block and many, UCI-only jobs and a part-1 pass with GOV set
+$(eval $(call gov_test,gov_c1,--bg 2 --zc 52 --jobs 4 --combine-seq 0 --snr -0.5 --iter-limit 16 --min-iter 3 --gov --block-status --deadline mid,+check_stats,))
+$(eval $(call gov_test,gov_c8,--bg 1 --zc 384 --cbs 8 --snr 0.5 --iter-limit 10 --min-iter 2 --gov --block-status --deadline mid,+check_stats,))
+$(eval $(call gov_test,gov_uci_only,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 3 --gov --block-status --min-iter 1 --deadline past,+check_stats,))
+$(eval $(call gov_test,gov_part1,--bg 2 --zc 72 --part1 --ack 8 --csi1 20 --csi2 60 --gov --block-status --min-iter 2 --deadline past,+check_stats,))
+
+# A reset and a quiesce while governed blocks are in the engines
+TB_GOV_RESET := $(TB_RESET) --gov --block-status --min-iter 2 --deadline far
+$(eval $(call gov_test,gov_reset,$(TB_GOV_RESET),+reset_after_beats=200 +reset_on_harq_reads,))
+$(eval $(call gov_test,gov_quiesce,$(TB_GOV_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000,--no-stats))
+
+# Design review cases. A governed job behind an ungoverned long block, where
+# on the large build the second block must not wait for the busy engine
+# (L1), and a governed new transmission at 400 cycles of write latency whose
+# status beat lands just before DEADLINE without LATE (L2).
+$(eval $(call gov_test,gov_behind_long,--bg 1 --zc 384 --cbs 3 --jobs 2 --combine-seq 0 --snr -1.5 --iter-limit 30 --min-iter 2 --gov --block-status --deadline mid --no-gov-jobs 0,+check_stats,--expect-middle 1 $(if $(filter large,$(BUILD)),--expect-free-engine 1)))
+$(eval $(call gov_test,gov_write_latency,--bg 2 --zc 52 --snr -0.5 --iter-limit 16 --min-iter 2 --gov --block-status --deadline mid,+check_stats +harq_latency=400 +harq_latency_min=400 +ready_pct=100,--expect-on-time --max-slack 600))
+
+# Random mixes with GOV, CBS, MIN_ITER and deadlines drawn per job
+define top_random_gov_test
+TESTS += top_random_gov_s$(1)
+.PHONY: test-top_random_gov_s$(1)
+test-top_random_gov_s$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_gov_s$(1)
+	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --gov-mix --build $(BUILD) --seed $(1) --out $(BUILD_DIR)/tb/random_gov_s$(1)/vec > $(BUILD_DIR)/tb/random_gov_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_gov_s$(1)/model.log; exit 1; }
+	rm -f $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
+	$$(call sim_test,top_random_gov_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/vec) +seed=$(1) +gov_log=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log) $(TOP_RANDOM_OPTS) $(TB_OPTS))
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/random_gov_s$(1)/vec --log $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
+endef
+$(foreach s,1 2,$(eval $(call top_random_gov_test,$(s))))
+
+# The overload figure: 12 jobs of two BG1 blocks at low SNR whose decoding at
+# ITER_LIMIT needs 1.5 times the time before their deadlines and at MIN_ITER
+# 0.19 times. With GOV every status beat must leave by its deadline, and the
+# same train without GOV (CBS alone, so the blocks still report) must miss.
+TB_TRAIN := --bg 1 --zc 384 --cbs 2 --jobs 12 --combine-seq 0 --iter-limit 25 --min-iter 2 --snr -1.5 --rate 0.5 --block-status --deadline train --load 1.5
+TB_TRAIN_OPTS := +check_stats +llr_gap_pct=0 +ready_pct=100
+
+TESTS += top_governor
+.PHONY: test-top_governor
+test-top_governor: $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/governor $(BUILD_DIR)/tb/governor_off
+	rm -f $(BUILD_DIR)/tb/governor/governor.log $(BUILD_DIR)/tb/governor_off/governor.log $(BUILD_DIR)/tb/governor/figure.txt
+	$(PYTHON) model/pusch.py $(TB_TRAIN) --gov --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/governor/vec > $(BUILD_DIR)/tb/governor/model.log 2>&1 || { cat $(BUILD_DIR)/tb/governor/model.log; exit 1; }
+	$(PYTHON) model/pusch.py $(TB_TRAIN) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/governor_off/vec > $(BUILD_DIR)/tb/governor_off/model.log 2>&1 || { cat $(BUILD_DIR)/tb/governor_off/model.log; exit 1; }
+	cat $(BUILD_DIR)/tb/governor/model.log
+	$(call sim_test,top_governor,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/governor/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/governor/governor.log) $(TB_TRAIN_OPTS) $(TB_OPTS))
+	$(call sim_test,top_governor_off,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/governor_off/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/governor_off/governor.log) $(TB_TRAIN_OPTS) $(TB_OPTS))
+	@echo "with GOV:"
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor/vec --log $(BUILD_DIR)/tb/governor/governor.log --expect-on-time --report $(BUILD_DIR)/tb/governor/figure.txt
+	@echo "without GOV:"
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor_off/vec --log $(BUILD_DIR)/tb/governor_off/governor.log --expect-missed --report $(BUILD_DIR)/tb/governor/figure.txt

@@ -339,11 +339,29 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
         train.append((c, cycles, beats))
 
     train_times = None
-    if any(m == "train" for m in modes):
-        jobs = [t for t, m in zip(train, modes) if m == "train"]
-        train_times, _ = train_deadlines(jobs, engines, lanes, load, time_base=0,
-                                         lead=400 + jobs[0][2] * 100.0 / (100 - gap_percent) - jobs[0][2])
-        train_times = iter(train_times)
+    chosen = [j for j, m in enumerate(modes) if m == "train"]
+    if chosen:
+        def engine_cycles(j, iterations):
+            p = session.jobs[j].result.setup.ulsch
+            if p is None or session.jobs[j].result.setup.errors:
+                return 0, []
+            return p.c, [_block_cycles(p, r, iterations(session.jobs[j].desc)) for r in range(p.c)]
+
+        at_limit = [engine_cycles(j, lambda d: d.iter_limit) + (train[j][2],) for j in chosen]
+        at_floor = [engine_cycles(j, lambda d: max(d.min_iter, 1)) + (train[j][2],) for j in chosen]
+        lead = 400 + train[chosen[0]][2] * gap_percent / (100 - gap_percent)
+        times, period = train_deadlines(at_limit, engines, lanes, load, lead=lead)
+        _, floor_period = train_deadlines(at_floor, engines, lanes, 1.0)
+        floor_load = floor_period / period
+        ingest = max(t[2] for t in at_limit) * 100.0 / (100 - gap_percent) / period
+        session.notes.append(
+            f"train of {len(chosen)} jobs for the {build} build: a deadline every {period:.0f} cycles, decoding "
+            f"needs {load:.2f} times that at ITER_LIMIT and {floor_load:.2f} at MIN_ITER, and the longest "
+            f"job's LLR beats {ingest:.2f}")
+        if floor_load >= 0.7 or ingest >= 0.8:
+            raise ValueError(f"the train needs {floor_load:.2f} of its time at MIN_ITER and {ingest:.2f} for "
+                             "its LLR beats, so the governor could not keep up")
+        train_times = iter(times)
 
     for index, job in enumerate(session.jobs):
         d = job.desc
@@ -351,7 +369,10 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
         mode = modes[index]
         frame = job_frame(index, time_base, time_write)
         arrival, c, cycles = estimates[index]
-        if d.gov:
+        if d.gov and mode in ("mid", "train") and not d.cbs:
+            raise ValueError(f"job {index}: a deadline that the vectors cannot foresee needs CBS, "
+                             "so that the post-check can replay the blocks")
+        if d.gov or d.cbs:
             if mode == "far":
                 d.deadline = (frame + FAR) & MASK32
             elif mode == "past":
@@ -448,7 +469,7 @@ def write_files(folder, session, build, time_base, time_write, traces):
                  "min_iter": d.min_iter, "iter_limit": d.iter_limit, "offset": d.offset,
                  "es_syn": bool(d.es_syn), "es_crc": bool(d.es_crc), "a": d.a,
                  "tb": res.tb_bits is not None, "record": list(res.record),
-                 "mode": gov.mode if gov else "off", "predicted": gov.predicted if gov else True}
+                 "mode": gov.mode if gov else "off", "deadline_mode": job.deadline_mode, "predicted": gov.predicted if gov else True}
         p = res.setup.ulsch
         if p is not None and not res.setup.errors:
             entry.update(bg=p.bg, zc=p.zc, kp=p.kp, f=p.f, ncb=p.ncb, c=p.c, rows=list(p.rows),

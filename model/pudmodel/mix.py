@@ -318,15 +318,33 @@ def _draw_axi_errors(rng, run, busy):
     return errors
 
 
-def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=()):
+def _draw_governor(rng, run):
+    """GOV and CBS each on about a third of the jobs, MIN_ITER up to
+    ITER_LIMIT, and a deadline far ahead, already past or, with CBS, near
+    the middle of the caps. Their own generator leaves the jobs of the seed
+    as they are without them."""
+    for job in run.jobs:
+        d = job.desc
+        d.gov = rng.random() < 0.35
+        d.cbs = rng.random() < 0.35
+        limit = max(d.iter_limit, 1)
+        d.min_iter = int(rng.integers(1, limit + 1)) if d.gov else 0
+        modes = ("far", "past", "mid") if d.cbs else ("far", "past")
+        job.deadline_mode = _pick(rng, modes)
+
+
+def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), governed=False,
+          build="large"):
     """A session of `count` jobs (part-1 passes included) drawn from `seed`.
     With `axi_errors`, AXI error responses are drawn as well, and `chosen`
-    adds errors on chosen jobs (session.AxiError)."""
+    adds errors on chosen jobs (session.AxiError). With `governed`, GOV,
+    CBS, MIN_ITER and the deadline are drawn for every job, with the
+    deadlines estimated for `build`."""
     if profile not in PROFILES:
         raise ValueError(f"unknown profile {profile}")
     rng = np.random.default_rng(seed)
     settings = session.Settings(seed=seed, decode=decode, bad_desc=[], frame_errors=[], harq_errors=[],
-                                axi_errors=list(chosen))
+                                axi_errors=list(chosen), build=build)
     run = session.Session(settings=settings, betas=plan.BETAS)
     chains = {}
     tb_count = 0
@@ -382,6 +400,8 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=()):
         busy |= {e.job for e in settings.axi_errors}
         settings.axi_errors += _draw_axi_errors(np.random.default_rng([seed, 0xA7E]), run, busy)
     notes += [e.text() for e in settings.axi_errors]
+    if governed:
+        _draw_governor(np.random.default_rng([seed, 0x60F]), run)
     run.notes = notes
 
     # A framing error that the two builds would see differently is dropped
