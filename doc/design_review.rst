@@ -7,7 +7,8 @@ the requirements added cases S1 to S3. Each row gives the failing case, its
 severity, the fix the design carries, and the test or run that covers it. The
 verification chapter lists which of these tests run today. A review of the
 RTL against the specification added cases Q1 to Q4, and a later review of
-the RTL for tape-out added Q5 to Q8.
+the RTL for tape-out added Q5 to Q8. The review of the features after
+release 1.0 added the L cases.
 
 .. list-table::
    :header-rows: 1
@@ -246,3 +247,72 @@ the RTL for tape-out added Q5 to Q8.
        and when a descriptor's memory may be reused.
      - ``frontend_rate`` (64 cycles a job, limit 128); ``frontend`` (reset
        with reads outstanding); ``frontend_random``; ``top_short_jobs``.
+   * - L1
+     - Small build, job j with C = 2 queued behind job j - 1's last block
+       (cap 8, 2,820 cycles). Caps granted at hand-off, as if the engine
+       were free, give j's blocks 9 and 11 iterations, block 1 starts at
+       cycle 5,968 and ends past DEADLINE, so under steady overload every
+       governed job is late while a cap check against the reported stamp
+       still passes. On the large build block 1 goes to an engine busy for
+       6,756 cycles with an ungoverned block while the other engine idles.
+     - high
+     - The engine takes ``t`` and grants the cap in the first cycle of the
+       block's APP load. Governed blocks go to the engine that will start
+       them first. A backstop stops a governed block at the first iteration
+       end past ``DEADLINE - T_TAIL - (n - 1) x (T_LOAD + MIN_ITER x
+       T_ITER)`` once it has run MIN_ITER iterations.
+     - ``top_governor`` on both builds; ``top_gov_behind_long`` (a governed
+       TB behind an ungoverned one at 30 iterations; on the large build its
+       first block must start before the busy engine's block decides); the
+       post-check's ``t`` window and cap checks in every ``top_gov_*`` test.
+       These fail on this tree until the governor RTL lands (verification
+       chapter, known issues).
+   * - L2
+     - A C = 1 BG2 block with a tight DEADLINE sends its TB status beat in
+       time, but the completion record waits about 400 cycles more for the
+       HARQ write's B response, so the job would count as late although its
+       TB was on time.
+     - medium
+     - LATE is judged at the transfer of the TB status beat, not at the
+       record.
+     - ``top_gov_write_latency`` (every HARQ response 400 cycles late, the
+       status beat within 600 cycles ahead of DEADLINE, no LATE); LATE of
+       every governed job against the testbench's TIME at its status beat.
+       Fails on this tree until the governor RTL lands.
+   * - L3
+     - A governed block with cap 12 stops on the backstop after 7
+       iterations and is counted as an early stop, while a block with cap 2
+       that stops on a passing CRC at iteration 2 is not.
+     - medium
+     - The engine's stop reason rides through the scheduler's retire report
+       and the decoded-block header. EARLY_STOPS and STAT_EARLY_STOP count
+       the syndrome and CRC reasons only, and deadline stops are counted on
+       their own (DL_STOPS, STAT_DL_STOP).
+     - The post-check of every ``top_gov_*`` test, of ``top_governor`` and
+       of ``top_random_gov_s*``: each block's stop reason against the
+       replay, the TB status word with EARLY_STOPS and DL_STOPS, and
+       STAT_EARLY_STOP, STAT_DL_STOP, STAT_CAPPED and STAT_LATE.
+       ``top_gov_time_jump`` must give deadline stops. The model's own
+       counts are checked in ``make test-model``. Fails on this tree until
+       the governor RTL lands.
+   * - L5
+     - With ``t``, the iterations and the stop reason all taken from the
+       design, a backstop that compares DEADLINE with ``t`` instead of
+       TIME, one that fires an iteration early, or a stamp taken at the
+       wrong event survives every planned check.
+     - medium
+     - The testbench keeps its own TIME. Each per-block status word carries
+       DURATION, iterations take exactly T_ITER, and every deadline stop is
+       checked against the first iteration end past the threshold by the
+       testbench's TIME, and every other stop against not having passed it.
+       ``t`` must fall between the job's first accepted LLR beat and its
+       first TB beat.
+     - The post-check (verification chapter, Governor checks), with
+       ``top_gov_time_jump`` for deadline stops and ``top_gov_mid``,
+       ``top_gov_time_wrap`` and ``top_gov_behind_long`` for deadlines in
+       the middle of the range. ``make test-model`` shows that the
+       post-check fails on logs with a cap, a DURATION or a stamp that is
+       wrong, or a backstop one iteration early. The bound checker that ties
+       ``t`` to the first cycle of the load and the mutants on the backstop
+       compare and the stamp event belong to the RTL and are not part of
+       this work. Fails on this tree until the governor RTL lands.

@@ -156,6 +156,31 @@ and erasures in both builds. Only the count of dropped beats can differ, and
 ``job.txt`` gives it for each build. A ``cut`` on the last job leaves the job
 open at the end of the stream, which the model refuses.
 
+Governor
+~~~~~~~~
+
+``--gov`` sets GOV with ``--min-iter`` as MIN_ITER, and ``--block-status``
+sets CBS (``--cbs`` stays the block count). ``--deadline`` picks DEADLINE:
+``far`` (2^30 ahead of TIME 0), ``past`` (2^30 behind), ``mid`` (caps near
+the middle of MIN_ITER to ITER_LIMIT if the blocks start soon after their
+LLRs) or ``train`` (even spacing, so that decoding at ITER_LIMIT needs
+``--load`` times the time before the deadlines). ``mid`` and ``train`` are
+estimated for ``--build`` from the LLR beats at 20% gaps and the block
+cycles. ``--time-base V`` has the testbench write V to TIME before the first
+job and ``--time-write J:V`` between job J's record and job J + 1, and
+deadlines count from them. ``--no-gov-jobs`` leaves GOV clear on some jobs.
+
+A block of a job with GOV or CBS is decoded once to ITER_LIMIT with its
+decision at every iteration (``decode_fixed`` with ``trace``), and its
+outcome is read off by the specification's order: syndrome, CRC, the cap,
+the backstop. ``governor.py`` holds the cap and backstop formulas, T_ITER
+and T_DEC from the engine schedule, the status words and the record and
+counter fields. For ``far`` and ``past`` every output except ``t`` is known
+ahead. For ``mid`` and ``train`` it is not, and the vectors leave it to the
+top-level post-check, which needs CBS, so the model refuses those deadlines
+without it. With ``--random``, ``--gov-mix`` draws GOV, CBS, MIN_ITER and a
+deadline for every job from a generator of its own.
+
 Random mixes
 ~~~~~~~~~~~~
 
@@ -240,6 +265,11 @@ file                      line
 ``harq_before.txt``       HARQ memory line before the run: ``address data`` (10, 64 digits)
 ``harq_after.txt``        HARQ memory line after the run, same format
 ``axi_err.txt``           failing AXI transfer: ``port address count resp`` (1, 10, 4, 1 digits)
+``tb_mask.txt``           TB beat compare mask in the order of ``tb.txt`` (16 digits), with GOV or CBS
+``comp_mask.txt``         record compare masks: words 0 to 3 (8 digits each), with GOV or CBS
+``stats_free.txt``        counters left to the post-check, one name a line, with GOV or CBS
+``governor.json``         the jobs' governor fields, code parameters and model records for ``dv/tb/gov_check.py``
+``governor.npz``          every block's engine input and every TB of those jobs, for the same
 ========================  ===========================================================================
 
 The keys of ``job.txt`` come in this order:
@@ -286,8 +316,8 @@ larger than the run and each descriptor is read once.
 
 ``stats.txt`` gives the counters that a run started after reset must end
 with, in the order jobs, blocks, crc_fail, iters, early_stop, frame_err16,
-frame_err8, desc_err, axi_err and stray (STAT_JOBS to STAT_STRAY, with
-STAT_FRAME_ERR for each build).
+frame_err8, desc_err, axi_err, stray, late, capped and dl_stop (STAT_JOBS to
+STAT_DL_STOP, with STAT_FRAME_ERR for each build).
 
 When the engine model is missing or fails, ``expect_tb`` is 0, ``tb.txt``,
 ``comp.txt`` and ``stats.txt`` are left out and ``job.txt`` says why. The other files do

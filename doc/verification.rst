@@ -145,6 +145,25 @@ test                         case
 ``top_quiesce_full``         the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
+``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
+``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
+``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
+``top_gov_past_no_cbs``      the same without CBS, so only the records, the TB status and the counters show the governor
+``top_gov_mid``              deadlines near the middle of the caps, at least one cap strictly between MIN_ITER and ITER_LIMIT
+``top_gov_mid_no_es``        the same with both early stops off
+``top_gov_min_is_limit``     MIN_ITER equal to ITER_LIMIT (4), so every cap is 4 whatever the deadline
+``top_gov_time_wrap``        TIME written to 0xFFFFC000 before the first job, so the run crosses the 32-bit wrap, and to 0x7FFFE000 between the second and third job while the LLR source waits
+``top_gov_time_jump``        TIME moved on by 4,000 while governed blocks decode, so blocks stop on the backstop (at least one deadline stop required)
+``top_gov_c1``               four governed one-block TBs (BG2, Zc = 52)
+``top_gov_c8``               a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1
+``top_gov_uci_only``         UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
+``top_gov_part1``            a part-1 pass with GOV and CBS, then its full job
+``top_gov_reset``            the jobs of ``top_reset`` with GOV and CBS, reset while HARQ reads are outstanding and governed blocks decode
+``top_gov_quiesce``          the same with a quiesce ahead of the reset
+``top_gov_behind_long``      a governed TB behind an ungoverned TB of three blocks at 30 iterations (L1); on the large build the governed job's first block must start before the busy engine's block decides
+``top_gov_write_latency``    a governed BG2 new transmission with every HARQ response 400 cycles late and the TB stream always ready: its status beat must leave by DEADLINE and less than 600 cycles ahead of it, and the record must not carry LATE (L2)
+``top_random_gov_s*``        the mixes of ``top_random_s1`` and ``_s2`` with GOV, CBS, MIN_ITER and a deadline drawn for every job
+``top_governor``             the overload figure (below), a governed and an ungoverned run of one train
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -166,6 +185,80 @@ errors                                             ``top_random_s*`` (rejected d
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
+
+Governor checks
+~~~~~~~~~~~~~~~
+
+A governed block's cap depends on the cycle in which its engine starts it, so
+the model cannot write every expected value ahead. The top-level tests of the
+governor therefore check in two steps, and a test fails when either fails.
+
+The testbench keeps its own TIME. It counts from 0 in the first cycle after
+each reset, and it applies every TIME write that it sees on AXI4-Lite by the
+interface chapter's rule (the written value from the second cycle after AW
+and W have both been accepted). Every TIME read must return its count. With
+``+gov_log=FILE`` it logs each reset, each TIME write, every TB beat with
+the count in the cycle of its transfer, every record, the first accepted LLR
+beat of each job and the counters at the end.
+
+The model writes everything that does not depend on when blocks start, and
+the testbench compares it as in the other tests. For a deadline far ahead or
+already past, and for CBS alone, that is every value except the time stamp
+``t`` of the per-block status words. For a deadline near the middle or a
+train, the vector files ``tb_mask.txt``, ``comp_mask.txt`` and
+``stats_free.txt`` leave the decoded data, the status words, the governed
+record fields and the six counters that depend on the caps to the second
+step. ``dv/tb/gov_check.py`` then takes the log after the last reset and,
+for every job:
+
+- finds the cycle in which the testbench's TIME equalled each block's ``t``,
+  which must lie between the job's first accepted LLR beat and its first TB
+  beat,
+- recomputes the cap from ``t``, DEADLINE, MIN_ITER, ITER_LIMIT, T_ITER and
+  the blocks left per engine, and requires DURATION to equal
+  ``T_DEC + (ITERS - 1) x T_ITER``,
+- replays the block with the bit-exact decoder to the iteration that it
+  reports, takes the decision rules in the specification's order at every
+  decision (syndrome, CRC, the cap, then the backstop against the
+  testbench's TIME at that decision), and requires the first rule that holds
+  to be the reported one at the reported iteration,
+- rebuilds the TB from the replayed blocks and compares every data beat,
+  CRC_OK of every status word and the TB status word, DL_STOPS included,
+- judges LATE from the testbench's TIME at the status beat and compares the
+  whole record, CAPPED, MIN_CAP and LATE included, and then the counters.
+
+A deadline far ahead or already past is the same check with outcomes that
+the model also predicted. With ``t`` taken at the load and every iteration
+exactly T_ITER long, a cap granted by the formula ends its block before the
+block's backstop threshold, so the backstop fires in these tests only when
+TIME moves faster than the cycles (``top_gov_time_jump``).
+
+``make test-model`` runs the post-check on logs written from the model as a
+design that follows the specification would produce them, which must pass,
+and on copies with one deliberate test bug each, which must fail. These bugs
+are planted in logs that the test writes, never in the product.
+
+=====================================  ===========================================
+deliberate test bug in the log         the post-check reports
+=====================================  ===========================================
+cap of the first block one above       CAP against the formula
+DURATION of the first block one above  DURATION against T_DEC and T_ITER
+``t`` from before the first LLR beat   ``t`` outside the job's window
+backstop one iteration early           the stop iteration against the replay
+=====================================  ===========================================
+
+Overload figure
+~~~~~~~~~~~~~~~
+
+``make test-top_governor`` runs one train twice on the build: 12 jobs of two
+BG1 blocks at Zc = 384, rate 1/2 at an Es/N0 of -1.5 dB, so that blocks run
+to ITER_LIMIT (25). The model spaces the deadlines evenly so that decoding
+every block at ITER_LIMIT needs 1.5 times the time before them, and prints
+the share at MIN_ITER (2), which must stay below 0.7 (0.19 on the large
+build), and the share that the LLR beats take. With GOV every status beat
+must leave by its deadline. The same train without GOV, with CBS so that
+its blocks still report, must miss at least one. Both post-checks print the
+late count and the smallest slack.
 
 Proofs
 ------
@@ -621,8 +714,8 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. No test fails today, so ``KNOWN_ISSUE_TESTS`` and
-``dv/mutants/known.tsv`` are empty.
+review. The governor tests below fail on this tree and stand in
+``KNOWN_ISSUE_TESTS``. ``dv/mutants/known.tsv`` is empty.
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -642,4 +735,11 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
+governor tests                                         ``top_gov_cbs``, ``top_gov_far``, ``top_gov_past``, ``top_gov_past_no_cbs``, ``top_gov_mid``, ``top_gov_mid_no_es``, ``top_gov_min_is_limit``, ``top_gov_time_wrap``, ``top_gov_time_jump``, ``top_gov_c1``, ``top_gov_c8``, ``top_gov_uci_only``, ``top_gov_part1``, ``top_gov_reset``, ``top_gov_quiesce``, ``top_gov_behind_long``, ``top_gov_write_latency``, ``top_random_gov_s1``, ``top_random_gov_s2`` and ``top_governor`` fail on both builds, because the TIME register, the per-block status words, the caps, the backstop and the governor's record fields and counters are not in the RTL of this tree. TIME reads 0 and a job with CBS has no status words. The overload figure is therefore not measured.
+deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
+backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 4,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
+time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.
+TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
+governed quiesce                                       ``top_gov_quiesce`` uses deadlines far ahead, because the quiesce checks compare records against the model's outright, so no replayed job meets a quiesce.
+L2 margin                                              ``top_gov_write_latency`` requires the status beat within 600 cycles ahead of DEADLINE and the record without LATE. Whether the record itself then completes after DEADLINE is not observed, because the testbench does not log when records enter the FIFO.
 =====================================================  ==================================================================================

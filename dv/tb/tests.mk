@@ -216,7 +216,7 @@ $(eval $(call gov_test,gov_time_jump,$(TB_GOV_TWO) --gov --block-status --deadli
 
 # One block and many, UCI-only jobs and a part-1 pass with GOV set
 $(eval $(call gov_test,gov_c1,--bg 2 --zc 52 --jobs 4 --combine-seq 0 --snr -0.5 --iter-limit 16 --min-iter 3 --gov --block-status --deadline mid,+check_stats,))
-$(eval $(call gov_test,gov_c8,--bg 1 --zc 384 --cbs 8 --snr 0.5 --iter-limit 10 --min-iter 2 --gov --block-status --deadline mid,+check_stats,))
+$(eval $(call gov_test,gov_c8,--bg 1 --zc 384 --cbs 8 --qm 4 --snr 6 --iter-limit 10 --min-iter 2 --gov --block-status --deadline mid,+check_stats,))
 $(eval $(call gov_test,gov_uci_only,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 3 --gov --block-status --min-iter 1 --deadline past,+check_stats,))
 $(eval $(call gov_test,gov_part1,--bg 2 --zc 72 --part1 --ack 8 --csi1 20 --csi2 60 --gov --block-status --min-iter 2 --deadline past,+check_stats,))
 
@@ -231,6 +231,12 @@ $(eval $(call gov_test,gov_quiesce,$(TB_GOV_RESET),+reset_after_beats=200 +reset
 # status beat lands just before DEADLINE without LATE (L2).
 $(eval $(call gov_test,gov_behind_long,--bg 1 --zc 384 --cbs 3 --jobs 2 --combine-seq 0 --snr -1.5 --iter-limit 30 --min-iter 2 --gov --block-status --deadline mid --no-gov-jobs 0,+check_stats,--expect-middle 1 $(if $(filter large,$(BUILD)),--expect-free-engine 1)))
 $(eval $(call gov_test,gov_write_latency,--bg 2 --zc 52 --snr -0.5 --iter-limit 16 --min-iter 2 --gov --block-status --deadline mid,+check_stats +harq_latency=400 +harq_latency_min=400 +ready_pct=100,--expect-on-time --max-slack 600))
+
+# Every governor test fails until the governor is in the RTL (known issues)
+KNOWN_ISSUE_TESTS += top_gov_cbs top_gov_far top_gov_past top_gov_past_no_cbs top_gov_mid top_gov_mid_no_es \
+  top_gov_min_is_limit top_gov_time_wrap top_gov_time_jump top_gov_c1 top_gov_c8 top_gov_uci_only top_gov_part1 \
+  top_gov_reset top_gov_quiesce top_gov_behind_long top_gov_write_latency top_random_gov_s1 top_random_gov_s2 \
+  top_governor
 
 # Random mixes with GOV, CBS, MIN_ITER and deadlines drawn per job
 define top_random_gov_test
