@@ -183,6 +183,9 @@ TESTS += top_random_s6
 # fails. Deadlines near the middle are estimated for the build, so the model
 # runs with --build.
 GOV_CHECK = $(PYTHON) dv/tb/gov_check.py
+# A missing status word leaves the TB sink waiting, so the watchdog ends such
+# a run well before the default
+GOV_TIMEOUT := +timeout=600000
 
 # $(1) test name, $(2) model options, $(3) testbench options, $(4) post-check options
 define gov_test
@@ -192,7 +195,7 @@ test-top_$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/$(1)
 	$(PYTHON) model/pusch.py $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/$(1)/governor.log
-	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/$(1)/governor.log) $(3) $(TB_OPTS))
+	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/$(1)/governor.log) $(GOV_TIMEOUT) $(3) $(TB_OPTS))
 	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/$(1)/vec --log $(BUILD_DIR)/tb/$(1)/governor.log $(4)
 endef
 
@@ -239,6 +242,7 @@ KNOWN_ISSUE_TESTS += top_gov_cbs top_gov_far top_gov_past top_gov_past_no_cbs to
   top_governor
 
 # Random mixes with GOV, CBS, MIN_ITER and deadlines drawn per job
+TOP_RANDOM_GOV_OPTS := +random_rates +check_stats +ack_ready_pct=100 +max_ack_latency=64 +timeout=3000000
 define top_random_gov_test
 TESTS += top_random_gov_s$(1)
 .PHONY: test-top_random_gov_s$(1)
@@ -246,7 +250,7 @@ test-top_random_gov_s$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/random_gov_s$(1)
 	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --gov-mix --build $(BUILD) --seed $(1) --out $(BUILD_DIR)/tb/random_gov_s$(1)/vec > $(BUILD_DIR)/tb/random_gov_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_gov_s$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
-	$$(call sim_test,top_random_gov_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/vec) +seed=$(1) +gov_log=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log) $(TOP_RANDOM_OPTS) $(TB_OPTS))
+	$$(call sim_test,top_random_gov_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/vec) +seed=$(1) +gov_log=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log) $(TOP_RANDOM_GOV_OPTS) $(TB_OPTS))
 	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/random_gov_s$(1)/vec --log $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
 endef
 $(foreach s,1 2,$(eval $(call top_random_gov_test,$(s))))
@@ -256,7 +260,7 @@ $(foreach s,1 2,$(eval $(call top_random_gov_test,$(s))))
 # 0.19 times. With GOV every status beat must leave by its deadline, and the
 # same train without GOV (CBS alone, so the blocks still report) must miss.
 TB_TRAIN := --bg 1 --zc 384 --cbs 2 --jobs 12 --combine-seq 0 --iter-limit 25 --min-iter 2 --snr -1.5 --rate 0.5 --block-status --deadline train --load 1.5
-TB_TRAIN_OPTS := +check_stats +llr_gap_pct=0 +ready_pct=100
+TB_TRAIN_OPTS := +check_stats +llr_gap_pct=0 +ready_pct=100 +timeout=1000000
 
 TESTS += top_governor
 .PHONY: test-top_governor

@@ -318,10 +318,15 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
     # iterations the job would run without the governor
     arrival = 0.0
     ready = 0.0
+    origin = 0.0
     train = []
     estimates = []
     for index, job in enumerate(session.jobs):
         beats = len(vectors.llr_beats(job.desc, job.llrs, lanes))
+        if time_write is not None and index == time_write[0] + 1:
+            # The LLR source waits for the record of the job before the write
+            arrival = max(arrival, ready + T_TAIL)
+            origin = arrival
         arrival += beats * 100.0 / (100 - gap_percent)
         res = job.result
         cycles = []
@@ -335,7 +340,10 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
             p = res.setup.ulsch
             c = p.c
             cycles = [_block_cycles(p, r, b.iterations) for r, b in enumerate(res.decoded)]
-        estimates.append((arrival, c, cycles))
+        start = max(ready, arrival + 300)
+        if c:
+            ready = start + blocks_left(c, 0, engines) * sum(cycles) / c
+        estimates.append((start - origin, c, cycles))
         train.append((c, cycles, beats))
 
     train_times = None
@@ -368,7 +376,7 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
         res = job.result
         mode = modes[index]
         frame = job_frame(index, time_base, time_write)
-        arrival, c, cycles = estimates[index]
+        start, c, cycles = estimates[index]
         if d.gov and mode in ("mid", "train") and not d.cbs:
             raise ValueError(f"job {index}: a deadline that the vectors cannot foresee needs CBS, "
                              "so that the post-check can replay the blocks")
@@ -382,13 +390,11 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
             elif mode == "mid":
                 # Caps near the middle of MIN_ITER to ITER_LIMIT, if the
                 # blocks start soon after their LLRs arrive
-                ready = max(ready, arrival + 300)
                 n = blocks_left(c, 0, engines) if c else 1
                 t_iter = iteration_timing(res.setup.ulsch.bg, res.setup.ulsch.rows[0])[0] if c else 100
                 middle = (d.min_iter + d.iter_limit + 1) // 2
                 offset = rel if rel is not None else T_TAIL + n * (T_LOAD + middle * t_iter)
-                d.deadline = (frame + int(ready) + offset) & MASK32
-                ready += n * (sum(cycles) / max(c, 1))
+                d.deadline = (frame + int(start) + offset) & MASK32
             else:
                 raise ValueError(f"unknown deadline mode {mode}")
         if not (d.gov or d.cbs) or res.setup.errors:
