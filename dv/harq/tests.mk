@@ -24,6 +24,29 @@ harq_write_wait_ARGS := write_wait write_wait +lat_min=1 +lat_max=4 +ready=100 +
 harq_perf_ARGS := perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
 
+# 4-bit storage
+HARQ4_TESTS := harq4_r1 harq4_bursts harq4_random harq4_ooo harq4_error harq4_reset_keep \
+	harq4_reset_mem harq4_quiesce harq4_quiesce_read harq4_backpressure harq4_tail harq4_perf \
+	harq4_write_stall
+HARQ_TESTS += $(HARQ4_TESTS)
+TESTS += $(HARQ4_TESTS)
+
+harq4_r1_ARGS := h4_r1 normal +lat_min=1 +lat_max=400
+harq4_bursts_ARGS := h4_bursts normal +lat_min=1 +lat_max=400
+harq4_random_ARGS := h4_random normal +lat_min=1 +lat_max=400
+harq4_ooo_ARGS := h4_random normal +lat_min=1 +lat_max=40 +ready=100 +ld_ready=100 +cbl_valid=100
+harq4_error_ARGS := h4_error normal +lat_min=1 +lat_max=200
+harq4_reset_keep_ARGS := h4_reset reset_keep +lat_min=100 +lat_max=400
+harq4_reset_mem_ARGS := h4_reset reset_mem +lat_min=100 +lat_max=400
+harq4_quiesce_ARGS := h4_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq4_quiesce_read_ARGS := h4_quiesce_read quiesce_read +lat_min=50 +lat_max=400 +ready=20
+harq4_backpressure_ARGS := h4_backpressure normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
+harq4_tail_ARGS := h4_tail normal +lat_min=1 +lat_max=400
+harq4_write_stall_ARGS := h4_write_stall normal +lat_min=1 +lat_max=100 +ready=8 +ld_ready=100 \
+	+cbl_valid=100
+harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
+	+cbl_valid=100 +cbl_delay=1200
+
 # $(1) test name
 define harq_test_rule
 test-$(1):
@@ -85,3 +108,13 @@ formal-harq formal-harq_quiesce formal-harq_collision:
 	  sby -f -d $(HARQ_BUILD)/formal/$$task formal/harq/harq.sby $$task > $(HARQ_BUILD)/formal/$$task.log 2>&1; \
 	  status=$$?; grep -E "failed assertion|DONE" $(HARQ_BUILD)/formal/$$task.log; \
 	  [ $$status -eq 0 ] && grep -qF "$(HARQ_FORMAL_DONE_$(@:formal-%=%))" $(HARQ_BUILD)/formal/$$task.log
+
+# Mutants of the combine that no test can tell apart, each proved equal to the
+# combine from reset at two values a line
+HARQ_EQUIV_MUTANTS := M37
+FORMAL_JOBS += $(addprefix harq_equiv_,$(HARQ_EQUIV_MUTANTS))
+
+.PHONY: $(addprefix formal-harq_equiv_,$(HARQ_EQUIV_MUTANTS))
+$(addprefix formal-harq_equiv_,$(HARQ_EQUIV_MUTANTS)): formal-harq_equiv_%:
+	@rm -rf $(HARQ_BUILD)/formal/equiv_$*
+	$(PYTHON) formal/harq/cmb_equiv.py --mutant $* --out $(HARQ_BUILD)/formal/equiv_$*
