@@ -292,7 +292,9 @@ release 1.0 added the L cases.
        of ``top_random_gov_s*``: each block's stop reason against the
        replay, the TB status word with EARLY_STOPS and DL_STOPS, and
        STAT_EARLY_STOP, STAT_DL_STOP, STAT_CAPPED and STAT_LATE.
-       ``top_gov_time_jump`` must give deadline stops. The model's own
+       ``top_gov_time_jump`` must give deadline stops, ``top_gov_mid``
+       stops on a cap, ``top_gov_c1`` CRC stops and ``top_gov_c8``
+       syndrome stops. The model's own
        counts are checked in ``make test-model``. Fails on this tree until
        the governor RTL lands.
    * - L5

@@ -150,13 +150,13 @@ test                         case
 ``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
 ``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
 ``top_gov_past_no_cbs``      the same without CBS, so only the records, the TB status and the counters show the governor
-``top_gov_mid``              deadlines near the middle of the caps, at least one cap strictly between MIN_ITER and ITER_LIMIT
+``top_gov_mid``              deadlines near the middle of the caps, at least one cap strictly between MIN_ITER and ITER_LIMIT and one stop on a cap
 ``top_gov_mid_no_es``        the same with both early stops off
 ``top_gov_min_is_limit``     MIN_ITER equal to ITER_LIMIT (4), so every cap is 4 whatever the deadline
 ``top_gov_time_wrap``        TIME written to 0xFFFFC000 before the first job, so the run crosses the 32-bit wrap, and to 0x7FFFE000 between the second and third job while the LLR source waits
 ``top_gov_time_jump``        TIME moved on by 4,000 while governed blocks decode, so blocks stop on the backstop (at least one deadline stop required)
-``top_gov_c1``               four governed one-block TBs (BG2, Zc = 52)
-``top_gov_c8``               a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1
+``top_gov_c1``               four governed one-block TBs (BG2, Zc = 52) with ES_SYN clear, where some blocks must stop on CRC
+``top_gov_c8``               a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1, with ES_CRC clear, where some blocks must stop on the syndrome
 ``top_gov_uci_only``         UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
 ``top_gov_part1``            a part-1 pass with GOV and CBS, then its full job
 ``top_gov_reset``            the jobs of ``top_reset`` with GOV and CBS, reset while HARQ reads are outstanding and governed blocks decode

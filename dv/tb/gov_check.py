@@ -144,6 +144,9 @@ def main(argv=None):
                     help="at least N governed blocks get a cap strictly between MIN_ITER and ITER_LIMIT")
     ap.add_argument("--expect-deadline-stops", type=int, default=0, metavar="N",
                     help="at least N blocks stop on the backstop")
+    ap.add_argument("--expect-stops", default="", metavar="LIST",
+                    help="comma-separated stop reasons (limit, syndrome, crc, deadline) that at least one "
+                    "block must report")
     ap.add_argument("--max-slack", type=int, default=None, metavar="CYCLES",
                     help="the smallest slack of a governed job must be below this")
     ap.add_argument("--expect-free-engine", type=int, default=None, metavar="JOB",
@@ -180,6 +183,7 @@ def main(argv=None):
     middle = 0
     deadline_stops = 0
     caps_seen = 0
+    reasons = [0] * 4
     for index, job in enumerate(jobs):
         expect_record = list(job["record"])
         tag = job["tag"]
@@ -228,6 +232,7 @@ def main(argv=None):
                         middle += 1
                     outcomes.append(outcome)
                     statuses.append(s)
+                    reasons[s.stop] += 1
                     caps_seen += 1
             else:
                 if not job["predicted"]:
@@ -294,7 +299,8 @@ def main(argv=None):
     summary = (f"{len(jobs)} jobs, {caps_seen} block status words, {governed_late} governed jobs late, "
                f"{missed} of {len(slacks)} deadlines missed, smallest slack "
                f"{smallest if smallest is not None else '-'} cycles, {middle} caps between MIN_ITER and "
-               f"ITER_LIMIT, {deadline_stops} deadline stops")
+               f"ITER_LIMIT, {deadline_stops} deadline stops; stops by reason "
+               + ", ".join(f"{name} {count}" for name, count in zip(STOP_NAMES, reasons)))
     print(summary)
     if args.report:
         with open(args.report, "a") as out:
@@ -320,6 +326,11 @@ def main(argv=None):
             if first[0] >= busy_until:
                 fail(f"job {job} block 0 waited for the busy engine until cycle {first[0]}, "
                      f"past cycle {busy_until}, with another engine free")
+    for name in filter(None, args.expect_stops.split(",")):
+        if name not in STOP_NAMES:
+            fail(f"unknown stop reason {name}")
+        elif not reasons[STOP_NAMES.index(name)]:
+            fail(f"no block stopped on {name}")
     if args.max_slack is not None and (smallest is None or smallest >= args.max_slack):
         fail(f"smallest slack {smallest}, expected below {args.max_slack}")
     if fail.count:

@@ -208,18 +208,20 @@ $(eval $(call gov_test,gov_cbs,$(TB_GOV_MULTI) --block-status,+check_stats,))
 $(eval $(call gov_test,gov_far,$(TB_GOV_TWO) --gov --block-status --deadline far,+check_stats,))
 $(eval $(call gov_test,gov_past,$(TB_GOV_TWO) --gov --block-status --deadline past,+check_stats,))
 $(eval $(call gov_test,gov_past_no_cbs,$(TB_GOV_TWO) --gov --deadline past,+check_stats,))
-$(eval $(call gov_test,gov_mid,$(TB_GOV_TWO) --gov --block-status --deadline mid,+check_stats,--expect-middle 1))
+$(eval $(call gov_test,gov_mid,$(TB_GOV_TWO) --gov --block-status --deadline mid,+check_stats,--expect-middle 1 --expect-stops limit))
 $(eval $(call gov_test,gov_mid_no_es,$(TB_GOV_TWO) --gov --block-status --deadline mid --no-es-syn --no-es-crc,+check_stats,--expect-middle 1))
 $(eval $(call gov_test,gov_min_is_limit,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 4 --min-iter 4,+check_stats,))
 
 # TIME across its 32-bit wrap, written between jobs, and moved on while
 # governed blocks decode, which must give deadline stops
 $(eval $(call gov_test,gov_time_wrap,$(TB_GOV_TWO) --gov --block-status --deadline mid --time-base 0xFFFFC000 --time-write 1:0x7FFFE000,+check_stats,--expect-middle 1))
-$(eval $(call gov_test,gov_time_jump,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 20,+check_stats +gov_jump_after_beats=1200 +gov_jump=4000,--expect-deadline-stops 1))
+$(eval $(call gov_test,gov_time_jump,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 20,+check_stats +gov_jump_after_beats=1200 +gov_jump=4000,--expect-deadline-stops 1 --expect-stops deadline))
 
-# One block and many, UCI-only jobs and a part-1 pass with GOV set
-$(eval $(call gov_test,gov_c1,--bg 2 --zc 52 --jobs 4 --combine-seq 0 --snr -0.5 --iter-limit 16 --min-iter 3 --gov --block-status --deadline mid,+check_stats,))
-$(eval $(call gov_test,gov_c8,--bg 1 --zc 384 --cbs 8 --qm 4 --snr 6 --iter-limit 10 --min-iter 2 --gov --block-status --deadline mid,+check_stats,))
+# One block and many, UCI-only jobs and a part-1 pass with GOV set. The
+# early stops are split so that CRC stops show in the first and syndrome
+# stops in the second.
+$(eval $(call gov_test,gov_c1,--bg 2 --zc 52 --jobs 4 --combine-seq 0 --snr -0.5 --iter-limit 16 --min-iter 3 --no-es-syn --gov --block-status --deadline mid,+check_stats,--expect-stops crc))
+$(eval $(call gov_test,gov_c8,--bg 1 --zc 384 --cbs 8 --qm 4 --snr 8 --iter-limit 10 --min-iter 2 --no-es-crc --gov --block-status --deadline mid,+check_stats,--expect-stops syndrome))
 $(eval $(call gov_test,gov_uci_only,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 3 --gov --block-status --min-iter 1 --deadline past,+check_stats,))
 $(eval $(call gov_test,gov_part1,--bg 2 --zc 72 --part1 --ack 8 --csi1 20 --csi2 60 --gov --block-status --min-iter 2 --deadline past,+check_stats,))
 
