@@ -330,3 +330,22 @@ def test_train_deadlines_load():
     need = 9 * 5000
     assert period == pytest.approx(need / (1.5 * 12))
     assert deadlines[1] - deadlines[0] in (int(period), int(period) + 1)
+
+
+def test_governed_mix_keeps_the_jobs_of_the_seed():
+    from pudmodel import mix
+
+    plain = mix.build(3, 8, decode=False)
+    governed = mix.build(3, 8, decode=False, governed=True)
+    drawn = 0
+    for a, b in zip(plain.jobs, governed.jobs):
+        words_a = descriptor.pack(a.desc)
+        words_b = descriptor.pack(b.desc)
+        drawn += b.desc.gov or b.desc.cbs
+        assert words_a[0] & ~(3 << 22) == words_b[0] & ~(3 << 22)
+        assert words_a[6] & 0xFFFF == words_b[6] & 0xFFFF
+        assert words_a[1:6] == words_b[1:6] and words_a[7:15] == words_b[7:15] and words_a[16:] == words_b[16:]
+        assert np.array_equal(a.llrs, b.llrs)
+        if b.desc.gov:
+            assert 1 <= b.desc.min_iter <= b.desc.iter_limit
+    assert drawn > 0
