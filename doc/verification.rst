@@ -82,18 +82,21 @@ tests                            scope
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``harq_tail``                    blocks that end inside their last line, on regions that hold old values there, combining or not and with the last line touched or not
+``harq4_*``                      4-bit storage: new and combining blocks with half lines untouched, every length of the last burst up to the region end, 8-bit and 4-bit blocks mixed with out-of-order returns, error responses on R and B, reset with and without the memory reset, quiesce, backpressure, a full write line queue, blocks that end inside their last line, throughput
 ``engine``, ``engine_random``    14 blocks of both graphs, Zc 2 to 384, early stop on and off, backpressure, from reset and from a random state
 ``engine_large``                 the largest Zc of every set, heavy backpressure, quiesce
 ``engine_r2``                    a schedule with same-column writes one and two cycles apart (R2)
 ``engine_rom``                   the three committed ROM modules equal a fresh generation
+``engine_timing``                every row count of both graphs with two iterations, each decision at ``T_DEC + i T_ITER`` cycles from the block's time stamp as the interface chapter's table gives them, and the committed table equal to a fresh run of its generator
+``engine_gov``                   governed blocks under the testbench's own TIME, which wraps and jumps ahead, with deadlines far ahead, already past and in between, MIN_ITER equal to ITER_LIMIT, and a backstop stop, checked against the reference, and ``start_eta`` in every cycle against the rule of the engine chapter
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason, HARQ4, GOV and CBS with the governor's floor check, T_ITER per block, the ring index over a wrapping ring, and an error response on a first beat
 ``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, and word 3 of every record
-``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement
-``crc_deseg``                    54 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs
+``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1)
+``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ===============================  ================================================================
 
@@ -105,7 +108,9 @@ writes, programs the ring through AXI4-Lite, serves descriptors and the HARQ
 buffer from an AXI memory model with random latency up to 400 cycles and
 out-of-order read returns, drives the LLR stream, and compares every output
 stream, every completion record and the final HARQ image with the model bit
-for bit. A cycle watchdog ends a hung run as a failure.
+for bit. A cycle watchdog ends a hung run as a failure. Word 3 of every
+record is also checked against the ring slot in which the testbench posted
+the descriptor, and its bits 31 to 16 must be 0 for a job without GOV.
 
 ===========================  ======================================================================
 test                         case
@@ -124,7 +129,7 @@ test                         case
 ``top_low_snr_bg1``          blocks near the BLER knee, where stale reads show in the decoded bits
 ``top_low_snr_bg2``          the same at BG2
 ``top_reset``                reset while HARQ reads are outstanding, with the memory reset too (R8)
-``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun
+``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun. Every beat under the quiesce is compared with the model's packet as a prefix, and each ABORT record with its own job (below)
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
 ``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
 ``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
@@ -133,7 +138,7 @@ test                         case
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3, with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
 ``top_axi_errors``           a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
-``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats, HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
+``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats (the first beat included, on every second failing descriptor read), HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
 ``top_random_err_s2``        the same on the mix of ``top_random_s2``
 ``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
 ``regs_top``                 the register-level view of a job mix, including a rejected descriptor
@@ -146,6 +151,9 @@ test                         case
 ``top_quiesce_full``         the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
+``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
+``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
+``top_stall_csi2``           the same with ``m_axis_csi2`` held
 ``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
 ``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
 ``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
@@ -177,11 +185,11 @@ smallest and largest lifting sizes, both graphs    ``top_bg1_z2``, ``top_custome
 rv 3 wrapping through filler bits                  ``top_rv3_filler`` (A = 8048, F = 376, k0 = 21504 of Ncb = 25344, E = 24336, so the pass wraps and crosses the fillers), ``ulsch_rr_large``
 2-bit HARQ-ACK puncturing data on a hop boundary   ``top_ack2_hop`` (the first symbol after each hop's DMRS), ``top_ack2_hop_edge`` (the symbols either side of the boundary), ``uci_demux``
 retransmission at a different modulation order     ``top_qm_change`` (QPSK, then 16QAM combining), and the random mixes, which draw Qm for every transmission
-reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``
+reset while HARQ reads are outstanding             ``top_reset`` (memories reset too), ``top_quiesce``, ``top_quiesce_stall`` and ``top_reset_alone`` (quiesce first), ``harq_reset_keep``, ``harq_reset_mem``, ``harq4_reset_keep``, ``harq4_reset_mem``
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
-backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, and ``harq_backpressure`` and ``engine_large``
+backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, a stream held not ready for 20,000 cycles in ``top_stall_tb`` and ``top_stall_csi2``, and ``harq_backpressure`` and ``engine_large``
 errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq_stray``
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
@@ -239,7 +247,7 @@ design that follows the specification would produce them, which must pass,
 and on copies with one deliberate test bug each, which must fail. These bugs
 are planted in logs that the test writes, never in the product.
 
-=====================================  ===========================================
+=====================================  ====================================
 deliberate test bug in the log         the post-check reports
 =====================================  ===========================================
 cap of the first block one above       CAP against the formula
@@ -260,6 +268,46 @@ build), and the share that the LLR beats take. With GOV every status beat
 must leave by its deadline. The same train without GOV, with CBS so that
 its blocks still report, must miss at least one. Both post-checks print the
 late count and the smallest slack.
+=======
+Checks under a quiesce
+~~~~~~~~~~~~~~~~~~~~~~
+
+While a quiesce runs, a packet may close early, and a packet that had not
+started may never come. Each output checker therefore matches the first
+beat of a packet to the first expected packet from its position with the
+same TAG (and segment on a UCI stream), and compares every beat with that
+packet as a prefix. The closing beat of a cut packet is the only one not
+compared, and it must carry the packet's TAG and ABORT (on the TB stream, in
+a status beat whose ABORT bit is set). A packet that ends normally must equal
+the model's in full.
+
+A record with ABORT must still belong to its own job. TAG and PART1 are the
+ones the model gives the job, and no error flag other than ABORT may appear
+that the model does not give it. TB_PRESENT is set exactly when a TB packet of
+the job has closed, and then CRC_OK, C, FAILED_CBS, MAX_ITERS, EARLY_STOPS and
+ITER_SUM must equal the status word on its closing beat. Without a TB packet
+they must be 0, which the interface chapter implies but does not state.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs, planted only to show that a check
+can fail. ``dv/tb/plant_fault.py FAULT DIR`` copies the tree to ``DIR`` and
+places the fault in a wrapper between the copied ``pud_top`` and its ports,
+so the RTL of the product is never changed. Each row names the run in the
+copy and what it reported, all on the large build at seed 7 with
+``TB_OPTS=+no_ring_index`` (the RTL does not yet write the ring index). The
+testbench before the checks of this section passed the first two faults
+with no error of theirs.
+
+=====================  ==================================================================  =========================================================================================
+fault                  planted behaviour                                                   run and result
+=====================  ==================================================================  =========================================================================================
+``cut_packet_tag``     TAG one higher on the closing beat of a TB packet cut by a quiesce  ``make test-top_quiesce`` fails: the cut packet matches no expected packet, and the ABORT record sees no TB packet
+``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
+``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
+                       cycles
+=====================  ==================================================================  =========================================================================================
 
 Proofs
 ------
@@ -286,11 +334,14 @@ Proofs
    * - ``harq_collision``
      - the smallest collision, a combining block behind a new block on its region, must be reached: the run asserts that it never happens and must fail
      - fails at step 13 of 20
+   * - ``harq_equiv_M37``
+     - the HARQ combine with mutant M37 applied equals the combine from reset, at two values a line, with every output compared when it is taken
+     - unbounded (PDR), about 1 min
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines
+     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines and ungoverned commands only
      - unbounded (PDR)
    * - ``engine_stop``
-     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63, with the read and write streams free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration ITER_LIMIT - 1, at every clean syndrome with ES_SYN and every passing CRC with ES_CRC, with the code and iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
+     - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
    * - ``engine_bound``
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
@@ -382,10 +433,17 @@ keeps the orders of the read and write streams and nothing more:
 * two iteration ends are at least Kb + 8 cycles apart (an iteration has at
   least 36 edges),
 * a layer of iteration j - 2 never finishes in the cycle where window j opens,
-* the command fields hold from the load end to the stop, and the next load
-  ends at least 8 cycles after a stop.
+* the command fields, the cap, MIN_ITER, GOV and the backstop time hold from
+  the load end to the stop, the cap lies between 1 and ITER_LIMIT, and the next
+  load ends at least 8 cycles after a stop.
 
-Layer parities, sign flips, the CRC result and all data are free. The
+Layer parities, sign flips, the CRC result, TIME in every cycle and all data
+are free. The windows still open only up to ITER_LIMIT, because the read
+stream does not know the cap, so an iteration past the cap may start and must
+be dropped by the cap's stop. The stop unit joins a write's sign flips a cycle
+after the harness takes them, so the invariants tie the unit's flip register,
+together with the flip still in flight, to the harness's window state, and
+its clean flag to the harness's one cycle after the iteration end. The
 harness keeps its own syndrome windows and decision points, and the proof
 closes by k-induction with invariants that tie the unit's counters and
 windows to them. ``pud_ldpc_stop_chk``, bound into every stop unit, asserts
@@ -394,6 +452,16 @@ simulation. With the decision point moved one cycle early, the same harness
 fails at step 35, and a cover run of it reaches a stop at the limit after
 three iterations, a syndrome stop after two, a CRC stop after one and a
 decision that lets the block go on.
+
+A second checker, ``pud_engine_gov_chk``, is bound into every engine next to
+``pud_engine_stop_chk``. It takes TIME itself in the first cycle of each
+block's load (the engine's state going from idle to load) and asserts, when
+the block's header leaves, that its T is that TIME, that its cap lies between
+MIN_ITER and ITER_LIMIT (and is ITER_LIMIT without GOV), that ITERS is at
+most the cap, and that CAPPED and GOV agree with the command. It prints the
+number of blocks it checked, and every engine test fails when that line is
+missing or shows no block. The top-level tests bind it too, but do not yet
+require its count.
 
 ``engine_bound`` elaborates the whole engine at 32 lanes. The syndrome, the
 sign flips, the CRC result, the entry table's shifts and columns, and every
@@ -425,7 +493,39 @@ Mutants
 the first operator of a fixed list that applies. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
 with their reasons (two at most), and ``dv/mutants/known.tsv`` the survivors
-that still need a test or a proof.
+that still need a test or a proof. M37, a mutant of the HARQ combine drawn
+with the 4-bit storage, is listed there too, but it is proved equal to the
+combine by ``make formal-harq_equiv_M37`` rather than waived on an argument.
+The HARQ rows from M37 on were drawn over the lines changed for 4-bit storage
+(``draw.py --since``).
+
+The governor added rows M43 to M48 to the engine's share. M43 and M44 are the
+two faults that the design review's row L5 names: the backstop fed with the
+block's time stamp instead of TIME, and the time stamp taken in the cycle
+before the load starts. M45 to M48 were drawn with ``draw.py``'s candidate
+filter, ``shuf`` and operator list (random source ``obihiro-governor``), but
+only over the engine lines that the governor added or changed, two control
+and two data lines. Row M17 follows its line, which now compares with the cap.
+M17, M43, M44, M47 and M48 are killed by ``engine`` and ``engine_gov``. M46,
+which joins the sign flips after every write instead of at the iteration end,
+passes every engine simulation, because a write that flips a sign between a
+clean iteration and its decision does not occur in them, and it is killed by
+``engine_stop_proof``, the stop unit's proof run as a test. M45 survives and is
+listed in ``dv/mutants/known.tsv``.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+These are faults planted on purpose in a copy of the tree, in a check and
+not in the design, to show that the check can fail. None of them is in the
+project.
+
+==========================  =======================================================  ==========================================================
+check                       deliberate test bug in the copy                          outcome
+==========================  =======================================================  ==========================================================
+``tb_engine`` read slots    the monitor's test of the first-slot flag tied to 0,     ``engine`` fails: no iteration with every row active was
+                            so no iteration is ever counted                          measured, for either graph
+==========================  =======================================================  ==========================================================
 
 Layout
 ------
@@ -455,9 +555,9 @@ A unit passes when all of the following hold:
   internal state. In ``tb_regs`` these are the bound checker's stale-event
   switch and the saturation of a counter preset near its top, and in
   ``tb_harq`` the count of write commands that ``harq_write_wait`` makes. The
-  HARQ netlist runs ``harq_r1`` and every reset and quiesce case, where the
-  testbench takes the read bursts still open at the AXI port in place of the
-  reorder buffer's outstanding flag.
+  HARQ netlist runs ``harq_r1``, every reset and quiesce case, ``harq4_r1``
+  and ``harq4_quiesce``, where the testbench takes the read bursts still open
+  at the AXI port in place of the reorder buffer's outstanding flag.
 
 Memory macros are placed in rows along the bottom and the top of the core, and
 M5 is blocked over the pin edge of each macro so that the router reaches the
@@ -492,20 +592,20 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 1,707
-     - 3,953
+     - 2,481
+     - 6,496
      - 0
-     - +969.4 / +30.6
-     - +1225.0 / +10.1
+     - +495.4 / +30.4
+     - +991.4 / +9.8
      - 0
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 11,038
-     - 18,159
+     - 14,380
+     - 24,705
      - 0
-     - +899.0 / +79.8
-     - +1188.7 / +9.7
+     - +840.1 / +78.5
+     - +1156.0 / +9.5
      - 0
      - proved
      - passed (``regs``)
@@ -519,14 +619,14 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 20,872
-     - 41,843
+     - 23,965
+     - 49,710
      - 21
-     - +358.0 / +29.5
-     - +971.6 / +6.5
+     - +394.6 / +12.3
+     - +1097.1 / +8.3
      - 0
      - proved
-     - passed (``harq_r1``, both reset and all three quiesce cases)
+     - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
    * - ``pud_uci_demux``
      - 53,310
      - 81,062
@@ -537,20 +637,20 @@ row register at all.
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 5,894
-     - 9,043
-     - 0
-     - +909.8 / +72.9
-     - +1188.7 / +9.0
+     - 7,625
+     - 13,460
+     - 2
+     - +447.4 / +76.6
+     - +1022.7 / +5.0
      - 0
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 27,499
-     - 41,079
+     - 29,776
+     - 44,636
      - 5
-     - +497.9 / +20.9
-     - +1035.0 / +8.7
+     - +465.3 / +27.7
+     - +1080.1 / +8.3
      - 0
      - proved
      - passed (``frontend``)
@@ -586,9 +686,9 @@ Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
-at 10 ps. ``pud_harq``, the ingest and the demultiplexer end hold repair at
-the fast corner with 6.5 to 8.5 ps, short of the 10 ps that the repair aims
-at, but not negative.
+at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
+register file end hold repair at the fast corner with 7.8 to 9.5 ps, short of
+the 10 ps that the repair aims at, but not negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -715,26 +815,32 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. The governor tests below fail on this tree and stand in
-``KNOWN_ISSUE_TESTS``. ``dv/mutants/known.tsv`` is empty.
+review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, among them
+the governor tests below, and ``dv/mutants/known.tsv`` holds one survivor
+(M45).
 
 =====================================================  ==================================================================================
 item                                                   reason
 =====================================================  ==================================================================================
+completion record word 3 at the top level              Word 3 now carries the ring index, but the model still writes 0 there, so the top-level testbench fails every record of a job at a ring index other than 0 on word 3. ``top_random_s1``, ``top_random_err_s1``, ``top_quiesce``, ``top_quiesce_uci``, ``top_quiesce_full`` and ``top_quiesce_stall`` were run on both builds and fail on word 3 alone, each mismatch being the job's ring index against 0. The other top-level tests with more than one job were not run and will fail the same way until the model gives the ring index. ``top_smoke`` and ``top_customer`` (one job each) pass on both builds.
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
 whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
-engine read-slot check                                 ``tb_engine`` measures read slots per iteration only over iterations with every row active, and never counts a block's last iteration, so the check passes when a run has no such iteration. The figures it prints (324 and 206) come from runs that have them.
-quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.
-output backpressure and the LLR input                  That a stalled output stream eventually stalls the LLR input follows from the demultiplexer's credits and the 16 job slots, and is stated in the interface chapter, but no test asserts it. The HARQ-ACK stream's independence of the other streams is tested (``top_ack_backpressure``).
-descriptor error on the first beat                     The front end reports TAG 0 and PART1 0 when the descriptor's first beat has an error response, as the interface chapter now says, and ``frontend`` checks it. The model still refuses that case, so the random mixes inject errors on beats 1 to 63 only.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
+mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
+mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
+governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
+governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
+release 1.0 comparison of the governor's units         That jobs without GOV and CBS pass the scheduler and CRC and desegmentation exactly as in release 1.0 was shown once per unit by comparing transfer lists with ``+trace`` against the release 1.0 design from version control. The comparison has no make target, so a later change is not compared again.
+output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
+aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 governor tests                                         ``top_gov_cbs``, ``top_gov_far``, ``top_gov_past``, ``top_gov_past_no_cbs``, ``top_gov_mid``, ``top_gov_mid_no_es``, ``top_gov_min_is_limit``, ``top_gov_time_wrap``, ``top_gov_time_jump``, ``top_gov_c1``, ``top_gov_c8``, ``top_gov_uci_only``, ``top_gov_part1``, ``top_gov_reset``, ``top_gov_quiesce``, ``top_gov_behind_long``, ``top_gov_write_latency``, ``top_random_gov_s1``, ``top_random_gov_s2`` and ``top_governor`` fail on both builds, because the TIME register, the per-block status words, the caps, the backstop and the governor's record fields and counters are not in the RTL of this tree. TIME reads 0 and a job with CBS has no status words. The overload figure is therefore not measured.
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
