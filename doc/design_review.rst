@@ -307,8 +307,8 @@ release 1.0 added the L cases.
        DURATION, iterations take exactly T_ITER, and every deadline stop is
        checked against the first iteration end past the threshold by the
        testbench's TIME, and every other stop against not having passed it.
-       ``t`` must fall between the job's first accepted LLR beat and its
-       first TB beat.
+       ``t`` must fall between the job's first accepted LLR beat and the TB
+       beat that carries the block's first bit.
      - The post-check (verification chapter, Governor checks), with
        ``top_gov_time_jump`` for deadline stops and ``top_gov_mid``,
        ``top_gov_time_wrap`` and ``top_gov_behind_long`` for deadlines in

@@ -221,8 +221,11 @@ step. ``dv/tb/gov_check.py`` then takes the log after the last reset and,
 for every job:
 
 - finds the cycle in which the testbench's TIME equalled each block's ``t``,
-  which must lie between the job's first accepted LLR beat and its first TB
-  beat,
+  which must lie between the job's first accepted LLR beat and the TB beat
+  that carries the block's first bit, and the decision that ``t`` and
+  DURATION give must come before that beat. The data of the first blocks
+  leave while later blocks still decode, so the job's first TB beat bounds
+  only block 0,
 - recomputes the cap from ``t``, DEADLINE, MIN_ITER, ITER_LIMIT, T_ITER and
   the blocks left per engine, and requires DURATION to equal
   ``T_DEC + (ITERS - 1) x T_ITER``,
@@ -252,7 +255,7 @@ deliberate test bug in the log         the post-check reports
 =====================================  ===========================================
 cap of the first block one above       CAP against the formula
 DURATION of the first block one above  DURATION against T_DEC and T_ITER
-``t`` from before the first LLR beat   ``t`` outside the job's window
+``t`` from before the first LLR beat   ``t`` outside the block's window
 backstop one iteration early           the stop iteration against the replay
 =====================================  ===========================================
 

@@ -215,11 +215,18 @@ def main(argv=None):
                     word = packet[data_beats + r]["data"]
                     bw = f"{where} block {r}"
                     s = governor.unpack_status(word)
-                    cycles = clock.cycles_of(s.t, first_llr, first_tb)
+                    # The block's first bit leaves in this beat, which cannot
+                    # go before the block is decided
+                    first_bit = r * (p.kp - 24 if p.c > 1 else p.kp)
+                    carrier = packet[min(first_bit // 64, data_beats - 1)]["cycle"] if data_beats else first_tb
+                    cycles = clock.cycles_of(s.t, first_llr, carrier)
                     if not cycles:
                         fail(f"{bw}: t {s.t:#010x} is not the testbench's TIME of any cycle from the first "
-                             f"LLR beat (cycle {first_llr}, TIME {clock.time(first_llr):#010x}) to the first "
-                             f"TB beat (cycle {first_tb}, TIME {clock.time(first_tb):#010x})")
+                             f"LLR beat (cycle {first_llr}, TIME {clock.time(first_llr):#010x}) to the TB "
+                             f"beat with the block's first bit (cycle {carrier}, TIME {clock.time(carrier):#010x})")
+                    elif cycles[0] + s.duration >= carrier:
+                        fail(f"{bw}: decided at cycle {cycles[0] + s.duration} by t and DURATION, but its "
+                             f"first bit left at cycle {carrier}")
                     got = replay_block(arrays[f"job{index}_block{r}"], job, p, r, word,
                                        cycles[0] if cycles else None, clock, engines, fail, bw)
                     if got is None:
