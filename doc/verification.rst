@@ -162,7 +162,7 @@ test                         case
 ``top_gov_mid_no_es``        the same with both early stops off
 ``top_gov_min_is_limit``     MIN_ITER equal to ITER_LIMIT (4), so every cap is 4 whatever the deadline
 ``top_gov_time_wrap``        TIME written to 0xFFFFC000 before the first job, so the run crosses the 32-bit wrap, and to 0x7FFFE000 between the second and third job while the LLR source waits
-``top_gov_time_jump``        TIME moved on by 4,000 while governed blocks decode, so blocks stop on the backstop (at least one deadline stop required)
+``top_gov_time_jump``        two governed TBs of four blocks, TIME moved on by 20,000 once the first TB beat has left, while later blocks decode with caps granted before, so they stop on the backstop (at least one deadline stop required)
 ``top_gov_c1``               four governed one-block TBs (BG2, Zc = 52) with ES_SYN clear, where some blocks must stop on CRC
 ``top_gov_c8``               a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1, with ES_CRC clear, where some blocks must stop on the syndrome
 ``top_gov_uci_only``         UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
@@ -847,7 +847,7 @@ aborted records without a TB packet                    The interface chapter doe
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 governor tests                                         ``top_gov_cbs``, ``top_gov_far``, ``top_gov_past``, ``top_gov_past_no_cbs``, ``top_gov_mid``, ``top_gov_mid_no_es``, ``top_gov_min_is_limit``, ``top_gov_time_wrap``, ``top_gov_time_jump``, ``top_gov_c1``, ``top_gov_c8``, ``top_gov_uci_only``, ``top_gov_part1``, ``top_gov_reset``, ``top_gov_quiesce``, ``top_gov_behind_long``, ``top_gov_write_latency``, ``top_random_gov_s1``, ``top_random_gov_s2`` and ``top_governor`` fail on both builds, because the TIME register, the per-block status words, the caps, the backstop and the governor's record fields and counters are not in the RTL of this tree. TIME reads 0 and a job with CBS has no status words. The overload figure is therefore not measured.
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
-backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 4,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
+backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
 time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce`` uses deadlines far ahead, because the quiesce checks compare records against the model's outright, so no replayed job meets a quiesce.

@@ -34,8 +34,9 @@
   logic [31:0] gov_write_value;
   bit gov_llr_held = 1'b0;
 
-  // A TIME write while blocks decode, once this many LLR beats are in
+  // A TIME write while blocks decode, once this many TB beats are out
   int gov_jump_beats = 0;
+  int gov_tb_beats = 0;
   logic [31:0] gov_jump = '0;
   bit gov_jumped = 1'b0;
 
@@ -107,6 +108,7 @@
       if (gov_load && gov_fd != 0) $fdisplay(gov_fd, "time %0d %h", cycle, gov_time);
 
       // TB beats with the TIME of their transfer
+      if (m_axis_tb_tvalid && m_axis_tb_tready) gov_tb_beats++;
       if (m_axis_tb_tvalid && m_axis_tb_tready && gov_fd != 0)
         $fdisplay(gov_fd, "tb %0d %h %h %b %h %h", cycle, gov_time, m_axis_tb_tuser, m_axis_tb_tlast,
                   m_axis_tb_tkeep, m_axis_tb_tdata);
@@ -151,8 +153,8 @@
     logic [31:0] m[4];
     string name;
     gov_read_options();
-    void'($value$plusargs("gov_jump_after_beats=%d", gov_jump_beats));
-    void'($value$plusargs("gov_jump=%h", gov_jump));
+    void'($value$plusargs("gov_jump_after_tb=%d", gov_jump_beats));
+    void'($value$plusargs("gov_jump=%d", gov_jump));
     u_tb.load_mask(path("tb_mask.txt"));
     gov_comp_mask.delete();
     fd = $fopen(path("comp_mask.txt"), "r");
@@ -205,7 +207,7 @@
 
   // From the record loop
   task automatic gov_poll();
-    if (gov_jump_beats == 0 || gov_jumped || u_llr.transfer_cycle.size() < gov_jump_beats) return;
+    if (gov_jump_beats == 0 || gov_jumped || gov_tb_beats < gov_jump_beats) return;
     gov_jumped = 1'b1;
     gov_write_time(gov_time + gov_jump);
     $display("cycle %0d: TIME moved on by %0d", cycle, gov_jump);
@@ -245,7 +247,7 @@
     $fdisplay(gov_fd, "end %0d reads %0d", cycle, gov_time_reads);
     if (gov_jump_beats > 0 && !gov_jumped) begin
       errors++;
-      $error("the TIME write after %0d LLR beats never happened", gov_jump_beats);
+      $error("the TIME write after %0d TB beats never happened", gov_jump_beats);
     end
     $fclose(gov_fd);
     gov_fd = 0;

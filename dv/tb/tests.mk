@@ -235,10 +235,11 @@ $(eval $(call gov_test,gov_mid,$(TB_GOV_TWO) --gov --block-status --deadline mid
 $(eval $(call gov_test,gov_mid_no_es,$(TB_GOV_TWO) --gov --block-status --deadline mid --no-es-syn --no-es-crc,+check_stats,--expect-middle 1))
 $(eval $(call gov_test,gov_min_is_limit,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 4 --min-iter 4,+check_stats,))
 
-# TIME across its 32-bit wrap, written between jobs, and moved on while
-# governed blocks decode, which must give deadline stops
+# TIME across its 32-bit wrap, written between jobs, and moved on by 20,000
+# once the first TB beat has left, while later blocks of the job decode with
+# caps granted before, which must give deadline stops
 $(eval $(call gov_test,gov_time_wrap,$(TB_GOV_TWO) --gov --block-status --deadline mid --time-base 0xFFFFC000 --time-write 1:0x7FFFE000,+check_stats,--expect-middle 1))
-$(eval $(call gov_test,gov_time_jump,$(TB_GOV_TWO) --gov --block-status --deadline mid --iter-limit 20,+check_stats +gov_jump_after_beats=1200 +gov_jump=4000,--expect-deadline-stops 1 --expect-stops deadline))
+$(eval $(call gov_test,gov_time_jump,--bg 1 --zc 384 --cbs 4 --qm 4 --jobs 2 --combine-seq 0 --snr 4.5 --iter-limit 20 --min-iter 2 --gov --block-status --deadline mid,+check_stats +gov_jump_after_tb=1 +gov_jump=20000,--expect-deadline-stops 1 --expect-stops deadline))
 
 # One block and many, UCI-only jobs and a part-1 pass with GOV set. The
 # early stops are split so that CRC stops show in the first and syndrome
