@@ -265,8 +265,10 @@ release 1.0 added the L cases.
        TB behind an ungoverned one at 30 iterations; on the large build its
        first block must start before the busy engine's block decides); the
        post-check's ``t`` window and cap checks in every ``top_gov_*`` test.
-       These fail on this tree until the governor RTL lands (verification
-       chapter, known issues).
+       ``top_governor`` meets every deadline on the small build but misses
+       six of twelve on the large one, because two blocks that decide
+       together leave a TB tail longer than T_TAIL (verification chapter,
+       known issues).
    * - L2
      - A C = 1 BG2 block with a tight DEADLINE sends its TB status beat in
        time, but the completion record waits about 400 cycles more for the
@@ -278,7 +280,7 @@ release 1.0 added the L cases.
      - ``top_gov_write_latency`` (every HARQ response 400 cycles late, the
        status beat within 600 cycles ahead of DEADLINE, no LATE); LATE of
        every governed job against the testbench's TIME at its status beat.
-       Fails on this tree until the governor RTL lands.
+       Passed on both builds (slack 451 and 443 cycles).
    * - L3
      - A governed block with cap 12 stops on the backstop after 7
        iterations and is counted as an early stop, while a block with cap 2
@@ -295,8 +297,7 @@ release 1.0 added the L cases.
        ``top_gov_time_jump`` must give deadline stops, ``top_gov_mid``
        stops on a cap, ``top_gov_c1`` CRC stops and ``top_gov_c8``
        syndrome stops. The model's own
-       counts are checked in ``make test-model``. Fails on this tree until
-       the governor RTL lands.
+       counts are checked in ``make test-model``. Passed on both builds.
    * - L5
      - With ``t``, the iterations and the stop reason all taken from the
        design, a backstop that compares DEADLINE with ``t`` instead of
@@ -317,4 +318,4 @@ release 1.0 added the L cases.
        wrong, or a backstop one iteration early. The bound checker that ties
        ``t`` to the first cycle of the load and the mutants on the backstop
        compare and the stamp event belong to the RTL and are not part of
-       this work. Fails on this tree until the governor RTL lands.
+       this work. Passed on both builds.

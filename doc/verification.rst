@@ -250,7 +250,7 @@ design that follows the specification would produce them, which must pass,
 and on copies with one deliberate test bug each, which must fail. These bugs
 are planted in logs that the test writes, never in the product.
 
-=====================================  ====================================
+=====================================  ===========================================
 deliberate test bug in the log         the post-check reports
 =====================================  ===========================================
 cap of the first block one above       CAP against the formula
@@ -271,6 +271,25 @@ build), and the share that the LLR beats take. With GOV every status beat
 must leave by its deadline. The same train without GOV, with CBS so that
 its blocks still report, must miss at least one. Both post-checks print the
 late count and the smallest slack.
+
+At seed 7 the runs gave these figures (``make test-top_governor``). The
+slack is DEADLINE less the testbench's TIME at the status beat, and the
+smallest is the worst.
+
+=====  =====================================  ========================================
+build  with GOV                               without GOV
+=====  =====================================  ========================================
+large  6 of 12 late, smallest slack -79       12 of 12 late, smallest slack -22,087
+small  0 of 12 late, smallest slack 67        12 of 12 late, smallest slack -40,769
+=====  =====================================  ========================================
+
+The large build's misses are a known issue (below).
+
+Every other governor test (``top_gov_*`` and ``top_random_gov_s*``) passed
+on both builds at seed 7, with the governor in the RTL, each with its
+post-check. The deadline stops of ``top_gov_time_jump`` (one on the small
+build, two on the large) and the middle caps of ``top_gov_mid`` (six on each
+build, smallest slack 27 and 29 cycles) come from those runs.
 =======
 Checks under a quiesce
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -818,9 +837,8 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, among them
-the governor tests below, and ``dv/mutants/known.tsv`` holds one survivor
-(M45).
+review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, and
+``dv/mutants/known.tsv`` holds one survivor (M45).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -845,7 +863,7 @@ release 1.0 comparison of the governor's units         That jobs without GOV and
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
 aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-governor tests                                         ``top_gov_cbs``, ``top_gov_far``, ``top_gov_past``, ``top_gov_past_no_cbs``, ``top_gov_mid``, ``top_gov_mid_no_es``, ``top_gov_min_is_limit``, ``top_gov_time_wrap``, ``top_gov_time_jump``, ``top_gov_c1``, ``top_gov_c8``, ``top_gov_uci_only``, ``top_gov_part1``, ``top_gov_reset``, ``top_gov_quiesce``, ``top_gov_behind_long``, ``top_gov_write_latency``, ``top_random_gov_s1``, ``top_random_gov_s2`` and ``top_governor`` fail on both builds, because the TIME register, the per-block status words, the caps, the backstop and the governor's record fields and counters are not in the RTL of this tree. TIME reads 0 and a job with CBS has no status words. The overload figure is therefore not measured.
+overload train on the large build                      ``make test-top_governor BUILD=large`` fails: with GOV, 6 of the 12 status beats leave after their deadlines, the worst by 79 cycles (job 8, DEADLINE 37,973, status beat at TIME 38,052). Every block matched the model's replay. Both blocks of a job decide within about 20 cycles of each other on the two engines, and the TB packet then still holds 263 data beats, two status words and the status beat, so the status beat leaves 300 cycles after the last decision, against the 200 of T_TAIL that the cap formula allows. On the small build the train meets every deadline (smallest slack 67 cycles), because one engine's blocks decide one after the other.
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
 backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
 time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.
