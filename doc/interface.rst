@@ -558,8 +558,13 @@ works as before. A block without GOV has the cap ITER_LIMIT.
 name     large  small  meaning
 =======  =====  =====  ===============================================================
 T_LOAD   160    160    a block's load and decision overhead, in cycles
-T_TAIL   200    200    from a block's decision to the TB status beat, TB stream ready
+T_TAIL   320    200    from a block's decision to the TB status beat, TB stream ready
 =======  =====  =====  ===============================================================
+
+T_TAIL covers the output of the last block of a TB and, on the large build,
+of a second block that its engine decided at about the same time. At BG1
+Zc = 384 two blocks hand 264 data beats to the TB stream, and the CBS words
+and the status beat follow them.
 
 T_ITER is the block's iteration length in cycles. An iteration of a block
 takes exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block

@@ -256,7 +256,7 @@ def check_codeword(bg, zc, ils, word, rows=None):
 
 # Slot-deadline governor, from the interface chapter's section of that name
 T_LOAD = 160
-T_TAIL = 200
+T_TAIL = {1: 200, 2: 320}  # by the build's engine count
 
 
 @functools.lru_cache(maxsize=None)
@@ -289,14 +289,14 @@ def governor_cap(t, deadline, c, r, engines, t_iter, min_iter, limit, gov):
     if not gov:
         return limit
     n = -(-(c - r) // engines)
-    numerator = signed32(deadline - t - T_TAIL - n * T_LOAD)
+    numerator = signed32(deadline - t - T_TAIL[engines] - n * T_LOAD)
     q = numerator // (n * t_iter) if numerator >= 0 else 0
     return min(max(q, min_iter), limit)
 
 
 def backstop_time(deadline, c, r, engines, t_iter, min_iter):
     n = -(-(c - r) // engines)
-    return (deadline - T_TAIL - (n - 1) * (T_LOAD + min_iter * t_iter)) & 0xFFFFFFFF
+    return (deadline - T_TAIL[engines] - (n - 1) * (T_LOAD + min_iter * t_iter)) & 0xFFFFFFFF
 
 
 def governed_stop(iterations, es_syn, es_crc, cap, gov, min_iter, threshold, time_at_decision):

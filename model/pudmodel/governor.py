@@ -8,6 +8,13 @@ from . import nrcore
 
 T_LOAD = 160
 T_TAIL = 200
+# T_TAIL of each build, by its engine count. Two blocks that decide together
+# on the large build both have to leave on the TB stream before the status beat.
+T_TAILS = {1: 200, 2: 320}
+
+
+def t_tail(engines):
+    return T_TAILS[engines]
 ENGINES = {"large": 2, "small": 1}
 LLR_LANES = {"large": 16, "small": 8}
 
@@ -69,15 +76,15 @@ def blocks_left(c, r, engines):
     return (c - r + engines - 1) // engines
 
 
-def grant_cap(deadline, t, n, t_iter, min_iter, iter_limit):
-    numerator = signed32(deadline - t - T_TAIL - n * T_LOAD)
+def grant_cap(deadline, t, n, t_iter, min_iter, iter_limit, tail=T_TAIL):
+    numerator = signed32(deadline - t - tail - n * T_LOAD)
     if numerator < 0:
         return min_iter
     return min(max(numerator // (n * t_iter), min_iter), iter_limit)
 
 
-def backstop_threshold(deadline, n, min_iter, t_iter):
-    return (deadline - T_TAIL - (n - 1) * (T_LOAD + min_iter * t_iter)) & MASK32
+def backstop_threshold(deadline, n, min_iter, t_iter, tail=T_TAIL):
+    return (deadline - tail - (n - 1) * (T_LOAD + min_iter * t_iter)) & MASK32
 
 
 def decision_cycles(t_dec, t_iter, count):
@@ -107,9 +114,9 @@ def for_block(desc, c, r, t, t_iter, engines):
         return plain(desc.iter_limit)
     n = blocks_left(c, r, engines)
     return Governed(
-        cap=grant_cap(desc.deadline, t, n, t_iter, desc.min_iter, desc.iter_limit),
+        cap=grant_cap(desc.deadline, t, n, t_iter, desc.min_iter, desc.iter_limit, t_tail(engines)),
         min_iter=desc.min_iter,
-        threshold=backstop_threshold(desc.deadline, n, desc.min_iter, t_iter),
+        threshold=backstop_threshold(desc.deadline, n, desc.min_iter, t_iter, t_tail(engines)),
         governed=True,
     )
 
@@ -325,7 +332,7 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
         beats = len(vectors.llr_beats(job.desc, job.llrs, lanes))
         if time_write is not None and index == time_write[0] + 1:
             # The LLR source waits for the record of the job before the write
-            arrival = max(arrival, ready + T_TAIL)
+            arrival = max(arrival, ready + t_tail(engines))
             origin = arrival
         arrival += beats * 100.0 / (100 - gap_percent)
         res = job.result
@@ -393,7 +400,7 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
                 n = blocks_left(c, 0, engines) if c else 1
                 t_iter = iteration_timing(res.setup.ulsch.bg, res.setup.ulsch.rows[0])[0] if c else 100
                 middle = (d.min_iter + d.iter_limit + 1) // 2
-                offset = rel if rel is not None else T_TAIL + n * (T_LOAD + middle * t_iter)
+                offset = rel if rel is not None else t_tail(engines) + n * (T_LOAD + middle * t_iter)
                 d.deadline = (frame + int(start) + offset) & MASK32
             else:
                 raise ValueError(f"unknown deadline mode {mode}")

@@ -241,7 +241,7 @@
 `define PUD_T_TAIL 200
 `else
 `define PUD_T_LOAD 160
-`define PUD_T_TAIL 200
+`define PUD_T_TAIL 320
 `endif
 
 // 4-bit HARQ storage: the seven magnitudes of code indices 1 to 7
