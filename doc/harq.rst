@@ -445,7 +445,7 @@ tests alone.
 
 One mutant of the combine (the enable of the lower half register) survives
 its test and is proved equal to the combine from reset by
-``make formal-harq_equiv_M32``. The proof runs the combine and a copy with
+``make formal-harq_equiv_M37``. The proof runs the combine and a copy with
 the mutant applied at two values a line, with the same free inputs, a block's
 fields held from its first line to its last, and every output compared when
 it is taken. It passes with the PDR engine in about a minute, and the same
@@ -465,13 +465,13 @@ run                                                 result
 ``make test-harq4_perf``, seeds 7, 1, 2 and 3       792 lines in 792 cycles, 1.00 lines per cycle
 ``make formal-harq``                                passed depth 18 of 20 on this RTL, the run to depth
                                                     20 not finished
-``make formal-harq_equiv_M32``                      proved (PDR) in about a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,965 cells,
-                                                    5,162 registers, 9,066 um2 and 197 ps of setup
+``make formal-harq_equiv_M37``                      proved (PDR) in about a minute
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,666 cells,
+                                                    5,162 registers, 9,045 um2 and 278 ps of setup
                                                     slack at 2.5 ns (slow corner, before buffering)
-``make pnr-harq``                                   49,710 routed cells, 21 macros, setup and hold
-                                                    met at WC (+394.6 / +12.3 ps) and BC
-                                                    (+1097.1 / +8.3 ps), no DRC violation,
+``make pnr-harq``                                   48,448 routed cells, 21 macros, setup and hold
+                                                    met at WC (+535.4 / +45.2 ps) and BC
+                                                    (+1078.3 / +8.6 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on
                                                     eight cases of both formats
 coverage flow (``dv/coverage/run.py --only``) over  257 of 257 lines, 146 of 146 branches and 5 of 5

@@ -689,11 +689,11 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 23,965
-     - 49,710
+     - 23,666
+     - 48,448
      - 21
-     - +394.6 / +12.3
-     - +1097.1 / +8.3
+     - +535.4 / +45.2
+     - +1078.3 / +8.6
      - 0
      - proved
      - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)

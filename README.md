@@ -135,7 +135,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 29,776 | 5 | +222 ps |
-| `pud_harq` | 23,965 | 21 | +197 ps |
+| `pud_harq` | 23,666 | 21 | +278 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
 | `pud_crc_deseg` | 7,625 | 2 | +468 ps |
@@ -161,7 +161,7 @@ routed:
 | `pud_cb_sched` | 6,496 | 0 | +495.4 / +30.4 | +991.4 / +9.8 | 0 | proved |
 | `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
-| `pud_harq` | 49,710 | 21 | +394.6 / +12.3 | +1097.1 / +8.3 | 0 | proved |
+| `pud_harq` | 48,448 | 21 | +535.4 / +45.2 | +1078.3 / +8.6 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 13,460 | 2 | +447.4 / +76.6 | +1022.7 / +5.0 | 0 | proved |
 | `pud_frontend` | 44,636 | 5 | +465.3 / +27.7 | +1080.1 / +8.3 | 0 | proved |
