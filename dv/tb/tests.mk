@@ -233,7 +233,5 @@ $(eval $(call top_test,h4_retx_train,$(TB_H4_RETX_TRAIN),+stall_job=3 +max_stall
 $(eval $(call top_test,h4_retx_train_low,$(TB_H4_RETX_TRAIN_LOW),+stall_job=3 +max_stall=344 +llr_gap_pct=0))
 $(eval $(call top_test,retx_train,$(TB_RETX_TRAIN),+stall_job=3 +max_stall=80 +llr_gap_pct=0))
 
-# These fail, each for the reason that the known issues give
-KNOWN_ISSUE_TESTS += top_h4_rv_bg1 top_h4_rv_bg2 top_h4_qm_change top_h4_same_process \
-  top_h4_same_process_c1 top_h4_mixed top_h4_wrong_format top_h4_ack_latency \
-  top_h4_retx_stall top_h4_retx_train top_h4_retx_train_low top_retx_train
+# The 8-bit train misses the keep-up figure on the large build (see the known issues)
+KNOWN_ISSUE_TESTS += top_retx_train
