@@ -536,6 +536,7 @@ with the whole 95% interval below, at BG1 Zc = 384 and BG2 Zc = 52.
 run                                        seed   blocks                              loss         95% interval
 =========================================  =====  ==================================  ===========  ===============
 ``make ber-harq BG=2 ZC=52`` (candidates)  1      4,000 or 5,000 a point near 10%     0.039 dB     0.029 to 0.053
+``make ber-harq BG=2 ZC=52 REFINE=2000``   2      2,000 or 3,000 a point near 10%     0.089 dB     0.056 to 0.117
 ``make ber-harq BG=1 ZC=384 REFINE=0``     1      1,000 a point, 0.1 dB apart         0.057 dB     0.046 to 0.073
 =========================================  =====  ==================================  ===========  ===============
 
@@ -543,3 +544,9 @@ At BG1 the 8-bit decode crosses 10% BLER at -0.701 dB and the 4-bit one at
 -0.643 dB. The curve falls from 43% to 10% and 1.5% BLER over two steps of
 0.1 dB there, so the interpolation between points adds a bias that the
 bootstrap interval leaves out, as it does for ``make ber``.
+
+The two BG2 seeds give intervals that do not overlap (0.029 to 0.053 and
+0.056 to 0.117). At seed 2 the 4-bit curve crosses 10% almost exactly at the
+point of -0.3 dB, and the grids of the two runs differ, so the spread between
+seeds shows the interpolation bias that each interval leaves out. Both lie
+far below the target.
