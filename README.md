@@ -101,6 +101,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | HARQ-ACK latency over random job mixes, HARQ-ACK stream always ready | 64 cycles | worst 57 cycles (large), 52 (small), seeds 1 to 3, 48 jobs each | `make test-top_random_s1` to `_s3` |
 | the same mixes with AXI error responses on descriptor reads and HARQ reads and writes | 64 cycles, every record and counter as the model | worst 57 cycles (large), 52 (small), seeds 1 and 2 | `make test-top_random_err_s1`, `_s2` |
 | input stall of a retransmission at E = 12672 | none stated | 0 cycles | `make test-top_retx_stall` |
+| HARQ-ACK latency, N = 1024, T = 47, 4-bit HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_h4_ack_latency` |
+| input stall of the last of four back-to-back 4-bit retransmissions, BG1 Zc=384, E = 12672 and E = 8448 | 80 and 344 cycles (the keep-up figure, see `doc/verification.rst`) | 1 and 265 cycles (large), 1 and 1 (small) | `make test-top_h4_retx_train`, `make test-top_h4_retx_train_low` |
 | front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job | `make test-frontend_rate` |
 | back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
