@@ -764,7 +764,7 @@ release 1.0 comparison of the governor's units         That jobs without GOV and
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
 aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-retransmission trains (``top_retx_train``)            Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
+retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
 stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 =====================================================  ==================================================================================
