@@ -913,7 +913,7 @@ output backpressure bound                              ``top_stall_tb`` and ``to
 aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-retransmission trains (``top_retx_train``)            Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
+retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
 stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
 overload train on the large build                      ``make test-top_governor BUILD=large`` fails: with GOV, 6 of the 12 status beats leave after their deadlines, the worst by 79 cycles (job 8, DEADLINE 37,973, status beat at TIME 38,052). Every block matched the model's replay. Both blocks of a job decide within about 20 cycles of each other on the two engines, and the TB packet then still holds 263 data beats, two status words and the status beat, so the status beat leaves 300 cycles after the last decision, against the 200 of T_TAIL that the cap formula allows. On the small build the train meets every deadline (smallest slack 67 cycles), because one engine's blocks decide one after the other.
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
@@ -922,4 +922,5 @@ time stamp to cycle                                    The post-check takes the 
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce`` uses deadlines far ahead, because the quiesce checks compare records against the model's outright, so no replayed job meets a quiesce.
 L2 margin                                              ``top_gov_write_latency`` requires the status beat within 600 cycles ahead of DEADLINE and the record without LATE. Whether the record itself then completes after DEADLINE is not observed, because the testbench does not log when records enter the FIFO.
+4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 =====================================================  ==================================================================================
