@@ -240,13 +240,12 @@ It stays outside CI because it needs the repository history, which a clone
 of the delivered tree may not have, and because it doubles the run time of
 the tests it covers.
 
-``make trace-release TB_OPTS=+no_ring_index`` was run at seed 7 twice,
-first on the tree before the ring index, 4-bit HARQ storage and the governor
-were in the RTL, and again with all three in it. The option leaves word 3
-unchecked in this tree's runs as well, because the RTL did not write the
-ring index the first time. Both times all twelve pairs of traces were equal,
-from 462 transfers (``top_smoke``, large) to 24,909 (``top_random_s1``,
-small).
+``make trace-release`` was run at seed 7 on this tree, with the ring index,
+4-bit HARQ storage and the governor in the RTL, and every one of the twelve
+pairs of traces was equal, from 462 transfers (``top_smoke``, large) to
+24,909 (``top_random_s1``, small). It was run before that too, with
+``TB_OPTS=+no_ring_index`` on the tree before these three were in the RTL
+and again on the tree with them, with the same result.
 
 Proofs
 ------
