@@ -529,7 +529,12 @@ word   bits    field
 3      23:16   CAPPED, governed code blocks whose cap was below ITER_LIMIT
 3      29:24   MIN_CAP, the smallest cap granted, 0 when no block was governed
 3      30      LATE, a governed job's TB status beat left after DEADLINE
+3      31      reserved, 0
 =====  ======  =================================================================
+
+A record whose job sent no TB packet (a UCI-only job, a part-1 pass, a
+rejected job, or a job aborted before its TB packet started) has C,
+FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and TB_CRC_OK at 0.
 
 Slot-deadline governor
 ----------------------
