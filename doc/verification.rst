@@ -909,7 +909,6 @@ governor engine count                                  The engine forms ``ceil((
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison of the governor's units         That jobs without GOV and CBS pass the scheduler and CRC and desegmentation exactly as in release 1.0 was shown once per unit by comparing transfer lists with ``+trace`` against the release 1.0 design from version control. The comparison has no make target, so a later change is not compared again.
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass.
-aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
