@@ -339,7 +339,10 @@ The backstop is the one place where TIME is compared in the cycle it is
 used: the decision subtracts the backstop time from ``time_now`` and takes
 the sign. Both operands come straight from registers (the register file's
 TIME and the governor's backstop time), so the compare ends in the stop
-logic and nowhere else. A write to TIME therefore moves the backstop of a
+logic and nowhere else. The engine laid out alone sees ``time_now`` as a port
+with the layout's input delay of 500 ps, and there the path from that port
+through the compare to the flush of the streams is the latest one that
+synthesis estimates (``make pnr-engine_lanes``), still met. A write to TIME therefore moves the backstop of a
 block that is decoding from the next cycle on, as the interface chapter
 says, while its cap stays as granted.
 
@@ -361,7 +364,7 @@ registered, and saturates at ``2^PUD_ETA_W - 1``:
 
 ``start_eta`` shows a command from the fourth cycle after ``s_cmd`` accepts
 it, and the command's term moves from the first sum to the second in the
-third cycle after its load starts (both terms change in the same cycle), so
+fourth cycle after its load starts (both terms change in the same cycle), so
 the estimate lags the engine by four cycles at most. It leaves out the fill of
 the channel buffer and the wait for the output buffer, which the scheduler
 sees for itself. The scheduler uses the estimate only to place governed

@@ -98,7 +98,7 @@ def main():
 
     # Start estimate, by the rule of the engine chapter: an accepted command
     # counts T_LOAD + ITER_LIMIT x T_ITER from the fourth cycle after its
-    # acceptance until the third cycle after its load starts, and from then on
+    # acceptance until the fourth cycle after its load starts, and from then on
     # the block counts (cap - decisions) x T_ITER, with ITER_LIMIT for the cap
     # up to step 11 of its load, each change two cycles after its event.
     def expected_eta(cycle):
@@ -106,9 +106,9 @@ def main():
         for index, stamp_cycle, cap, iters, t_dec, t_iter in spans:
             cmd = blocks[index]["cmd"]
             limit = cmd["iter_limit"]
-            if accepts[index] + 4 <= cycle < stamp_cycle + 3:
+            if accepts[index] + 4 <= cycle < stamp_cycle + 4:
                 total += engine_ref.T_LOAD + limit * t_iter
-            elif cycle >= stamp_cycle + 3:
+            elif cycle >= stamp_cycle + 4:
                 last = stamp_cycle + t_dec + (iters - 1) * t_iter
                 if cycle >= last + 2:
                     continue

@@ -167,35 +167,35 @@ module pud_ldpc_gov #(
   reg accept_reg;
   reg [5:0] accept_limit_reg;
   reg [8:0] accept_t_iter_reg;
-  reg accept_cost_valid_reg;
   reg [15:0] accept_cost_reg;
   reg [14:0] block_limit_cost_reg;
+  reg [15:0] load_cost_reg;
   reg [ETA_W-1:0] queued_reg;
   reg [ETA_W-1:0] left_reg;
   reg [ETA_W-1:0] eta_reg;
   wire [14:0] cap_cost = cap_reg * t_iter;
   wire [ETA_W:0] eta_sum = {1'b0, queued_reg} + {1'b0, left_reg};
-  wire [ETA_W-1:0] queued_add = accept_cost_valid_reg ? {{(ETA_W - 16) {1'b0}}, accept_cost_reg} :
-      {ETA_W{1'b0}};
-  wire [ETA_W-1:0] queued_sub = (step_reg == 4'd1) ?
-      T_LOAD + {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg} : {ETA_W{1'b0}};
 
+  // Both changes of the queued sum come from registers that are 0 when
+  // idle, so its update is one add and one subtract with no select.
   always @(posedge clk) begin
     accept_limit_reg     <= cmd_in[`PUD_ECMD_ITER_LIMIT];
     accept_t_iter_reg    <= cmd_in[`PUD_ECMD_T_ITER];
-    accept_cost_reg      <= T_LOAD + accept_limit_reg * accept_t_iter_reg;
     block_limit_cost_reg <= limit * t_iter;
     if (!rst_n) begin
-      accept_reg            <= 1'b0;
-      accept_cost_valid_reg <= 1'b0;
-      queued_reg            <= {ETA_W{1'b0}};
-      left_reg              <= {ETA_W{1'b0}};
-      eta_reg               <= {ETA_W{1'b0}};
+      accept_reg      <= 1'b0;
+      accept_cost_reg <= 16'd0;
+      load_cost_reg   <= 16'd0;
+      queued_reg      <= {ETA_W{1'b0}};
+      left_reg        <= {ETA_W{1'b0}};
+      eta_reg         <= {ETA_W{1'b0}};
     end else begin
-      accept_reg            <= cmd_accept;
-      accept_cost_valid_reg <= accept_reg;
-      queued_reg            <= queued_reg + queued_add - queued_sub;
-      if (step_reg == 4'd1) left_reg <= {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg};
+      accept_reg      <= cmd_accept;
+      accept_cost_reg <= accept_reg ? T_LOAD + accept_limit_reg * accept_t_iter_reg : 16'd0;
+      load_cost_reg   <= (step_reg == 4'd1) ? T_LOAD + {1'b0, block_limit_cost_reg} : 16'd0;
+      queued_reg      <= queued_reg + {{(ETA_W - 16) {1'b0}}, accept_cost_reg} -
+                         {{(ETA_W - 16) {1'b0}}, load_cost_reg};
+      if (step_reg == 4'd2) left_reg <= {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg};
       else if (step_reg == 4'd11) left_reg <= {{(ETA_W - 15) {1'b0}}, cap_cost};
       else if (stop) left_reg <= {ETA_W{1'b0}};
       else if (decide) left_reg <= left_reg - {{(ETA_W - 9) {1'b0}}, t_iter};

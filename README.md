@@ -85,6 +85,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 |---|---|---|---|
 | decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.116 Gb/s (5.289 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
+| engine decision cycles against the interface chapter's iteration timing | every decision at T_DEC + i T_ITER from the time stamp | exact for every row count of both graphs (164 decisions of 82 blocks) | `make test-engine_timing` |
 | HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_ack_latency` |
 | HARQ-ACK latency, 151-bit polar at pi/2-BPSK, one layer, E = 7089, HARQ reads in flight | 64 cycles | 56 cycles (large), 52 (small) | `make test-top_ack_latency_bpsk` |
 | HARQ-ACK latency with the other output streams ready 5% of the time | 64 cycles | 35 cycles (both builds) | `make test-top_ack_backpressure` |
