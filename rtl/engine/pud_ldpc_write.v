@@ -209,32 +209,51 @@ module pud_ldpc_write #(
     end
   end
 
-  reg [APP_VEC-1:0] s1_base;
-
-  always @* begin
-    for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      if (fwd_near_reg[lane%FWD_COPIES]) begin
-        s1_base[lane*APP_W+:APP_W] = s2_sum_reg[lane*APP_W+:APP_W];
-      end else if (fwd_far_reg[lane%FWD_COPIES]) begin
-        s1_base[lane*APP_W+:APP_W] = s3_sum_reg[lane*APP_W+:APP_W];
-      end else begin
-        s1_base[lane*APP_W+:APP_W] = app_b_rd_data[lane*APP_W+:APP_W];
-      end
+  // The sum is formed for all three bases side by side, and the forwarding
+  // select picks among the results. Its copies then load only the last mux,
+  // after the adds, instead of standing in front of them.
+  function [APP_W:0] add_flip;
+    input [APP_W-1:0] base;
+    input [DIFF_W-1:0] diff;
+    reg [APP_W:0] wide;
+    begin
+      wide = {base[APP_W-1], base} + {{2{diff[DIFF_W-1]}}, diff};
+      if ($signed(wide) > $signed(11'sd511)) add_flip[APP_W-1:0] = APP_MAX;
+      else if ($signed(wide) < -$signed(11'sd511)) add_flip[APP_W-1:0] = APP_MIN;
+      else add_flip[APP_W-1:0] = wide[APP_W-1:0];
+      // Saturation keeps the sign of the wide sum, so the flip skips the clamp
+      add_flip[APP_W] = wide[APP_W] ^ base[APP_W-1];
     end
-  end
+  endfunction
+
+  // s1_base is read by the engine checker only
+  // verilator lint_off UNUSEDSIGNAL
+  reg [APP_VEC-1:0] s1_base;
+  // verilator lint_on UNUSEDSIGNAL
   reg [APP_VEC-1:0] s1_sum;
   reg [Z_LANES-1:0] s1_flip;
-  reg [10:0] s1_wide;
+  reg [APP_W:0] near_sum;
+  reg [APP_W:0] far_sum;
+  reg [APP_W:0] read_sum;
 
   always @* begin
     for (lane = 0; lane < Z_LANES; lane = lane + 1) begin
-      s1_wide = {s1_base[lane*APP_W+APP_W-1], s1_base[lane*APP_W+:APP_W]} +
-                {{2{w1_diff[lane*DIFF_W+DIFF_W-1]}}, w1_diff[lane*DIFF_W+:DIFF_W]};
-      if ($signed(s1_wide) > $signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MAX;
-      else if ($signed(s1_wide) < -$signed(11'sd511)) s1_sum[lane*APP_W+:APP_W] = APP_MIN;
-      else s1_sum[lane*APP_W+:APP_W] = s1_wide[APP_W-1:0];
-      // Saturation keeps the sign of the wide sum, so the flip skips the clamp
-      s1_flip[lane] = s1_wide[10] ^ s1_base[lane*APP_W+APP_W-1];
+      near_sum = add_flip(s2_sum_reg[lane*APP_W+:APP_W], w1_diff[lane*DIFF_W+:DIFF_W]);
+      far_sum  = add_flip(s3_sum_reg[lane*APP_W+:APP_W], w1_diff[lane*DIFF_W+:DIFF_W]);
+      read_sum = add_flip(app_b_rd_data[lane*APP_W+:APP_W], w1_diff[lane*DIFF_W+:DIFF_W]);
+      if (fwd_near_reg[lane%FWD_COPIES]) begin
+        s1_base[lane*APP_W+:APP_W] = s2_sum_reg[lane*APP_W+:APP_W];
+        s1_sum[lane*APP_W+:APP_W]  = near_sum[APP_W-1:0];
+        s1_flip[lane]              = near_sum[APP_W];
+      end else if (fwd_far_reg[lane%FWD_COPIES]) begin
+        s1_base[lane*APP_W+:APP_W] = s3_sum_reg[lane*APP_W+:APP_W];
+        s1_sum[lane*APP_W+:APP_W]  = far_sum[APP_W-1:0];
+        s1_flip[lane]              = far_sum[APP_W];
+      end else begin
+        s1_base[lane*APP_W+:APP_W] = app_b_rd_data[lane*APP_W+:APP_W];
+        s1_sum[lane*APP_W+:APP_W]  = read_sum[APP_W-1:0];
+        s1_flip[lane]              = read_sum[APP_W];
+      end
     end
   end
 
