@@ -323,7 +323,8 @@ step    work
 3       ``(n - 1)(T_LOAD + MIN_ITER T_ITER)``, the numerator's sign, and
         whether the numerator reaches ``64 n T_ITER``
 4       backstop time ``DEADLINE - T_TAIL - (n - 1)(T_LOAD + MIN_ITER T_ITER)``
-4 to 9  one restoring step per quotient bit, from bit 5 down, on 23 bits
+4 to 9  one restoring step per quotient bit, from bit 5 down, on 23 bits, with
+        the divisor ``32 n T_ITER`` halved every step
 10      cap ``min(max(q, MIN_ITER), ITER_LIMIT)``, with q taken as 0 for a
         negative numerator and as 64 from step 3
 ======  =====================================================================
@@ -417,7 +418,10 @@ current line as a register and compares the line, column, block and gap
 distances pairwise in parallel, with the difference for every possible take
 formed alongside, so its step is one compare deep. The re-read's forwarding
 selects compare the columns that will meet one cycle ahead and are held in
-eight kept copies, each driving a share of the lanes. The sign flips of a
+eight kept copies, each driving a share of the lanes. The saturating add is
+formed for all three bases (the two writes in flight and the re-read) side by
+side, and the copies select among the three results, so their load no longer
+stands in front of the adders. The sign flips of a
 write leave the saturating add as one OR per group of eight lanes, and the
 stop unit registers them and joins the groups a cycle later. The flip of the
 write just before an iteration's last one is then still in that register

@@ -199,10 +199,10 @@ Proofs
      - unbounded (PDR)
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
-     - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
+     - k-induction, unbounded (depth 4), 46 s of solver time with its failing and cover runs
    * - ``engine_bound``
-     - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
-     - bounded, 236 steps, every block decided by step 234 (asserted), 4 min
+     - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free, and GOV, MIN_ITER (1 to ITER_LIMIT), DEADLINE, T_ITER and TIME in every cycle free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to the block's cap, and the cap lies between MIN_ITER and ITER_LIMIT (ITER_LIMIT without GOV), for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
+     - bounded, 236 steps, every block decided by step 234 (asserted), 7 min of solver time with its failing run (41 min on a machine loaded about ten times over)
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
@@ -679,7 +679,7 @@ whole-top timing margin                                ``make synth`` of the who
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
-engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
+engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
 quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.
 output backpressure and the LLR input                  That a stalled output stream eventually stalls the LLR input follows from the demultiplexer's credits and the 16 job slots, and is stated in the interface chapter, but no test asserts it. The HARQ-ACK stream's independence of the other streams is tested (``top_ack_backpressure``).
 descriptor error on the first beat                     The interface chapter leaves TAG and PART1 undefined when the descriptor's first beat has an error response, so the model refuses that case and the random mixes inject errors on beats 1 to 63 only.

@@ -107,24 +107,29 @@ module pud_ldpc_gov #(
 
   // Quotient, six restoring steps
   // A numerator of 64 divisors or more gives the limit anyway, so the
-  // remainder only needs the 23 bits below that.
+  // remainder only needs the 23 bits below that. The divisor starts at 32
+  // times n T_ITER and halves every step, and each quotient bit shifts in
+  // from the right, so no step shifts by a count.
   reg negative_reg;
   reg beyond_reg;
+  reg dividing_reg;
   reg [22:0] remainder_reg;
+  reg [22:0] divisor_reg;
   reg [5:0] quotient_reg;
-  wire [2:0] bit_index = 3'd5 - (step_reg[2:0] - 3'd4);
-  wire [23:0] trial = {1'b0, remainder_reg} - ({7'd0, block_iter_reg} << bit_index);
+  wire [23:0] trial = {1'b0, remainder_reg} - {1'b0, divisor_reg};
 
   always @(posedge clk) begin
+    dividing_reg <= step_reg >= 4'd3 && step_reg <= 4'd8;
     if (step_reg == 4'd3) begin
       negative_reg  <= numerator_reg[TIME_W-1];
       beyond_reg    <= numerator_reg >= {block_iter_reg, 6'd0};
       remainder_reg <= numerator_reg[22:0];
+      divisor_reg   <= {1'b0, block_iter_reg, 5'd0};
       quotient_reg  <= 6'd0;
-    end
-    if (step_reg >= 4'd4 && step_reg <= 4'd9 && !trial[23]) begin
-      remainder_reg          <= trial[22:0];
-      quotient_reg[bit_index] <= 1'b1;
+    end else if (dividing_reg) begin
+      if (!trial[23]) remainder_reg <= trial[22:0];
+      divisor_reg  <= {1'b0, divisor_reg[22:1]};
+      quotient_reg <= {quotient_reg[4:0], !trial[23]};
     end
   end
 
