@@ -317,11 +317,12 @@ The governor (``pud_ldpc_gov``) works out the cap one step per cycle from
 ======  =====================================================================
 step    work
 ======  =====================================================================
-0       ``t`` taken, ``n = ceil((C - CB) / ENGINES)``
-1       ``n T_ITER``, ``n T_LOAD``, ``MIN_ITER T_ITER`` and ``n - 1``
-2       numerator ``DEADLINE - t - T_TAIL - n T_LOAD`` (32 bits, signed)
-3       ``(n - 1)(T_LOAD + MIN_ITER T_ITER)``, the numerator's sign, and
-        whether the numerator reaches ``64 n T_ITER``
+0       ``t`` taken, ``n = ceil((C - CB) / ENGINES)``, ``MIN_ITER T_ITER``
+1       ``n T_ITER``, ``n T_LOAD``, ``n - 1`` and ``T_LOAD + MIN_ITER T_ITER``
+2       numerator ``DEADLINE - t - T_TAIL - n T_LOAD`` (32 bits, signed), and
+        ``n - 1`` times each byte of ``T_LOAD + MIN_ITER T_ITER``
+3       ``(n - 1)(T_LOAD + MIN_ITER T_ITER)`` from the two halves, the
+        numerator's sign, and whether the numerator reaches ``64 n T_ITER``
 4       backstop time ``DEADLINE - T_TAIL - (n - 1)(T_LOAD + MIN_ITER T_ITER)``
 4 to 9  one restoring step per quotient bit, from bit 5 down, on 23 bits, with
         the divisor ``32 n T_ITER`` halved every step

@@ -561,9 +561,24 @@ each failing path can be traced to its unit.
 ========  =========  =========  ======  ==========  ===============
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
-large     1,414,007  277,172    1,784   +91 ps      +11 ps
-small     847,994    168,493    1,225   +75 ps      +48 ps
+large     LARGE_CELLS  LARGE_REGS    1,784   LARGE_UNBUF      LARGE_EST
+small     873,214    168,665    1,225   +39 ps      +231 ps
 ========  =========  =========  ======  ==========  ===============
+
+The worst path of the small build before buffering is in the front end
+(``u_fetch``, a word register to its product register), and the latest by the
+estimate runs from the engine's check-row queue to the inverse shift network.
+The engine's re-read was re-timed in two steps. Before them, the large build
+on this tree met the clock by +14 ps by the estimate, on the path from the
+write stage's forwarding registers to the stop unit's clean flag. With the
+sign flips joined a cycle later in the stop unit, the large build reached
++91 ps before buffering and +86 ps by the estimate, but the small build had
++17 ps by the estimate, on the path from the same forwarding registers to the
+APP write data. The second step forms the sum for all three bases and leaves
+the forwarding select after the adds (engine chapter, Structure), which gives
+the figures of the table. At the top the front end still drives GOV as 0, so synthesis
+removes the governor's cap and backstop logic there, and the governor's own
+timing comes from the engine synthesized alone, where GOV is an input.
 
 A run takes about 10 minutes and 9 GB (large) on four threads. A change in
 one unit can move paths in others by tens of ps, because the whole design is

@@ -82,26 +82,32 @@ module pud_ldpc_gov #(
   reg [15:0] block_load_reg;
   reg [14:0] min_cost_reg;
   reg [15:0] slot_cost_reg;
+  reg [15:0] backstop_low_reg;
+  reg [15:0] backstop_high_reg;
   reg [23:0] backstop_cost_reg;
   reg [TIME_W-1:0] numerator_reg;
   reg [TIME_W-1:0] backstop_time_reg;
 
+  // The backstop's product is taken in two byte halves, so that no step
+  // holds a multiply wider than the divider's own steps.
   always @(posedge clk) begin
     if (load_first_reg) begin
-      stamp_reg  <= time_now;
-      blocks_reg <= per_engine(blocks_left);
+      stamp_reg    <= time_now;
+      blocks_reg   <= per_engine(blocks_left);
+      min_cost_reg <= min_iter * t_iter;
     end
     if (step_reg == 4'd1) begin
       block_iter_reg    <= blocks_reg * t_iter;
       block_load_reg    <= blocks_reg * T_LOAD;
-      min_cost_reg      <= min_iter * t_iter;
       blocks_before_reg <= blocks_reg - 8'd1;
+      slot_cost_reg     <= T_LOAD + {1'b0, min_cost_reg};
     end
     if (step_reg == 4'd2) begin
       numerator_reg <= deadline - stamp_reg - (T_TAIL + {16'd0, block_load_reg});
-      slot_cost_reg <= T_LOAD + {1'b0, min_cost_reg};
+      backstop_low_reg  <= blocks_before_reg * slot_cost_reg[7:0];
+      backstop_high_reg <= blocks_before_reg * slot_cost_reg[15:8];
     end
-    if (step_reg == 4'd3) backstop_cost_reg <= blocks_before_reg * slot_cost_reg;
+    if (step_reg == 4'd3) backstop_cost_reg <= {8'd0, backstop_low_reg} + {backstop_high_reg, 8'd0};
     if (step_reg == 4'd4) backstop_time_reg <= deadline - T_TAIL - {8'd0, backstop_cost_reg};
   end
 
