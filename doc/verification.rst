@@ -561,13 +561,17 @@ each failing path can be traced to its unit.
 ========  =========  =========  ======  ==========  ===============
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
-large     LARGE_CELLS  LARGE_REGS    1,784   LARGE_UNBUF      LARGE_EST
+large     1,452,292  277,320    1,784   +69 ps      +86 ps
 small     873,214    168,665    1,225   +39 ps      +231 ps
 ========  =========  =========  ======  ==========  ===============
 
-The worst path of the small build before buffering is in the front end
-(``u_fetch``, a word register to its product register), and the latest by the
-estimate runs from the engine's check-row queue to the inverse shift network.
+The worst paths before buffering are in the front end in both builds
+(``u_calc`` in the large build, ``u_fetch``, a word register to its product
+register, in the small one), and the latest by the estimate runs in both from
+the engine's edge queue to the inverse shift network. The small build was run
+on the tree of the second step below and the large build on the same tree
+(the governor's divider and backstop product changed after it, but at the top
+synthesis removes both, as the next paragraph says).
 The engine's re-read was re-timed in two steps. Before them, the large build
 on this tree met the clock by +14 ps by the estimate, on the path from the
 write stage's forwarding registers to the stop unit's clean flag. With the
@@ -690,7 +694,7 @@ review. No test fails today, so ``KNOWN_ISSUE_TESTS`` is empty, and
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
+whole-top timing margin                                The engine paths are fixed: ``make synth`` of the whole top meets 2.5 ns with +86 ps (large) and +231 ps (small) by synthesis's layout estimate. Before buffering the large build meets it with +69 ps, but the small build only with +39 ps, on a front end path (``u_fetch``, a word register to its product register) that no engine change touches, so the 50 ps margin is met in the large build only. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.

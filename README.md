@@ -113,14 +113,14 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,414,007 | 1,784 | +91 ps before buffering, +11 ps by synthesis's layout estimate, no failing endpoint |
-| small | 847,994 | 1,225 | +75 ps before buffering, +48 ps by synthesis's layout estimate, no failing endpoint |
+| large | 1,452,292 | 1,784 | +69 ps before buffering, +86 ps by synthesis's layout estimate, no failing endpoint |
+| small | 873,214 | 1,225 | +39 ps before buffering (a front end path), +231 ps by synthesis's layout estimate, no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
 | unit | cells | macros | worst setup slack before buffering |
 |---|---|---|---|
-| `pud_ldpc_engine` (one engine) | 516,830 | 559 | +230 ps |
+| `pud_ldpc_engine` (one engine) | 539,815 | 559 | +230 ps |
 | `pud_uci_rr` (one of three) | 70,702 | 192 | +120 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
