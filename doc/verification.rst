@@ -202,7 +202,7 @@ Proofs
      - k-induction, unbounded (depth 4), 46 s of solver time with its failing and cover runs
    * - ``engine_bound``
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free, and GOV, MIN_ITER (1 to ITER_LIMIT), DEADLINE, T_ITER and TIME in every cycle free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to the block's cap, and the cap lies between MIN_ITER and ITER_LIMIT (ITER_LIMIT without GOV), for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
-     - bounded, 236 steps, every block decided by step 234 (asserted), 7 min of solver time with its failing run (41 min on a machine loaded about ten times over)
+     - bounded, 236 steps, every block decided by step 234 (asserted), 5.7 min of process time, and 1.8 min for its failing run, which still fails at step 155 (23 min of wall time on a machine loaded about ten times over)
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
