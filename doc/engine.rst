@@ -317,13 +317,15 @@ The governor (``pud_ldpc_gov``) works out the cap one step per cycle from
 ======  =====================================================================
 step    work
 ======  =====================================================================
-0       ``t`` taken, ``n = ceil((C - CB) / ENGINES)``
-1       ``n T_ITER``, ``n T_LOAD``, ``MIN_ITER T_ITER`` and ``n - 1``
-2       numerator ``DEADLINE - t - T_TAIL - n T_LOAD`` (32 bits, signed)
-3       ``(n - 1)(T_LOAD + MIN_ITER T_ITER)``, the numerator's sign, and
-        whether the numerator reaches ``64 n T_ITER``
+0       ``t`` taken, ``n = ceil((C - CB) / ENGINES)``, ``MIN_ITER T_ITER``
+1       ``n T_ITER``, ``n T_LOAD``, ``n - 1`` and ``T_LOAD + MIN_ITER T_ITER``
+2       numerator ``DEADLINE - t - T_TAIL - n T_LOAD`` (32 bits, signed), and
+        ``n - 1`` times each byte of ``T_LOAD + MIN_ITER T_ITER``
+3       ``(n - 1)(T_LOAD + MIN_ITER T_ITER)`` from the two halves, the
+        numerator's sign, and whether the numerator reaches ``64 n T_ITER``
 4       backstop time ``DEADLINE - T_TAIL - (n - 1)(T_LOAD + MIN_ITER T_ITER)``
-4 to 9  one restoring step per quotient bit, from bit 5 down, on 23 bits
+4 to 9  one restoring step per quotient bit, from bit 5 down, on 23 bits, with
+        the divisor ``32 n T_ITER`` halved every step
 10      cap ``min(max(q, MIN_ITER), ITER_LIMIT)``, with q taken as 0 for a
         negative numerator and as 64 from step 3
 ======  =====================================================================
@@ -339,7 +341,10 @@ The backstop is the one place where TIME is compared in the cycle it is
 used: the decision subtracts the backstop time from ``time_now`` and takes
 the sign. Both operands come straight from registers (the register file's
 TIME and the governor's backstop time), so the compare ends in the stop
-logic and nowhere else. A write to TIME therefore moves the backstop of a
+logic and nowhere else. The engine laid out alone sees ``time_now`` as a port
+with the layout's input delay of 500 ps, and there the path from that port
+through the compare to the flush of the streams is the latest one that
+synthesis estimates (``make pnr-engine_lanes``), still met. A write to TIME therefore moves the backstop of a
 block that is decoding from the next cycle on, as the interface chapter
 says, while its cap stays as granted.
 
@@ -361,7 +366,7 @@ registered, and saturates at ``2^PUD_ETA_W - 1``:
 
 ``start_eta`` shows a command from the fourth cycle after ``s_cmd`` accepts
 it, and the command's term moves from the first sum to the second in the
-third cycle after its load starts (both terms change in the same cycle), so
+fourth cycle after its load starts (both terms change in the same cycle), so
 the estimate lags the engine by four cycles at most. It leaves out the fill of
 the channel buffer and the wait for the output buffer, which the scheduler
 sees for itself. The scheduler uses the estimate only to place governed
@@ -414,7 +419,10 @@ current line as a register and compares the line, column, block and gap
 distances pairwise in parallel, with the difference for every possible take
 formed alongside, so its step is one compare deep. The re-read's forwarding
 selects compare the columns that will meet one cycle ahead and are held in
-eight kept copies, each driving a share of the lanes. The sign flips of a
+eight kept copies, each driving a share of the lanes. The saturating add is
+formed for all three bases (the two writes in flight and the re-read) side by
+side, and the copies select among the three results, so their load no longer
+stands in front of the adders. The sign flips of a
 write leave the saturating add as one OR per group of eight lanes, and the
 stop unit registers them and joins the groups a cycle later. The flip of the
 write just before an iteration's last one is then still in that register

@@ -407,10 +407,10 @@ Proofs
      - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
-     - k-induction, unbounded (depth 4), 20 s with its failing and cover runs
+     - k-induction, unbounded (depth 4), 46 s of solver time with its failing and cover runs
    * - ``engine_bound``
-     - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to ITER_LIMIT, for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
-     - bounded, 236 steps, every block decided by step 234 (asserted), 4 min
+     - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free, and GOV, MIN_ITER (1 to ITER_LIMIT), DEADLINE, T_ITER and TIME in every cycle free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to the block's cap, and the cap lies between MIN_ITER and ITER_LIMIT (ITER_LIMIT without GOV), for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
+     - bounded, 236 steps, every block decided by step 234 (asserted), 5.7 min of process time, and 1.8 min for its failing run, which still fails at step 155 (23 min of wall time on a machine loaded about ten times over)
 
 Each property is also a concurrent assertion in the unit's bound checker and
 runs in every simulation.
@@ -778,9 +778,28 @@ each failing path can be traced to its unit.
 ========  =========  =========  ======  ==========  ===============
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
-large     1,414,007  277,172    1,784   +91 ps      +11 ps
-small     847,994    168,493    1,225   +75 ps      +48 ps
+large     1,452,292  277,320    1,784   +69 ps      +86 ps
+small     873,214    168,665    1,225   +39 ps      +231 ps
 ========  =========  =========  ======  ==========  ===============
+
+The worst paths before buffering are in the front end in both builds
+(``u_calc`` in the large build, ``u_fetch``, a word register to its product
+register, in the small one), and the latest by the estimate runs in both from
+the engine's edge queue to the inverse shift network. The small build was run
+on the tree of the second step below and the large build on the same tree
+(the governor's divider and backstop product changed after it, but at the top
+synthesis removes both, as the next paragraph says).
+The engine's re-read was re-timed in two steps. Before them, the large build
+on this tree met the clock by +14 ps by the estimate, on the path from the
+write stage's forwarding registers to the stop unit's clean flag. With the
+sign flips joined a cycle later in the stop unit, the large build reached
++91 ps before buffering and +86 ps by the estimate, but the small build had
++17 ps by the estimate, on the path from the same forwarding registers to the
+APP write data. The second step forms the sum for all three bases and leaves
+the forwarding select after the adds (engine chapter, Structure), which gives
+the figures of the table. At the top the front end still drives GOV as 0, so synthesis
+removes the governor's cap and backstop logic there, and the governor's own
+timing comes from the engine synthesized alone, where GOV is an input.
 
 A run takes about 10 minutes and 9 GB (large) on four threads. A change in
 one unit can move paths in others by tens of ps, because the whole design is
@@ -893,11 +912,11 @@ one survivor (M45).
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                ``make synth`` of the whole top meets 2.5 ns with 91 ps (large) and 75 ps (small) before buffering, but with only 11 ps and 48 ps by synthesis's layout estimate, on an engine path from the write stage's forwarding registers to the stop unit. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, so the margin is thin, and the top has not been laid out whole.
+whole-top timing margin                                The engine paths are fixed: ``make synth`` of the whole top meets 2.5 ns with +86 ps (large) and +231 ps (small) by synthesis's layout estimate. Before buffering the large build meets it with +69 ps, but the small build only with +39 ps, on a front end path (``u_fetch``, a word register to its product register) that no engine change touches, so the 50 ps margin is met in the large build only. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
-engine stop bound proof                                The stop unit's decisions are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation.
+engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.

@@ -82,49 +82,60 @@ module pud_ldpc_gov #(
   reg [15:0] block_load_reg;
   reg [14:0] min_cost_reg;
   reg [15:0] slot_cost_reg;
+  reg [15:0] backstop_low_reg;
+  reg [15:0] backstop_high_reg;
   reg [23:0] backstop_cost_reg;
   reg [TIME_W-1:0] numerator_reg;
   reg [TIME_W-1:0] backstop_time_reg;
 
+  // The backstop's product is taken in two byte halves, so that no step
+  // holds a multiply wider than the divider's own steps.
   always @(posedge clk) begin
     if (load_first_reg) begin
-      stamp_reg  <= time_now;
-      blocks_reg <= per_engine(blocks_left);
+      stamp_reg    <= time_now;
+      blocks_reg   <= per_engine(blocks_left);
+      min_cost_reg <= min_iter * t_iter;
     end
     if (step_reg == 4'd1) begin
       block_iter_reg    <= blocks_reg * t_iter;
       block_load_reg    <= blocks_reg * T_LOAD;
-      min_cost_reg      <= min_iter * t_iter;
       blocks_before_reg <= blocks_reg - 8'd1;
+      slot_cost_reg     <= T_LOAD + {1'b0, min_cost_reg};
     end
     if (step_reg == 4'd2) begin
       numerator_reg <= deadline - stamp_reg - (T_TAIL + {16'd0, block_load_reg});
-      slot_cost_reg <= T_LOAD + {1'b0, min_cost_reg};
+      backstop_low_reg  <= blocks_before_reg * slot_cost_reg[7:0];
+      backstop_high_reg <= blocks_before_reg * slot_cost_reg[15:8];
     end
-    if (step_reg == 4'd3) backstop_cost_reg <= blocks_before_reg * slot_cost_reg;
+    if (step_reg == 4'd3) backstop_cost_reg <= {8'd0, backstop_low_reg} + {backstop_high_reg, 8'd0};
     if (step_reg == 4'd4) backstop_time_reg <= deadline - T_TAIL - {8'd0, backstop_cost_reg};
   end
 
   // Quotient, six restoring steps
   // A numerator of 64 divisors or more gives the limit anyway, so the
-  // remainder only needs the 23 bits below that.
+  // remainder only needs the 23 bits below that. The divisor starts at 32
+  // times n T_ITER and halves every step, and each quotient bit shifts in
+  // from the right, so no step shifts by a count.
   reg negative_reg;
   reg beyond_reg;
+  reg dividing_reg;
   reg [22:0] remainder_reg;
+  reg [22:0] divisor_reg;
   reg [5:0] quotient_reg;
-  wire [2:0] bit_index = 3'd5 - (step_reg[2:0] - 3'd4);
-  wire [23:0] trial = {1'b0, remainder_reg} - ({7'd0, block_iter_reg} << bit_index);
+  wire [23:0] trial = {1'b0, remainder_reg} - {1'b0, divisor_reg};
 
   always @(posedge clk) begin
+    dividing_reg <= step_reg >= 4'd3 && step_reg <= 4'd8;
     if (step_reg == 4'd3) begin
       negative_reg  <= numerator_reg[TIME_W-1];
       beyond_reg    <= numerator_reg >= {block_iter_reg, 6'd0};
       remainder_reg <= numerator_reg[22:0];
+      divisor_reg   <= {1'b0, block_iter_reg, 5'd0};
       quotient_reg  <= 6'd0;
-    end
-    if (step_reg >= 4'd4 && step_reg <= 4'd9 && !trial[23]) begin
-      remainder_reg          <= trial[22:0];
-      quotient_reg[bit_index] <= 1'b1;
+    end else if (dividing_reg) begin
+      if (!trial[23]) remainder_reg <= trial[22:0];
+      divisor_reg  <= {1'b0, divisor_reg[22:1]};
+      quotient_reg <= {quotient_reg[4:0], !trial[23]};
     end
   end
 
@@ -167,35 +178,35 @@ module pud_ldpc_gov #(
   reg accept_reg;
   reg [5:0] accept_limit_reg;
   reg [8:0] accept_t_iter_reg;
-  reg accept_cost_valid_reg;
   reg [15:0] accept_cost_reg;
   reg [14:0] block_limit_cost_reg;
+  reg [15:0] load_cost_reg;
   reg [ETA_W-1:0] queued_reg;
   reg [ETA_W-1:0] left_reg;
   reg [ETA_W-1:0] eta_reg;
   wire [14:0] cap_cost = cap_reg * t_iter;
   wire [ETA_W:0] eta_sum = {1'b0, queued_reg} + {1'b0, left_reg};
-  wire [ETA_W-1:0] queued_add = accept_cost_valid_reg ? {{(ETA_W - 16) {1'b0}}, accept_cost_reg} :
-      {ETA_W{1'b0}};
-  wire [ETA_W-1:0] queued_sub = (step_reg == 4'd1) ?
-      T_LOAD + {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg} : {ETA_W{1'b0}};
 
+  // Both changes of the queued sum come from registers that are 0 when
+  // idle, so its update is one add and one subtract with no select.
   always @(posedge clk) begin
     accept_limit_reg     <= cmd_in[`PUD_ECMD_ITER_LIMIT];
     accept_t_iter_reg    <= cmd_in[`PUD_ECMD_T_ITER];
-    accept_cost_reg      <= T_LOAD + accept_limit_reg * accept_t_iter_reg;
     block_limit_cost_reg <= limit * t_iter;
     if (!rst_n) begin
-      accept_reg            <= 1'b0;
-      accept_cost_valid_reg <= 1'b0;
-      queued_reg            <= {ETA_W{1'b0}};
-      left_reg              <= {ETA_W{1'b0}};
-      eta_reg               <= {ETA_W{1'b0}};
+      accept_reg      <= 1'b0;
+      accept_cost_reg <= 16'd0;
+      load_cost_reg   <= 16'd0;
+      queued_reg      <= {ETA_W{1'b0}};
+      left_reg        <= {ETA_W{1'b0}};
+      eta_reg         <= {ETA_W{1'b0}};
     end else begin
-      accept_reg            <= cmd_accept;
-      accept_cost_valid_reg <= accept_reg;
-      queued_reg            <= queued_reg + queued_add - queued_sub;
-      if (step_reg == 4'd1) left_reg <= {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg};
+      accept_reg      <= cmd_accept;
+      accept_cost_reg <= accept_reg ? T_LOAD + accept_limit_reg * accept_t_iter_reg : 16'd0;
+      load_cost_reg   <= (step_reg == 4'd1) ? T_LOAD + {1'b0, block_limit_cost_reg} : 16'd0;
+      queued_reg      <= queued_reg + {{(ETA_W - 16) {1'b0}}, accept_cost_reg} -
+                         {{(ETA_W - 16) {1'b0}}, load_cost_reg};
+      if (step_reg == 4'd2) left_reg <= {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg};
       else if (step_reg == 4'd11) left_reg <= {{(ETA_W - 15) {1'b0}}, cap_cost};
       else if (stop) left_reg <= {ETA_W{1'b0}};
       else if (decide) left_reg <= left_reg - {{(ETA_W - 9) {1'b0}}, t_iter};

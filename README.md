@@ -96,6 +96,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.116 Gb/s (5.289 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
 | slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 6 of 12 late with GOV (worst -79 cycles, missed, see the known issues), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
+| engine decision cycles against the interface chapter's iteration timing | every decision at T_DEC + i T_ITER from the time stamp | exact for every row count of both graphs (164 decisions of 82 blocks) | `make test-engine_timing` |
 | HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_ack_latency` |
 | HARQ-ACK latency, 151-bit polar at pi/2-BPSK, one layer, E = 7089, HARQ reads in flight | 64 cycles | 56 cycles (large), 52 (small) | `make test-top_ack_latency_bpsk` |
 | HARQ-ACK latency with the other output streams ready 5% of the time | 64 cycles | 35 cycles (both builds) | `make test-top_ack_backpressure` |
@@ -127,14 +128,14 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,414,007 | 1,784 | +91 ps before buffering, +11 ps by synthesis's layout estimate, no failing endpoint |
-| small | 847,994 | 1,225 | +75 ps before buffering, +48 ps by synthesis's layout estimate, no failing endpoint |
+| large | 1,452,292 | 1,784 | +69 ps before buffering, +86 ps by synthesis's layout estimate, no failing endpoint |
+| small | 873,214 | 1,225 | +39 ps before buffering (a front end path), +231 ps by synthesis's layout estimate, no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
 | unit | cells | macros | worst setup slack before buffering |
 |---|---|---|---|
-| `pud_ldpc_engine` (one engine) | 516,830 | 559 | +230 ps |
+| `pud_ldpc_engine` (one engine) | 539,815 | 559 | +230 ps |
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
