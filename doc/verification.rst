@@ -292,11 +292,16 @@ smallest is the worst.
 =====  =====================================  ========================================
 build  with GOV                               without GOV
 =====  =====================================  ========================================
-large  6 of 12 late, smallest slack -79       12 of 12 late, smallest slack -22,087
+large  0 of 12 late, smallest slack 35        12 of 12 late, smallest slack -22,087
 small  0 of 12 late, smallest slack 67        12 of 12 late, smallest slack -40,769
 =====  =====================================  ========================================
 
-The large build's misses are a known issue (below).
+The first run on the large build, with a T_TAIL of 200 cycles, had 6 of the
+12 status beats late, the worst by 79 cycles. Both blocks of a job decide
+within about 20 cycles of each other on the two engines, and the TB packet
+then still holds 263 data beats, two status words and the status beat, so
+the status beat left 300 cycles after the last decision. The large build's
+T_TAIL is now 320 cycles, and the figures above come from that tree.
 
 Every other governor test (``top_gov_*`` and ``top_random_gov_s*``) passed
 on both builds at seed 7, with the governor in the RTL, each with its
@@ -932,7 +937,6 @@ release traces                                         ``make trace-release`` ru
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
 stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
-overload train on the large build                      ``make test-top_governor BUILD=large`` fails: with GOV, 6 of the 12 status beats leave after their deadlines, the worst by 79 cycles (job 8, DEADLINE 37,973, status beat at TIME 38,052). Every block matched the model's replay. Both blocks of a job decide within about 20 cycles of each other on the two engines, and the TB packet then still holds 263 data beats, two status words and the status beat, so the status beat leaves 300 cycles after the last decision, against the 200 of T_TAIL that the cap formula allows. On the small build the train meets every deadline (smallest slack 67 cycles), because one engine's blocks decide one after the other.
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
 backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
 time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.

@@ -299,13 +299,6 @@ $(eval $(call gov_test,gov_quiesce,$(TB_GOV_RESET),+reset_after_beats=200 +reset
 $(eval $(call gov_test,gov_behind_long,--bg 1 --zc 384 --cbs 3 --jobs 2 --combine-seq 0 --snr -1.5 --iter-limit 30 --min-iter 2 --gov --block-status --deadline mid --no-gov-jobs 0,+check_stats,--expect-middle 1 $(if $(filter large,$(BUILD)),--expect-free-engine 1)))
 $(eval $(call gov_test,gov_write_latency,--bg 2 --zc 52 --snr -0.5 --iter-limit 16 --min-iter 2 --gov --block-status --deadline mid,+check_stats +harq_latency=400 +harq_latency_min=400 +ready_pct=100,--expect-on-time --max-slack 600))
 
-# On the large build the governed train misses deadlines, because the TB
-# packet of two blocks that decide together takes longer than T_TAIL (known
-# issues of the verification chapter)
-ifeq ($(BUILD),large)
-KNOWN_ISSUE_TESTS += top_governor
-endif
-
 # Random mixes with GOV, CBS, MIN_ITER and deadlines drawn per job
 TOP_RANDOM_GOV_OPTS := +random_rates +check_stats +ack_ready_pct=100 +max_ack_latency=64 +timeout=3000000
 define top_random_gov_test

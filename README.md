@@ -94,7 +94,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | figure | target | measured | make target |
 |---|---|---|---|
 | decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.116 Gb/s (5.289 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
-| slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 6 of 12 late with GOV (worst -79 cycles, missed, see the known issues), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
+| slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 0 of 12 late with GOV (smallest slack 35 cycles), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
 | engine decision cycles against the interface chapter's iteration timing | every decision at T_DEC + i T_ITER from the time stamp | exact for every row count of both graphs (164 decisions of 82 blocks) | `make test-engine_timing` |
 | HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_ack_latency` |
