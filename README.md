@@ -155,7 +155,10 @@ routed:
 | `pud_ldpc_engine`, 32 lanes | 102,163 | 49 | +659.0 / +51.5 | +1086.5 / +11.0 | 0 | proved |
 
 Every unit's netlist test passes. `doc/verification.rst` has the cells before
-layout, the netlist tests and the layout settings.
+layout, the netlist tests and the layout settings. The engine's row is release
+1.0's run. The engine with the slot-deadline governor routes with positive
+slack at 32 lanes, but its equivalence check and netlist test have not
+completed, as the known issues say.
 
 ## Status
 
