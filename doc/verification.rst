@@ -693,10 +693,15 @@ DRC violation, and the flow's final report gave a worst setup slack of
 figure is lower than the release's because the engine alone takes
 ``time_now`` as a port with 500 ps of input delay, and the path from it
 through the backstop compare to the flush of the streams is now the longest.
-The equivalence check of that netlist had not concluded after 18 minutes of
-its one-hour budget when this branch was handed over, so the netlist test and
-the per-corner report did not run, and the engine's closure with the
-governor is not shown yet.
+The equivalence check of that netlist ended inconclusive (exit 2, no
+relation between the registers found), so the netlist test and the
+per-corner report did not run, and the engine's closure with the governor is
+not shown. Synthesis had taken 85 register bits of the governor as constants
+(top bits that never change, such as bit 15 of the accepted command's cost),
+some of them in registers without a reset, which a check that lets the
+RTL's registers power up freely cannot match. Giving those registers their
+exact widths or a reset should let the check close, but that has not been
+run.
 
 Known issues
 ------------
@@ -712,7 +717,7 @@ fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0
 whole-top timing margin                                The engine paths are fixed: ``make synth`` of the whole top meets 2.5 ns with +86 ps (large) and +231 ps (small) by synthesis's layout estimate. Before buffering the large build meets it with +69 ps, but the small build only with +39 ps, on a front end path (``u_fetch``, a word register to its product register) that no engine change touches, so the 50 ps margin is met in the large build only. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 192 register-file macros (64 ``fakeregfile_64x64`` using 8 of 64 bits, 128 ``fakeregfile_32x46`` using 17 of 46), 576 for the three, so most of their bits are unused. Fewer, wider memories would need the banks' independent addresses folded into the word.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure.
-engine layout with the governor                        ``make pnr-engine_lanes`` routed the engine with the governor with positive setup and hold slack, but its equivalence check had not concluded when the branch was handed over, so equivalence and the netlist test are not shown for it (Engine layout at reduced lanes).
+engine layout with the governor                        ``make pnr-engine_lanes`` routed the engine with the governor with positive setup and hold slack, but its equivalence check ended inconclusive, so equivalence and the netlist test are not shown for it (Engine layout at reduced lanes). The governor's constant register bits are the suspected cause.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
 quiesce output checks                                  While a quiesce runs, the top-level testbench compares only the closing beat of packets that end normally, and it takes any record with ABORT for a job in flight without checking it against that job's own TB status beat. The fault fixed in the CRC and desegmentation unit's idle was found by ``pud_regs_chk``, not by these checks.

@@ -157,8 +157,8 @@ routed:
 Every unit's netlist test passes. `doc/verification.rst` has the cells before
 layout, the netlist tests and the layout settings. The engine's row is release
 1.0's run. The engine with the slot-deadline governor routes with positive
-slack at 32 lanes, but its equivalence check and netlist test have not
-completed, as the known issues say.
+slack at 32 lanes, but its equivalence check ended inconclusive and its
+netlist test has not run, as the known issues say.
 
 ## Status
 
