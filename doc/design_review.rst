@@ -261,6 +261,6 @@ the RTL for tape-out added Q5 to Q8.
        ``top_h4_retx_train`` and ``top_h4_retx_train_low``, four combining
        retransmissions back to back at E = 12,672 and E = 8,448 (limits 80
        and 344 cycles, the 264 cycles by which the combine outlasts the
-       ingest plus the same 80). The fourth jobs stall 1 and 265 cycles.
-       The 8-bit train at E = 12,672 (``top_retx_train``) stalls 495, as
-       the known issues say.
+       ingest plus the same 80). On the large build the fourth jobs stall 1
+       and 265 cycles, and the 8-bit train at E = 12,672
+       (``top_retx_train``) stalls 495, as the known issues say.
