@@ -529,7 +529,12 @@ word   bits    field
 3      23:16   CAPPED, governed code blocks whose cap was below ITER_LIMIT
 3      29:24   MIN_CAP, the smallest cap granted, 0 when no block was governed
 3      30      LATE, a governed job's TB status beat left after DEADLINE
+3      31      reserved, 0
 =====  ======  =================================================================
+
+A record whose job sent no TB packet (a UCI-only job, a part-1 pass, a
+rejected job, or a job aborted before its TB packet started) has C,
+FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and TB_CRC_OK at 0.
 
 Slot-deadline governor
 ----------------------
@@ -558,8 +563,13 @@ works as before. A block without GOV has the cap ITER_LIMIT.
 name     large  small  meaning
 =======  =====  =====  ===============================================================
 T_LOAD   160    160    a block's load and decision overhead, in cycles
-T_TAIL   200    200    from a block's decision to the TB status beat, TB stream ready
+T_TAIL   320    200    from a block's decision to the TB status beat, TB stream ready
 =======  =====  =====  ===============================================================
+
+T_TAIL covers the output of the last block of a TB and, on the large build,
+of a second block that its engine decided at about the same time. At BG1
+Zc = 384 two blocks hand 264 data beats to the TB stream, and the CBS words
+and the status beat follow them.
 
 T_ITER is the block's iteration length in cycles. An iteration of a block
 takes exactly T_ITER cycles, and iteration ``i`` (counted from 0) of a block

@@ -28,6 +28,7 @@ make target        what it runs
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
+``trace-release``  port traces of six top-level tests on both builds against the release 1.0 RTL (outside CI, below)
 ``ci``             lint, elab, formal, mutants, coverage, and test on both builds, side by side, with one closing count
 =================  ==========================================================================
 
@@ -166,6 +167,25 @@ test                         case
 ``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of the last one limited to 80 cycles, as the interface chapter's keep-up figure (L4)
 ``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, input stall of the last one limited to 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
 ``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, limit 80 cycles
+``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
+``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
+``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
+``top_gov_past_no_cbs``      the same without CBS, so only the records, the TB status and the counters show the governor
+``top_gov_mid``              deadlines near the middle of the caps, at least one cap strictly between MIN_ITER and ITER_LIMIT and one stop on a cap
+``top_gov_mid_no_es``        the same with both early stops off
+``top_gov_min_is_limit``     MIN_ITER equal to ITER_LIMIT (4), so every cap is 4 whatever the deadline
+``top_gov_time_wrap``        TIME written to 0xFFFFC000 before the first job, so the run crosses the 32-bit wrap, and to 0x7FFFE000 between the second and third job while the LLR source waits
+``top_gov_time_jump``        two governed TBs of four blocks, TIME moved on by 20,000 once the first TB beat has left, while later blocks decode with caps granted before, so they stop on the backstop (at least one deadline stop required)
+``top_gov_c1``               four governed one-block TBs (BG2, Zc = 52) with ES_SYN clear, where some blocks must stop on CRC
+``top_gov_c8``               a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1, with ES_CRC clear, where some blocks must stop on the syndrome
+``top_gov_uci_only``         UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
+``top_gov_part1``            a part-1 pass with GOV and CBS, then its full job
+``top_gov_reset``            the jobs of ``top_reset`` with GOV and CBS, reset while HARQ reads are outstanding and governed blocks decode
+``top_gov_quiesce``          the same with a quiesce ahead of the reset
+``top_gov_behind_long``      a governed TB behind an ungoverned TB of three blocks at 30 iterations (L1); on the large build the governed job's first block must start before the busy engine's block decides
+``top_gov_write_latency``    a governed BG2 new transmission with every HARQ response 400 cycles late and the TB stream always ready: its status beat must leave by DEADLINE and less than 600 cycles ahead of it, and the record must not carry LATE (L2)
+``top_random_gov_s*``        the mixes of ``top_random_s1`` and ``_s2`` with GOV, CBS, MIN_ITER and a deadline drawn for every job
+``top_governor``             the overload figure (below), a governed and an ungoverned run of one train
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -188,6 +208,102 @@ random initial state                               ``top_random_init``, ``ingest
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
 
+Governor checks
+~~~~~~~~~~~~~~~
+
+A governed block's cap depends on the cycle in which its engine starts it, so
+the model cannot write every expected value ahead. The top-level tests of the
+governor therefore check in two steps, and a test fails when either fails.
+
+The testbench keeps its own TIME. It counts from 0 in the first cycle after
+each reset, and it applies every TIME write that it sees on AXI4-Lite by the
+interface chapter's rule (the written value from the second cycle after AW
+and W have both been accepted). Every TIME read must return its count. With
+``+gov_log=FILE`` it logs each reset, each TIME write, every TB beat with
+the count in the cycle of its transfer, every record, the first accepted LLR
+beat of each job and the counters at the end.
+
+The model writes everything that does not depend on when blocks start, and
+the testbench compares it as in the other tests. For a deadline far ahead or
+already past, and for CBS alone, that is every value except the time stamp
+``t`` of the per-block status words. For a deadline near the middle or a
+train, the vector files ``tb_mask.txt``, ``comp_mask.txt`` and
+``stats_free.txt`` leave the decoded data, the status words, the governed
+record fields and the six counters that depend on the caps to the second
+step. ``dv/tb/gov_check.py`` then takes the log after the last reset and,
+for every job:
+
+- finds the cycle in which the testbench's TIME equalled each block's ``t``,
+  which must lie between the job's first accepted LLR beat and the TB beat
+  that carries the block's first bit, and the decision that ``t`` and
+  DURATION give must come before that beat. The data of the first blocks
+  leave while later blocks still decode, so the job's first TB beat bounds
+  only block 0,
+- recomputes the cap from ``t``, DEADLINE, MIN_ITER, ITER_LIMIT, T_ITER and
+  the blocks left per engine, and requires DURATION to equal
+  ``T_DEC + (ITERS - 1) x T_ITER``,
+- replays the block with the bit-exact decoder to the iteration that it
+  reports, takes the decision rules in the specification's order at every
+  decision (syndrome, CRC, the cap, then the backstop against the
+  testbench's TIME at that decision), and requires the first rule that holds
+  to be the reported one at the reported iteration,
+- rebuilds the TB from the replayed blocks and compares every data beat,
+  CRC_OK of every status word and the TB status word, DL_STOPS included,
+- judges LATE from the testbench's TIME at the status beat and compares the
+  whole record, CAPPED, MIN_CAP and LATE included, and then the counters.
+
+A deadline far ahead or already past is the same check with outcomes that
+the model also predicted. With ``t`` taken at the load and every iteration
+exactly T_ITER long, a cap granted by the formula ends its block before the
+block's backstop threshold, so the backstop fires in these tests only when
+TIME moves faster than the cycles (``top_gov_time_jump``).
+
+``make test-model`` runs the post-check on logs written from the model as a
+design that follows the specification would produce them, which must pass,
+and on copies with one deliberate test bug each, which must fail. These bugs
+are planted in logs that the test writes, never in the product.
+
+=====================================  ===========================================
+deliberate test bug in the log         the post-check reports
+=====================================  ===========================================
+cap of the first block one above       CAP against the formula
+DURATION of the first block one above  DURATION against T_DEC and T_ITER
+``t`` from before the first LLR beat   ``t`` outside the block's window
+backstop one iteration early           the stop iteration against the replay
+=====================================  ===========================================
+
+Overload figure
+~~~~~~~~~~~~~~~
+
+``make test-top_governor`` runs one train twice on the build: 12 jobs of two
+BG1 blocks at Zc = 384, rate 1/2 at an Es/N0 of -1.5 dB, so that blocks run
+to ITER_LIMIT (25). The model spaces the deadlines evenly so that decoding
+every block at ITER_LIMIT needs 1.5 times the time before them, and prints
+the share at MIN_ITER (2), which must stay below 0.7 (0.19 on the large
+build), and the share that the LLR beats take. With GOV every status beat
+must leave by its deadline. The same train without GOV, with CBS so that
+its blocks still report, must miss at least one. Both post-checks print the
+late count and the smallest slack.
+
+At seed 7 the runs gave these figures (``make test-top_governor``). The
+slack is DEADLINE less the testbench's TIME at the status beat, and the
+smallest is the worst.
+
+=====  =====================================  ========================================
+build  with GOV                               without GOV
+=====  =====================================  ========================================
+large  6 of 12 late, smallest slack -79       12 of 12 late, smallest slack -22,087
+small  0 of 12 late, smallest slack 67        12 of 12 late, smallest slack -40,769
+=====  =====================================  ========================================
+
+The large build's misses are a known issue (below).
+
+Every other governor test (``top_gov_*`` and ``top_random_gov_s*``) passed
+on both builds at seed 7, with the governor in the RTL, each with its
+post-check. The deadline stops of ``top_gov_time_jump`` (one on the small
+build, two on the large) and the middle caps of ``top_gov_mid`` (six on each
+build, smallest slack 27 and 29 cycles) come from those runs.
+=======
 Checks under a quiesce
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -214,8 +330,8 @@ The faults below are deliberate test bugs, planted only to show that a check
 can fail. ``dv/tb/plant_fault.py FAULT DIR`` copies the tree to ``DIR`` and
 places the fault in a wrapper between the copied ``pud_top`` and its ports,
 so the RTL of the product is never changed. Each row names the run in the
-copy and what it reported, all on the large build at seed 7 with
-``TB_OPTS=+no_ring_index`` (the RTL does not yet write the ring index). The
+copy and what it reported, all on the large build at seed 7. They were run
+before the RTL wrote the ring index, with ``TB_OPTS=+no_ring_index``. The
 testbench before the checks of this section passed the first two faults
 with no error of theirs.
 
@@ -226,7 +342,37 @@ fault                  planted behaviour                                        
 ``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
 ``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
                        cycles
+``irq_delay``          ``irq`` one cycle late                                              ``make trace-smoke BUILD=large`` fails: the traces differ at the first ``irq`` line
 =====================  ==================================================================  =========================================================================================
+
+Release 1.0 port traces
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A job that leaves HARQ4, GOV and CBS clear must behave exactly as in release
+1.0 at every port. ``make trace-release`` checks this on both builds for
+``top_smoke``, ``top_customer``, ``top_rv_sequence``, ``top_ack_latency``,
+``top_random_s1`` and ``top_quiesce``. It takes the RTL of the release commit
+(``TRACE_RELEASE``) out of the repository history into the build folder,
+with the checkers and memory models that bind to it, and runs each test on
+the same vectors twice under this tree's testbench, once with each RTL. With
+``+trace=FILE`` the testbench writes one line per transfer at every port of
+``pud_top`` with its cycle, and every change of ``irq``. The two traces must
+be equal line for line, except the data of COMP_DATA3 reads, which now
+carries the ring index (``dv/trace/compare.py``). The release run gets
+``+no_ring_index``, so its word 3 is not checked. The target fails when
+either run fails, when a trace has no closing line, or at the first line
+that differs.
+
+It stays outside CI because it needs the repository history, which a clone
+of the delivered tree may not have, and because it doubles the run time of
+the tests it covers.
+
+``make trace-release`` was run at seed 7 on this tree, with the ring index,
+4-bit HARQ storage and the governor in the RTL, and every one of the twelve
+pairs of traces was equal, from 462 transfers (``top_smoke``, large) to
+24,909 (``top_random_s1``, small). It was run before that too, with
+``TB_OPTS=+no_ring_index`` on the tree before these three were in the RTL
+and again on the tree with them, with the same result.
 
 Proofs
 ------
@@ -542,11 +688,11 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 23,965
-     - 49,710
+     - 23,666
+     - 48,448
      - 21
-     - +394.6 / +12.3
-     - +1097.1 / +8.3
+     - +535.4 / +45.2
+     - +1078.3 / +8.6
      - 0
      - proved
      - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
@@ -739,8 +885,9 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. ``KNOWN_ISSUE_TESTS`` names the tests that fail today, and
-``dv/mutants/known.tsv`` holds one survivor (M45).
+review. ``KNOWN_ISSUE_TESTS`` names the one test that fails today
+(``top_retx_train``, on the large build), and ``dv/mutants/known.tsv`` holds
+one survivor (M45).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -761,10 +908,17 @@ mutant M45 survives                                    The backstop time recompu
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison of the governor's units         That jobs without GOV and CBS pass the scheduler and CRC and desegmentation exactly as in release 1.0 was shown once per unit by comparing transfer lists with ``+trace`` against the release 1.0 design from version control. The comparison has no make target, so a later change is not compared again.
-output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. On the large build at seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236, so a unit that buffered far more than its chapter says would still pass. Both tests fail today on word 3 only.
-aborted records without a TB packet                    The interface chapter does not say what C, FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and CRC_OK hold in a record with ABORT whose job sent no TB packet. The testbench requires 0.
+output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass.
+release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
 stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
+overload train on the large build                      ``make test-top_governor BUILD=large`` fails: with GOV, 6 of the 12 status beats leave after their deadlines, the worst by 79 cycles (job 8, DEADLINE 37,973, status beat at TIME 38,052). Every block matched the model's replay. Both blocks of a job decide within about 20 cycles of each other on the two engines, and the TB packet then still holds 263 data beats, two status words and the status beat, so the status beat leaves 300 cycles after the last decision, against the 200 of T_TAIL that the cap formula allows. On the small build the train meets every deadline (smallest slack 67 cycles), because one engine's blocks decide one after the other.
+deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
+backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
+time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.
+TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
+governed quiesce                                       ``top_gov_quiesce`` uses deadlines far ahead, because the quiesce checks compare records against the model's outright, so no replayed job meets a quiesce.
+L2 margin                                              ``top_gov_write_latency`` requires the status beat within 600 cycles ahead of DEADLINE and the record without LATE. Whether the record itself then completes after DEADLINE is not observed, because the testbench does not log when records enter the FIFO.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 =====================================================  ==================================================================================

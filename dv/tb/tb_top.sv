@@ -65,6 +65,7 @@ module tb_top;
   int ack_ready_percent = -1;
   int llr_gap_percent = 20;
   int harq_latency_max = 400;
+  int harq_latency_min = 1;
   int harq_ready_percent = 70;
   int desc_latency_max = 100;
   int desc_latency_min = 1;
@@ -429,7 +430,7 @@ module tb_top;
   ) u_harq_mem (
       .clk          (clk),
       .rst_n        (partner_rst_n),
-      .min_latency  (1),
+      .min_latency  (harq_latency_min),
       .max_latency  (harq_latency_max),
       .ready_percent(harq_ready_percent),
       .stray_r      (0),
@@ -574,7 +575,7 @@ module tb_top;
       .NAME    ("m_axis_tb"),
       .EXACT   (1'b1),
       .SEGMENTS(1'b0),
-      .SALT  (5)
+      .SALT    (5)
   ) u_tb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -608,6 +609,8 @@ module tb_top;
   function automatic string path(input string name);
     return {vec_dir, "/", name};
   endfunction
+
+`include "tb_governor.svh"
 
   task automatic read_job();
     int fd;
@@ -831,6 +834,7 @@ module tb_top;
     axil_write(REG_RING_BASE_HI, 32'(ring_base[39:32]));
     axil_write(REG_RING_SIZE, ring_slots > 0 ? ring_slots : ring_size);
     axil_write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR);
+    gov_configure();
     axil_write(REG_CTRL, CTRL_ENABLE);
     axil_write(REG_RING_TAIL, ring_slots > 0 ? posted % ring_slots : ring_tail);
     llr_enable = 1'b1;
@@ -866,7 +870,7 @@ module tb_top;
   // Completion records in ring order; returns early at the reset point
   task automatic collect_completions(output bit interrupted);
     logic [31:0] level;
-    logic [31:0] word;
+    logic [31:0] record[4];
     logic [31:0] irq_status;
     int records;
     int taken = 0;
@@ -881,6 +885,7 @@ module tb_top;
         comp_taken  = taken;
         return;
       end
+      gov_poll();
       axil_read(REG_COMP_LEVEL, level);
       if (level[4:0] == 0) begin
         fresh = 1'b1;
@@ -891,16 +896,19 @@ module tb_top;
       axil_read(REG_COMP_LEVEL, level);
       check_irq_status(taken, int'(level[4:0]), irq_status, fresh);
       for (int w = 0; w < 4; w++) begin
-        axil_read(REG_COMP_DATA0 + 12'(4 * w), word);
-        if (w == 3) check_record_index(taken, word);
-        if (!(w == 3 && no_ring_index) && word !== expected_record(taken, w)) begin
+        axil_read(REG_COMP_DATA0 + 12'(4 * w), record[w]);
+        if (w == 3) check_record_index(taken, record[w]);
+        if (!(w == 3 && no_ring_index) &&
+            (record[w] & gov_record_mask(taken, w)) !== (expected_record(taken, w) & gov_record_mask(taken, w))) begin
           errors++;
-          $error("completion %0d word %0d: got %h, expected %h", taken, w, word,
+          $error("completion %0d word %0d: got %h, expected %h", taken, w, record[w],
                  expected_record(taken, w));
         end
       end
+      gov_log_record(record[0], record[1], record[2], record[3]);
       axil_write(REG_COMP_POP, 1);
       axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
+      gov_after_pop(taken);
       fresh = 1'b0;
       taken++;
       comp_taken_now = taken;
@@ -1088,6 +1096,69 @@ module tb_top;
       end
     end
   endtask
+
+  // With +trace=FILE every transfer at a port of pud_top is written as one
+  // line, its cycle, the port and the fields in hex. An R line of the
+  // register slave also gives the address of its read, and irq gives a line
+  // at every change.
+  int trace_fd = 0;
+  logic [11:0] trace_read_addr = '0;
+  logic trace_irq = 1'b0;
+
+  always @(posedge clk) begin
+    if (trace_fd != 0 && rst_n) begin
+      if (s_axil_awvalid && s_axil_awready) $fwrite(trace_fd, "%0d axil_aw %h\n", cycle, s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) $fwrite(trace_fd, "%0d axil_w %h\n", cycle, s_axil_wdata);
+      if (s_axil_bvalid && s_axil_bready) $fwrite(trace_fd, "%0d axil_b %h\n", cycle, s_axil_bresp);
+      if (s_axil_arvalid && s_axil_arready) begin
+        $fwrite(trace_fd, "%0d axil_ar %h\n", cycle, s_axil_araddr);
+        trace_read_addr <= s_axil_araddr;
+      end
+      if (s_axil_rvalid && s_axil_rready)
+        $fwrite(trace_fd, "%0d axil_r %h %h %h\n", cycle,
+                s_axil_arvalid && s_axil_arready ? s_axil_araddr : trace_read_addr, s_axil_rdata,
+                s_axil_rresp);
+      if (m_axi_desc_arvalid && m_axi_desc_arready)
+        $fwrite(trace_fd, "%0d desc_ar %h %h %h %h %h\n", cycle, m_axi_desc_arid, m_axi_desc_araddr,
+                m_axi_desc_arlen, m_axi_desc_arsize, m_axi_desc_arburst);
+      if (m_axi_desc_rvalid && m_axi_desc_rready)
+        $fwrite(trace_fd, "%0d desc_r %h %h %h %h\n", cycle, m_axi_desc_rid, m_axi_desc_rdata,
+                m_axi_desc_rresp, m_axi_desc_rlast);
+      if (s_axis_llr_tvalid && s_axis_llr_tready)
+        $fwrite(trace_fd, "%0d llr %h %h %h %h\n", cycle, s_axis_llr_tdata, s_axis_llr_tkeep,
+                s_axis_llr_tuser, s_axis_llr_tlast);
+      if (m_axi_harq_awvalid && m_axi_harq_awready)
+        $fwrite(trace_fd, "%0d harq_aw %h %h %h %h %h\n", cycle, m_axi_harq_awid, m_axi_harq_awaddr,
+                m_axi_harq_awlen, m_axi_harq_awsize, m_axi_harq_awburst);
+      if (m_axi_harq_wvalid && m_axi_harq_wready)
+        $fwrite(trace_fd, "%0d harq_w %h %h %h\n", cycle, m_axi_harq_wdata, m_axi_harq_wstrb,
+                m_axi_harq_wlast);
+      if (m_axi_harq_bvalid && m_axi_harq_bready)
+        $fwrite(trace_fd, "%0d harq_b %h %h\n", cycle, m_axi_harq_bid, m_axi_harq_bresp);
+      if (m_axi_harq_arvalid && m_axi_harq_arready)
+        $fwrite(trace_fd, "%0d harq_ar %h %h %h %h %h\n", cycle, m_axi_harq_arid, m_axi_harq_araddr,
+                m_axi_harq_arlen, m_axi_harq_arsize, m_axi_harq_arburst);
+      if (m_axi_harq_rvalid && m_axi_harq_rready)
+        $fwrite(trace_fd, "%0d harq_r %h %h %h %h\n", cycle, m_axi_harq_rid, m_axi_harq_rdata,
+                m_axi_harq_rresp, m_axi_harq_rlast);
+      if (m_axis_ack_tvalid && m_axis_ack_tready)
+        $fwrite(trace_fd, "%0d ack %h %h %h %h\n", cycle, m_axis_ack_tdata, m_axis_ack_tkeep,
+                m_axis_ack_tuser, m_axis_ack_tlast);
+      if (m_axis_csi1_tvalid && m_axis_csi1_tready)
+        $fwrite(trace_fd, "%0d csi1 %h %h %h %h\n", cycle, m_axis_csi1_tdata, m_axis_csi1_tkeep,
+                m_axis_csi1_tuser, m_axis_csi1_tlast);
+      if (m_axis_csi2_tvalid && m_axis_csi2_tready)
+        $fwrite(trace_fd, "%0d csi2 %h %h %h %h\n", cycle, m_axis_csi2_tdata, m_axis_csi2_tkeep,
+                m_axis_csi2_tuser, m_axis_csi2_tlast);
+      if (m_axis_tb_tvalid && m_axis_tb_tready)
+        $fwrite(trace_fd, "%0d tb %h %h %h %h\n", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
+                m_axis_tb_tuser, m_axis_tb_tlast);
+      if (irq !== trace_irq) begin
+        $fwrite(trace_fd, "%0d irq %b\n", cycle, irq);
+        trace_irq <= irq;
+      end
+    end
+  end
 
   // Progress of long runs
   always @(posedge clk) begin
@@ -1556,6 +1627,9 @@ module tb_top;
         "desc_err": addr = REG_STAT_DESC_ERR;
         "axi_err": addr = REG_STAT_AXI_ERR;
         "stray": addr = REG_STAT_STRAY;
+        "late": addr = REG_STAT_LATE;
+        "capped": addr = REG_STAT_CAPPED;
+        "dl_stop": addr = REG_STAT_DL_STOP;
         default: begin
           errors++;
           $error("stats.txt: unknown counter %s", name);
@@ -1563,6 +1637,11 @@ module tb_top;
         end
       endcase
       if (addr == 12'hFFF) continue;
+      // Counters of governed blocks whose outcome the post-check replays
+      if (gov_free_counter(name)) begin
+        checked++;
+        continue;
+      end
       // Beats left over from the quiesced job and the stray beats of a reset
       // of the block alone count on top of the model's figures
       if (addr == REG_STAT_FRAME_ERR) value += u_llr.leftover;
@@ -1579,9 +1658,9 @@ module tb_top;
       checked++;
     end
     $fclose(fd);
-    if (checked != 9) begin
+    if (checked != 12) begin
       errors++;
-      $error("stats.txt gave %0d counters for this build, expected 9", checked);
+      $error("stats.txt gave %0d counters for this build, expected 12", checked);
     end
   endtask
 
@@ -1592,6 +1671,10 @@ module tb_top;
         tb_errors;
     $display("beats checked: ack %0d csi1 %0d csi2 %0d tb %0d, cycles %0d", ack_beats, csi1_beats,
              csi2_beats, tb_beats, cycle);
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd, "%0d end\n", cycle);
+      $fclose(trace_fd);
+    end
     if (timed_out || total != 0) $error("FAIL: %0d errors%s", total, timed_out ? ", timed out" : "");
     else $display("PASS");
     $finish;
@@ -1619,6 +1702,7 @@ module tb_top;
     void'($value$plusargs("ack_ready_pct=%d", ack_ready_percent));
     void'($value$plusargs("llr_gap_pct=%d", llr_gap_percent));
     void'($value$plusargs("harq_latency=%d", harq_latency_max));
+    void'($value$plusargs("harq_latency_min=%d", harq_latency_min));
     void'($value$plusargs("mem_ready_pct=%d", harq_ready_percent));
     void'($value$plusargs("desc_latency=%d", desc_latency_max));
     void'($value$plusargs("desc_latency_min=%d", desc_latency_min));
@@ -1638,6 +1722,13 @@ module tb_top;
     void'($value$plusargs("comp_hold=%d", comp_hold));
     reset_alone = $test$plusargs("reset_alone");
     no_ring_index = $test$plusargs("no_ring_index");
+    begin
+      string trace_path;
+      if ($value$plusargs("trace=%s", trace_path)) begin
+        trace_fd = $fopen(trace_path, "w");
+        if (trace_fd == 0) $fatal(1, "cannot write the trace %s", trace_path);
+      end
+    end
     void'($value$plusargs("stall_stream=%s", stall_stream));
     void'($value$plusargs("stall_after_beats=%d", stall_after_beats));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
@@ -1665,6 +1756,7 @@ module tb_top;
     u_csi1.load(path("csi1.txt"));
     u_csi2.load(path("csi2.txt"));
     u_tb.load(path("tb.txt"));
+    gov_load_vectors();
     $display("%0d jobs from %s, seed %0d, %0d engines, %0d LLR lanes", jobs, vec_dir, seed, ENGINES,
              LLR_LANES);
     $display("output ready %0d%%, LLR gaps %0d%%, memory ready %0d%%, HARQ latency up to %0d, descriptor latency %0d to %0d",
@@ -1732,6 +1824,7 @@ module tb_top;
           $error("HARQ line %h: got %h, expected %h", harq_after_addr[i], data, harq_after_data[i]);
       end
     end
+    gov_finish();
     report_and_finish(1'b0);
   end
 

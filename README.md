@@ -94,6 +94,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | figure | target | measured | make target |
 |---|---|---|---|
 | decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.116 Gb/s (5.289 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
+| slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 6 of 12 late with GOV (worst -79 cycles, missed, see the known issues), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
 | HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_ack_latency` |
 | HARQ-ACK latency, 151-bit polar at pi/2-BPSK, one layer, E = 7089, HARQ reads in flight | 64 cycles | 56 cycles (large), 52 (small) | `make test-top_ack_latency_bpsk` |
@@ -138,7 +139,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 29,776 | 5 | +222 ps |
-| `pud_harq` | 23,965 | 21 | +197 ps |
+| `pud_harq` | 23,666 | 21 | +278 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
 | `pud_crc_deseg` | 7,625 | 2 | +468 ps |
@@ -164,7 +165,7 @@ routed:
 | `pud_cb_sched` | 6,496 | 0 | +495.4 / +30.4 | +991.4 / +9.8 | 0 | proved |
 | `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
-| `pud_harq` | 49,710 | 21 | +394.6 / +12.3 | +1097.1 / +8.3 | 0 | proved |
+| `pud_harq` | 48,448 | 21 | +535.4 / +45.2 | +1078.3 / +8.6 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 13,460 | 2 | +447.4 / +76.6 | +1022.7 / +5.0 | 0 | proved |
 | `pud_frontend` | 44,636 | 5 | +465.3 / +27.7 | +1080.1 / +8.3 | 0 | proved |
