@@ -247,24 +247,6 @@ release 1.0 added the L cases.
        and when a descriptor's memory may be reused.
      - ``frontend_rate`` (64 cycles a job, limit 128); ``frontend`` (reset
        with reads outstanding); ``frontend_random``; ``top_short_jobs``.
-   * - L4
-     - A HARQ4 retransmission at BG1 Zc = 384 with Ncb - F = 25,344 and
-       E = 8,448. The plan said 4-bit storage keeps up while
-       E >= (Ncb - F) / 4, but the combine still drains 792 32-value lines at
-       one a cycle against 528 cycles of ingest, so the input runs at 67%.
-     - medium
-     - The combine and the engine load keep one 32-value line per cycle, and
-       the keep-up bound is stated as (Ncb - F) / 2 for HARQ4 as for 8-bit
-       storage. 4-bit storage halves the memory traffic, not the combine
-       time.
-     - ``top_h4_retx_stall`` at E = 12,672, half of Ncb - F, behind a new
-       transmission (stall limit 80 cycles, as in ``top_retx_stall``);
-       ``top_h4_retx_train`` and ``top_h4_retx_train_low``, four combining
-       retransmissions back to back at E = 12,672 and E = 8,448 (limits 80
-       and 344 cycles, the 264 cycles by which the combine outlasts the
-       ingest plus the same 80). On the large build the fourth jobs stall 1
-       and 265 cycles, and the 8-bit train at E = 12,672
-       (``top_retx_train``) stalls 495, as the known issues say.
    * - L1
      - Small build, job j with C = 2 queued behind job j - 1's last block
        (cap 8, 2,820 cycles). Caps granted at hand-off, as if the engine
@@ -316,6 +298,24 @@ release 1.0 added the L cases.
        stops on a cap, ``top_gov_c1`` CRC stops and ``top_gov_c8``
        syndrome stops. The model's own
        counts are checked in ``make test-model``. Passed on both builds.
+   * - L4
+     - A HARQ4 retransmission at BG1 Zc = 384 with Ncb - F = 25,344 and
+       E = 8,448. The plan said 4-bit storage keeps up while
+       E >= (Ncb - F) / 4, but the combine still drains 792 32-value lines at
+       one a cycle against 528 cycles of ingest, so the input runs at 67%.
+     - medium
+     - The combine and the engine load keep one 32-value line per cycle, and
+       the keep-up bound is stated as (Ncb - F) / 2 for HARQ4 as for 8-bit
+       storage. 4-bit storage halves the memory traffic, not the combine
+       time.
+     - ``top_h4_retx_stall`` at E = 12,672, half of Ncb - F, behind a new
+       transmission (stall limit 80 cycles, as in ``top_retx_stall``);
+       ``top_h4_retx_train`` and ``top_h4_retx_train_low``, four combining
+       retransmissions back to back at E = 12,672 and E = 8,448 (limits 80
+       and 344 cycles, the 264 cycles by which the combine outlasts the
+       ingest plus the same 80). On the large build the fourth jobs stall 1
+       and 265 cycles, and the 8-bit train at E = 12,672
+       (``top_retx_train``) stalls 495, as the known issues say.
    * - L5
      - With ``t``, the iterations and the stop reason all taken from the
        design, a backstop that compares DEADLINE with ``t`` instead of
