@@ -539,10 +539,12 @@ run                                        seed   blocks                        
 ``make ber-harq BG=2 ZC=52 REFINE=2000``   2      2,000 or 3,000 a point near 10%     0.089 dB     0.056 to 0.117
 ``make ber-harq BG=1 ZC=384 REFINE=0``     1      1,000 a point, 0.1 dB apart         0.057 dB     0.046 to 0.073
 ``make ber-harq BG=1 ZC=384 REFINE=0``     2      1,000 a point, 0.1 dB apart         0.047 dB     0.038 to 0.059
+``make ber-harq BG=1 ZC=384``              1      1,000 a point, 0.05 dB apart        0.062 dB     0.052 to 0.071
 =========================================  =====  ==================================  ===========  ===============
 
 At BG1 seed 1 the 8-bit decode crosses 10% BLER at -0.701 dB and the 4-bit
-one at -0.643 dB (-0.696 and -0.649 dB at seed 2). The curve falls from 43% to 10% and 1.5% BLER over two steps of
+one at -0.643 dB (-0.696 and -0.649 dB at seed 2). The run on a 0.05 dB grid
+puts them at -0.700 and -0.638 dB. The curve falls from 43% to 10% and 1.5% BLER over two steps of
 0.1 dB there, so the interpolation between points adds a bias that the
 bootstrap interval leaves out, as it does for ``make ber``.
 
