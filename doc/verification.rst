@@ -568,6 +568,9 @@ with their reasons (two at most), ``dv/mutants/proved.tsv`` the survivors
 proved equivalent, each with the make target of its proof, and
 ``dv/mutants/known.tsv`` the survivors that still need a test or a proof. A
 proved row counts only when ``run.py`` has run its proof again and it passed.
+A mutant whose copy does not build, or whose test runs past its wall-clock
+limit, is counted as a survivor, never as a kill: ``run.py`` looks for the
+simulator's compile errors in the test's output and logs.
 M37, a mutant of the HARQ combine drawn with the 4-bit storage, is proved
 equal to the combine by ``make formal-harq_equiv_M37``. The HARQ rows from
 M37 on were drawn over the lines changed for 4-bit storage

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of mutants.tsv to a copy of the tree and run its test."""
 import argparse
+import re
 import concurrent.futures
 import shutil
 import subprocess
@@ -12,6 +13,10 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVED = Path(__file__).with_name("waived.tsv")
 KNOWN = Path(__file__).with_name("known.tsv")
 PROVED = Path(__file__).with_name("proved.tsv")
+
+# Compile errors of the simulator; a failed check at run time starts with
+# "ERROR:" instead
+BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
 COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include", "doc"]
 
 
@@ -44,7 +49,16 @@ def run_one(row, work, timeout):
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "survived (wall-clock time-out is no kill)"
-    return "killed" if result.returncode != 0 else "survived"
+    if result.returncode == 0:
+        return "survived"
+    # A mutant that does not build is no kill, so look for compile errors in
+    # the make output and in every simulator log of the copy
+    text = result.stdout + result.stderr
+    for log in (tree / "build").rglob("*.log"):
+        text += log.read_text(errors="replace")
+    if BUILD_ERROR.search(text):
+        return "build error (no kill)"
+    return "killed"
 
 
 def main():
