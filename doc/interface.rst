@@ -485,6 +485,12 @@ strobes) that the transmission did not reach is sent with its strobes off,
 and a burst with no half line that it reached is not written. The combine
 still runs one 32-value line per cycle, so a retransmission keeps up with the
 large build's ingest while E is at least ``(Ncb - F) / 2``, as in 8-bit mode.
+That figure holds for a retransmission behind a new transmission. When
+combining retransmissions follow each other back to back, the reads of one
+block share the HARQ bus with the write-back of the one before, and in 8-bit
+mode the input can stall for some hundred cycles (495 cycles in the fourth of
+four at BG1 Zc = 384 and E = 12,672, ``make test-top_retx_train``). The
+halved traffic of 4-bit mode keeps up in the same case.
 A combining job must use the format that wrote its region. A job that reads a
 region in the other format gets wrong soft values, but no hang and no error
 flag.

@@ -145,7 +145,9 @@
 `define PUD_LJOB_NLINES 141:132
 `define PUD_LJOB_W 142
 
-// HARQ block record: front end to HARQ manager, one per code block
+// HARQ block record: front end to HARQ manager, one per code block. NLINES
+// counts 32-value lines in both formats, so a 4-bit block spans half as many
+// memory lines.
 `define PUD_HBLK_SLOT 3:0
 `define PUD_HBLK_CB 11:4
 `define PUD_HBLK_ADDR 51:12
