@@ -8,7 +8,8 @@ severity, the fix the design carries, and the test or run that covers it. The
 verification chapter lists which of these tests run today. A review of the
 RTL against the specification added cases Q1 to Q4, and a later review of
 the RTL for tape-out added Q5 to Q8. The review of the features after
-release 1.0 added the L cases.
+release 1.0 added the L cases, and a review of release 1.0 itself added V1
+to V4.
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +334,58 @@ release 1.0 added the L cases.
        ``top_gov_time_wrap`` and ``top_gov_behind_long`` for deadlines in
        the middle of the range. ``make test-model`` shows that the
        post-check fails on logs with a cap, a DURATION or a stamp that is
-       wrong, or a backstop one iteration early. The bound checker that ties
-       ``t`` to the first cycle of the load and the mutants on the backstop
-       compare and the stamp event belong to the RTL and are not part of
-       this work. Passed on both builds.
+       wrong, or a backstop one iteration early. ``pud_engine_gov_chk``
+       ties ``t`` to the first cycle of the load in every simulation, and
+       the mutants M43 (the backstop fed the stamp instead of TIME) and M44
+       (the stamp taken at the wrong event) are killed by ``engine_gov``.
+   * - V1
+     - Each UCI rate recovery places 192 register-file macros (64
+       ``fakeregfile_64x64`` using 8 of 64 bits and 128
+       ``fakeregfile_32x46`` using 17 of 46), 576 for the three classes,
+       more macros than an engine needs per bit stored.
+     - medium
+     - The segment buffer keeps two entries a word, laid out per N so that
+       the lanes of a run that meet in one bank share a word, in 64
+       ``fakeregfile_32x46`` using 34 of 46 bits, so an instance places 128
+       macros. The staging banks stay one to a macro, because only 34 of
+       their 2,016 pairs are never written at two addresses in one cycle.
+       The aim of 96 is not met and is listed in the known issues.
+     - ``uci_rr_layout`` (every N and run start); ``uci_rr_*``;
+       ``top_ack_latency``, ``top_ack_latency_bpsk``,
+       ``top_ack_backpressure``; ``make synth SYNTH_TOP=pud_uci_rr``;
+       ``make pnr-uci_rr``.
+   * - V2
+     - A descriptor read whose first beat returns SLVERR gives a record
+       whose TAG and PART1 are undefined, so software can match it only by
+       counting, and the random mixes never inject the case.
+     - medium
+     - Every completion record carries the ring index of its descriptor in
+       word 3, and TAG and PART1 are 0 after an error on the first beat.
+     - ``top_desc_first_beat``; ``top_random_err_s1`` and ``_s2``, which now
+       fail first beats too; ``frontend``; ``regs``.
+   * - V3
+     - Three checks can pass without checking: the engine testbench's read
+       slot count when no iteration has every row active, the quiesce
+       checks, which take any record with ABORT and only the closing beat
+       of a cut packet, and the LLR input under a stalled output stream,
+       which no test asserts.
+     - medium
+     - The read-slot check fails when it measured nothing. During a quiesce
+       every beat of a cut packet is compared with the model's packet as a
+       prefix, and every ABORT record with its own job. Two tests hold the
+       TB stream and the CSI part 2 stream for 20,000 cycles and bound the
+       LLR input by the job slots. Each check was shown to fail on a copy
+       with a deliberate test bug.
+     - ``engine``; ``top_quiesce`` and its variants; ``top_stall_tb``,
+       ``top_stall_csi2``; the deliberate-test-bug table of the
+       verification chapter.
+   * - V4
+     - The whole large build meets 2.5 ns by 11 ps by synthesis's layout
+       estimate, on the engine path from the write stage's forwarding
+       registers to the stop unit, which the governor adds a compare to.
+     - medium
+     - The sign-flip OR leaves the re-read's add, the re-read's sums are
+       formed for all three bases side by side, and the governor's compare
+       inputs are registered.
+     - ``make synth BUILD=large`` and ``BUILD=small`` (verification
+       chapter, Synthesis).
