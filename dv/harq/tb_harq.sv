@@ -747,6 +747,47 @@ module tb_harq;
     $finish;
   end
 
+  // Port transfers per cycle (+trace=FILE), for comparing two versions of the unit
+  int trace_fd;
+  longint trace_cycle;
+  string trace_file;
+  logic idle_seen;
+  logic [1:0] axi_err_seen_last;
+
+  initial begin
+    trace_fd = 0;
+    trace_cycle = 0;
+    if ($value$plusargs("trace=%s", trace_file)) trace_fd = $fopen(trace_file, "w");
+  end
+
+  always @(posedge clk) begin
+    trace_cycle <= trace_cycle + 1;
+    idle_seen <= idle;
+    axi_err_seen_last <= axi_err;
+    if (trace_fd != 0) begin
+      if (!rst_n) $fdisplay(trace_fd, "%0d reset", trace_cycle);
+      if (s_blk_valid && s_blk_ready) $fdisplay(trace_fd, "%0d blk %h", trace_cycle, s_blk_data);
+      if (s_cbl_valid && s_cbl_ready)
+        $fdisplay(trace_fd, "%0d cbl %h %b %b", trace_cycle, s_cbl_data, s_cbl_touched, s_cbl_last);
+      if (m_ld_valid && m_ld_ready) $fdisplay(trace_fd, "%0d ld %h %b", trace_cycle, m_ld_data, m_ld_last);
+      if (arvalid && arready)
+        $fdisplay(trace_fd, "%0d ar %h %h %h %h %h", trace_cycle, arid, araddr, arlen, arsize, arburst);
+      if (rvalid && rready) $fdisplay(trace_fd, "%0d r %h %h %b", trace_cycle, rid, rresp, rlast);
+      if (awvalid && awready)
+        $fdisplay(trace_fd, "%0d aw %h %h %h %h %h", trace_cycle, awid, awaddr, awlen, awsize, awburst);
+      if (wvalid && wready) $fdisplay(trace_fd, "%0d w %h %h %b", trace_cycle, wdata, wstrb, wlast);
+      if (bvalid && bready) $fdisplay(trace_fd, "%0d b %h %h", trace_cycle, bid, bresp);
+      if (err_valid) $fdisplay(trace_fd, "%0d err %h %h", trace_cycle, err_slot, err_flags);
+      if (stray_valid) $fdisplay(trace_fd, "%0d stray", trace_cycle);
+      if (axi_err !== axi_err_seen_last) $fdisplay(trace_fd, "%0d axi_err %b", trace_cycle, axi_err);
+      if (idle !== idle_seen) $fdisplay(trace_fd, "%0d idle %b", trace_cycle, idle);
+    end
+  end
+
+  final begin
+    if (trace_fd != 0) $fclose(trace_fd);
+  end
+
   initial begin
     #(64'd4 * TIMEOUT * 4);
     $error("simulation timeout");

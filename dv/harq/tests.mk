@@ -47,6 +47,9 @@ harq4_write_stall_ARGS := h4_write_stall normal +lat_min=1 +lat_max=100 +ready=8
 harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
 
+# Extra options for every unit test, such as +trace=trace.txt for a port trace
+HARQ_PLUSARGS ?=
+
 # $(1) test name
 define harq_test_rule
 test-$(1):
@@ -54,7 +57,7 @@ test-$(1):
 	$(PYTHON) dv/harq/harq_ref.py --test $(word 1,$($(1)_ARGS)) --seed $(SEED) \
 	  --out $(HARQ_BUILD)/$(1)
 	$$(call sim_test,$(1),$(HARQ_TB_F),tb_harq,+dir=$(CURDIR)/$(HARQ_BUILD)/$(1) \
-	  +mode=$(word 2,$($(1)_ARGS)) $(wordlist 3,20,$($(1)_ARGS)))
+	  +mode=$(word 2,$($(1)_ARGS)) $(wordlist 3,20,$($(1)_ARGS)) $(HARQ_PLUSARGS))
 endef
 $(foreach t,$(HARQ_TESTS),$(eval $(call harq_test_rule,$(t))))
 
