@@ -174,6 +174,15 @@ module pud_harq_cmb #(
   // credit back from stage 2.
   wire wl_spare = c2_valid_reg && !wl_push;
 
+  // Both next counts are formed before the start is known, and the start only
+  // picks one at the register. The sums and the start are kept, or synthesis
+  // folds the start back into the adder as a carry behind the late fire net.
+  (* keep *)
+  wire fire_credit = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_room && wl_room && cmd_room;
+  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_back = wl_credit_reg + {{(WQ_LEVEL_W - 1) {1'b0}}, wl_free} +
+      {{(WQ_LEVEL_W - 1) {1'b0}}, wl_spare};
+  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_taken = wl_credit_back - 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ld_credit_reg  <= LD_FULL;
@@ -182,8 +191,7 @@ module pud_harq_cmb #(
     end else begin
       if (fire && !ld_free) ld_credit_reg <= ld_credit_reg - 1'b1;
       else if (ld_free && !fire) ld_credit_reg <= ld_credit_reg + 1'b1;
-      wl_credit_reg <= wl_credit_reg + {{(WQ_LEVEL_W - 1) {1'b0}}, wl_free} +
-          {{(WQ_LEVEL_W - 1) {1'b0}}, wl_spare} - {{(WQ_LEVEL_W - 1) {1'b0}}, fire};
+      wl_credit_reg <= fire_credit ? wl_credit_taken : wl_credit_back;
       if (cmd_take && !cmd_free) cmd_credit_reg <= cmd_credit_reg - 1'b1;
       else if (cmd_free && !cmd_take) cmd_credit_reg <= cmd_credit_reg + 1'b1;
     end
