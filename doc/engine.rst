@@ -337,6 +337,14 @@ count (``PUD_ENGINES``), and the ceiling is formed for one or two engines
 only. Every multiplication has registered operands and a registered
 product.
 
+Every register of the governor is reset, and each is only as wide as the
+values it can hold: ``T_LOAD + MIN_ITER T_ITER`` stays below 2^15 and the
+backstop's product below 2^23, and the divisor never needs its top bit.
+Before the first load the cap, stamp, backstop time and duration read 0, and
+from the first load on they are as without the reset. The low five bits of
+``n T_LOAD`` are still 0 in every cycle, because T_LOAD is a multiple of 32,
+and synthesis drops them.
+
 The backstop is the one place where TIME is compared in the cycle it is
 used: the decision subtracts the backstop time from ``time_now`` and takes
 the sign. Both operands come straight from registers (the register file's

@@ -75,40 +75,58 @@ module pud_ldpc_gov #(
   end
 
   // Operands
+  // Widths are the largest values that the fields can give: T_LOAD plus
+  // MIN_ITER T_ITER stays below 2^15, and the backstop cost below 2^23.
   reg [TIME_W-1:0] stamp_reg;
   reg [7:0] blocks_reg;
   reg [7:0] blocks_before_reg;
   reg [16:0] block_iter_reg;
   reg [15:0] block_load_reg;
   reg [14:0] min_cost_reg;
-  reg [15:0] slot_cost_reg;
+  reg [14:0] slot_cost_reg;
   reg [15:0] backstop_low_reg;
-  reg [15:0] backstop_high_reg;
-  reg [23:0] backstop_cost_reg;
+  reg [14:0] backstop_high_reg;
+  reg [22:0] backstop_cost_reg;
   reg [TIME_W-1:0] numerator_reg;
   reg [TIME_W-1:0] backstop_time_reg;
 
   // The backstop's product is taken in two byte halves, so that no step
   // holds a multiply wider than the divider's own steps.
   always @(posedge clk) begin
-    if (load_first_reg) begin
-      stamp_reg    <= time_now;
-      blocks_reg   <= per_engine(blocks_left);
-      min_cost_reg <= min_iter * t_iter;
+    if (!rst_n) begin
+      stamp_reg         <= {TIME_W{1'b0}};
+      blocks_reg        <= 8'd0;
+      min_cost_reg      <= 15'd0;
+      block_iter_reg    <= 17'd0;
+      block_load_reg    <= 16'd0;
+      blocks_before_reg <= 8'd0;
+      slot_cost_reg     <= 15'd0;
+      numerator_reg     <= {TIME_W{1'b0}};
+      backstop_low_reg  <= 16'd0;
+      backstop_high_reg <= 15'd0;
+      backstop_cost_reg <= 23'd0;
+      backstop_time_reg <= {TIME_W{1'b0}};
+    end else begin
+      if (load_first_reg) begin
+        stamp_reg    <= time_now;
+        blocks_reg   <= per_engine(blocks_left);
+        min_cost_reg <= min_iter * t_iter;
+      end
+      if (step_reg == 4'd1) begin
+        block_iter_reg    <= blocks_reg * t_iter;
+        block_load_reg    <= blocks_reg * T_LOAD;
+        blocks_before_reg <= blocks_reg - 8'd1;
+        slot_cost_reg     <= T_LOAD + min_cost_reg;
+      end
+      if (step_reg == 4'd2) begin
+        numerator_reg <= deadline - stamp_reg - (T_TAIL + {16'd0, block_load_reg});
+        backstop_low_reg  <= blocks_before_reg * slot_cost_reg[7:0];
+        backstop_high_reg <= blocks_before_reg * slot_cost_reg[14:8];
+      end
+      if (step_reg == 4'd3)
+        backstop_cost_reg <= {7'd0, backstop_low_reg} + {backstop_high_reg, 8'd0};
+      if (step_reg == 4'd4) backstop_time_reg <= deadline - T_TAIL - {9'd0, backstop_cost_reg};
     end
-    if (step_reg == 4'd1) begin
-      block_iter_reg    <= blocks_reg * t_iter;
-      block_load_reg    <= blocks_reg * T_LOAD;
-      blocks_before_reg <= blocks_reg - 8'd1;
-      slot_cost_reg     <= T_LOAD + {1'b0, min_cost_reg};
-    end
-    if (step_reg == 4'd2) begin
-      numerator_reg <= deadline - stamp_reg - (T_TAIL + {16'd0, block_load_reg});
-      backstop_low_reg  <= blocks_before_reg * slot_cost_reg[7:0];
-      backstop_high_reg <= blocks_before_reg * slot_cost_reg[15:8];
-    end
-    if (step_reg == 4'd3) backstop_cost_reg <= {8'd0, backstop_low_reg} + {backstop_high_reg, 8'd0};
-    if (step_reg == 4'd4) backstop_time_reg <= deadline - T_TAIL - {8'd0, backstop_cost_reg};
   end
 
   // Quotient, six restoring steps
@@ -120,22 +138,31 @@ module pud_ldpc_gov #(
   reg beyond_reg;
   reg dividing_reg;
   reg [22:0] remainder_reg;
-  reg [22:0] divisor_reg;
+  reg [21:0] divisor_reg;
   reg [5:0] quotient_reg;
-  wire [23:0] trial = {1'b0, remainder_reg} - {1'b0, divisor_reg};
+  wire [23:0] trial = {1'b0, remainder_reg} - {2'b0, divisor_reg};
 
   always @(posedge clk) begin
-    dividing_reg <= step_reg >= 4'd3 && step_reg <= 4'd8;
-    if (step_reg == 4'd3) begin
-      negative_reg  <= numerator_reg[TIME_W-1];
-      beyond_reg    <= numerator_reg >= {block_iter_reg, 6'd0};
-      remainder_reg <= numerator_reg[22:0];
-      divisor_reg   <= {1'b0, block_iter_reg, 5'd0};
+    if (!rst_n) begin
+      dividing_reg  <= 1'b0;
+      negative_reg  <= 1'b0;
+      beyond_reg    <= 1'b0;
+      remainder_reg <= 23'd0;
+      divisor_reg   <= 22'd0;
       quotient_reg  <= 6'd0;
-    end else if (dividing_reg) begin
-      if (!trial[23]) remainder_reg <= trial[22:0];
-      divisor_reg  <= {1'b0, divisor_reg[22:1]};
-      quotient_reg <= {quotient_reg[4:0], !trial[23]};
+    end else begin
+      dividing_reg <= step_reg >= 4'd3 && step_reg <= 4'd8;
+      if (step_reg == 4'd3) begin
+        negative_reg  <= numerator_reg[TIME_W-1];
+        beyond_reg    <= numerator_reg >= {block_iter_reg, 6'd0};
+        remainder_reg <= numerator_reg[22:0];
+        divisor_reg   <= {block_iter_reg, 5'd0};
+        quotient_reg  <= 6'd0;
+      end else if (dividing_reg) begin
+        if (!trial[23]) remainder_reg <= trial[22:0];
+        divisor_reg  <= {1'b0, divisor_reg[21:1]};
+        quotient_reg <= {quotient_reg[4:0], !trial[23]};
+      end
     end
   end
 
@@ -145,7 +172,9 @@ module pud_ldpc_gov #(
   wire [6:0] floored = (quotient > {1'b0, min_iter}) ? quotient : {1'b0, min_iter};
 
   always @(posedge clk) begin
-    if (load_first_reg) begin
+    if (!rst_n) begin
+      cap_reg <= 6'd0;
+    end else if (load_first_reg) begin
       cap_reg <= limit;
     end else if (step_reg == 4'd10 && gov) begin
       cap_reg <= (floored < {1'b0, limit}) ? floored[5:0] : limit;
@@ -158,15 +187,16 @@ module pud_ldpc_gov #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      running_reg <= 1'b0;
-    end else if (load_start) begin
-      running_reg <= 1'b1;
-    end else if (stop) begin
-      running_reg <= 1'b0;
+      running_reg  <= 1'b0;
+      duration_reg <= {`PUD_DURATION_W{1'b0}};
+    end else begin
+      if (load_start) running_reg <= 1'b1;
+      else if (stop) running_reg <= 1'b0;
+
+      if (load_start) duration_reg <= {`PUD_DURATION_W{1'b0}};
+      else if (running_reg && !stop && duration_reg != {`PUD_DURATION_W{1'b1}})
+        duration_reg <= duration_reg + 1'b1;
     end
-    if (load_start) duration_reg <= {`PUD_DURATION_W{1'b0}};
-    else if (running_reg && !stop && duration_reg != {`PUD_DURATION_W{1'b1}})
-      duration_reg <= duration_reg + 1'b1;
   end
 
   // Start estimate
@@ -178,9 +208,9 @@ module pud_ldpc_gov #(
   reg accept_reg;
   reg [5:0] accept_limit_reg;
   reg [8:0] accept_t_iter_reg;
-  reg [15:0] accept_cost_reg;
+  reg [14:0] accept_cost_reg;
   reg [14:0] block_limit_cost_reg;
-  reg [15:0] load_cost_reg;
+  reg [14:0] load_cost_reg;
   reg [ETA_W-1:0] queued_reg;
   reg [ETA_W-1:0] left_reg;
   reg [ETA_W-1:0] eta_reg;
@@ -190,22 +220,25 @@ module pud_ldpc_gov #(
   // Both changes of the queued sum come from registers that are 0 when
   // idle, so its update is one add and one subtract with no select.
   always @(posedge clk) begin
-    accept_limit_reg     <= cmd_in[`PUD_ECMD_ITER_LIMIT];
-    accept_t_iter_reg    <= cmd_in[`PUD_ECMD_T_ITER];
-    block_limit_cost_reg <= limit * t_iter;
     if (!rst_n) begin
-      accept_reg      <= 1'b0;
-      accept_cost_reg <= 16'd0;
-      load_cost_reg   <= 16'd0;
-      queued_reg      <= {ETA_W{1'b0}};
-      left_reg        <= {ETA_W{1'b0}};
-      eta_reg         <= {ETA_W{1'b0}};
+      accept_limit_reg     <= 6'd0;
+      accept_t_iter_reg    <= 9'd0;
+      block_limit_cost_reg <= 15'd0;
+      accept_reg           <= 1'b0;
+      accept_cost_reg      <= 15'd0;
+      load_cost_reg        <= 15'd0;
+      queued_reg           <= {ETA_W{1'b0}};
+      left_reg             <= {ETA_W{1'b0}};
+      eta_reg              <= {ETA_W{1'b0}};
     end else begin
+      accept_limit_reg     <= cmd_in[`PUD_ECMD_ITER_LIMIT];
+      accept_t_iter_reg    <= cmd_in[`PUD_ECMD_T_ITER];
+      block_limit_cost_reg <= limit * t_iter;
       accept_reg      <= cmd_accept;
-      accept_cost_reg <= accept_reg ? T_LOAD + accept_limit_reg * accept_t_iter_reg : 16'd0;
-      load_cost_reg   <= (step_reg == 4'd1) ? T_LOAD + {1'b0, block_limit_cost_reg} : 16'd0;
-      queued_reg      <= queued_reg + {{(ETA_W - 16) {1'b0}}, accept_cost_reg} -
-                         {{(ETA_W - 16) {1'b0}}, load_cost_reg};
+      accept_cost_reg <= accept_reg ? T_LOAD + accept_limit_reg * accept_t_iter_reg : 15'd0;
+      load_cost_reg   <= (step_reg == 4'd1) ? T_LOAD + block_limit_cost_reg : 15'd0;
+      queued_reg      <= queued_reg + {{(ETA_W - 15) {1'b0}}, accept_cost_reg} -
+                         {{(ETA_W - 15) {1'b0}}, load_cost_reg};
       if (step_reg == 4'd2) left_reg <= {{(ETA_W - 15) {1'b0}}, block_limit_cost_reg};
       else if (step_reg == 4'd11) left_reg <= {{(ETA_W - 15) {1'b0}}, cap_cost};
       else if (stop) left_reg <= {ETA_W{1'b0}};
