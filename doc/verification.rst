@@ -890,40 +890,33 @@ read slot count and the forwarding counts that read the engine's registers by
 name, on the ``lanes32`` vectors of ``dv/engine/gen_vectors.py``: twelve
 blocks of both graphs at lifting sizes from 2 to 32, some with a row subset,
 with early stop by syndrome and by CRC, against the model bit for bit. One
-output buffer of the routed netlist, changed to an inverter in a copy, fails
-it with 37 beat errors. The run at seed 7 gave these figures.
+output buffer of release 1.0's routed netlist, changed to an inverter in a
+copy, failed it with 37 beat errors. The run at seed 7 of the engine with the
+governor gave these figures, next to release 1.0's.
 
-===============================  ==========================
-synthesized cells                62,200
-routed standard cells            102,163 (no fill or tap)
-macros                           49 ``fakeregfile_128x64``
-WC setup / hold                  +659.0 ps / +51.5 ps
-BC setup / hold                  +1086.5 ps / +11.0 ps
-unrouted nets, router DRC        0, 0
-equivalence                      proved
-netlist test                     passed, 12 blocks
-layout time                      5.9 min on four threads
-===============================  ==========================
+===============================  ==========================  ==========================
+figure                           with the governor           release 1.0
+===============================  ==========================  ==========================
+synthesized cells                67,292                      62,200
+routed standard cells            113,770 (no fill or tap)    102,163 (no fill or tap)
+macros                           49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
+WC setup / hold                  +249.3 ps / +38.4 ps        +659.0 ps / +51.5 ps
+BC setup / hold                  +980.8 ps / +13.3 ps        +1086.5 ps / +11.0 ps
+unrouted nets, router DRC        0, 0                        0, 0
+equivalence                      proved                      proved
+netlist test                     passed, 12 blocks           passed, 12 blocks
+layout time                      8.9 min on four threads     5.9 min on four threads
+===============================  ==========================  ==========================
 
-These are the figures of release 1.0. The engine with the governor was laid
-out by the same target on the tree before the last change of the governor's
-backstop product. Synthesis gave 67,206 cells and met 2.5 ns with 193 ps by
-its estimate, the latest path running in the channel buffer. The layout
-routed 112,598 standard cells (no fill or tap) and 49 macros with no router
-DRC violation, and the flow's final report gave a worst setup slack of
-+289.7 ps and a worst hold slack of +7.6 ps over both corners. The setup
-figure is lower than the release's because the engine alone takes
-``time_now`` as a port with 500 ps of input delay, and the path from it
-through the backstop compare to the flush of the streams is now the longest.
-The equivalence check of that netlist ended inconclusive (exit 2, no
-relation between the registers found), so the netlist test and the
-per-corner report did not run, and the engine's closure with the governor is
-not shown. Synthesis had taken 85 register bits of the governor as constants
-(top bits that never change, such as bit 15 of the accepted command's cost),
-some of them in registers without a reset, which a check that lets the
-RTL's registers power up freely cannot match. Giving those registers their
-exact widths or a reset should let the check close, but that has not been
-run.
+The setup slack is lower than the release's because the engine alone takes
+``time_now`` as a port with 500 ps of input delay. The longest path now starts
+at that port and ends at a queue address register of the check-node unit,
+after the backstop compare. An earlier layout of the governor could not be
+checked for equivalence (no answer, no relation between the registers found),
+while synthesis took register bits of the governor as constants, some of them
+in registers without a reset. With every governor register reset and sized to
+the values it can hold, synthesis keeps only the five low bits of
+``n T_LOAD`` as constants in the governor, and the check closes.
 
 Known issues
 ------------
@@ -940,7 +933,6 @@ fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0
 whole-top timing margin                                The engine paths are fixed: ``make synth`` of the whole top meets 2.5 ns with +86 ps (large) and +231 ps (small) by synthesis's layout estimate. Before buffering the large build meets it with +69 ps, but the small build only with +39 ps, on a front end path (``u_fetch``, a word register to its product register) that no engine change touches, so the 50 ps margin is met in the large build only. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
-engine layout with the governor                        ``make pnr-engine_lanes`` routed the engine with the governor with positive setup and hold slack, but its equivalence check ended inconclusive, so equivalence and the netlist test are not shown for it (Engine layout at reduced lanes). The governor's constant register bits are the suspected cause.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
