@@ -181,21 +181,24 @@ run with the slot-deadline governor, and that document also gives release
 
 ## Status
 
-This is release 1.0. Every unit is built and runs end to end in both builds
-under the top-level testbench, bit for bit against the model, on directed
-cases, on the requirements' corner cases and on random job mixes over the
-whole parameter range, with backpressure, AXI error responses, quiesce and
-resets in traffic. `make test` runs 93 unit and top-level tests on the large
-build and 91 on the small one, `make formal` eight proof runs, and
-`make mutants` 30 one-line faults. Every unit closes `make pnr` with its
-equivalence proved, and the whole top meets 2.5 ns at the slow corner in both
-builds.
+Release 1.0 with three additions. HARQ4, GOV and CBS are built in every unit
+they touch, specified in the interface chapter, followed by the model, and
+tested at the top level on both builds, in the random job mixes, by new
+mutant rows and by coverage. Every completion record now carries its ring
+index. A job that leaves the new options off runs as in release 1.0, bit for
+bit and cycle for cycle at every port except record word 3, which
+`make trace-release` checks against the release 1.0 RTL outside CI.
+
+`make test` runs 144 unit and top-level tests on the large build and 142 on
+the small one, `make formal` nine proof runs, and `make mutants` 54 one-line
+faults. Every unit closes `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
-They list the thin BG2 margin, the thin margin of the whole top's timing,
-the UCI rate recovery's macro count above its aim, the engine's proof and
-netlist test at 32 lanes only, and weaknesses of some checks, each with its
-reason.
+They list the thin BG2 margin, the whole top's timing margin, the UCI rate
+recovery's macro count above its aim, the 8-bit keep-up figure for
+back-to-back retransmissions (`top_retx_train` fails on the large build),
+the engine's proof and netlist test at 32 lanes only, and weaknesses of some
+checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
