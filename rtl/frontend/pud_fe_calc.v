@@ -180,6 +180,60 @@ module pud_fe_calc (
   reg  [            5:0] lpr_reg;
   always @(posedge clk) lpr_reg <= {3'd0, d_nl} * {2'd0, d_qm};
 
+  // Every LLR count per RE that passes the header checks (1, 2, 3, 4, 6, 8,
+  // 12, 16, 18, 24 or 32) is a sum of at most two powers of two. We register
+  // the two shifts with lpr_reg, so the E split needs one adder, not a multiplier.
+  reg [2:0] lpr_high_shift_reg;
+  reg [2:0] lpr_low_shift_reg;
+  reg       lpr_low_en_reg;
+  always @(posedge clk) begin
+    lpr_low_en_reg     <= 1'b0;
+    lpr_low_shift_reg  <= 3'd0;
+    lpr_high_shift_reg <= 3'd0;
+    case ({3'd0, d_nl} * {2'd0, d_qm})
+      6'd2:    lpr_high_shift_reg <= 3'd1;
+      6'd4:    lpr_high_shift_reg <= 3'd2;
+      6'd8:    lpr_high_shift_reg <= 3'd3;
+      6'd16:   lpr_high_shift_reg <= 3'd4;
+      6'd32:   lpr_high_shift_reg <= 3'd5;
+      6'd3: begin
+        lpr_high_shift_reg <= 3'd1;
+        lpr_low_en_reg     <= 1'b1;
+      end
+      6'd6: begin
+        lpr_high_shift_reg <= 3'd2;
+        lpr_low_shift_reg  <= 3'd1;
+        lpr_low_en_reg     <= 1'b1;
+      end
+      6'd12: begin
+        lpr_high_shift_reg <= 3'd3;
+        lpr_low_shift_reg  <= 3'd2;
+        lpr_low_en_reg     <= 1'b1;
+      end
+      6'd18: begin
+        lpr_high_shift_reg <= 3'd4;
+        lpr_low_shift_reg  <= 3'd1;
+        lpr_low_en_reg     <= 1'b1;
+      end
+      6'd24: begin
+        lpr_high_shift_reg <= 3'd4;
+        lpr_low_shift_reg  <= 3'd3;
+        lpr_low_en_reg     <= 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  function [`PUD_E_W-1:0] times_lpr;
+    input [`PUD_E_W-1:0] value;
+    input [2:0] high_shift;
+    input [2:0] low_shift;
+    input low_en;
+    begin
+      times_lpr = (value << high_shift) + (low_en ? value << low_shift : {`PUD_E_W{1'b0}});
+    end
+  endfunction
+
   reg                    fail_reg;
   reg  [           21:0] b_reg;
   reg  [           21:0] c_reg;
@@ -647,8 +701,15 @@ module pud_fe_calc (
     // E split, once per job while the main chain runs. A division left over
     // from a rejected job is ignored, because only a request of this job sets split_wanted_reg.
     if (split_done && split_wanted_reg && !split_seen_reg) begin
-      e0_reg <= split_quotient[`PUD_E_W-1:0] * {15'd0, lpr_reg};
-      e1_reg    <= (split_quotient[`PUD_E_W-1:0] + {20'd0, split_remainder != 16'd0}) * {15'd0, lpr_reg};
+      e0_reg <= times_lpr(
+          split_quotient[`PUD_E_W-1:0], lpr_high_shift_reg, lpr_low_shift_reg, lpr_low_en_reg
+      );
+      e1_reg <= times_lpr(
+          split_quotient[`PUD_E_W-1:0] + {20'd0, split_remainder != 16'd0},
+          lpr_high_shift_reg,
+          lpr_low_shift_reg,
+          lpr_low_en_reg
+      );
       erow0_reg <= split_quotient[17:0] * {15'd0, d_nl};
       erow1_reg <= (split_quotient[17:0] + {17'd0, split_remainder != 16'd0}) * {15'd0, d_nl};
       c_e0_reg <= c_reg[7:0] - split_remainder[7:0];

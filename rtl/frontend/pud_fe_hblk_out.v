@@ -59,11 +59,17 @@ module pud_fe_hblk_out #(
   reg                    out_valid_reg;
   reg  [`PUD_HBLK_W-1:0] out_data_reg;
   reg  [   `PUD_C_W-1:0] block_reg;
+  reg                    first_block_reg;
   reg  [`PUD_ADDR_W-1:0] next_addr_reg;
 
   wire                   load = job_valid && (!out_valid_reg || m_hblk_ready);
   wire                   last_block = block_reg == job_blocks - 1'b1;
-  wire [`PUD_ADDR_W-1:0] block_addr = (block_reg == {`PUD_C_W{1'b0}}) ? job_addr : next_addr_reg;
+  wire [`PUD_ADDR_W-1:0] block_addr = first_block_reg ? job_addr : next_addr_reg;
+
+  // Both sums are formed before the select, which keeps the block count off the adder
+  wire [`PUD_ADDR_W-1:0] stride = job_harq4 ? CB_STRIDE4 : CB_STRIDE;
+  wire [`PUD_ADDR_W-1:0] first_next_addr = job_addr + stride;
+  wire [`PUD_ADDR_W-1:0] later_next_addr = next_addr_reg + stride;
 
   assign job_ready = load && last_block;
 
@@ -81,12 +87,15 @@ module pud_fe_hblk_out #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      block_reg     <= {`PUD_C_W{1'b0}};
+      out_valid_reg   <= 1'b0;
+      block_reg       <= {`PUD_C_W{1'b0}};
+      first_block_reg <= 1'b1;
     end else begin
       if (load) begin
-        out_valid_reg <= 1'b1;
-        block_reg     <= last_block ? {`PUD_C_W{1'b0}} : block_reg + 1'b1;
+        out_valid_reg   <= 1'b1;
+        block_reg       <= last_block ? {`PUD_C_W{1'b0}} : block_reg + 1'b1;
+        // The count also returns to zero when it wraps past all ones
+        first_block_reg <= last_block || (&block_reg);
       end else if (m_hblk_ready) begin
         out_valid_reg <= 1'b0;
       end
@@ -96,7 +105,7 @@ module pud_fe_hblk_out #(
   always @(posedge clk) begin
     if (load) begin
       out_data_reg  <= record;
-      next_addr_reg <= block_addr + (job_harq4 ? CB_STRIDE4 : CB_STRIDE);
+      next_addr_reg <= first_block_reg ? first_next_addr : later_next_addr;
     end
   end
 
