@@ -192,7 +192,8 @@ module pud_fe_fetch (
   reg [3:0] s2_sym_reg;
   reg [11:0] s2_cnt_reg[0:3];
   reg [11:0] s2_d_reg[0:3];
-  reg [23:0] s2_prod_reg[0:3];
+  reg [17:0] s2_prod_low_reg[0:3];
+  reg [17:0] s2_prod_high_reg[0:3];
   reg [13:0] s2_size_reg[0:3];
   reg [13:0] s2_ulsch_reg;
   reg [TOTAL_W-1:0] s2_llr_reg[0:2];
@@ -272,15 +273,6 @@ module pud_fe_fetch (
   wire [11:0] csi2_d = s1_word_reg[4][27:16];
   wire [11:0] ackl = ack_large_reg ? ack_cnt : 12'd0;
 
-
-  function [23:0] spacing_product;
-    input [11:0] count;
-    input [11:0] spacing;
-    begin
-      spacing_product = {12'd0, count - 12'd1} * {12'd0, spacing};
-    end
-  endfunction
-
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
@@ -303,10 +295,14 @@ module pud_fe_fetch (
     s2_d_reg[1] <= ack_d;
     s2_d_reg[2] <= csi1_d;
     s2_d_reg[3] <= csi2_d;
-    s2_prod_reg[0] <= spacing_product(rsv_cnt, rsv_d);
-    s2_prod_reg[1] <= spacing_product(ack_cnt, ack_d);
-    s2_prod_reg[2] <= spacing_product(csi1_cnt, csi1_d);
-    s2_prod_reg[3] <= spacing_product(csi2_cnt, csi2_d);
+    s2_prod_low_reg[0] <= {6'd0, rsv_cnt} * {12'd0, rsv_d[5:0]};
+    s2_prod_low_reg[1] <= {6'd0, ack_cnt} * {12'd0, ack_d[5:0]};
+    s2_prod_low_reg[2] <= {6'd0, csi1_cnt} * {12'd0, csi1_d[5:0]};
+    s2_prod_low_reg[3] <= {6'd0, csi2_cnt} * {12'd0, csi2_d[5:0]};
+    s2_prod_high_reg[0] <= {6'd0, rsv_cnt} * {12'd0, rsv_d[11:6]};
+    s2_prod_high_reg[1] <= {6'd0, ack_cnt} * {12'd0, ack_d[11:6]};
+    s2_prod_high_reg[2] <= {6'd0, csi1_cnt} * {12'd0, csi1_d[11:6]};
+    s2_prod_high_reg[3] <= {6'd0, csi2_cnt} * {12'd0, csi2_d[11:6]};
     s2_size_reg[0] <= {2'b00, nre};
     s2_size_reg[1] <= ack_large_reg ? {2'b00, nre} : {2'b00, rsv_cnt};
     s2_size_reg[2] <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
@@ -322,14 +318,23 @@ module pud_fe_fetch (
   end
 
   // Set checks, class sums and the plan write
-  reg  [3:0] class_fail;
-  integer    class_index;
+  //
+  // The last position of a set, (count - 1) * spacing, must fall inside the set.
+  // We compare count * spacing with size + spacing instead and register the
+  // product in two halves, so the decrement and the final add leave the
+  // multiplier's stage.
+  reg     [ 3:0] class_fail;
+  reg     [23:0] class_span;
+  reg     [14:0] class_bound;
+  integer        class_index;
 
   always @(*) begin
     for (class_index = 0; class_index < 4; class_index = class_index + 1) begin
+      class_span = {6'd0, s2_prod_low_reg[class_index]} + {s2_prod_high_reg[class_index], 6'd0};
+      class_bound = {1'b0, s2_size_reg[class_index]} + {3'd0, s2_d_reg[class_index]};
       class_fail[class_index] = (s2_cnt_reg[class_index] != 12'd0) &&
           ((s2_d_reg[class_index] == 12'd0) || s2_size_reg[class_index][13] ||
-           (s2_prod_reg[class_index] >= {10'd0, s2_size_reg[class_index]}));
+           (class_span >= {9'd0, class_bound}));
     end
   end
 
