@@ -196,7 +196,8 @@ module pud_fe_fetch (
   reg [17:0] s2_prod_high_reg[0:3];
   reg [13:0] s2_size_reg[0:3];
   reg [13:0] s2_ulsch_reg;
-  reg [TOTAL_W-1:0] s2_llr_reg[0:2];
+  reg [14:0] s2_llr_low_reg[0:2];
+  reg [14:0] s2_llr_high_reg[0:2];
   reg [16:0] s2_nllr_reg;
   reg [11:0] s2_nre_reg;
   reg s2_hop_reg;
@@ -308,9 +309,12 @@ module pud_fe_fetch (
     s2_size_reg[2] <= {2'b00, nre} - {2'b00, rsv_cnt} - {2'b00, ackl};
     s2_size_reg[3] <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, ackl};
     s2_ulsch_reg <= {2'b00, nre} - {2'b00, csi1_cnt} - {2'b00, csi2_cnt} - {2'b00, ackl};
-    s2_llr_reg[0] <= {{(TOTAL_W - 12) {1'b0}}, ack_cnt} * {{(TOTAL_W - 6) {1'b0}}, lpr_reg};
-    s2_llr_reg[1] <= {{(TOTAL_W - 12) {1'b0}}, csi1_cnt} * {{(TOTAL_W - 6) {1'b0}}, lpr_reg};
-    s2_llr_reg[2] <= {{(TOTAL_W - 12) {1'b0}}, csi2_cnt} * {{(TOTAL_W - 6) {1'b0}}, lpr_reg};
+    s2_llr_low_reg[0] <= {3'd0, ack_cnt} * {12'd0, lpr_reg[2:0]};
+    s2_llr_high_reg[0] <= {3'd0, ack_cnt} * {12'd0, lpr_reg[5:3]};
+    s2_llr_low_reg[1] <= {3'd0, csi1_cnt} * {12'd0, lpr_reg[2:0]};
+    s2_llr_high_reg[1] <= {3'd0, csi1_cnt} * {12'd0, lpr_reg[5:3]};
+    s2_llr_low_reg[2] <= {3'd0, csi2_cnt} * {12'd0, lpr_reg[2:0]};
+    s2_llr_high_reg[2] <= {3'd0, csi2_cnt} * {12'd0, lpr_reg[5:3]};
     s2_nllr_reg <= nre * lpr_reg;
     s2_nre_reg <= nre;
     s2_hop_reg <= s1_word_reg[0][12];
@@ -358,17 +362,35 @@ module pud_fe_fetch (
   end
 
   // Plan sums, ready one cycle after the burst's last record
-  reg                    plan_fail_reg;
-  reg     [ TOTAL_W-1:0] class_llr_reg [0:2];
-  reg     [        15:0] ulsch_res_reg;
-  reg     [`PUD_A_W-1:0] total_llr_reg;
-  integer                class_total;
+  reg plan_fail_reg;
+  reg [TOTAL_W-1:0] class_llr_reg[0:2];
+  reg [15:0] ulsch_res_reg;
+  reg [`PUD_A_W-1:0] total_llr_reg;
+  reg [TOTAL_W-1:0] ulsch_llr_reg;
+  integer class_total;
+
+  // The UL-SCH total is what the other classes leave of the job's LLRs, so no
+  // signed product is needed per symbol. We keep it as a running sum of the
+  // per-symbol remainders to take the subtract chain off the summary path.
+  wire [TOTAL_W-1:0] class_llr_step[0:2];
+  wire [TOTAL_W-1:0] ack_llr_step = ack_large_reg ? class_llr_step[0] : {TOTAL_W{1'b0}};
+  wire [TOTAL_W-1:0] ulsch_llr_step = {{(TOTAL_W - 17) {1'b0}}, s2_nllr_reg} - class_llr_step[1] -
+      class_llr_step[2] - ack_llr_step;
+
+  genvar class_step;
+  generate
+    for (class_step = 0; class_step < 3; class_step = class_step + 1) begin : g_class_step
+      assign class_llr_step[class_step] = {{(TOTAL_W - 15) {1'b0}}, s2_llr_low_reg[class_step]} +
+          {{(TOTAL_W - 18) {1'b0}}, s2_llr_high_reg[class_step], 3'd0};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n || s3_end_reg) begin
       plan_fail_reg <= 1'b0;
       ulsch_res_reg <= 16'd0;
       total_llr_reg <= {`PUD_A_W{1'b0}};
+      ulsch_llr_reg <= {TOTAL_W{1'b0}};
       for (class_total = 0; class_total < 3; class_total = class_total + 1) begin
         class_llr_reg[class_total] <= {TOTAL_W{1'b0}};
       end
@@ -376,20 +398,17 @@ module pud_fe_fetch (
       if ((|class_fail) || rsv_fail) plan_fail_reg <= 1'b1;
       ulsch_res_reg <= ulsch_res_reg + {{2{s2_ulsch_reg[13]}}, s2_ulsch_reg};
       total_llr_reg <= total_llr_reg + {4'd0, s2_nllr_reg};
+      ulsch_llr_reg <= ulsch_llr_reg + ulsch_llr_step;
       for (class_total = 0; class_total < 3; class_total = class_total + 1) begin
-        class_llr_reg[class_total] <= class_llr_reg[class_total] + s2_llr_reg[class_total];
+        class_llr_reg[class_total] <= class_llr_reg[class_total] + class_llr_step[class_total];
       end
     end
   end
 
-  // Class totals against the G fields. The UL-SCH total is what the other
-  // classes leave of the job's LLRs, so no signed product is needed per symbol.
-  wire [TOTAL_W-1:0] ack_llr_taken = ack_large_reg ? class_llr_reg[0] : {TOTAL_W{1'b0}};
-  wire [TOTAL_W-1:0] ulsch_llr = {1'b0, total_llr_reg} - class_llr_reg[1] - class_llr_reg[2] -
-      ack_llr_taken;
+  // Class totals against the G fields
   wire totals_fail = (class_llr_reg[0] != {1'b0, g_reg[0]}) ||
       (class_llr_reg[1] != {1'b0, g_reg[1]}) || (class_llr_reg[2] != {1'b0, g_reg[2]}) ||
-      (ulsch_llr != {1'b0, g_reg[3]});
+      (ulsch_llr_reg != {1'b0, g_reg[3]});
 
   reg [`PUD_SREC_W-1:0] srec;
 
