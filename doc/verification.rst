@@ -784,16 +784,18 @@ each failing path can be traced to its unit.
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
 large     1,452,292  277,320    1,784   +69 ps      +86 ps
-small     873,214    168,665    1,225   +39 ps      +231 ps
+small     884,520    171,013    1,225   +91 ps      +125 ps
 ========  =========  =========  ======  ==========  ===============
 
-The worst paths before buffering are in the front end in both builds
-(``u_calc`` in the large build, ``u_fetch``, a word register to its product
-register, in the small one), and the latest by the estimate runs in both from
-the engine's edge queue to the inverse shift network. The small build was run
-on the tree of the second step below and the large build on the same tree
-(the governor's divider and backstop product changed after it, but at the top
-synthesis removes both, as the next paragraph says).
+The worst path before buffering is in the front end calculator (``u_calc``)
+in the large build and in the first UCI rate recovery's flush, from a read
+address register to a staging bank, in the small one. The latest path by the
+estimate runs into the engine's inverse shift network in both builds. The
+large build was run on the tree of the second step below (the governor's
+divider and backstop product changed after it, but at the top synthesis
+removes both, as the next paragraph says). The small build was run after the
+fetch change in the last row of the table of fixed paths below, which the
+large build has not been run with.
 The engine's re-read was re-timed in two steps. Before them, the large build
 on this tree met the clock by +14 ps by the estimate, on the path from the
 write stage's forwarding registers to the stop unit's clean flag. With the
@@ -827,6 +829,7 @@ CRC and desegmentation, fill level to the accumulator  kept copies of the fill l
 front end's record FIFO to the planner's offset add    a register slice on the symbol records at the ingest's input
 UCI rate recovery flush, queue head to row lengths     head registers beside the row registers, both next lengths side by side
 UL-SCH intake, lane offset to rotation                 the rotation chosen among values formed side by side
+front end fetch, symbol words to the spacing products  products registered in halves, the UL-SCH LLR total kept as a running sum
 =====================================================  ==================================================================
 
 Neither build runs in CI.
@@ -937,7 +940,7 @@ one survivor (M45).
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                The engine paths are fixed: ``make synth`` of the whole top meets 2.5 ns with +86 ps (large) and +231 ps (small) by synthesis's layout estimate. Before buffering the large build meets it with +69 ps, but the small build only with +39 ps, on a front end path (``u_fetch``, a word register to its product register) that no engine change touches, so the 50 ps margin is met in the large build only. Runs of the top on trees that differed only in one unit moved other paths by up to 70 ps, and the top has not been laid out whole.
+whole-top timing margin                                The engine paths are fixed. ``make synth BUILD=large`` meets 2.5 ns with +69 ps before buffering and +86 ps by synthesis's layout estimate, and ``make synth BUILD=small`` with +91 ps and +125 ps, so both meet the 50 ps margin. The large build has not been run since the fetch change that took the small build's front end path off the top. Runs of the top on trees that differed only in one unit moved other paths by up to 80 ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine layout with the governor                        ``make pnr-engine_lanes`` routed the engine with the governor with positive setup and hold slack, but its equivalence check ended inconclusive, so equivalence and the netlist test are not shown for it (Engine layout at reduced lanes). The governor's constant register bits are the suspected cause.

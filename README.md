@@ -129,7 +129,7 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
 | large | 1,452,292 | 1,784 | +69 ps before buffering, +86 ps by synthesis's layout estimate, no failing endpoint |
-| small | 873,214 | 1,225 | +39 ps before buffering (a front end path), +231 ps by synthesis's layout estimate, no failing endpoint |
+| small | 884,520 | 1,225 | +91 ps before buffering (a UCI rate recovery path), +125 ps by synthesis's layout estimate, no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
@@ -139,7 +139,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 29,776 | 5 | +222 ps |
+| `pud_frontend` | 30,032 | 5 | +282 ps |
 | `pud_harq` | 23,666 | 21 | +278 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
