@@ -466,12 +466,12 @@ run                                                 result
 ``make formal-harq``                                passed depth 18 of 20 on this RTL, the run to depth
                                                     20 not finished
 ``make formal-harq_equiv_M37``                      proved (PDR) in about a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,666 cells,
-                                                    5,162 registers, 9,045 um2 and 278 ps of setup
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,681 cells
+                                                    and 183 ps of setup
                                                     slack at 2.5 ns (slow corner, before buffering)
-``make pnr-harq``                                   48,448 routed cells, 21 macros, setup and hold
-                                                    met at WC (+535.4 / +45.2 ps) and BC
-                                                    (+1078.3 / +8.6 ps), no DRC violation,
+``make pnr-harq``                                   47,254 routed cells, 21 macros, setup and hold
+                                                    met at WC (+305.9 / +64.9 ps) and BC
+                                                    (+1053.5 / +8.5 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on
                                                     eight cases of both formats
 coverage flow (``dv/coverage/run.py --only``) over  257 of 257 lines, 146 of 146 branches and 5 of 5

@@ -696,11 +696,11 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 23,666
-     - 48,448
+     - 23,681
+     - 47,254
      - 21
-     - +535.4 / +45.2
-     - +1078.3 / +8.6
+     - +305.9 / +64.9
+     - +1053.5 / +8.5
      - 0
      - proved
      - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
@@ -723,11 +723,11 @@ row register at all.
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 29,776
-     - 44,636
+     - 29,977
+     - 44,304
      - 5
-     - +465.3 / +27.7
-     - +1080.1 / +8.3
+     - +433.1 / +14.7
+     - +1082.2 / +7.5
      - 0
      - proved
      - passed (``frontend``)
@@ -764,7 +764,7 @@ row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
 at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
-register file end hold repair at the fast corner with 7.8 to 9.5 ps, short of
+register file end hold repair at the fast corner with 7.5 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
@@ -950,7 +950,7 @@ mutant draw of shift operators                         ``draw.py`` turns ``>>`` 
 mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
-release 1.0 comparison of the governor's units         That jobs without GOV and CBS pass the scheduler and CRC and desegmentation exactly as in release 1.0 was shown once per unit by comparing transfer lists with ``+trace`` against the release 1.0 design from version control. The comparison has no make target, so a later change is not compared again.
+release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.

@@ -93,7 +93,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.116 Gb/s (5.289 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
+| decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.115 Gb/s (5.286 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
 | slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 0 of 12 late with GOV (smallest slack 35 cycles), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
 | engine decision cycles against the interface chapter's iteration timing | every decision at T_DEC + i T_ITER from the time stamp | exact for every row count of both graphs (164 decisions of 82 blocks) | `make test-engine_timing` |
@@ -128,7 +128,7 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,452,292 | 1,784 | +69 ps before buffering, +86 ps by synthesis's layout estimate, no failing endpoint |
+| large | 1,472,722 | 1,594 | +29.5 ps before buffering (a HARQ manager path, short of the 50 ps margin, see the known issues), +108 ps by synthesis's layout estimate, no failing endpoint |
 | small | 884,520 | 1,225 | +91 ps before buffering (a UCI rate recovery path), +125 ps by synthesis's layout estimate, no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
@@ -140,7 +140,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 30,032 | 5 | +282 ps |
-| `pud_harq` | 23,666 | 21 | +278 ps |
+| `pud_harq` | 23,681 | 21 | +183 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
 | `pud_crc_deseg` | 7,625 | 2 | +468 ps |
@@ -166,10 +166,10 @@ routed:
 | `pud_cb_sched` | 6,496 | 0 | +495.4 / +30.4 | +991.4 / +9.8 | 0 | proved |
 | `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
-| `pud_harq` | 48,448 | 21 | +535.4 / +45.2 | +1078.3 / +8.6 | 0 | proved |
+| `pud_harq` | 47,254 | 21 | +305.9 / +64.9 | +1053.5 / +8.5 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 13,460 | 2 | +447.4 / +76.6 | +1022.7 / +5.0 | 0 | proved |
-| `pud_frontend` | 44,636 | 5 | +465.3 / +27.7 | +1080.1 / +8.3 | 0 | proved |
+| `pud_frontend` | 44,304 | 5 | +433.1 / +14.7 | +1082.2 / +7.5 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 113,770 | 49 | +249.3 / +38.4 | +980.8 / +13.3 | 0 | proved |
