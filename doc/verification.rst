@@ -786,30 +786,37 @@ each failing path can be traced to its unit.
 ========  =========  =========  ======  ==========  ===============
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
-large     1,452,292  277,320    1,784   +69 ps      +86 ps
-small     884,520    171,013    1,225   +91 ps      +125 ps
+large     1,472,722  280,468    1,594   +29.5 ps    +108 ps
+small     885,117    171,015    1,035   +90.9 ps    +84 ps
 ========  =========  =========  ======  ==========  ===============
 
-The worst path before buffering is in the front end calculator (``u_calc``)
-in the large build and in the first UCI rate recovery's flush, from a read
-address register to a staging bank, in the small one. The latest path by the
-estimate runs into the engine's inverse shift network in both builds. The
-large build was run on the tree of the second step below (the governor's
-divider and backstop product changed after it, but at the top synthesis
-removes both, as the next paragraph says). The small build was run after the
-fetch change in the last row of the table of fixed paths below, which the
-large build has not been run with.
-The engine's re-read was re-timed in two steps. Before them, the large build
-on this tree met the clock by +14 ps by the estimate, on the path from the
-write stage's forwarding registers to the stop unit's clean flag. With the
-sign flips joined a cycle later in the stop unit, the large build reached
-+91 ps before buffering and +86 ps by the estimate, but the small build had
-+17 ps by the estimate, on the path from the same forwarding registers to the
-APP write data. The second step forms the sum for all three bases and leaves
-the forwarding select after the adds (engine chapter, Structure), which gives
-the figures of the table. At the top the front end still drives GOV as 0, so synthesis
-removes the governor's cap and backstop logic there, and the governor's own
-timing comes from the engine synthesized alone, where GOV is an input.
+Both rows are runs of the integrated tree, with 4-bit HARQ storage, the
+governor and the re-timed front end and HARQ manager. At the top the front
+end now drives GOV, so the governor's divider and backstop are synthesized
+there. The worst path of the large build before buffering runs from the HARQ
+hazard table's combine flag through the 43-fanout start of a combine line
+into the combine's address register (``u_harq.u_cmb.c1_addr_reg``), and the
+latest by the estimate from TIME into the engine's stop unit. The small
+build meets the 50 ps margin both ways. Its worst path before buffering runs
+from a UCI rate recovery's flush read address to a staging bank, and its
+latest by the estimate inside the engine's forward shift network.
+
+The engine's re-read was re-timed in two steps, on a tree without the other
+units' changes. Before them the large build met the clock by +14 ps by the
+estimate, on the path from the write stage's forwarding registers to the stop
+unit's clean flag. With the sign flips joined a cycle later in the stop unit,
+the large build reached +91 ps before buffering and +86 ps by the estimate,
+but the small build had +17 ps by the estimate, on the path from the same
+forwarding registers to the APP write data. The second step forms the sum for
+all three bases and leaves the forwarding select after the adds (engine
+chapter, Structure), which gave +69 ps and +86 ps (large) and +39 ps and
++231 ps (small) on that tree. The integrated tree then showed new paths in
+the front end (the HARQ block address with its two strides, the E split and
+the descriptor fetch's spacing product) and in the HARQ manager (the line
+queue credit), and each was re-timed with every port cycle kept. The large
+build went from +32 ps to +29.5 ps before buffering with them, because its
+worst path moved to the HARQ combine's start, which the credit change did not
+touch.
 
 A run takes about 10 minutes and 9 GB (large) on four threads. A change in
 one unit can move paths in others by tens of ps, because the whole design is
@@ -936,7 +943,7 @@ one survivor (M45).
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                The engine paths are fixed. ``make synth BUILD=large`` meets 2.5 ns with +69 ps before buffering and +86 ps by synthesis's layout estimate, and ``make synth BUILD=small`` with +91 ps and +125 ps, so both meet the 50 ps margin. The large build has not been run since the fetch change that took the small build's front end path off the top. Runs of the top on trees that differed only in one unit moved other paths by up to 80 ps, and the top has not been laid out whole.
+whole-top timing margin                                Missed in the large build after two attempts. ``make synth BUILD=large`` meets 2.5 ns with +29.5 ps before buffering and +108 ps by synthesis's layout estimate, against a 50 ps margin both ways, and ``make synth BUILD=small`` with +90.9 ps and +84 ps, which meets it. The large build's worst path runs from the HARQ hazard table's combine flag through the 43-fanout start of a combine line (``u_harq.u_cmb``) into its address register. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, each with every port cycle kept. The best large-build figure on the integrated tree was +32.1 ps before buffering, before the credit change. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.

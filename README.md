@@ -129,7 +129,7 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
 | large | 1,472,722 | 1,594 | +29.5 ps before buffering (a HARQ manager path, short of the 50 ps margin, see the known issues), +108 ps by synthesis's layout estimate, no failing endpoint |
-| small | 884,520 | 1,225 | +91 ps before buffering (a UCI rate recovery path), +125 ps by synthesis's layout estimate, no failing endpoint |
+| small | 885,117 | 1,035 | +90.9 ps before buffering (a UCI rate recovery path), +84 ps by synthesis's layout estimate, no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
