@@ -386,6 +386,9 @@ to V4.
      - medium
      - The sign-flip OR leaves the re-read's add, the re-read's sums are
        formed for all three bases side by side, and the governor's compare
-       inputs are registered.
+       inputs are registered. The engine path is fixed, and the front end's
+       and the HARQ credit's new paths were re-timed too, but the large
+       build still has only +29.5 ps before buffering, on the HARQ
+       combine's start, as the known issues say.
      - ``make synth BUILD=large`` and ``BUILD=small`` (verification
        chapter, Synthesis).
