@@ -189,6 +189,9 @@ def parse(argv):
                       help="with --random: also draw AXI error responses on descriptor reads, HARQ reads "
                       "and HARQ writes of jobs that carry no other error")
 
+    rand.add_argument("--harq4-share", type=float, default=mix.HARQ4_SHARE, metavar="FRACTION",
+                      help="with --random: share of TBs drawn with HARQ4 (default: 1/3); 0 gives runs "
+                      "with release 1.0's options only, as the release trace comparison needs")
     rand.add_argument("--gov-mix", action="store_true",
                       help="with --random: also draw GOV, CBS, MIN_ITER and the deadline of every job from a "
                       "generator of their own, so the jobs are those of the seed without the option")
@@ -218,7 +221,7 @@ def main(argv=None):
         if args.random:
             run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode,
                             axi_errors=args.axi_errors, chosen=args.axi_error, governed=args.gov_mix,
-                            build=args.build)
+                            harq4_share=args.harq4_share, build=args.build)
         else:
             run = session_module.build(settings)
     except ValueError as exc:

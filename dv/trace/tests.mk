@@ -17,7 +17,7 @@ TRACE_MODEL_customer := $(TB_CUSTOMER)
 TRACE_MODEL_rv_sequence := $(TB_RV_SEQUENCE)
 TRACE_MODEL_ack_latency := $(TB_ACK_LATENCY)
 TRACE_TB_ack_latency := +max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100
-TRACE_MODEL_random_s1 := --random $(TOP_RANDOM_JOBS)
+TRACE_MODEL_random_s1 := --random $(TOP_RANDOM_JOBS) --harq4-share 0
 TRACE_TB_random_s1 := $(TOP_RANDOM_OPTS)
 TRACE_SEED_random_s1 := 1
 TRACE_MODEL_quiesce := $(TB_RESET)

@@ -350,7 +350,7 @@ def _draw_governor(rng, run):
 
 
 def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), governed=False,
-          build="large"):
+          build="large", harq4_share=HARQ4_SHARE):
     """A session of `count` jobs (part-1 passes included) drawn from `seed`.
     With `axi_errors`, AXI error responses are drawn as well, and `chosen`
     adds errors on chosen jobs (session.AxiError). With `governed`, GOV,
@@ -380,7 +380,7 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
         if draw.chain is not None and draw.chain.tb_id == tb_count:
             tb_count += 1
             if formats is not None:
-                draw.chain.harq4 = bool(formats.random() < HARQ4_SHARE)
+                draw.chain.harq4 = bool(formats.random() < harq4_share)
         if draw.chain is not None:
             desc.harq4 = draw.chain.harq4
         if draw.chain is not None:
