@@ -192,7 +192,10 @@ counter fields. For ``far`` and ``past`` every output except ``t`` is known
 ahead. For ``mid`` and ``train`` it is not, and the vectors leave it to the
 top-level post-check, which needs CBS, so the model refuses those deadlines
 without it. With ``--random``, ``--gov-mix`` draws GOV, CBS, MIN_ITER and a
-deadline for every job from a generator of its own.
+deadline for every job from a generator of its own. ``--harq4-share F``
+sets the share of TBs that a random run keeps in 4-bit storage (a third by
+default). With 0 the run has release 1.0's options only, which the release
+trace comparison needs, and its jobs are otherwise those of the seed.
 
 Random mixes
 ~~~~~~~~~~~~

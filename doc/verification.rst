@@ -65,6 +65,28 @@ that model bit for bit. The HARQ ordering that ``make model`` checks has not
 changed since its last run. The top is not laid out whole, and the engine is
 laid out at 32 lanes only, as the layout section says.
 
+Runs after release 1.0
+----------------------
+
+These were run on the tree that adds 4-bit HARQ storage, the governor, the
+per-block status words and the ring index, at seed 7.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``.ci/run`` from a fresh clone                 CI_RESULT
+``make synth BUILD=large``, ``small``          no failing endpoint; the large build misses the 50 ps margin before buffering (table under Synthesis)
+``make pnr`` of the changed units              ``pud_ldpc_engine`` at 32 lanes, ``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs``, ``pud_frontend``, ``pud_harq`` and ``pud_uci_rr`` close, each with its equivalence proved and its netlist test passing (table under Layout)
+``make trace-release``                         TRACE_RESULT
+``make ber-harq``                              the 4-bit loss on two seeds at both sizes (README)
+=============================================  ==========================================================================
+
+Not run: ``make ber``, whose decoder has not changed, ``make model``, whose
+HARQ ordering has not changed, and ``make gates``. The layout runs of
+``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs`` and ``pud_uci_rr`` were made
+on their own branches before integration, and the units have not changed
+since except for the shared include file's new constants.
+
 Unit tests
 ----------
 
