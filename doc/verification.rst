@@ -77,7 +77,7 @@ run                                            result
 ``.ci/run`` from a fresh clone                 CI_RESULT
 ``make synth BUILD=large``, ``small``          no failing endpoint; the large build misses the 50 ps margin before buffering (table under Synthesis)
 ``make pnr`` of the changed units              ``pud_ldpc_engine`` at 32 lanes, ``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs``, ``pud_frontend``, ``pud_harq`` and ``pud_uci_rr`` close, each with its equivalence proved and its netlist test passing (table under Layout)
-``make trace-release``                         TRACE_RESULT
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small)
 ``make ber-harq``                              the 4-bit loss on two seeds at both sizes (README)
 =============================================  ==========================================================================
 
@@ -394,12 +394,15 @@ It stays outside CI because it needs the repository history, which a clone
 of the delivered tree may not have, and because it doubles the run time of
 the tests it covers.
 
-``make trace-release`` was run at seed 7 on this tree, with the ring index,
-4-bit HARQ storage and the governor in the RTL, and every one of the twelve
-pairs of traces was equal, from 462 transfers (``top_smoke``, large) to
-24,909 (``top_random_s1``, small). It was run before that too, with
-``TB_OPTS=+no_ring_index`` on the tree before these three were in the RTL
-and again on the tree with them, with the same result.
+``make trace-release`` was run at seed 7 on the final tree, with the ring
+index, 4-bit HARQ storage, the governor and the re-timed engine, front end
+and HARQ manager in the RTL, and every one of the twelve pairs of traces was
+equal, from 462 transfers (``top_smoke``, large) to 24,915
+(``top_random_s1``, small). Its ``random_s1`` run draws no HARQ4
+(``--harq4-share 0``), because the release RTL cannot serve 4-bit regions.
+It was run before that too, with ``TB_OPTS=+no_ring_index`` on the tree
+before these features were in the RTL and again on the tree with them, with
+the same result.
 
 Proofs
 ------
