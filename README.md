@@ -57,6 +57,8 @@ make test BUILD=large SEED=7 VEC=vec/
 make test BUILD=large SEED=7
 make lint elab formal
 make ber BG=2 ZC=52
+make ber-harq BG=2 ZC=52
+make trace-release
 make synth BUILD=large
 make model
 ```
@@ -67,7 +69,10 @@ transport block fails its CRC, as the model says it must. Without `VEC`,
 `make test` runs every unit and top-level test of the build. `python3
 model/pusch.py --random N` writes a run of N jobs drawn at random over the
 whole parameter range, and `--axi-errors` adds AXI error responses to it.
-`make ber` takes `BLOCKS=N` for a short trial run. `make model` needs
+`make ber` takes `BLOCKS=N` for a short trial run, and `make ber-harq` gives
+the loss of 4-bit against 8-bit HARQ storage after combining. `make
+trace-release` compares every port transfer with the release 1.0 RTL, taken
+from the repository history. `make model` needs
 Debian's `rumur` package, and `make synth` of the large build takes about 10
 minutes and 9 GB.
 
