@@ -93,7 +93,7 @@ ci:
 	done; \
 	for b in $(CI_BUILDS); do \
 	  grep -E '^(PASS|FAIL|KNOWN) ' $(CI_DIR)/test-$$b.log | sed "s/^\([A-Z]*\) /\1 $$b /"; \
-	  last=$$(tail -n 1 $(CI_DIR)/test-$$b.log); \
+	  last=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CI_DIR)/test-$$b.log | tail -n 1); \
 	  tp=$$(echo "$$last" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  tf=$$(echo "$$last" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
 	  if [ -z "$$tp" ]; then echo "FAIL test $$b: no closing count"; tp=0; tf=1; fi; \

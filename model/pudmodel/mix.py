@@ -350,12 +350,15 @@ def _draw_governor(rng, run):
 
 
 def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), governed=False,
-          build="large", harq4_share=HARQ4_SHARE):
+          build="large", harq4_share=None):
     """A session of `count` jobs (part-1 passes included) drawn from `seed`.
     With `axi_errors`, AXI error responses are drawn as well, and `chosen`
     adds errors on chosen jobs (session.AxiError). With `governed`, GOV,
     CBS, MIN_ITER and the deadline are drawn for every job, with the
-    deadlines estimated for `build`."""
+    deadlines estimated for `build`. `harq4_share` is the share of TBs
+    drawn with 4-bit storage, HARQ4_SHARE when None."""
+    if harq4_share is None:
+        harq4_share = HARQ4_SHARE
     if profile not in PROFILES:
         raise ValueError(f"unknown profile {profile}")
     rng = np.random.default_rng(seed)
