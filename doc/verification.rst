@@ -121,6 +121,7 @@ tests                            scope
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1)
 ``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
+``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
 ===============================  ================================================================
 
 Top-level tests
@@ -585,7 +586,16 @@ Mutants
 -------
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
-the first operator of a fixed list that applies. With ``--since REV`` it draws
+the first operator of a fixed list that applies. The list is matched against
+whole operators, outside part selects and comments, so a ``>`` is never taken
+out of a ``>>`` or a ``->``, nor a ``==`` out of a ``===``. A shift is turned
+the other way (``>>`` to ``<<``, ``>>>`` to ``<<<`` and back). A ``<=`` is
+changed to ``<`` only where it compares. It is read as a non-blocking
+assignment when it stands outside every parenthesis and brace, right after a
+name or a concatenation that starts a statement. On a line that continues a
+statement from the line above, a ``<=`` that could be either is left alone,
+so such a comparison is never drawn. Every ``<=`` of today's RTL that the
+draw reads as an assignment is one. With ``--since REV`` it draws
 only from the lines changed since that revision, which is how the rows of the
 governor's changes to the scheduler and to CRC and desegmentation were drawn. A unit's rows join CI once
 its own tests pass. ``dv/mutants/waived.tsv`` holds the equivalent mutants
@@ -614,6 +624,18 @@ passes every engine simulation, because a write that flips a sign between a
 clean iteration and its decision does not occur in them, and it is killed by
 ``engine_stop_proof``, the stop unit's proof run as a test. M45 survives and is
 listed in ``dv/mutants/known.tsv``.
+
+``make test-mutant_draw`` runs the pytest cases of ``dv/mutants/``. They give
+the draw a line for every operator of the list and compare the result with
+the expected text. Lines with non-blocking assignments, part selects and
+longer operators must come back unchanged or with only their comparison
+changed. Every case and its mutant must compile in slang, and the mutant of
+every line of ``rtl/`` that the draw can take must differ from it in one
+token only. Every row of ``mutants.tsv`` must name a file and line that still
+reads as its old column (the line that ``run.py`` would follow is not
+enough), its new column must be what the list gives (except M43 and M44,
+which were written by hand), and its unit and test must be known to
+``make mutants``. The test also checks ``run.py``'s lookup of a moved line.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -978,7 +1000,7 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
-mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
+mutant row lost to the shift draw                      The HARQ draw for 4-bit storage took a line with a shift, which ``draw.py`` then turned into ``>=>``. The row did not build and was dropped, and the next control line was drawn in its place. The draw now mutates shifts, but that line has no row yet.
 mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.

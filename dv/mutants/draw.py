@@ -9,24 +9,55 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
 
-# Fixed operator list, tried in this order on a drawn line
+# Fixed operator list, tried in this order on a drawn line. Each entry is a
+# whole token, so an operator is never changed inside a longer one (">" in
+# ">>" or "->", "==" in "==="), and "<=" only where it compares.
 OPERATORS = [
-    (r"==", "!="),
-    (r"!=", "=="),
-    (r"&&", "||"),
-    (r"\|\|", "&&"),
-    (r"(?<![<>=!])>(?!=)", ">="),
-    (r"(?<![<>=!])<(?![<=])", "<="),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r"(?<![+])\+(?![+:])", "-"),
-    (r"(?<![-])-(?![-:>])", "+"),
-    (r"!(?!=)", ""),
-    (r"~", ""),
-    (r"(?<![&])&(?![&])", "|"),
-    (r"(?<![|])\|(?![|])", "&"),
-    (r"\^", "|"),
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">", ">="),
+    ("<", "<="),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("+", "-"),
+    ("-", "+"),
+    ("!", ""),
+    ("~", ""),
+    ("&", "|"),
+    ("|", "&"),
+    ("^", "|"),
+    ("===", "!=="),
+    ("!==", "==="),
+    ("<=", "<"),
+    (">=", ">"),
+    (">>", "<<"),
+    ("<<", ">>"),
+    (">>>", "<<<"),
+    ("<<<", ">>>"),
 ]
+
+# Operators of more than one character, SystemVerilog's included, longest first
+LONG_OPERATORS = sorted([
+    "<<<=", ">>>=", "<<<", ">>>", "===", "!==", "==?", "!=?", "<->", "<<=", ">>=",
+    "<<", ">>", "<=", ">=", "==", "!=", "&&", "||", "->", "=>", "+:", "-:", "**",
+    "~&", "~|", "~^", "^~", "++", "--", "+=", "-=", "*=", "/=", "%=", "&=", "|=",
+    "^=", "::", "'{",
+], key=len, reverse=True)
+
+TOKEN = re.compile("|".join([
+    r"\s+",
+    r'"(?:[^"\\]|\\.)*"',
+    r"(?:\d[\d_]*)?'[sS]?[bodhBODH]\s*[0-9a-fA-FxXzZ_?]+",
+    r"[A-Za-z_`$][\w$]*",
+    r"\d[\d_]*(?:\.\d+)?",
+] + [re.escape(operator) for operator in LONG_OPERATORS] + ["."]))
+NAME = re.compile(r"[A-Za-z_][\w$]*")
+NESTING = {"(": 1, "{": 1, "'{": 1, ")": -1, "}": -1}
+
+# What stands before the target of a non-blocking assignment
+STATEMENT_START = {None, ";", ")", ":", "begin", "else"}
 
 CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|count|ptr|last|done|busy|stall|_en\b")
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|parameter\b|localparam\b|wire\s+\[.*\]\s+\w+;|reg\b|integer\b|genvar\b|for\b|end\b|begin\b|else\s*$|\)|\(|assert|$)")
@@ -44,6 +75,59 @@ def outside_brackets(text):
         if char == "]" and depth:
             depth -= 1
     return "".join(chars)
+
+
+def tokens(text):
+    """Tokens of a line outside its comments and part selects, as (column, text)."""
+    return [(match.start(), match.group()) for match in TOKEN.finditer(outside_brackets(text))
+            if not match.group().isspace()]
+
+
+def nesting(found):
+    """Parenthesis and brace depth at each token.
+
+    A line that closes more than it opens continues an expression of the line
+    above, so its depth starts at the number of unmatched closers.
+    """
+    level = lowest = 0
+    levels = []
+    for _, token in found:
+        levels.append(level)
+        level += NESTING.get(token, 0)
+        lowest = min(lowest, level)
+    return [level - lowest for level in levels]
+
+
+def is_assignment(found, levels, index):
+    """True when the "<=" at found[index] is a non-blocking assignment.
+
+    It is one when it stands outside every parenthesis and brace, right after
+    a name or a concatenation that itself starts a statement. Anything else
+    is a comparison. Where a line continues a statement of the line above, a
+    "<=" that could be either is taken as an assignment and left alone,
+    because a compare in its place would not build.
+    """
+    if levels[index] != 0:
+        return False
+    if index == 0:
+        return True
+    position = index - 1
+    if found[position][1] == "}":
+        while position >= 0 and not (found[position][1] in ("{", "'{") and levels[position] == 0):
+            position -= 1
+    elif not NAME.fullmatch(found[position][1]):
+        return False
+    position -= 1
+    before = found[position][1] if position >= 0 else None
+    return before in STATEMENT_START
+
+
+def mutable(text):
+    """Tokens of a line that a fault may change, as (column, text)."""
+    found = tokens(text)
+    levels = nesting(found)
+    return [(column, token) for index, (column, token) in enumerate(found)
+            if not (token == "<=" and is_assignment(found, levels, index))]
 
 
 def changed_lines(files, since):
@@ -71,7 +155,7 @@ def candidates(files, kind, only=None):
             is_control = bool(CONTROL.search(text))
             if (kind == "control") != is_control:
                 continue
-            if any(re.search(pattern, outside_brackets(text)) for pattern, _ in OPERATORS):
+            if mutate(text) is not None:
                 found.append(f"{path.relative_to(ROOT)}:{number}")
     return found
 
@@ -85,10 +169,12 @@ def shuffle(lines, seed):
 
 
 def mutate(text):
-    for pattern, replacement in OPERATORS:
-        match = re.search(pattern, outside_brackets(text))
-        if match:
-            return text[:match.start()] + replacement + text[match.end():]
+    """The line with the first operator of the list that applies replaced, or None."""
+    found = mutable(text)
+    for operator, replacement in OPERATORS:
+        for column, token in found:
+            if token == operator:
+                return text[:column] + replacement + text[column + len(token):]
     return None
 
 

@@ -20,6 +20,18 @@ BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
 COPY_ITEMS = ["Makefile", "rtl", "dv", "model", "tools", "formal", "include", "doc"]
 
 
+def locate(lines, number, old):
+    """Index of a row's line among a file's lines, or None once it is gone.
+
+    A line that has moved is followed while its text is unique in the file.
+    """
+    index = number - 1
+    if 0 <= index < len(lines) and lines[index].strip() == old:
+        return index
+    places = [place for place, text in enumerate(lines) if text.strip() == old]
+    return places[0] if len(places) == 1 else None
+
+
 def run_one(row, work, timeout):
     ident, unit, kind, name, number, old, new, test = row
     tree = work / ident
@@ -34,13 +46,9 @@ def run_one(row, work, timeout):
             shutil.copy2(source, tree / item)
     target = tree / name
     lines = target.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        # The line may have moved; follow it while its text is unique
-        places = [k for k, text in enumerate(lines) if text.strip() == old]
-        if len(places) != 1:
-            return "line gone"
-        index = places[0]
+    index = locate(lines, int(number), old)
+    if index is None:
+        return "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))

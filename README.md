@@ -195,7 +195,7 @@ index. A job that leaves the new options off runs as in release 1.0, bit for
 bit and cycle for cycle at every port except record word 3, which
 `make trace-release` checks against the release 1.0 RTL outside CI.
 
-`make test` runs 144 unit and top-level tests on the large build and 142 on
+`make test` runs 145 unit and top-level tests on the large build and 143 on
 the small one, `make formal` nine proof runs, and `make mutants` 54 one-line
 faults. Every unit closes `make pnr` with its equivalence proved.
 
