@@ -609,7 +609,14 @@ simulator's compile errors in the test's output and logs.
 M37, a mutant of the HARQ combine drawn with the 4-bit storage, is proved
 equal to the combine by ``make formal-harq_equiv_M37``. The HARQ rows from
 M37 on were drawn over the lines changed for 4-bit storage
-(``draw.py --since``).
+(``draw.py --since``). That draw took the read burst's last line
+(``line_last`` in ``pud_harq_rd.v``), whose shift the list of that time
+turned into ``>=>``. The row did not build, so it was dropped and the next
+control line was drawn in its place (M42). M56 was later written on the same
+line by the corrected list (``>>`` to ``<<``) with ``harq4_random``, the test
+of the other 4-bit control rows, and that test kills it: ``pud_harq_chk``
+reports reads out of block and burst order, and the memory image differs
+from the reference (``python3 dv/mutants/run.py --only M56``).
 
 The governor added rows M43 to M48 to the engine's share. M43 and M44 are the
 two faults that the design review's row L5 names: the backstop fed with the
@@ -649,6 +656,12 @@ check                       deliberate test bug in the copy                     
 ==========================  =======================================================  ==========================================================
 ``tb_engine`` read slots    the monitor's test of the first-slot flag tied to 0,     ``engine`` fails: no iteration with every row active was
                             so no iteration is ever counted                          measured, for either graph
+``mutant_draw``             ``>>`` taken out of the draw's operators, so that a      ``mutant_draw`` fails 14 of 97 cases: the shift cases, slang
+                            shift reads as two ``>`` as it did before                on ``>=>``, the RTL lines with a shift, and row M56
+``mutant_draw``             every ``<=`` read as a comparison                        ``mutant_draw`` fails 17 of 97 cases: the assignment cases,
+                                                                                     slang on ``x_reg < b;``, and the RTL lines that start with
+                                                                                     an assignment
+``mutant_draw``             row M23 back at line 507, where its text no longer is    ``mutant_draw`` fails the row check on M23
 ==========================  =======================================================  ==========================================================
 
 Layout
@@ -1000,7 +1013,6 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
-mutant row lost to the shift draw                      The HARQ draw for 4-bit storage took a line with a shift, which ``draw.py`` then turned into ``>=>``. The row did not build and was dropped, and the next control line was drawn in its place. The draw now mutates shifts, but that line has no row yet.
 mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
