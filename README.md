@@ -71,17 +71,27 @@ model/pusch.py --random N` writes a run of N jobs drawn at random over the
 whole parameter range, and `--axi-errors` adds AXI error responses to it.
 `make ber` takes `BLOCKS=N` for a short trial run, and `make ber-harq` gives
 the loss of 4-bit against 8-bit HARQ storage after combining. `make
-trace-release` compares every port transfer with the release 1.0 RTL, taken
-from the repository history. `make model` needs
+trace-release` compares every port transfer of six top-level tests on both
+builds with the release 1.0 RTL, taken from the repository history. `make model` needs
 Debian's `rumur` package, and `make synth` of the large build takes about 10
 minutes and 9 GB.
+
+The model and its tests need Python 3 with NumPy, py3gpp 0.6.0 and pytest.
+Lint needs Verilator and slang, and the proofs need SymbiYosys with Yosys and
+the Yices and Bitwuzla solvers. The project is built and tested with
+Verilator 5.052, slang 11.0.0, SymbiYosys 0.68, Yosys 0.69, Yices 2.7.0 and
+Bitwuzla 0.8.2. The simulator, synthesis, router and equivalence tools
+are listed in `tools/README.rst`. `make synth`, `make pnr` and `make gates`
+take the ASAP7 platform from the OpenROAD flow scripts, so `FLOW_HOME` must
+name the flow scripts' `flow` folder.
 
 `make ci` runs lint, the design read, the proofs, the mutants, coverage and
 every test on both builds side by side, and ends with a line of passed and
 failed checks (290 checks in about 47 minutes on 8 cores, from a fresh clone
 while synthesis and layout runs shared the machine;
 the proofs take most of it). `.ci/run`
-installs what it needs and calls `make ci`. `make pnr`, `make pnr-engine_lanes`,
+installs make and the Python packages and calls `make ci`. It installs none
+of the tools, which must already be on the machine. `make pnr`, `make pnr-engine_lanes`,
 `make synth` and `make gates` run outside CI. The tools that run each step are
 listed in `tools/README.rst`.
 
@@ -89,7 +99,8 @@ listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, descriptor,
 streams, HARQ memory, completion records, quiesce and reset),
-`architecture.rst`, one chapter per unit, `design_review.rst` and
+`architecture.rst`, one chapter per unit, `model.rst` (the reference
+model and its vectors), `design_review.rst` and
 `verification.rst` (test plan, layout and synthesis results, known issues).
 
 ## Measured results
@@ -120,8 +131,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (4042/4053), 99.6% branches (1590/1596), 35 of 35 points | `make coverage` (run by `make ci`) |
 | mutants killed | 30, at most two waived | 54 rows: 50 killed, 1 proved equivalent by a formal run (M37), 2 waived as equivalent, 1 listed survivor (M45, see the known issues) | `make mutants` (run by `make ci`) |
 | whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
-| synthesized top passes a top-level test | pass | pass, 1,367 cycles (large), 1,673 (small), bit for bit against the model | `make gates-top_smoke` |
-| control outputs known after a reset from unknown state | every valid, ready and irq known | pass, 4,405 cycles checked after reset, both builds | `make gates-top_reset` |
+| synthesized top passes a top-level test | pass | pass on release 1.0's netlists, 1,367 cycles (large), 1,673 (small), bit for bit against the model, not run since | `make gates-top_smoke` |
+| control outputs known after a reset from unknown state | every valid, ready and irq known | pass on release 1.0's netlists, 4,405 cycles checked after reset, both builds, not run since | `make gates-top_reset` |
 
 The loss intervals come from a paired bootstrap and leave out the bias of
 interpolating between grid points. The engine's arithmetic has not changed
@@ -193,7 +204,10 @@ tested at the top level on both builds, in the random job mixes, by new
 mutant rows and by coverage. Every completion record now carries its ring
 index. A job that leaves the new options off runs as in release 1.0, bit for
 bit and cycle for cycle at every port except record word 3, which
-`make trace-release` checks against the release 1.0 RTL outside CI.
+`make trace-release` checks against the release 1.0 RTL outside CI. The
+other items of the requirements' later work are not built: preemption of long
+jobs at code-block boundaries, soft outputs for iterative receivers and a
+third engine on a shared shift network.
 
 `make test` runs 144 unit and top-level tests on the large build and 142 on
 the small one, `make formal` nine proof runs, and `make mutants` 54 one-line
