@@ -27,6 +27,9 @@ make target        what it runs
 ``coverage``       line and branch coverage of ``rtl/`` and the cover points, over the benches of ``dv/coverage/benches.tsv`` under Verilator
 ``model``          the Murphi models of the HARQ ordering (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
+``ber-harq``       loss of 4-bit against 8-bit HARQ storage after combining, on the model (outside CI)
+``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
+``gates``          two top-level tests on the synthesized netlist from unknown values (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
 ``trace-release``  port traces of six top-level tests on both builds against the release 1.0 RTL (outside CI, below)
 ``ci``             lint, elab, formal, mutants, coverage, and test on both builds, side by side, with one closing count
@@ -775,11 +778,11 @@ row register at all.
      - proved
      - passed (``ulsch_rr_large``)
    * - ``pud_ldpc_engine``, 32 lanes
-     - 62,200
-     - 102,163
+     - 67,292
+     - 113,770
      - 49
-     - +659.0 / +51.5
-     - +1086.5 / +11.0
+     - +249.3 / +38.4
+     - +980.8 / +13.3
      - 0
      - proved
      - passed (``tb_engine`` on the ``lanes32`` suite)
@@ -896,8 +899,9 @@ target                 case
 ``gates-top_reset``    reset from x with idle inputs and a register read, then 2,000 cycles of random known inputs (responses with nothing outstanding, LLR beats with no job, random readies), a second reset among them, and a last register read
 =====================  ==============================================================================
 
-Both targets pass at seed 7 on both builds of the release tree, on the
-netlists of the synthesis table above.
+Both targets pass at seed 7 on both builds of the release tree, on that
+tree's netlists. They have not been run on the netlists of the synthesis
+table above.
 
 ========  =========================================  ===============================================
 build     ``gates-top_smoke``                        ``gates-top_reset``
