@@ -224,18 +224,22 @@ Results
 -------
 
 Slow-corner synthesis of ``pud_ingest`` alone in the large build, at the
-2.5 ns clock:
+2.5 ns clock (``make synth SYNTH_TOP=pud_ingest SYNTH_F=rtl/ingest/ingest.f``,
+and the synthesis step of ``make pnr-ingest`` for the registers and the
+estimate):
 
-==========================  ============
-figure                      value
-==========================  ============
-cells                       15,516
-registers                   3,586
-worst setup slack           +415 ps
-==========================  ============
+=======================================  ============
+figure                                   value
+=======================================  ============
+cells                                    16,161
+registers                                3,841
+setup slack of the unbuffered netlist    +370 ps
+setup slack by synthesis's estimate      +317 ps
+=======================================  ============
 
-The jump-ahead pipeline holds about half of the registers. The latest paths
-are the partial products of the class totals.
+The jump-ahead pipeline holds about half of the registers. By the estimate
+the latest path runs from the symbol's remaining count to the symbol queue's
+room flag.
 
 Verification
 ------------

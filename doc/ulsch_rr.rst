@@ -274,13 +274,14 @@ both builds, seeds 1, 2, 3, 11, 29    ``make test-ulsch_rr_large SEED=n``       
 full-rate job, large build            (last phase)                              3169 input cycles, 1 stall cycle
 full-rate job, small build            (last phase)                              6337 input cycles, 1 stall cycle
 rate, Qm = 1, 2, 4, 6, 8              ``make test-ulsch_rr_rate_qm2`` etc.      pass, figures under Throughput
-top level, QPSK, 2 engines            ``make test-top_throughput``              2.118 Gb/s between first and last TB
-unit synthesis, slow corner           ``make synth`` with ``SYNTH_TOP``         met at 2.5 ns, 180 ps worst slack
+top level, QPSK, 2 engines            ``make test-top_throughput``              2.115 Gb/s between first and last TB
+unit synthesis, slow corner           ``make synth`` with ``SYNTH_TOP``         met at 2.5 ns, +327 ps before buffering
 ====================================  ========================================  =====================================
 
-The synthesized unit has about 41,800 cells and 8,800 registers besides the
-64 register-file macros of the four line RAMs. The third transposition half
-accounts for about 1,000 of those registers. A run from a random register
-state (seed 7) passed when started by hand, but it has no make target yet.
-Line and branch coverage and a routed layout have not been run for this
-unit.
+The synthesized unit has 42,372 cells, 8,946 of them registers (the
+synthesis step of ``make pnr-ulsch_rr``), besides the 64 register-file macros
+of the four line RAMs. The third transposition half accounts for about 1,000
+of those registers. A simulation from a random register state (seed 7)
+passed when started by hand, but it has no make target yet. ``make coverage``
+runs the unit's benches from random register values under Verilator, and
+``make pnr-ulsch_rr`` lays the unit out (verification chapter, Layout).
