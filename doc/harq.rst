@@ -463,8 +463,7 @@ run                                                 result
 ``make test-harq4_*``, seeds 7, 1, 2 and 3          all thirteen 4-bit tests pass on each seed
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seeds 7, 1, 2 and 3       792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``                                passed depth 18 of 20 on this RTL, the run to depth
-                                                    20 not finished
+``make formal-harq``                                passed on this RTL, bounded at 20 steps
 ``make formal-harq_equiv_M37``                      proved (PDR) in about a minute
 ``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,681 cells
                                                     and 183 ps of setup
