@@ -154,9 +154,10 @@ cycle, with this design and with the release 1.0 design taken from version
 control. This comparison has no make target.
 
 ``make formal-cb_sched`` runs both proof runs above in a few minutes, with
-ungoverned commands only. A third run lets any command be governed and leaves
-both engines' ``start_eta`` free in every cycle, and checks the same two
-properties to a depth of 24 steps (bounded model check, about a minute). With
-the bound cut to 2 the governed harness must fail, and it does at step 9.
+ungoverned commands only, and then two more. The third lets any command be
+governed and leaves both engines' ``start_eta`` free in every cycle, and
+checks the same two properties to a depth of 24 steps (bounded model check,
+about a minute). The fourth cuts the bound to 2, so the governed harness must
+fail, and it does at step 9.
 Property-directed reachability did not settle the governed harness within ten
 minutes, so that run is bounded.
