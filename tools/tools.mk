@@ -2,7 +2,7 @@
 SIM := poppy sim
 SYN := gatesyn
 SYN_THREADS ?= 4
-PNR_EXE := /usr/local/bin/laypnr
+PNR_EXE := $(or $(shell command -v laypnr),laypnr)
 
 MACRO_MODELS := $(wildcard dv/models/*.v)
 SYN_OURS := $(foreach m,$(MACRO_MODELS),--ours $(m))
