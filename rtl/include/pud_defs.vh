@@ -82,7 +82,6 @@
 `define PUD_ERR_HARQ_AXI 2
 `define PUD_ERR_DESC_AXI 3
 `define PUD_ERR_ABORT 4
-`define PUD_ERR_ITER 5
 
 // Ingest job record: front end to ingest, forwarded to the demultiplexer
 `define PUD_IJOB_SLOT 3:0
