@@ -105,6 +105,7 @@ tests                            scope
 ``uci_demux_random``             the demultiplexer from a random register state
 ``uci_rr_*``                     every payload class, N from 32 to 1024, E below, at and above N, T mod 16 of 0 and 15, two segments, reset, quiesce, 8 lanes, the latency of the dense case (S1, R4), and the segment buffer layout for every N and run start
 ``ulsch_rr_large``, ``_small``   every Qm and rv, limited Ncb, A = 8048 with F = 376, rv 3 through fillers, Zc = 15 (R10), against py3gpp's rate recovery
+``ulsch_rr_rate_qm*``            full-rate intake at 16 lanes for Qm of 1, 2, 4, 6 and 8, with at most 1, 2, 4, 1 and 2 stall cycles a block
 ``harq_*``                       back-to-back jobs on one process (R1), out-of-order returns, error responses, stray beats, reset with and without the memory reset (R8), quiesce, backpressure, throughput, random start
 ``harq_write_wait``              one-line write bursts that find the write issue empty, so a command waits for its line
 ``harq_tail``                    blocks that end inside their last line, on regions that hold old values there, combining or not and with the last line touched or not
