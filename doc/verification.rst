@@ -156,7 +156,7 @@ test                         case
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
 ``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
 ``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
-``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
+``top_retx_stall``           retransmission at E = 12672 behind a new transmission, input stall of the retransmission held to the keep-up limit (R5, see Input stall limits)
 ``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
@@ -185,10 +185,10 @@ test                         case
 ``top_h4_mixed``             8-bit and 4-bit processes interleaved in one run, six jobs on two processes, new then combining twice
 ``top_h4_wrong_format``      a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
 ``top_h4_ack_latency``       the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
-``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall limit 80 cycles as in ``top_retx_stall`` (L4)
-``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of the last one limited to 80 cycles, as the interface chapter's keep-up figure (L4)
-``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, input stall of the last one limited to 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
-``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, limit 80 cycles
+``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall held to the limit of ``top_retx_stall`` (L4)
+``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of each job after the first held to the keep-up limit (L4)
+``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, where on the large build each job from the third on also waits 264 cycles for a code-block buffer of the rate recovery (L4)
+``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, held to the same limits
 ``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
 ``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
 ``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
@@ -229,6 +229,58 @@ errors                                             ``top_random_s*`` (rejected d
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
+
+Input stall limits
+~~~~~~~~~~~~~~~~~~
+
+The retransmission tests hold every job after the first to a limit of its
+own (``+stall_jobs``, ``+max_stalls``). A job's stall is the number of
+cycles in which the LLR input holds a beat of that job valid while
+``tready`` is low. The first job is not checked, because its stall includes
+the first descriptor fetch, which the memory model sets.
+
+A limit is the wait that the keep-up figure of the interface chapter (HARQ
+soft buffer) gives, plus an allowance. The combine takes one line of 32
+values a cycle in both storage formats, so a block of NLINES lines keeps up
+with an ingest of ``E / LLR_LANES`` cycles while E is at least
+``32 NLINES / LLR_LANES``, that is ``(Ncb - F) / 2`` on the large build and
+``(Ncb - F) / 4`` on the small one. Below that, the UL-SCH rate recovery's
+two code-block buffers set the wait. A block claims a buffer only once the
+readout of the block two ahead of it has ended, so in a back-to-back train
+of equal jobs the second job does not wait, and the third and every later
+one wait ``NLINES - E / LLR_LANES`` cycles. At BG1 Zc = 384 and E = 8448
+that is 792 - 528 = 264 cycles on the large build, and nothing on the small
+build, whose ingest takes 1056 cycles.
+
+The allowance is the sum of the extra drain cycles of a block that the
+UL-SCH rate recovery chapter lists, each of which ends up as an input stall
+cycle: one for the group that holds the block boundary, at most one split
+run a row for each pass through the circular buffer, ``Qm - ceil(Qm s / 16)``
+for a short last group of ``s`` symbols, and one a job to load its
+parameters. Every job of these tests has one block at Qm = 2 whose EROW is a
+multiple of 16 and which makes one pass, so the allowance is 1 + 2 + 0 + 1
+= 4 cycles on the large build. On the small build the drain stays ahead and
+only the boundary group costs a cycle, so the allowance is 1. The 20 cycles
+of a job that finds the rate recovery idle do not count, because every job
+checked follows another without a gap.
+
+The interface chapter gives no keep-up figure for 8-bit retransmissions
+back to back, and says that they can stall for some hundred cycles.
+``top_retx_train`` is held to the figure of the 4-bit train all the same,
+and it stays among the known issues.
+
+At seed 7 the runs gave these stalls, in cycles, job by job
+(``make test-<test>`` on each build).
+
+=========================  ==========  ============  ==========================  ============  ==============
+test                       jobs        large limit   large measured              small limit   small measured
+=========================  ==========  ============  ==========================  ============  ==============
+``top_retx_stall``         1           4             0                           1             0
+``top_h4_retx_stall``      1           4             0                           1             0
+``top_h4_retx_train``      1, 2, 3     4, 4, 4       0, 2, 1                     1, 1, 1       0, 0, 1
+``top_h4_retx_train_low``  1, 2, 3     4, 268, 268   0, 384, 265 (fails)         1, 1, 1       0, 0, 1
+``top_retx_train``         1, 2, 3     4, 4, 4       0, 230, 495 (fails)         1, 1, 1       0, 0, 1
+=========================  ==========  ============  ==========================  ============  ==============
 
 Governor checks
 ~~~~~~~~~~~~~~~
@@ -960,9 +1012,9 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. ``KNOWN_ISSUE_TESTS`` names the one test that fails today
-(``top_retx_train``, on the large build), and ``dv/mutants/known.tsv`` holds
-one survivor (M45).
+review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
+the large build (``top_retx_train`` and ``top_h4_retx_train_low``), and
+``dv/mutants/known.tsv`` holds one survivor (M45).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -974,7 +1026,7 @@ hold buffers                                           Inputs have a 20 ps minim
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
-front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
+front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
@@ -988,8 +1040,9 @@ release traces                                         ``make trace-release`` ru
 CI time                                                ``.ci/run`` took about 47 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis, layout and trace runs on the same machine. The proofs took 35 minutes of it. It has not been timed on an idle machine.
 governor checker count at the top level                The top-level tests bind ``pud_engine_gov_chk``, which prints the number of governed blocks it checked, but no top-level test requires that number to be above 0. ``engine_gov`` does.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
-stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
+retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth job by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the keep-up limit of 4 cycles, so the keep-up figure holds for one retransmission behind a new transmission (``top_retx_stall``, 0 cycles) but not for an 8-bit train, as the interface chapter says. The small build stalls the three jobs 0, 0 and 1 cycles. In 4-bit storage the train keeps up (0, 2 and 1 cycles on the large build).
+4-bit train below keep-up (``top_h4_retx_train_low``)  At E = 8448 on the large build the fourth job stalls 265 cycles against its limit of 268 (the 264-cycle wait for a code-block buffer and the allowance of 4), but the third stalls 384, 116 cycles above the same limit (seed 7, ``make test-top_h4_retx_train_low``). The second job does not stall. The small build stalls the three jobs 0, 0 and 1 cycles, within 1.
+stall allowance                                        The limits of the retransmission tests add all the extra drain cycles that the UL-SCH rate recovery chapter lists (4 on the large build, 1 on the small one), which that chapter says can overlap, so a fault that costs fewer cycles than the overlap passes. The first job of each test is not checked, because its stall includes the first descriptor fetch (240 to 247 cycles at seed 7).
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
 backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
 time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.

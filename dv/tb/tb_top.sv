@@ -90,6 +90,10 @@ module tb_top;
   int stall_after_beats = 0;
   longint stall_cycles = 0;
 
+  // Stall limits per job
+  int stall_jobs[$];
+  longint max_stalls[$];
+
   // Output streams that the partner holds not ready
   localparam STREAM_ACK = 0;
   localparam STREAM_CSI1 = 1;
@@ -1207,6 +1211,43 @@ module tb_top;
     return last;
   endfunction
 
+  // Comma-separated integers of a plus argument
+  function automatic void parse_list(input string name, input string text, ref longint values[$]);
+    int start = 0;
+    values.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        string item;
+        item = text.substr(start, i - 1);
+        if (item.len() == 0 || item.atoi() < 0 || $sformatf("%0d", item.atoi()) != item)
+          $fatal(1, "+%s=%s: %s is not a count", name, text, item);
+        values.push_back(item.atoi());
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  // With +stall_jobs=J,... and +max_stalls=N,... every job named is held to
+  // its own limit. A job that never ran fails, because its stall was never
+  // measured.
+  function automatic void check_job_stalls();
+    foreach (stall_jobs[i]) begin
+      int j;
+      j = stall_jobs[i];
+      if (j >= u_llr.job_stalls.size() || j >= u_llr.job_first_beat.size() ||
+          u_llr.transfer_cycle.size() <= u_llr.job_first_beat[j]) begin
+        errors++;
+        $error("job %0d: no LLR stall measured, the run has %0d jobs", j, u_llr.job_stalls.size());
+      end else if (u_llr.job_stalls[j] > max_stalls[i]) begin
+        errors++;
+        $error("job %0d: %0d stall cycles, limit %0d", j, u_llr.job_stalls[j], max_stalls[i]);
+      end else begin
+        $display("job %0d: %0d stall cycles within its limit of %0d", j, u_llr.job_stalls[j],
+                 max_stalls[i]);
+      end
+    end
+  endfunction
+
   task automatic report_measurements();
     longint first_tb_cycle;
     longint last_tb_cycle;
@@ -1296,6 +1337,7 @@ module tb_top;
         $error("job %0d: %0d stall cycles, limit %0d", j, u_llr.job_stalls[j], max_stall);
       end
     end
+    check_job_stalls();
 
     // Job rate at the LLR input, from the transfer of each job-start beat
     if (u_llr.job_first_beat.size() > 1 &&
@@ -1732,6 +1774,21 @@ module tb_top;
     void'($value$plusargs("stall_stream=%s", stall_stream));
     void'($value$plusargs("stall_after_beats=%d", stall_after_beats));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    begin
+      string text;
+      longint values[$];
+      bit have_jobs;
+      bit have_limits;
+      have_jobs = $value$plusargs("stall_jobs=%s", text);
+      if (have_jobs) begin
+        parse_list("stall_jobs", text, values);
+        foreach (values[i]) stall_jobs.push_back(int'(values[i]));
+      end
+      have_limits = $value$plusargs("max_stalls=%s", text);
+      if (have_limits) parse_list("max_stalls", text, max_stalls);
+      if (have_jobs != have_limits || stall_jobs.size() != max_stalls.size())
+        $fatal(1, "+stall_jobs and +max_stalls need one limit per job");
+    end
     if (stall_stream != "" && (reset_beats > 0 || stall_cycles <= 0))
       $fatal(1, "+stall_stream needs +stall_cycles and no reset");
     if (ring_slots == 1 || (ring_slots > 0 && reset_beats > 0))

@@ -60,13 +60,14 @@ $(eval $(call top_test,quiesce_uci,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 6,+r
 
 # The targets. A polar HARQ-ACK of E = 1104 (N = 1024, T = 47) must leave
 # within 64 cycles while a retransmission reads HARQ, with its own stream
-# always ready. A retransmission at E = 12672, where the HARQ reads just keep
-# up with the stream, may stall the input 80 cycles (a tenth of its beats).
+# always ready. A retransmission at E = 12672, where the combine just keeps
+# up with the stream, may stall the input only by the extra drain cycles of
+# the UL-SCH rate recovery (RETX_ALLOWANCE, below).
 $(eval $(call top_test,ack_latency,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
 # The same jobs with the other three streams ready only 5% of the time,
 # while the HARQ-ACK must still leave within 64 cycles
 $(eval $(call top_test,ack_backpressure,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100 +ready_pct=5))
-$(eval $(call top_test,retx_stall,$(TB_RETX_STALL),+stall_job=1 +max_stall=80 +llr_gap_pct=0))
+$(eval $(call top_test,retx_stall,$(TB_RETX_STALL),+stall_jobs=1 +max_stalls=$$(RETX_ALLOWANCE) +llr_gap_pct=0))
 
 # Decoded throughput of the large build, 8 full iterations at every row,
 # measured over the 8 TBs that follow the first of 9 jobs
@@ -223,18 +224,33 @@ $(eval $(call top_test,h4_ack_latency,$(TB_H4_ACK_LATENCY),+max_ack_latency=64 +
 # whose combine still takes one 32-value line a cycle. A retransmission
 # behind a new transmission at E = 12672, half of Ncb - F, has the bound of
 # top_retx_stall. The trains are four combining jobs back to back on four
-# processes, so the last one meets the HARQ path busy with the one before.
-# At E = 12672 the input must keep up as the interface chapter states, within
-# the same 80 cycles. At E = 8448 the combine needs 792 cycles against 528
-# beats of ingest, so the stated figure allows those 264 cycles plus the 80.
-# The 8-bit train shows where release 1.0 stands on the same figure.
-$(eval $(call top_test,h4_retx_stall,$(TB_H4_RETX_STALL),+stall_job=1 +max_stall=80 +llr_gap_pct=0))
-$(eval $(call top_test,h4_retx_train,$(TB_H4_RETX_TRAIN),+stall_job=3 +max_stall=80 +llr_gap_pct=0))
-$(eval $(call top_test,h4_retx_train_low,$(TB_H4_RETX_TRAIN_LOW),+stall_job=3 +max_stall=344 +llr_gap_pct=0))
-$(eval $(call top_test,retx_train,$(TB_RETX_TRAIN),+stall_job=3 +max_stall=80 +llr_gap_pct=0))
+# processes, and every job after the first is held to its own limit. At
+# E = 12672 the input must keep up as the interface chapter states. At
+# E = 8448 the combine needs 792 cycles against 528 beats of ingest, and
+# with two code-block buffers in the rate recovery each job from the third
+# on waits those 264 cycles for a buffer. The small build's ingest takes
+# 1056 cycles, so there every train keeps up. Each limit adds the rate
+# recovery's extra drain cycles of a block at Qm = 2 with EROW a multiple
+# of 16 in one pass: the boundary group, one split run a row and the job's
+# parameter load, or on the small build the boundary group alone. The 8-bit
+# train is held to the same figure, which the interface chapter says it
+# misses.
+ifeq ($(BUILD),large)
+RETX_ALLOWANCE := 4
+RETX_LOW_WAIT := 268
+else
+RETX_ALLOWANCE := 1
+RETX_LOW_WAIT := 1
+endif
+RETX_TRAIN_STALLS := +stall_jobs=1,2,3 +max_stalls=$(RETX_ALLOWANCE),$(RETX_ALLOWANCE),$(RETX_ALLOWANCE)
+RETX_LOW_STALLS := +stall_jobs=1,2,3 +max_stalls=$(RETX_ALLOWANCE),$(RETX_LOW_WAIT),$(RETX_LOW_WAIT)
+$(eval $(call top_test,h4_retx_stall,$(TB_H4_RETX_STALL),+stall_jobs=1 +max_stalls=$$(RETX_ALLOWANCE) +llr_gap_pct=0))
+$(eval $(call top_test,h4_retx_train,$(TB_H4_RETX_TRAIN),$$(RETX_TRAIN_STALLS) +llr_gap_pct=0))
+$(eval $(call top_test,h4_retx_train_low,$(TB_H4_RETX_TRAIN_LOW),$$(RETX_LOW_STALLS) +llr_gap_pct=0))
+$(eval $(call top_test,retx_train,$(TB_RETX_TRAIN),$$(RETX_TRAIN_STALLS) +llr_gap_pct=0))
 
-# Fails on the large build for the reason that the known issues give
-KNOWN_ISSUE_TESTS += top_retx_train
+# Fail on the large build for the reasons that the known issues give
+KNOWN_ISSUE_TESTS += top_retx_train top_h4_retx_train_low
 
 # Slot-deadline governor and per-block status words. The testbench keeps its
 # own TIME and logs every TB beat with it, the records and the counters, and

@@ -108,9 +108,9 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | HARQ-ACK latency with the other output streams ready 5% of the time | 64 cycles | 35 cycles (both builds) | `make test-top_ack_backpressure` |
 | HARQ-ACK latency over random job mixes, HARQ-ACK stream always ready | 64 cycles | worst 57 cycles (large), 52 (small), seeds 1 to 3, 48 jobs each | `make test-top_random_s1` to `_s3` |
 | the same mixes with AXI error responses on descriptor reads and HARQ reads and writes | 64 cycles, every record and counter as the model | worst 57 cycles (large), 52 (small), seeds 1 and 2 | `make test-top_random_err_s1`, `_s2` |
-| input stall of a retransmission at E = 12672 | none stated | 0 cycles | `make test-top_retx_stall` |
+| input stall of a retransmission at E = 12672 behind a new transmission | 4 cycles (large), 1 (small): the keep-up figure plus the UL-SCH rate recovery's extra drain cycles, see `doc/verification.rst` | 0 cycles (both builds) | `make test-top_retx_stall` |
 | HARQ-ACK latency, N = 1024, T = 47, 4-bit HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_h4_ack_latency` |
-| input stall of the last of four back-to-back 4-bit retransmissions, BG1 Zc=384, E = 12672 and E = 8448 | 80 and 344 cycles (the keep-up figure, see `doc/verification.rst`) | 1 and 265 cycles (large), 1 and 1 (small) | `make test-top_h4_retx_train`, `make test-top_h4_retx_train_low` |
+| input stall of jobs 1 to 3 of four back-to-back 4-bit retransmissions, BG1 Zc=384, E = 12672 and E = 8448 | 4, 4, 4 and 4, 268, 268 cycles (large), 1 each (small), from the keep-up figure, see `doc/verification.rst` | 0, 2, 1 and 0, 384, 265 cycles (large, the third job of the second train misses), 0, 0, 1 and 0, 0, 1 (small) | `make test-top_h4_retx_train`, `make test-top_h4_retx_train_low` |
 | front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job | `make test-frontend_rate` |
 | back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
@@ -201,10 +201,10 @@ faults. Every unit closes `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
 They list the thin BG2 margin, the whole top's timing margin, the UCI rate
-recovery's macro count above its aim, the 8-bit keep-up figure for
-back-to-back retransmissions (`top_retx_train` fails on the large build),
-the engine's proof and netlist test at 32 lanes only, and weaknesses of some
-checks, each with its reason.
+recovery's macro count above its aim, the keep-up figure for back-to-back
+retransmissions (`top_retx_train` and `top_h4_retx_train_low` fail on the
+large build), the engine's proof and netlist test at 32 lanes only, and
+weaknesses of some checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
