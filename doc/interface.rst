@@ -426,11 +426,89 @@ records are written in ring order, no later job can either. Jobs ``k`` to
 not fetched, and the block holds ``s_axis_llr_tready`` low on the job-start
 beat of job ``k + 16`` at the latest. For example, when ``m_axis_tb`` stops
 while the TB packet of job 1 waits, the beats of jobs 1 to 16 may still be
-taken, but not the first beat of job 17. The unit buffers usually stop the
-input well before that beat. Their sizes are given in the unit chapters in
-groups, lines, code blocks and segments rather than in LLRs, and how many
-LLRs fill them depends on each job's plan and rate matching, so no tighter
-bound is stated.
+taken, but not the first beat of job 17.
+
+The buffers of the units between the input and the stopped stream give a
+tighter bound. Their sizes are stated in the unit chapters in groups, lines,
+code blocks and segments, so the bound in LLR beats depends on each job's
+plan and rate matching. We fill the places in stream order, from the stopped
+output back to the input, with what is left of job ``k``'s packet first and
+then the data of the later jobs, each place taking as much as its size
+allows. A place that holds whole blocks or segments holds one of them even
+when part of it has moved on. The beats that may then be taken are those up
+to the last LLR that fits. ``dv/tb/stall_bound.py`` does this for every job
+``k`` and every count of beats of its packet still to leave, and
+``top_stall_tb`` and ``top_stall_csi2`` hold the input to it.
+
+When ``m_axis_tb`` stops, the UCI streams go on and the UL-SCH data fills
+these places:
+
+=====================================================  ====================================  ==========================
+place                                                  size                                  chapter
+=====================================================  ====================================  ==========================
+output queue, word register, accumulator, pack, input  4 + 1 + 1 + 1 + 1 words of 64 bits    CRC and desegmentation
+skid buffer in front of ``dec``                        2 beats                               Code block scheduler
+output buffer, APP memory, channel buffer              3 blocks per engine                   LDPC engine
+input register, combine stages and engine queue        2 + 4 lines                           HARQ buffer manager
+output queue                                           4 lines                               UL-SCH rate recovery
+code-block buffers                                     2 blocks                              UL-SCH rate recovery
+transposition halves                                   3 halves of ``16 Qm`` LLRs            UL-SCH rate recovery
+input slice                                            2 groups                              UL-SCH rate recovery
+credits of the UL-SCH queue (with the beat queue)      8 beats                               UCI demultiplexer
+=====================================================  ====================================  ==========================
+
+A block takes ``(K' - 24) / 64`` words of the first two rows (``K' / 64``
+for C = 1), its NLINES in the line rows, and one entry of a block row. The
+halves hold only a block that has no code-block buffer, and a group is
+written into them whole, so the input can take the beat that carries the last
+LLR that the halves hold and then 10 more beats that carry UL-SCH LLRs. No
+beat accepted by the ingest waits outside the credits.
+
+When a polar UCI stream stops, the UL-SCH path goes on and that class fills
+these places of its UCI rate recovery:
+
+=====================================================  ====================================  ==========================
+place                                                  size                                  chapter
+=====================================================  ====================================  ==========================
+output slice and beat queue                            2 + 5 beats                           UCI rate recovery
+segment buffers                                        2 segments                            UCI rate recovery
+staging buffer                                         2 groups of 16 triangle columns       UCI rate recovery
+order queue                                            4 jobs started                        UCI rate recovery
+triangle ingest                                        1 group                               UCI rate recovery
+input slice                                            2 groups                              UCI rate recovery
+credits of the class queue (with the beat queue)       8 beats                               UCI demultiplexer
+=====================================================  ====================================  ==========================
+
+A segment's buffer is free only once its readout has ended, that is once all
+but at most 7 of its packet's beats have left. A segment whose packet is
+still read takes the first free buffer. The staging buffer takes the columns
+of the next segment in stream order, column ``j`` with ``L_j`` LLRs, and a
+segment of a job that cannot start because the order queue holds 4 jobs keeps
+only the input slice and the credits.
+
+The chapters do not give the depths of the scheduler's skid buffer, of the
+register slices of the two rate recovery units and of the UCI output slice.
+We take 2 entries for each, the most that a slice with a registered ready
+holds. The credits also count the beats in the ingest's two register stages,
+because the ingest commits a beat only with a credit.
+
+For example, take ``top_stall_tb`` at seed 7, 40 jobs of one BG2 block at
+Zc = 52 (A = 400, K' = 416, NLINES = 78, E = 1296 UL-SCH LLRs, Qm = 2) and
+144 beats each on the large build. The stall finds job 1 with all 8 beats
+of its TB packet still to leave, so 2 words are left in the first two rows,
+which hold part of job 2's block. The engine rows hold jobs 2 to 7, the line
+rows 10 lines of job 8, the code-block buffers jobs 8 and 9, and the halves
+the first 96 UL-SCH LLRs of job 10, which are carried up to its beat 35. The
+10 UL-SCH beats after it end at beat 45, so the input may take 1,486 beats
+in all (jobs 0 to 9 and 46 beats of job 10), against the 2,448 beats up to
+job 17. The small build (one engine, 274 beats a job) gets 1,722 against
+4,384. In ``top_stall_csi2`` on the large build, job 3 has all 8 beats of its
+N = 256 packet still to leave, so its buffer is still read. The other
+buffer holds job 4, the staging buffer all of job 5 (E = 482, T = 31, two
+groups), and job 6 may send 11 CSI part 2 beats, up to beat 892 in all,
+against 2,736. On the small build the stall finds job 1 with 2 beats left, in
+the output slice, so both buffers and all 4 order entries go to jobs 2 to 5,
+and the input may take 1,413 beats, against 4,658.
 
 HARQ soft buffer
 ----------------

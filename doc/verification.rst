@@ -175,7 +175,7 @@ test                         case
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
 ``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
-``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
+``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, and within the buffers of the units behind the stream as the interface chapter adds them up (``dv/tb/stall_bound.py``), stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
 ``top_stall_csi2``           the same with ``m_axis_csi2`` held
 ``top_h4_rv_bg1``            4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
 ``top_h4_rv_bg2``            the same sequence at BG2 Zc = 20, QPSK near the BLER knee
@@ -281,6 +281,20 @@ test                       jobs        large limit   large measured             
 ``top_h4_retx_train_low``  1, 2, 3     4, 268, 268   0, 384, 265 (fails)         1, 1, 1       0, 0, 1
 ``top_retx_train``         1, 2, 3     4, 4, 4       0, 230, 495 (fails)         1, 1, 1       0, 0, 1
 =========================  ==========  ============  ==========================  ============  ==============
+
+The output stall tests hold the input to the bound of the units' buffers that
+the interface chapter derives (Output backpressure), and to the job slots.
+At seed 7 the input took these LLR beats in all.
+
+====================  ===============================  ===============================
+test                  large: taken, units, slots       small: taken, units, slots
+====================  ===============================  ===============================
+``top_stall_tb``      1,484, 1,486, 2,448              1,720, 1,722, 4,384
+``top_stall_csi2``    892, 892, 2,736                  1,413, 1,413, 4,658
+====================  ===============================  ===============================
+
+In ``top_stall_csi2`` the input takes every beat that the buffers allow on
+both builds, so every place of the table is filled to its stated size.
 
 Governor checks
 ~~~~~~~~~~~~~~~
@@ -1035,7 +1049,7 @@ mutant M45 survives                                    The backstop time recompu
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
-output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass.
+output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the units' buffers that the interface chapter adds up. The chapters do not give the depths of the code block scheduler's skid buffer, of the input slices of both rate recovery units and of the UCI output slice, and the bound takes 2 entries for each. ``dv/tb/stall_bound.py`` covers a held TB stream and a held polar UCI stream whose oldest job has one segment, on runs without error flags. It stops with an error for a small-payload or Reed-Muller class on the held stream, so a stall on such a stream has no test yet.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 47 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis, layout and trace runs on the same machine. The proofs took 35 minutes of it. It has not been timed on an idle machine.
 governor checker count at the top level                The top-level tests bind ``pud_engine_gov_chk``, which prints the number of governed blocks it checked, but no top-level test requires that number to be above 0. ``engine_gov`` does.

@@ -90,9 +90,10 @@ module tb_top;
   int stall_after_beats = 0;
   longint stall_cycles = 0;
 
-  // Stall limits per job
+  // Stall limits per job, and the bound file of an output stall
   int stall_jobs[$];
   longint max_stalls[$];
+  string stall_bound_file = "";
 
   // Output streams that the partner holds not ready
   localparam STREAM_ACK = 0;
@@ -1581,11 +1582,65 @@ module tb_top;
     endcase
   endfunction
 
+  // Beats of the packet at the head of a stream that are still to leave
+  function automatic int packet_beats_left(input int stream);
+    int index;
+    int left;
+    case (stream)
+      STREAM_ACK: index = u_ack.index;
+      STREAM_CSI1: index = u_csi1.index;
+      STREAM_CSI2: index = u_csi2.index;
+      default: index = u_tb.index;
+    endcase
+    left = 0;
+    forever begin
+      bit last;
+      case (stream)
+        STREAM_ACK: last = index + left < u_ack.expect_last.size() ? u_ack.expect_last[index+left] : 1'b1;
+        STREAM_CSI1: last = index + left < u_csi1.expect_last.size() ? u_csi1.expect_last[index+left] : 1'b1;
+        STREAM_CSI2: last = index + left < u_csi2.expect_last.size() ? u_csi2.expect_last[index+left] : 1'b1;
+        default: last = index + left < u_tb.expect_last.size() ? u_tb.expect_last[index+left] : 1'b1;
+      endcase
+      left++;
+      if (last) return left;
+    end
+  endfunction
+
+  // With +stall_bounds=FILE the vectors give, for each oldest job and each
+  // count of its beats still to leave, how many LLR beats the units' buffers
+  // let the input take in all (dv/tb/stall_bound.py). A missing line fails,
+  // since the tighter bound then cannot be checked.
+  function automatic int unit_stall_bound(input int oldest, input int left);
+    int fd;
+    int job;
+    int beats_left;
+    int limit;
+    int found;
+    found = -1;
+    fd = $fopen(stall_bound_file, "r");
+    if (fd == 0) begin
+      errors++;
+      $error("cannot open the stall bounds %s", stall_bound_file);
+      return -1;
+    end
+    while ($fscanf(fd, "%d %d %d", job, beats_left, limit) == 3)
+      if (job == oldest && beats_left == left) found = limit;
+    $fclose(fd);
+    if (found < 0) begin
+      errors++;
+      $error("%s has no bound for job %0d with %0d beats still to leave", stall_bound_file, oldest,
+             left);
+    end
+    return found;
+  endfunction
+
   task automatic stall_output();
     int stream;
     int tag;
     int oldest;
     int bound_beat;
+    int unit_bound;
+    int beats_left;
     int taken_at_start;
     longint start;
     longint last_taken;
@@ -1616,6 +1671,13 @@ module tb_top;
       return;
     end
     bound_beat = u_llr.job_first_beat[oldest+16];
+    unit_bound = -1;
+    if (stall_bound_file != "") begin
+      beats_left = packet_beats_left(stream);
+      unit_bound = unit_stall_bound(oldest, beats_left);
+      $display("stall of %s: job %0d has %0d beats still to leave, the units' buffers allow %0d LLR beats in all, the job slots %0d",
+               stall_stream, oldest, beats_left, unit_bound, bound_beat);
+    end
     last_taken = start;
     taken = u_llr.transfer_cycle.size();
     while (cycle - start < stall_cycles) begin
@@ -1630,7 +1692,16 @@ module tb_top;
                stall_stream, taken - 1, oldest + 16, bound_beat);
         break;
       end
+      if (unit_bound >= 0 && taken > unit_bound) begin
+        errors++;
+        $error("stall of %s: LLR beat %0d taken, but the buffers behind the stream hold only the beats before beat %0d",
+               stall_stream, taken - 1, unit_bound);
+        break;
+      end
     end
+    if (unit_bound >= 0)
+      $display("stall of %s: %0d LLR beats taken in all, bound of the units' buffers %0d, margin %0d",
+               stall_stream, taken, unit_bound, unit_bound - taken);
     $display("stall of %s for %0d cycles from cycle %0d: %0d LLR beats taken during it, the last %0d cycles in, oldest job %0d, bound %0d beats",
              stall_stream, stall_cycles, start, taken - taken_at_start, last_taken - start, oldest,
              bound_beat - taken_at_start);
@@ -1789,6 +1860,9 @@ module tb_top;
       if (have_jobs != have_limits || stall_jobs.size() != max_stalls.size())
         $fatal(1, "+stall_jobs and +max_stalls need one limit per job");
     end
+    void'($value$plusargs("stall_bounds=%s", stall_bound_file));
+    if (stall_bound_file != "" && stall_stream == "")
+      $fatal(1, "+stall_bounds needs +stall_stream");
     if (stall_stream != "" && (reset_beats > 0 || stall_cycles <= 0))
       $fatal(1, "+stall_stream needs +stall_cycles and no reset");
     if (ring_slots == 1 || (ring_slots > 0 && reset_beats > 0))

@@ -191,8 +191,23 @@ $(eval $(call top_test,desc_first_beat,$(TB_DESC_FIRST_BEAT),+check_stats))
 # HARQ-ACK stream must keep its 64-cycle bound.
 TB_OUTPUT_STALL := $(TB_SMALL) --jobs 40 --combine-seq 0
 TB_OUTPUT_STALL_OPTS := +stall_after_beats=500 +stall_cycles=20000 +ack_ready_pct=100 +max_ack_latency=64 +check_stats
-$(eval $(call top_test,stall_tb,$(TB_OUTPUT_STALL),+stall_stream=tb $(TB_OUTPUT_STALL_OPTS)))
-$(eval $(call top_test,stall_csi2,$(TB_OUTPUT_STALL),+stall_stream=csi2 $(TB_OUTPUT_STALL_OPTS)))
+
+# The input must also stop within the buffers of the units behind the held
+# stream, which dv/tb/stall_bound.py adds up from the unit chapters for
+# every oldest job, as the interface chapter's backpressure section shows.
+# $(1) test name, $(2) model options, $(3) held stream, $(4) testbench options
+define stall_test
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/$(1)
+	$(PYTHON) model/pusch.py $(2) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
+	$(PYTHON) dv/tb/stall_bound.py --vec $(BUILD_DIR)/tb/$(1)/vec --build $(BUILD) --stream $(3) --out $(BUILD_DIR)/tb/$(1)/stall_bound.txt
+	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +stall_stream=$(3) +stall_bounds=$(abspath $(BUILD_DIR)/tb/$(1)/stall_bound.txt) $(4) $(TB_OPTS))
+endef
+
+$(eval $(call stall_test,stall_tb,$(TB_OUTPUT_STALL),tb,$(TB_OUTPUT_STALL_OPTS)))
+$(eval $(call stall_test,stall_csi2,$(TB_OUTPUT_STALL),csi2,$(TB_OUTPUT_STALL_OPTS)))
 
 # 4-bit HARQ storage. Every test checks the HARQ memory image against the
 # model, so each compressed write-back is compared code by code. A region is
