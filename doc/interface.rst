@@ -436,9 +436,7 @@ output back to the input, with what is left of job ``k``'s packet first and
 then the data of the later jobs, each place taking as much as its size
 allows. A place that holds whole blocks or segments holds one of them even
 when part of it has moved on. The beats that may then be taken are those up
-to the last LLR that fits. ``dv/tb/stall_bound.py`` does this for every job
-``k`` and every count of beats of its packet still to leave, and
-``top_stall_tb`` and ``top_stall_csi2`` hold the input to it.
+to the last LLR that fits.
 
 When ``m_axis_tb`` stops, the UCI streams go on and the UL-SCH data fills
 these places:
@@ -480,8 +478,8 @@ credits of the class queue (with the beat queue)       8 beats                  
 =====================================================  ====================================  ==========================
 
 A segment's buffer is free only once its readout has ended, that is once all
-but at most 7 of its packet's beats have left. A segment whose packet is
-still read takes the first free buffer. The staging buffer takes the columns
+but at most 7 of its packet's beats have left, and until then the segment
+keeps it. The staging buffer takes the columns
 of the next segment in stream order, column ``j`` with ``L_j`` LLRs, and a
 segment of a job that cannot start because the order queue holds 4 jobs keeps
 only the input slice and the credits.
@@ -492,23 +490,40 @@ We take 2 entries for each, the most that a slice with a registered ready
 holds. The credits also count the beats in the ingest's two register stages,
 because the ingest commits a beat only with a credit.
 
-For example, take ``top_stall_tb`` at seed 7, 40 jobs of one BG2 block at
-Zc = 52 (A = 400, K' = 416, NLINES = 78, E = 1296 UL-SCH LLRs, Qm = 2) and
-144 beats each on the large build. The stall finds job 1 with all 8 beats
-of its TB packet still to leave, so 2 words are left in the first two rows,
-which hold part of job 2's block. The engine rows hold jobs 2 to 7, the line
-rows 10 lines of job 8, the code-block buffers jobs 8 and 9, and the halves
-the first 96 UL-SCH LLRs of job 10, which are carried up to its beat 35. The
-10 UL-SCH beats after it end at beat 45, so the input may take 1,486 beats
-in all (jobs 0 to 9 and 46 beats of job 10), against the 2,448 beats up to
-job 17. The small build (one engine, 274 beats a job) gets 1,722 against
-4,384. In ``top_stall_csi2`` on the large build, job 3 has all 8 beats of its
-N = 256 packet still to leave, so its buffer is still read. The other
-buffer holds job 4, the staging buffer all of job 5 (E = 482, T = 31, two
-groups), and job 6 may send 11 CSI part 2 beats, up to beat 892 in all,
-against 2,736. On the small build the stall finds job 1 with 2 beats left, in
-the output slice, so both buffers and all 4 order entries go to jobs 2 to 5,
-and the input may take 1,413 beats, against 4,658.
+For example, take 40 jobs of one BG2 block at Zc = 52 (A = 400, K' = 416,
+NLINES = 78, 1296 UL-SCH LLRs at Qm = 2, and a polar CSI part 2 of E = 482,
+T = 31 and N = 256, so 8 beats a packet), 144 beats a job on the large build
+and 274 on the small one. These are the places filled when ``m_axis_tb`` is
+held.
+
+==================================  =============================  =============================
+place                               large build                    small build
+==================================  =============================  =============================
+job ``k``, beats to leave           job 1, 8 of 8                  job 0, 8 of 8
+words of CRC and the skid buffer    8 of job 1, 2 of job 2         8 of job 0, 2 of job 1
+engine blocks                       jobs 2 to 7                    jobs 1 to 3
+lines                               10 of job 8                    10 of job 4
+code-block buffers                  jobs 8 and 9                   jobs 4 and 5
+halves, 96 LLRs                     job 10 up to its beat 35       job 6 up to its beat 67
+slice and credits, 10 beats         job 10 up to its beat 45       job 6 up to its beat 77
+LLR beats that may be taken         1,486                          1,722
+bound of the job slots              2,448                          4,384
+==================================  =============================  =============================
+
+These are the places filled when ``m_axis_csi2`` is held.
+
+==================================  =============================  =============================
+place                               large build                    small build
+==================================  =============================  =============================
+job ``k``, beats to leave           job 3, 8 of 8                  job 1, 2 of 8
+output slice and beat queue         7 of job 3                     2 of job 1, 5 of job 2
+segment buffers                     jobs 3 and 4                   jobs 2 and 3
+staging buffer                      all 31 columns of job 5        all 31 columns of job 4
+order queue                         jobs 3 to 6                    jobs 2 to 5
+triangle ingest, slice, credits     11 beats of job 6, to beat 27  11 beats of job 5, to beat 42
+LLR beats that may be taken         892                            1,413
+bound of the job slots              2,736                          4,658
+==================================  =============================  =============================
 
 HARQ soft buffer
 ----------------

@@ -284,7 +284,10 @@ test                       jobs        large limit   large measured             
 
 The output stall tests hold the input to the bound of the units' buffers that
 the interface chapter derives (Output backpressure), and to the job slots.
-At seed 7 the input took these LLR beats in all.
+``dv/tb/stall_bound.py`` fills the places of that section for every oldest
+job and every count of its beats still to leave, from the vectors, and the
+testbench reads the result with ``+stall_bounds``. At seed 7 the input took
+these LLR beats in all.
 
 ====================  ===============================  ===============================
 test                  large: taken, units, slots       small: taken, units, slots
