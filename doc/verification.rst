@@ -426,8 +426,10 @@ The faults below are deliberate test bugs, planted only to show that a check
 can fail. ``dv/tb/plant_fault.py FAULT DIR`` copies the tree to ``DIR`` and
 places the fault in a wrapper between the copied ``pud_top`` and its ports,
 so the RTL of the product is never changed. Each row names the run in the
-copy and what it reported, all on the large build at seed 7. They were run
-before the RTL wrote the ring index, with ``TB_OPTS=+no_ring_index``. The
+copy and what it reported, on the large build at seed 7 unless the row says
+otherwise. The first two and ``irq_delay`` were run before the RTL wrote the
+ring index, with ``TB_OPTS=+no_ring_index``, and the three LLR faults on the
+tree with it and with the bound of the units' buffers. The
 testbench before the checks of this section passed the first two faults
 with no error of theirs.
 
@@ -436,9 +438,15 @@ fault                  planted behaviour                                        
 =====================  ==================================================================  =========================================================================================
 ``cut_packet_tag``     TAG one higher on the closing beat of a TB packet cut by a quiesce  ``make test-top_quiesce`` fails: the cut packet matches no expected packet, and the ABORT record sees no TB packet
 ``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
-``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
-                       cycles
+``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 1,486 taken at the bound of the units' buffers, far
+                       cycles                                                              inside the job slots' bound of 2,448, and the UCI values differ
 ``irq_delay``          ``irq`` one cycle late                                              ``make trace-smoke BUILD=large`` fails: the traces differ at the first ``irq`` line
+``llr_input_fifo``     a 32-beat FIFO in front of the LLR input, so the port takes beats   ``make test-top_stall_csi2`` fails: beat 892 taken with job 3's packet held whole, where
+                       while the block holds them back                                     the units' buffers allow 892 beats. The job slots' bound of 2,736 is not reached, and no
+                                                                                           other check reports an error. ``make test-top_stall_tb`` fails the same way at beat
+                                                                                           1,486, and ``make test-top_stall_csi2 BUILD=small`` at beat 1,412
+``llr_start_hold``     the job-start beat of job 2 held 16 cycles more                     ``make test-top_h4_retx_train`` fails: job 2 stalls 16 cycles against its limit of 4.
+                                                                                           Job 3, the only job that the earlier check looked at, stalled 0
 =====================  ==================================================================  =========================================================================================
 
 Release 1.0 port traces

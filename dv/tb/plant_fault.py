@@ -50,6 +50,60 @@ FAULTS = {
   assign s_axis_llr_tready = s_axis_llr_tready_core || (rst_n && tb_held == 11'd1000);
 """,
     ),
+    "llr_input_fifo": (
+        "a 32-beat FIFO in front of the LLR input, which takes beats while the block holds them back",
+        ["s_axis_llr_tvalid", "s_axis_llr_tready", "s_axis_llr_tdata", "s_axis_llr_tkeep",
+         "s_axis_llr_tuser", "s_axis_llr_tlast"],
+        """
+  localparam FIFO_W = LLR_LANES * `PUD_LLR_W + LLR_LANES + `PUD_LLR_USER_W + 1;
+  reg [FIFO_W-1:0] fifo_data [0:31];
+  reg [5:0] fifo_count;
+  reg [4:0] fifo_read;
+  reg [4:0] fifo_write;
+  wire fifo_push = s_axis_llr_tvalid && s_axis_llr_tready;
+  wire fifo_pop = s_axis_llr_tvalid_core && s_axis_llr_tready_core;
+  assign s_axis_llr_tready = rst_n && fifo_count != 6'd32;
+  assign s_axis_llr_tvalid_core = fifo_count != 6'd0;
+  assign {s_axis_llr_tdata_core, s_axis_llr_tkeep_core, s_axis_llr_tuser_core,
+          s_axis_llr_tlast_core} = fifo_data[fifo_read];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count <= 6'd0;
+      fifo_read <= 5'd0;
+      fifo_write <= 5'd0;
+    end else begin
+      if (fifo_push) begin
+        fifo_data[fifo_write] <= {s_axis_llr_tdata, s_axis_llr_tkeep, s_axis_llr_tuser,
+                                  s_axis_llr_tlast};
+        fifo_write <= fifo_write + 5'd1;
+      end
+      if (fifo_pop) fifo_read <= fifo_read + 5'd1;
+      fifo_count <= fifo_count + {5'd0, fifo_push} - {5'd0, fifo_pop};
+    end
+  end
+""",
+    ),
+    "llr_start_hold": (
+        "the job-start beat of the third job held 16 cycles more at the LLR input",
+        ["s_axis_llr_tvalid", "s_axis_llr_tready"],
+        """
+  reg [1:0] starts_seen;
+  reg [4:0] start_held;
+  wire start_offered = s_axis_llr_tvalid && s_axis_llr_tuser[1];
+  wire start_hold = start_offered && starts_seen == 2'd2 && start_held != 5'd16;
+  assign s_axis_llr_tvalid_core = s_axis_llr_tvalid && !start_hold;
+  assign s_axis_llr_tready = s_axis_llr_tready_core && !start_hold;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starts_seen <= 2'd0;
+      start_held <= 5'd0;
+    end else begin
+      if (start_hold) start_held <= start_held + 5'd1;
+      if (start_offered && s_axis_llr_tready && starts_seen != 2'd3) starts_seen <= starts_seen + 2'd1;
+    end
+  end
+""",
+    ),
 }
 
 COMMON = """
