@@ -47,10 +47,11 @@ def classes_of_symbol(desc, sym):
     taken = set(reserved) | set(ack)
     b1 = [n for n in range(sym.nre) if n not in taken]
     csi1 = set(picks(b1, sym.csi1_cnt, sym.csi1_d if sym.csi1_cnt > 1 else 0))
-    b2 = [n for n in range(sym.nre) if n not in csi1 and (small or n not in set(ack))]
-    csi2 = set(picks(b2, sym.csi2_cnt, sym.csi2_d if sym.csi2_cnt > 1 else 0))
-    owners = []
     ack = set(ack)
+    b2 = [n for n in range(sym.nre) if n not in csi1 and (small or n not in ack)]
+    csi2 = set(picks(b2, sym.csi2_cnt, sym.csi2_d if sym.csi2_cnt > 1 else 0))
+    others = set(b2)
+    owners = []
     for n in range(sym.nre):
         owner = set()
         if n in ack:
@@ -59,7 +60,7 @@ def classes_of_symbol(desc, sym):
             owner.add(CSI1)
         elif n in csi2:
             owner.add(CSI2)
-        elif n in b2:
+        elif n in others:
             owner.add(ULSCH)
         if desc.part1:
             owner -= {CSI2, ULSCH}
