@@ -426,11 +426,104 @@ records are written in ring order, no later job can either. Jobs ``k`` to
 not fetched, and the block holds ``s_axis_llr_tready`` low on the job-start
 beat of job ``k + 16`` at the latest. For example, when ``m_axis_tb`` stops
 while the TB packet of job 1 waits, the beats of jobs 1 to 16 may still be
-taken, but not the first beat of job 17. The unit buffers usually stop the
-input well before that beat. Their sizes are given in the unit chapters in
-groups, lines, code blocks and segments rather than in LLRs, and how many
-LLRs fill them depends on each job's plan and rate matching, so no tighter
-bound is stated.
+taken, but not the first beat of job 17.
+
+The buffers of the units between the input and the stopped stream give a
+tighter bound. Their sizes are stated in the unit chapters in groups, lines,
+code blocks and segments, so the bound in LLR beats depends on each job's
+plan and rate matching. We fill the places in stream order, from the stopped
+output back to the input, with what is left of job ``k``'s packet first and
+then the data of the later jobs, each place taking as much as its size
+allows. A place that holds whole blocks or segments holds one of them even
+when part of it has moved on. The beats that may then be taken are those up
+to the last LLR that fits.
+
+When ``m_axis_tb`` stops, the UCI streams go on and the UL-SCH data fills
+these places:
+
+=====================================================  ====================================  ==========================
+place                                                  size                                  chapter
+=====================================================  ====================================  ==========================
+output queue, word register, accumulator, pack, input  4 + 1 + 1 + 1 + 1 words of 64 bits    CRC and desegmentation
+skid buffer in front of ``dec``                        2 beats                               Code block scheduler
+output buffer, APP memory, channel buffer              3 blocks per engine                   LDPC engine
+input register, combine stages and engine queue        2 + 4 lines                           HARQ buffer manager
+output queue                                           4 lines                               UL-SCH rate recovery
+code-block buffers                                     2 blocks                              UL-SCH rate recovery
+transposition halves                                   3 halves of ``16 Qm`` LLRs            UL-SCH rate recovery
+input slice                                            2 groups                              UL-SCH rate recovery
+credits of the UL-SCH queue (with the beat queue)      8 beats                               UCI demultiplexer
+=====================================================  ====================================  ==========================
+
+A block takes ``(K' - 24) / 64`` words of the first two rows (``K' / 64``
+for C = 1), its NLINES in the line rows, and one entry of a block row. The
+halves hold only a block that has no code-block buffer, and a group is
+written into them whole, so the input can take the beat that carries the last
+LLR that the halves hold and then 10 more beats that carry UL-SCH LLRs. No
+beat accepted by the ingest waits outside the credits.
+
+When a polar UCI stream stops, the UL-SCH path goes on and that class fills
+these places of its UCI rate recovery:
+
+=====================================================  ====================================  ==========================
+place                                                  size                                  chapter
+=====================================================  ====================================  ==========================
+output slice and beat queue                            2 + 5 beats                           UCI rate recovery
+segment buffers                                        2 segments                            UCI rate recovery
+staging buffer                                         2 groups of 16 triangle columns       UCI rate recovery
+order queue                                            4 jobs started                        UCI rate recovery
+triangle ingest                                        1 group                               UCI rate recovery
+input slice                                            2 groups                              UCI rate recovery
+credits of the class queue (with the beat queue)       8 beats                               UCI demultiplexer
+=====================================================  ====================================  ==========================
+
+A segment's buffer is free only once its readout has ended, that is once all
+but at most 7 of its packet's beats have left, and until then the segment
+keeps it. The staging buffer takes the columns
+of the next segment in stream order, column ``j`` with ``L_j`` LLRs, and a
+segment of a job that cannot start because the order queue holds 4 jobs keeps
+only the input slice and the credits.
+
+The chapters do not give the depths of the scheduler's skid buffer, of the
+register slices of the two rate recovery units and of the UCI output slice.
+We take 2 entries for each, the most that a slice with a registered ready
+holds. The credits also count the beats in the ingest's two register stages,
+because the ingest commits a beat only with a credit.
+
+For example, take 40 jobs of one BG2 block at Zc = 52 (A = 400, K' = 416,
+NLINES = 78, 1296 UL-SCH LLRs at Qm = 2, and a polar CSI part 2 of E = 482,
+T = 31 and N = 256, so 8 beats a packet), 144 beats a job on the large build
+and 274 on the small one. These are the places filled when ``m_axis_tb`` is
+held.
+
+==================================  =============================  =============================
+place                               large build                    small build
+==================================  =============================  =============================
+job ``k``, beats to leave           job 1, 8 of 8                  job 0, 8 of 8
+words of CRC and the skid buffer    8 of job 1, 2 of job 2         8 of job 0, 2 of job 1
+engine blocks                       jobs 2 to 7                    jobs 1 to 3
+lines                               10 of job 8                    10 of job 4
+code-block buffers                  jobs 8 and 9                   jobs 4 and 5
+halves, 96 LLRs                     job 10 up to its beat 35       job 6 up to its beat 67
+slice and credits, 10 beats         job 10 up to its beat 45       job 6 up to its beat 77
+LLR beats that may be taken         1,486                          1,722
+bound of the job slots              2,448                          4,384
+==================================  =============================  =============================
+
+These are the places filled when ``m_axis_csi2`` is held.
+
+==================================  =============================  =============================
+place                               large build                    small build
+==================================  =============================  =============================
+job ``k``, beats to leave           job 3, 8 of 8                  job 1, 2 of 8
+output slice and beat queue         7 of job 3                     2 of job 1, 5 of job 2
+segment buffers                     jobs 3 and 4                   jobs 2 and 3
+staging buffer                      all 31 columns of job 5        all 31 columns of job 4
+order queue                         jobs 3 to 6                    jobs 2 to 5
+triangle ingest, slice, credits     11 beats of job 6, to beat 27  11 beats of job 5, to beat 42
+LLR beats that may be taken         892                            1,413
+bound of the job slots              2,736                          4,658
+==================================  =============================  =============================
 
 HARQ soft buffer
 ----------------

@@ -161,7 +161,7 @@ test                         case
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
 ``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
 ``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
-``top_retx_stall``           retransmission at E = 12672, counting input stall cycles (R5)
+``top_retx_stall``           retransmission at E = 12672 behind a new transmission, input stall of the retransmission held to the keep-up limit (R5, see Input stall limits)
 ``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
@@ -180,7 +180,7 @@ test                         case
 ``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
 ``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
 ``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
-``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
+``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, and within the buffers of the units behind the stream as the interface chapter adds them up (``dv/tb/stall_bound.py``), stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
 ``top_stall_csi2``           the same with ``m_axis_csi2`` held
 ``top_h4_rv_bg1``            4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
 ``top_h4_rv_bg2``            the same sequence at BG2 Zc = 20, QPSK near the BLER knee
@@ -190,10 +190,10 @@ test                         case
 ``top_h4_mixed``             8-bit and 4-bit processes interleaved in one run, six jobs on two processes, new then combining twice
 ``top_h4_wrong_format``      a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
 ``top_h4_ack_latency``       the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
-``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall limit 80 cycles as in ``top_retx_stall`` (L4)
-``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of the last one limited to 80 cycles, as the interface chapter's keep-up figure (L4)
-``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, input stall of the last one limited to 344 cycles: the 264 cycles by which 792 combined lines outlast 528 beats of ingest, plus the 80 of ``top_retx_stall`` (L4)
-``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, limit 80 cycles
+``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall held to the limit of ``top_retx_stall`` (L4)
+``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of each job after the first held to the keep-up limit (L4)
+``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, where on the large build each job from the third on also waits 264 cycles for a code-block buffer of the rate recovery (L4)
+``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, held to the same limits
 ``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
 ``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
 ``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
@@ -234,6 +234,75 @@ errors                                             ``top_random_s*`` (rejected d
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
+
+Input stall limits
+~~~~~~~~~~~~~~~~~~
+
+The retransmission tests hold every job after the first to a limit of its
+own (``+stall_jobs``, ``+max_stalls``). A job's stall is the number of
+cycles in which the LLR input holds a beat of that job valid while
+``tready`` is low. The first job is not checked, because its stall includes
+the first descriptor fetch, which the memory model sets.
+
+A limit is the wait that the keep-up figure of the interface chapter (HARQ
+soft buffer) gives, plus an allowance. The combine takes one line of 32
+values a cycle in both storage formats, so a block of NLINES lines keeps up
+with an ingest of ``E / LLR_LANES`` cycles while E is at least
+``32 NLINES / LLR_LANES``, that is ``(Ncb - F) / 2`` on the large build and
+``(Ncb - F) / 4`` on the small one. Below that, the UL-SCH rate recovery's
+two code-block buffers set the wait. A block claims a buffer only once the
+readout of the block two ahead of it has ended, so in a back-to-back train
+of equal jobs the second job does not wait, and the third and every later
+one wait ``NLINES - E / LLR_LANES`` cycles. At BG1 Zc = 384 and E = 8448
+that is 792 - 528 = 264 cycles on the large build, and nothing on the small
+build, whose ingest takes 1056 cycles.
+
+The allowance is the sum of the extra drain cycles of a block that the
+UL-SCH rate recovery chapter lists, each of which ends up as an input stall
+cycle: one for the group that holds the block boundary, at most one split
+run a row for each pass through the circular buffer, ``Qm - ceil(Qm s / 16)``
+for a short last group of ``s`` symbols, and one a job to load its
+parameters. Every job of these tests has one block at Qm = 2 whose EROW is a
+multiple of 16 and which makes one pass, so the allowance is 1 + 2 + 0 + 1
+= 4 cycles on the large build. On the small build the drain stays ahead and
+only the boundary group costs a cycle, so the allowance is 1. The 20 cycles
+of a job that finds the rate recovery idle do not count, because every job
+checked follows another without a gap.
+
+The interface chapter gives no keep-up figure for 8-bit retransmissions
+back to back, and says that they can stall for some hundred cycles.
+``top_retx_train`` is held to the figure of the 4-bit train all the same,
+and it stays among the known issues.
+
+At seed 7 the runs gave these stalls, in cycles, job by job
+(``make test-<test>`` on each build).
+
+=========================  ==========  ============  ==========================  ============  ==============
+test                       jobs        large limit   large measured              small limit   small measured
+=========================  ==========  ============  ==========================  ============  ==============
+``top_retx_stall``         1           4             0                           1             0
+``top_h4_retx_stall``      1           4             0                           1             0
+``top_h4_retx_train``      1, 2, 3     4, 4, 4       0, 2, 1                     1, 1, 1       0, 0, 1
+``top_h4_retx_train_low``  1, 2, 3     4, 268, 268   0, 384, 265 (fails)         1, 1, 1       0, 0, 1
+``top_retx_train``         1, 2, 3     4, 4, 4       0, 230, 495 (fails)         1, 1, 1       0, 0, 1
+=========================  ==========  ============  ==========================  ============  ==============
+
+The output stall tests hold the input to the bound of the units' buffers that
+the interface chapter derives (Output backpressure), and to the job slots.
+``dv/tb/stall_bound.py`` fills the places of that section for every oldest
+job and every count of its beats still to leave, from the vectors, and the
+testbench reads the result with ``+stall_bounds``. At seed 7 the input took
+these LLR beats in all.
+
+====================  ===============================  ===============================
+test                  large: taken, units, slots       small: taken, units, slots
+====================  ===============================  ===============================
+``top_stall_tb``      1,484, 1,486, 2,448              1,720, 1,722, 4,384
+``top_stall_csi2``    892, 892, 2,736                  1,413, 1,413, 4,658
+====================  ===============================  ===============================
+
+In ``top_stall_csi2`` the input takes every beat that the buffers allow on
+both builds, so every place of the table is filled to its stated size.
 
 Governor checks
 ~~~~~~~~~~~~~~~
@@ -362,8 +431,10 @@ The faults below are deliberate test bugs, planted only to show that a check
 can fail. ``dv/tb/plant_fault.py FAULT DIR`` copies the tree to ``DIR`` and
 places the fault in a wrapper between the copied ``pud_top`` and its ports,
 so the RTL of the product is never changed. Each row names the run in the
-copy and what it reported, all on the large build at seed 7. They were run
-before the RTL wrote the ring index, with ``TB_OPTS=+no_ring_index``. The
+copy and what it reported, on the large build at seed 7 unless the row says
+otherwise. The first two and ``irq_delay`` were run before the RTL wrote the
+ring index, with ``TB_OPTS=+no_ring_index``, and the three LLR faults on the
+tree with it and with the bound of the units' buffers. The
 testbench before the checks of this section passed the first two faults
 with no error of theirs.
 
@@ -372,9 +443,15 @@ fault                  planted behaviour                                        
 =====================  ==================================================================  =========================================================================================
 ``cut_packet_tag``     TAG one higher on the closing beat of a TB packet cut by a quiesce  ``make test-top_quiesce`` fails: the cut packet matches no expected packet, and the ABORT record sees no TB packet
 ``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
-``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
-                       cycles
+``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 1,486 taken at the bound of the units' buffers, far
+                       cycles                                                              inside the job slots' bound of 2,448, and the UCI values differ
 ``irq_delay``          ``irq`` one cycle late                                              ``make trace-smoke BUILD=large`` fails: the traces differ at the first ``irq`` line
+``llr_input_fifo``     a 32-beat FIFO in front of the LLR input, so the port takes beats   ``make test-top_stall_csi2`` fails: beat 892 taken with job 3's packet held whole, where
+                       while the block holds them back                                     the units' buffers allow 892 beats. The job slots' bound of 2,736 is not reached, and no
+                                                                                           other check reports an error. ``make test-top_stall_tb`` fails the same way at beat
+                                                                                           1,486, and ``make test-top_stall_csi2 BUILD=small`` at beat 1,412
+``llr_start_hold``     the job-start beat of job 2 held 16 cycles more                     ``make test-top_h4_retx_train`` fails: job 2 stalls 16 cycles against its limit of 4.
+                                                                                           Job 3, the only job that the earlier check looked at, stalled 0
 =====================  ==================================================================  =========================================================================================
 
 Release 1.0 port traces
@@ -1000,9 +1077,9 @@ Known issues
 ------------
 
 Each line is a target that is missed or a weakness found by a probe or by
-review. ``KNOWN_ISSUE_TESTS`` names the one test that fails today
-(``top_retx_train``, on the large build), and ``dv/mutants/known.tsv`` holds
-one survivor (M45).
+review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
+the large build (``top_retx_train`` and ``top_h4_retx_train_low``), and
+``dv/mutants/known.tsv`` holds one survivor (M45).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -1014,7 +1091,7 @@ hold buffers                                           Inputs have a 20 ps minim
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
-front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
+front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
@@ -1022,13 +1099,14 @@ mutant M45 survives                                    The backstop time recompu
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
-output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass.
+output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the units' buffers that the interface chapter adds up. The chapters do not give the depths of the code block scheduler's skid buffer, of the input slices of both rate recovery units and of the UCI output slice, and the bound takes 2 entries for each. ``dv/tb/stall_bound.py`` covers a held TB stream and a held polar UCI stream whose oldest job has one segment, on runs without error flags. It stops with an error for a small-payload or Reed-Muller class on the held stream, so a stall on such a stream has no test yet.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 47 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis, layout and trace runs on the same machine. The proofs took 35 minutes of it. It has not been timed on an idle machine.
 governor checker count at the top level                The top-level tests bind ``pud_engine_gov_chk``, which prints the number of governed blocks it checked, but no top-level test requires that number to be above 0. ``engine_gov`` does.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
-stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
+retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth job by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the keep-up limit of 4 cycles, so the keep-up figure holds for one retransmission behind a new transmission (``top_retx_stall``, 0 cycles) but not for an 8-bit train, as the interface chapter says. The small build stalls the three jobs 0, 0 and 1 cycles. In 4-bit storage the train keeps up (0, 2 and 1 cycles on the large build).
+4-bit train below keep-up (``top_h4_retx_train_low``)  At E = 8448 on the large build the fourth job stalls 265 cycles against its limit of 268 (the 264-cycle wait for a code-block buffer and the allowance of 4), but the third stalls 384, 116 cycles above the same limit (seed 7, ``make test-top_h4_retx_train_low``). The second job does not stall. The small build stalls the three jobs 0, 0 and 1 cycles, within 1.
+stall allowance                                        The limits of the retransmission tests add all the extra drain cycles that the UL-SCH rate recovery chapter lists (4 on the large build, 1 on the small one), which that chapter says can overlap, so a fault that costs fewer cycles than the overlap passes. The first job of each test is not checked, because its stall includes the first descriptor fetch (240 to 247 cycles at seed 7).
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
 backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
 time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.
