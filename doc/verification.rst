@@ -404,7 +404,7 @@ on both builds at seed 7, with the governor in the RTL, each with its
 post-check. The deadline stops of ``top_gov_time_jump`` (one on the small
 build, two on the large) and the middle caps of ``top_gov_mid`` (six on each
 build, smallest slack 27 and 29 cycles) come from those runs.
-=======
+
 Checks under a quiesce
 ~~~~~~~~~~~~~~~~~~~~~~
 
