@@ -484,10 +484,9 @@ of the next segment in stream order, column ``j`` with ``L_j`` LLRs, and a
 segment of a job that cannot start because the order queue holds 4 jobs keeps
 only the input slice and the credits.
 
-The chapters do not give the depths of the scheduler's skid buffer, of the
-register slices of the two rate recovery units and of the UCI output slice.
-We take 2 entries for each, the most that a slice with a registered ready
-holds. The credits also count the beats in the ingest's two register stages,
+The scheduler's output buffer, the input slices of the two rate recovery
+units and the UCI output slice are each a register slice with a skid entry
+(``pud_skid``), which holds at most 2 entries. The credits also count the beats in the ingest's two register stages,
 because the ingest commits a beat only with a credit.
 
 For example, take 40 jobs of one BG2 block at Zc = 52 (A = 400, K' = 416,
