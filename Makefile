@@ -113,7 +113,7 @@ ci-lint ci-elab:
 	@$(call ci_run,$(@:ci-%=%),$(MAKE) --no-print-directory $(@:ci-%=%))
 
 ci-formal:
-	@$(call ci_run,formal,$(MAKE) --no-print-directory formal FORMAL_AT_ONCE=$(CI_SHARE))
+	@$(call ci_run,formal,$(MAKE) --no-print-directory formal FORMAL_AT_ONCE=$$(( $(CI_SHARE) + 1 )))
 
 ci-mutants:
 	@$(call ci_run,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_SHARE))
@@ -131,13 +131,16 @@ ci-coverage: ci-coverage-build ci-test-large
 	  $(PYTHON) dv/coverage/run.py --stage run \
 	  --tests-done --build-dir $(CI_DIR)/large --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
 
-# Each proof area adds a name to FORMAL_JOBS and a rule formal-NAME
+# Each proof area adds a name to FORMAL_JOBS and a rule formal-NAME. The
+# longest runs start first, so that side by side they finish near one another.
 FORMAL_AT_ONCE ?= 1
+FORMAL_LONGEST := harq harq_quiesce engine_bound cb_sched uci_demux
+FORMAL_ORDER = $(foreach job,$(FORMAL_LONGEST),$(filter $(job),$(FORMAL_JOBS))) $(filter-out $(FORMAL_LONGEST),$(FORMAL_JOBS))
 
 formal:
 	@if [ -z "$(strip $(FORMAL_JOBS))" ]; then echo "no proofs registered"; exit 1; fi
 	@mkdir -p $(BUILD_DIR)/formal
-	@echo $(FORMAL_JOBS) | tr ' ' '\n' | xargs -P $(FORMAL_AT_ONCE) -I{} sh -c \
+	@echo $(FORMAL_ORDER) | tr ' ' '\n' | xargs -P $(FORMAL_AT_ONCE) -I{} sh -c \
 	  '$(MAKE) --no-print-directory formal-{} > $(BUILD_DIR)/formal/{}.out 2>&1; echo $$? > $(BUILD_DIR)/formal/{}.result'
 	@fail=0; for j in $(FORMAL_JOBS); do \
 	  cat $(BUILD_DIR)/formal/$$j.out; \
