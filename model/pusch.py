@@ -144,8 +144,9 @@ def parse(argv):
     gov.add_argument("--deadline", choices=governor.DEADLINE_MODES, default="far",
                      help="DEADLINE of each governed job: far ahead of the run, already past, near the middle "
                      "of the caps (mid), or a train whose decoding needs --load times the time before the "
-                     "deadlines (train); mid and train are estimated for --build, so the vectors leave the "
-                     "governed outputs to the post-check")
+                     "deadlines (train), or half the TIME range behind the TIME at which the testbench posts "
+                     "each job, 16 cycles later for every job (half); mid and train are estimated for --build, "
+                     "and with mid, train and half the vectors leave the governed outputs to the post-check")
     gov.add_argument("--load", type=float, default=1.5,
                      help="with --deadline train: decoding at the iterations without the governor over the "
                      "time before the deadlines")

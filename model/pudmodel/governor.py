@@ -276,7 +276,19 @@ def train_deadlines(jobs, engines, lanes, load, time_base=0, lead=400):
 
 # Jobs of a run
 
-DEADLINE_MODES = ("far", "past", "mid", "train")
+DEADLINE_MODES = ("far", "past", "mid", "train", "half")
+
+# Deadlines half the TIME range behind a block's start (--deadline half).
+# With m = DEADLINE - t - 2^31 below T_TAIL + T_LOAD the cap's 32-bit
+# numerator wraps to a large positive value, and for m above T_TAIL the
+# backstop compare wraps too: TIME is not before the threshold at a decision
+# d cycles after t while d < m - T_TAIL. The testbench adds its TIME at
+# posting to DEADLINE (deadline_at_post in job.txt, one job in the ring at a
+# time), so m - T_TAIL runs from HALF_FIRST in steps of HALF_STEP, less the
+# delay from posting to the load.
+HALF = 1 << 31
+HALF_FIRST = 320
+HALF_STEP = 16
 
 
 @dataclass
@@ -378,13 +390,14 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
                              "its LLR beats, so the governor could not keep up")
         train_times = iter(times)
 
+    half_jobs = 0
     for index, job in enumerate(session.jobs):
         d = job.desc
         res = job.result
         mode = modes[index]
         frame = job_frame(index, time_base, time_write)
         start, c, cycles = estimates[index]
-        if d.gov and mode in ("mid", "train") and not d.cbs:
+        if d.gov and mode in ("mid", "train", "half") and not d.cbs:
             raise ValueError(f"job {index}: a deadline that the vectors cannot foresee needs CBS, "
                              "so that the post-check can replay the blocks")
         if d.gov or d.cbs:
@@ -402,6 +415,9 @@ def apply(session, modes, build="large", time_base=0, time_write=None, load=1.5,
                 middle = (d.min_iter + d.iter_limit + 1) // 2
                 offset = rel if rel is not None else t_tail(engines) + n * (T_LOAD + middle * t_iter)
                 d.deadline = (frame + int(start) + offset) & MASK32
+            elif mode == "half":
+                d.deadline = (HALF + t_tail(engines) + HALF_FIRST + HALF_STEP * half_jobs) & MASK32
+                half_jobs += 1
             else:
                 raise ValueError(f"unknown deadline mode {mode}")
         if not (d.gov or d.cbs) or res.setup.errors:

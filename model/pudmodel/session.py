@@ -153,6 +153,8 @@ class Session:
             job, value = self.settings.time_write
             lines.append(f"time_write_job {job:x}")
             lines.append(f"time_write_value {value & 0xFFFFFFFF:x}")
+        if any(job.deadline_mode == "half" for job in self.jobs):
+            lines.append("deadline_at_post 1")
         if not self.decoded:
             lines.append(f"# TB and completion expectations left out: {self.decode_error}")
         for index, job in enumerate(self.jobs):
