@@ -126,7 +126,7 @@ module tb_axis_sink #(
   function automatic bit beat_matches(input int position);
     logic [DATA_W-1:0] mask;
     if (position < 0 || position >= expect_data.size()) return 1'b0;
-    mask = EXACT ? '1 : keep_mask(expect_keep[position]);
+    mask = (EXACT ? '1 : keep_mask(expect_keep[position])) & data_mask(position);
     return s_axis_tuser === expect_user[position] && s_axis_tlast === expect_last[position] &&
         s_axis_tkeep === expect_keep[position] &&
         (s_axis_tdata & mask) === (expect_data[position] & mask);

@@ -40,6 +40,13 @@
   logic [31:0] gov_jump = '0;
   bit gov_jumped = 1'b0;
 
+  // Deadlines in desc.txt relative to our TIME when software posts the job
+  bit gov_deadline_at_post = 1'b0;
+  localparam GOV_DEADLINE_WORD = 15;
+
+  // Record timing: HARQ write responses and rises of irq
+  bit gov_irq_last = 1'b0;
+
   // Compare masks of the records, and counters left to the post-check
   logic [31:0] gov_comp_mask[$];
   bit gov_stat_free[string];
@@ -107,6 +114,12 @@
       else gov_time <= gov_time + 32'd1;
       if (gov_load && gov_fd != 0) $fdisplay(gov_fd, "time %0d %h", cycle, gov_time);
 
+      // Write responses and irq, which bound when a record enters the FIFO
+      if (m_axi_harq_bvalid && m_axi_harq_bready && gov_fd != 0)
+        $fdisplay(gov_fd, "hb %0d %h", cycle, m_axi_harq_bid);
+      gov_irq_last <= irq;
+      if (irq && !gov_irq_last && gov_fd != 0) $fdisplay(gov_fd, "irq %0d", cycle);
+
       // TB beats with the TIME of their transfer
       if (m_axis_tb_tvalid && m_axis_tb_tready) gov_tb_beats++;
       if (m_axis_tb_tvalid && m_axis_tb_tready && gov_fd != 0)
@@ -142,6 +155,7 @@
         end
         "time_write_job": gov_write_job = int'(value);
         "time_write_value": gov_write_value = value[31:0];
+        "deadline_at_post": gov_deadline_at_post = value != 0;
         default: ;
       endcase
     end
@@ -182,13 +196,36 @@
     return '1;
   endfunction
 
+  // A record that the model gave in full, or with its governed fields left
+  // to the post-check; word 3 unchecked with +no_ring_index
+  function automatic bit gov_record_matches(input int record, input logic [31:0] word[4],
+                                            input bit skip_word3);
+    for (int w = 0; w < 4; w++)
+      if (!(w == 3 && skip_word3) &&
+          (word[w] & gov_record_mask(record, w)) !== (expected_record(record, w) & gov_record_mask(record, w)))
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic bit gov_free_counter(input string name);
     return gov_stat_free.exists(name);
   endfunction
 
   task automatic gov_log_record(input logic [31:0] w0, input logic [31:0] w1, input logic [31:0] w2,
                                 input logic [31:0] w3);
-    if (gov_fd != 0) $fdisplay(gov_fd, "rec %h %h %h %h", w0, w1, w2, w3);
+    if (gov_fd != 0) $fdisplay(gov_fd, "rec %h %h %h %h %0d", w0, w1, w2, w3, cycle);
+  endtask
+
+  // Software that posts a job sets its DEADLINE from TIME, here our own
+  // count, plus the value in desc.txt. Jobs posted before the reset ends are
+  // posted again from gov_configure.
+  task automatic gov_post(input int job, input longint slot_base);
+    logic [31:0] deadline;
+    if (!gov_deadline_at_post) return;
+    deadline = desc_word(job, GOV_DEADLINE_WORD) + gov_time;
+    u_desc_mem.poke(`PUD_ADDR_W'(slot_base + 4 * (GOV_DEADLINE_WORD - 1)),
+                    {deadline, desc_word(job, GOV_DEADLINE_WORD - 1)});
+    if (gov_fd != 0) $fdisplay(gov_fd, "post %0d %0d %h", job, cycle, deadline);
   endtask
 
   task automatic gov_write_time(input logic [31:0] value);
@@ -202,6 +239,11 @@
     logic [31:0] data;
     if (gov_fd != 0) axil_read(REG_TIME, data);
     if (gov_time_set) gov_write_time(gov_time_set_value);
+    if (gov_deadline_at_post && ring_slots == 0) begin
+      errors++;
+      $error("deadlines set at posting need +ring_slots");
+    end
+    for (int j = 0; j < posted; j++) gov_post(j, ring_base + 512 * (j % ring_slots));
     gov_llr_held = 1'b0;
   endtask
 
@@ -210,7 +252,7 @@
     if (gov_jump_beats == 0 || gov_jumped || gov_tb_beats < gov_jump_beats) return;
     gov_jumped = 1'b1;
     gov_write_time(gov_time + gov_jump);
-    $display("cycle %0d: TIME moved on by %0d", cycle, gov_jump);
+    $display("cycle %0d: TIME moved on by %0d", cycle, $signed(gov_jump));
   endtask
 
   // After record `taken` has been popped

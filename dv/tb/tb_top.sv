@@ -671,6 +671,7 @@ module tb_top;
     for (int i = 0; i < DESC_WORDS / 2; i++)
       u_desc_mem.poke(`PUD_ADDR_W'(slot_base + 8 * i),
                       {desc_words[job*DESC_WORDS+2*i+1], desc_words[job*DESC_WORDS+2*i]});
+    gov_post(job, slot_base);
   endtask
 
   task automatic post_descriptors(input int popped);
@@ -1406,14 +1407,13 @@ module tb_top;
         end else if (word[0] & COMP_ABORT) begin
           aborted_jobs++;
           check_aborted_record(comp_taken, word);
-        end else if ({word[0], word[1], word[2]} !== {comp_words[4*comp_taken],
-                      comp_words[4*comp_taken+1], comp_words[4*comp_taken+2]} ||
-                     !no_ring_index && word[3] !== expected_record(comp_taken, 3)) begin
+        end else if (!gov_record_matches(comp_taken, word, no_ring_index)) begin
           errors++;
           $error("completion %0d under quiesce is neither aborted nor as expected: %h %h %h %h",
                  comp_taken, word[0], word[1], word[2], word[3]);
         end
         if (4 * comp_taken + 3 < comp_words.size()) check_record_index(comp_taken, word[3]);
+        gov_log_record(word[0], word[1], word[2], word[3]);
         comp_taken++;
         axil_read(REG_COMP_LEVEL, level);
       end

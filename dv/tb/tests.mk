@@ -257,7 +257,7 @@ test-top_$(1): $(TB_TOP_F)
 	$(PYTHON) model/pusch.py $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/$(1)/governor.log
 	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/$(1)/governor.log) $(GOV_TIMEOUT) $(3) $(TB_OPTS))
-	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/$(1)/vec --log $(BUILD_DIR)/tb/$(1)/governor.log $(4)
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/$(1)/vec --log $(BUILD_DIR)/tb/$(1)/governor.log --sim-log $(BUILD_DIR)/sim/top_$(1)/sim.log $(4)
 endef
 
 TB_GOV_MULTI := --bg 1 --zc 384 --cbs 3 --snr -0.5 --iter-limit 12
@@ -279,6 +279,23 @@ $(eval $(call gov_test,gov_min_is_limit,$(TB_GOV_TWO) --gov --block-status --dea
 $(eval $(call gov_test,gov_time_wrap,$(TB_GOV_TWO) --gov --block-status --deadline mid --time-base 0xFFFFC000 --time-write 1:0x7FFFE000,+check_stats,--expect-middle 1))
 $(eval $(call gov_test,gov_time_jump,--bg 1 --zc 384 --cbs 4 --qm 4 --jobs 2 --combine-seq 0 --snr 4.5 --iter-limit 20 --min-iter 2 --gov --block-status --deadline mid,+check_stats +gov_jump_after_tb=1 +gov_jump=20000,--expect-deadline-stops 1 --expect-stops deadline))
 
+# TIME written 3,000 back once the first TB beat has left, so the loads that
+# follow share their TIME with cycles of their own window before the write
+$(eval $(call gov_test,gov_time_back,--bg 1 --zc 384 --cbs 4 --qm 4 --jobs 2 --combine-seq 0 --snr 4.5 --iter-limit 20 --min-iter 2 --gov --block-status --deadline mid,+check_stats +gov_jump_after_tb=1 +gov_jump=-3000,--expect-repeated-stamps 1))
+
+# Deadline stops without a TIME write. Software sets each DEADLINE half the
+# TIME range behind its own TIME when it posts the job, one job at a time,
+# over a sweep of 16-cycle steps. Where DEADLINE - t - 2^31 lies between
+# T_TAIL and T_TAIL + T_LOAD the cap's numerator wraps to ITER_LIMIT, and at
+# 4 rows (T_DEC of 132) the backstop holds at the first decision for the last
+# 27 cycles of that window only, while a backstop fed with t would hold for
+# all of it.
+TB_GOV_HALF := --bg 2 --zc 52 --tbs 400 --prb 2 --symbols 8 --jobs 28 --combine-seq 0 --snr 3 --iter-limit 4 \
+  --min-iter 1 --no-es-syn --no-es-crc --gov --block-status --deadline half
+TB_GOV_HALF_OPTS := +check_stats +ring_slots=2 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 \
+  +desc_latency=100 +desc_latency_min=100 +harq_latency=400 +harq_latency_min=400
+$(eval $(call gov_test,gov_half,$(TB_GOV_HALF),$(TB_GOV_HALF_OPTS),--expect-deadline-stops 1 --expect-stamp-sensitive 1 --expect-stops deadline))
+
 # One block and many, UCI-only jobs and a part-1 pass with GOV set. The
 # early stops are split so that CRC stops show in the first and syndrome
 # stops in the second.
@@ -290,14 +307,23 @@ $(eval $(call gov_test,gov_part1,--bg 2 --zc 72 --part1 --ack 8 --csi1 20 --csi2
 # A reset and a quiesce while governed blocks are in the engines
 TB_GOV_RESET := $(TB_RESET) --gov --block-status --min-iter 2 --deadline far
 $(eval $(call gov_test,gov_reset,$(TB_GOV_RESET),+reset_after_beats=200 +reset_on_harq_reads,))
-$(eval $(call gov_test,gov_quiesce,$(TB_GOV_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000,--no-stats))
+$(eval $(call gov_test,gov_quiesce,$(TB_GOV_RESET),+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000,--no-stats --quiesced))
+
+# The quiesce with deadlines near the middle of the caps, so the records and
+# TB packets under it are replayed as well
+$(eval $(call gov_test,gov_quiesce_mid,$(TB_RESET) --gov --block-status --min-iter 2 --deadline mid,+reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000,--no-stats --quiesced))
 
 # Design review cases. A governed job behind an ungoverned long block, where
 # on the large build the second block must not wait for the busy engine
 # (L1), and a governed new transmission at 400 cycles of write latency whose
 # status beat lands just before DEADLINE without LATE (L2).
 $(eval $(call gov_test,gov_behind_long,--bg 1 --zc 384 --cbs 3 --jobs 2 --combine-seq 0 --snr -1.5 --iter-limit 30 --min-iter 2 --gov --block-status --deadline mid --no-gov-jobs 0,+check_stats,--expect-middle 1 $(if $(filter large,$(BUILD)),--expect-free-engine 1)))
-$(eval $(call gov_test,gov_write_latency,--bg 2 --zc 52 --snr -0.5 --iter-limit 16 --min-iter 2 --gov --block-status --deadline mid,+check_stats +harq_latency=400 +harq_latency_min=400 +ready_pct=100,--expect-on-time --max-slack 600))
+$(eval $(call gov_test,gov_write_latency,--bg 2 --zc 52 --snr -0.5 --iter-limit 16 --min-iter 2 --gov --block-status --deadline mid,+check_stats +harq_latency=400 +harq_latency_min=400 +ready_pct=100,--expect-on-time --max-slack 600 --record-timing))
+
+# The same job with write responses 2,000 cycles late, so its record enters
+# the FIFO after DEADLINE while the status beat leaves by it, and must not
+# carry LATE
+$(eval $(call gov_test,gov_record_late,--bg 2 --zc 52 --snr -0.5 --iter-limit 16 --min-iter 2 --gov --block-status --deadline mid,+check_stats +harq_latency=2000 +harq_latency_min=2000 +ready_pct=100,--expect-on-time --record-timing --expect-record-after-deadline))
 
 # Random mixes with GOV, CBS, MIN_ITER and deadlines drawn per job
 TOP_RANDOM_GOV_OPTS := +random_rates +check_stats +ack_ready_pct=100 +max_ack_latency=64 +timeout=3000000
@@ -309,7 +335,7 @@ test-top_random_gov_s$(1): $(TB_TOP_F)
 	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --gov-mix --build $(BUILD) --seed $(1) --out $(BUILD_DIR)/tb/random_gov_s$(1)/vec > $(BUILD_DIR)/tb/random_gov_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_gov_s$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
 	$$(call sim_test,top_random_gov_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/vec) +seed=$(1) +gov_log=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log) $(TOP_RANDOM_GOV_OPTS) $(TB_OPTS))
-	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/random_gov_s$(1)/vec --log $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/random_gov_s$(1)/vec --log $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log --sim-log $(BUILD_DIR)/sim/top_random_gov_s$(1)/sim.log
 endef
 $(foreach s,1 2,$(eval $(call top_random_gov_test,$(s))))
 
@@ -331,6 +357,6 @@ test-top_governor: $(TB_TOP_F)
 	$(call sim_test,top_governor,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/governor/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/governor/governor.log) $(TB_TRAIN_OPTS) $(TB_OPTS))
 	$(call sim_test,top_governor_off,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/governor_off/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/governor_off/governor.log) $(TB_TRAIN_OPTS) $(TB_OPTS))
 	@echo "with GOV:"
-	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor/vec --log $(BUILD_DIR)/tb/governor/governor.log --expect-on-time --report $(BUILD_DIR)/tb/governor/figure.txt
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor/vec --log $(BUILD_DIR)/tb/governor/governor.log --sim-log $(BUILD_DIR)/sim/top_governor/sim.log --expect-on-time --report $(BUILD_DIR)/tb/governor/figure.txt
 	@echo "without GOV:"
-	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor_off/vec --log $(BUILD_DIR)/tb/governor_off/governor.log --expect-missed --report $(BUILD_DIR)/tb/governor/figure.txt
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor_off/vec --log $(BUILD_DIR)/tb/governor_off/governor.log --sim-log $(BUILD_DIR)/sim/top_governor_off/sim.log --expect-missed --report $(BUILD_DIR)/tb/governor/figure.txt

@@ -145,3 +145,44 @@ def test_a_wrapped_clock(tmp_path):
     log = _write_run(tmp_path, run, starts_after=2500, time_base=0xFFFFF000, jump=2000)
     check = _gov_check()
     assert check.main(["--vec", str(tmp_path), "--log", log, "--expect-middle", "1"]) == 0
+
+
+def test_a_time_write_backwards_settles_each_stamp(tmp_path, run_mid, capsys):
+    log = _write_run(tmp_path, run_mid, jump=-1500)
+    check = _gov_check()
+    assert check.main(["--vec", str(tmp_path), "--log", log, "--expect-repeated-stamps", "1"]) == 0
+    assert "0 left open" in capsys.readouterr().out
+
+
+def test_a_lost_write_backwards_fails(tmp_path, run_mid):
+    log = _write_run(tmp_path, run_mid, jump=-1500)
+    lines = [line for line in open(log) if not line.startswith("time ")]
+    with open(log, "w") as out:
+        out.writelines(lines)
+    assert _gov_check().main(["--vec", str(tmp_path), "--log", log, "--expect-repeated-stamps", "1"]) == 1
+
+
+def test_a_check_that_never_fires_fails(tmp_path, run_mid):
+    # Deliberate test bug: the replay gives up on every block, so with the
+    # counters left out, as after a quiesce, nothing of the governor is
+    # compared
+    log = _write_run(tmp_path, run_mid)
+    check = _gov_check()
+    check.replay_block = lambda *args: None
+    assert check.main(["--vec", str(tmp_path), "--log", log, "--no-stats"]) == 1
+
+
+def test_the_engine_checkers_must_have_counted(tmp_path, run_mid):
+    log = _write_run(tmp_path, run_mid)
+    sim_log = os.path.join(str(tmp_path), "sim.log")
+    check = _gov_check()
+    with open(sim_log, "w") as out:
+        out.write("engine governor: 6 blocks checked\n")
+    assert check.main(["--vec", str(tmp_path), "--log", log, "--sim-log", sim_log]) == 0
+    with open(sim_log, "w") as out:
+        out.write("engine governor: 0 blocks checked\n")
+    assert check.main(["--vec", str(tmp_path), "--log", log, "--sim-log", sim_log]) == 1
+    with open(sim_log, "w") as out:
+        out.write("PASS\n")
+    with pytest.raises(SystemExit):
+        check.main(["--vec", str(tmp_path), "--log", log, "--sim-log", sim_log])
