@@ -50,6 +50,29 @@ FAULTS = {
   assign s_axis_llr_tready = s_axis_llr_tready_core || (rst_n && tb_held == 11'd1000);
 """,
     ),
+    "irq_at_status_beat": (
+        "irq raised by a TB status beat, ahead of the record it announces",
+        ["irq"],
+        """
+  reg early_irq;
+  always @(posedge clk)
+    if (!rst_n || irq_core) early_irq <= 1'b0;
+    else if (m_axis_tb_tvalid && m_axis_tb_tready && m_axis_tb_tlast) early_irq <= 1'b1;
+  assign irq = irq_core | early_irq;
+""",
+    ),
+    "abort_record_late": (
+        "LATE inverted in COMP_DATA3 of a record with ABORT",
+        ["s_axil_rdata"],
+        """
+  reg head_aborted;
+  always @(posedge clk)
+    if (!rst_n) head_aborted <= 1'b0;
+    else if (s_axil_rvalid && s_axil_rready && read_address == 12'h040) head_aborted <= s_axil_rdata_core[20];
+  assign s_axil_rdata = s_axil_rdata_core ^
+      ((read_address == 12'h04C && head_aborted) ? 32'h4000_0000 : 32'd0);
+""",
+    ),
 }
 
 COMMON = """
