@@ -203,9 +203,13 @@ test                         case
 ``top_gov_uci_only``         UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
 ``top_gov_part1``            a part-1 pass with GOV and CBS, then its full job
 ``top_gov_reset``            the jobs of ``top_reset`` with GOV and CBS, reset while HARQ reads are outstanding and governed blocks decode
-``top_gov_quiesce``          the same with a quiesce ahead of the reset
+``top_gov_quiesce``          the same with a quiesce ahead of the reset, the records and TB packets under it checked as in ``top_gov_quiesce_mid``
+``top_gov_quiesce_mid``      the quiesce of ``top_gov_quiesce`` with deadlines near the middle of the caps: every record and TB packet of the quiesced run replayed, and LATE, CAPPED and MIN_CAP of the aborted records checked (below)
 ``top_gov_behind_long``      a governed TB behind an ungoverned TB of three blocks at 30 iterations (L1); on the large build the governed job's first block must start before the busy engine's block decides
-``top_gov_write_latency``    a governed BG2 new transmission with every HARQ response 400 cycles late and the TB stream always ready: its status beat must leave by DEADLINE and less than 600 cycles ahead of it, and the record must not carry LATE (L2)
+``top_gov_write_latency``    a governed BG2 new transmission with every HARQ response 400 cycles late and the TB stream always ready: its status beat must leave by DEADLINE and less than 600 cycles ahead of it, and the record must not carry LATE (L2). The cycle in which the record entered the FIFO is bounded and printed against DEADLINE (below)
+``top_gov_record_late``      the job of ``top_gov_write_latency`` with every HARQ response 2,000 cycles late, so its record must enter the FIFO after DEADLINE while its status beat leaves by it, and must not carry LATE (L2)
+``top_gov_time_back``        the jobs of ``top_gov_time_jump`` with TIME written 3,000 cycles back once the first TB beat has left, so that later loads share their TIME with earlier cycles of their own window (at least one such block required)
+``top_gov_half``             28 governed one-block BG2 jobs at 4 rows, posted one at a time, each with DEADLINE set at posting half the TIME range behind the testbench's TIME and swept in 16-cycle steps, so the backstop stops blocks with no TIME write (at least one deadline stop and one block that a backstop fed with ``t`` would stop otherwise)
 ``top_random_gov_s*``        the mixes of ``top_random_s1`` and ``_s2`` with GOV, CBS, MIN_ITER and a deadline drawn for every job
 ``top_governor``             the overload figure (below), a governed and an ungoverned run of one train
 ===========================  ======================================================================
@@ -242,25 +246,35 @@ each reset, and it applies every TIME write that it sees on AXI4-Lite by the
 interface chapter's rule (the written value from the second cycle after AW
 and W have both been accepted). Every TIME read must return its count. With
 ``+gov_log=FILE`` it logs each reset, each TIME write, every TB beat with
-the count in the cycle of its transfer, every record, the first accepted LLR
-beat of each job and the counters at the end.
+the count in the cycle of its transfer, every record with the cycle of its
+pop, every HARQ write response, every rise of ``irq``, every DEADLINE that
+it sets at posting, the first accepted LLR beat of each job and the
+counters at the end.
 
 The model writes everything that does not depend on when blocks start, and
 the testbench compares it as in the other tests. For a deadline far ahead or
 already past, and for CBS alone, that is every value except the time stamp
-``t`` of the per-block status words. For a deadline near the middle or a
-train, the vector files ``tb_mask.txt``, ``comp_mask.txt`` and
-``stats_free.txt`` leave the decoded data, the status words, the governed
-record fields and the six counters that depend on the caps to the second
-step. ``dv/tb/gov_check.py`` then takes the log after the last reset and,
-for every job:
+``t`` of the per-block status words. For a deadline near the middle, a train
+or half the TIME range behind, the vector files ``tb_mask.txt``,
+``comp_mask.txt`` and ``stats_free.txt`` leave the decoded data, the status
+words, the governed record fields and the six counters that depend on the
+caps to the second step. ``dv/tb/gov_check.py`` then takes the log after the
+last reset and, for every job:
 
-- finds the cycle in which the testbench's TIME equalled each block's ``t``,
-  which must lie between the job's first accepted LLR beat and the TB beat
-  that carries the block's first bit, and the decision that ``t`` and
-  DURATION give must come before that beat. The data of the first blocks
-  leave while later blocks still decode, so the job's first TB beat bounds
-  only block 0,
+- finds every cycle in which the testbench's TIME equalled each block's
+  ``t``, between the job's first accepted LLR beat and the TB beat that
+  carries the block's first bit, whose decision by ``t`` and DURATION comes
+  before that beat. There must be at least one. The data of the first
+  blocks leave while later blocks still decode, so the job's first TB beat
+  bounds only block 0. A TIME write backwards can give two cycles of the
+  window the same TIME. The post-check then keeps only the choices under
+  which no more than ENGINES blocks lie between their ``t`` and their
+  decision at once, because an engine starts a load only after its
+  previous decision (LDPC engine chapter, Channel buffer and load), and
+  every cycle left must give the block the same stop. In
+  ``top_gov_time_back`` at seed 7 one block (small build) and three blocks
+  (large) had ``t`` in two cycles, and the engine count left one cycle for
+  each,
 - recomputes the cap from ``t``, DEADLINE, MIN_ITER, ITER_LIMIT, T_ITER and
   the blocks left per engine, and requires DURATION to equal
   ``T_DEC + (ITERS - 1) x T_ITER``,
@@ -274,25 +288,114 @@ for every job:
 - judges LATE from the testbench's TIME at the status beat and compares the
   whole record, CAPPED, MIN_CAP and LATE included, and then the counters.
 
+The ring index of word 3 is left to the testbench, which checks it against
+the slot in which it posted the job.
+
+A run in which none of these checks fired fails. The post-check fails when
+the vectors hold a governed job with a TB and no block of such a job was
+checked (by its status word, or by its record where the model predicted the
+job outright), when a job with CBS has a TB and no status word was
+replayed, and when no record of a governed job was compared. It also reads
+the closing count of every engine governor checker from the simulator log
+(``--sim-log``), and fails when the counts are missing or add up to 0 while
+blocks ran. Every ``top_gov_*`` and ``top_random_gov_*`` test and both runs
+of ``top_governor`` pass the log. ``top_gov_uci_only`` has no block, so only
+its governed records count there.
+
+With ``--quiesced`` the post-check also takes the run that the quiesce
+ended, from the reset before it. Its TB packets are matched to their jobs by
+TAG, and the window of a time stamp starts at that reset. A record without
+ABORT and its TB packet must equal the replay, as after any other run. A
+record with ABORT must carry LATE exactly when the closing beat of its TB
+packet left after DEADLINE. Its CAPPED and MIN_CAP must equal the replay's
+when that packet closed with its status words, and be 0 when no TB packet
+was sent or it was cut before its first data beat. A packet cut later
+carries no status word, so for it only the ranges are checked (MIN_CAP 0 or
+from MIN_ITER to ITER_LIMIT, CAPPED at most C, and CAPPED 0 when MIN_CAP is
+0).
+
+With ``--record-timing`` (a run of one job) the post-check bounds the cycle
+in which the record entered the completion FIFO. It is not before the TB
+status beat or the job's last HARQ write response, which the interface
+chapter says the record waits for, and not after the first rise of ``irq``
+(COMPLETION is enabled) or the record's pop. A record seen before its status
+beat or last write response fails. ``top_gov_write_latency`` prints the
+bounds against DEADLINE, and ``top_gov_record_late`` requires the record to
+enter after DEADLINE while the status beat leaves by it, and the record to
+be without LATE, as the chapter's Outcome rule says. At seed 7 the bounds
+were 3 cycles apart in every run.
+
+=========================  =====  ===================================  ===========================================
+test                       build  record against DEADLINE (cycles)     last HARQ write response
+=========================  =====  ===================================  ===========================================
+``top_gov_write_latency``  large  560 to 563 before                    386 cycles before the status beat
+``top_gov_write_latency``  small  448 to 451 before                    380 cycles before the status beat
+``top_gov_record_late``    large  650 to 653 after, no LATE            1,213 cycles after the status beat
+``top_gov_record_late``    small  770 to 773 after, no LATE            1,221 cycles after the status beat
+=========================  =====  ===================================  ===========================================
+
+With 400 cycles of write latency the last response of the new transmission
+arrives before its decode ends, so the record follows its status beat by
+at most 3 cycles and the case of a record after DEADLINE needs the longer
+latency of ``top_gov_record_late``.
+
 A deadline far ahead or already past is the same check with outcomes that
-the model also predicted. With ``t`` taken at the load and every iteration
-exactly T_ITER long, a cap granted by the formula ends its block before the
-block's backstop threshold, so the backstop fires in these tests only when
-TIME moves faster than the cycles (``top_gov_time_jump``).
+the model also predicted.
+
+While TIME counts one a cycle, the backstop can stop a block only where the
+cap's 32-bit numerator wraps. Take a block with cap ``c`` from a quotient
+``q``. When ``q`` is at least MIN_ITER, its threshold lies at least
+``T_LOAD + q T_ITER`` cycles after ``t``, and the last decision before the
+cap comes ``T_DEC + (c - 2) T_ITER`` cycles after it. T_DEC - T_ITER is at
+most 133 cycles in the iteration timing table, below T_LOAD, so that
+decision comes first. When ``q`` is below MIN_ITER the cap is MIN_ITER,
+and the cap's rule comes before the backstop at that decision. The
+numerator wraps when DEADLINE lies between ``2^31 - T_TAIL - n T_LOAD`` and
+``2^31`` cycles behind ``t``, and the cap is then ITER_LIMIT. With ``m =
+DEADLINE - t - 2^31`` and ``n = 1``, the compare with the threshold wraps
+as well: TIME is not before the threshold at a decision ``d`` cycles after
+``t`` while ``d < m - T_TAIL``. With MIN_ITER of 1 the first decision
+therefore stops on the backstop when ``T_TAIL + T_DEC < m < T_TAIL +
+T_LOAD``, a window of 27 cycles at BG2 with 4 rows (T_DEC of 132). A
+backstop fed with ``t`` instead of TIME would hold at every decision for
+``T_TAIL < m < T_TAIL + T_LOAD``.
+
+``top_gov_half`` reaches that window with no TIME write. With
+``+ring_slots=2`` the testbench posts one job at a time and sets its
+DEADLINE to its own TIME at posting plus ``2^31 + T_TAIL + 320 + 16 j`` for
+job ``j``. The cycles from posting to the load were 452 (small) and 434
+(large) at seed 7 (job 0, posted before the reset ends, waits longer), so
+``m - T_TAIL`` ran from -101 to +334 on the large build and from -119 to
++316 on the small one, with at least 100 cycles to spare on either side of
+the window. A design change that moved the load by more than that leaves
+the test without a deadline stop, and the test then fails. The post-check
+replays every block and counts those that a backstop fed with ``t`` would
+stop otherwise (``--expect-stamp-sensitive``). Both builds stopped two
+blocks on the backstop, at ``m - T_TAIL`` of 142 and 158 (large) and 140
+and 156 (small), ran the blocks just below the window to ITER_LIMIT, and
+had eight blocks that a backstop fed with ``t`` would have stopped at their
+first decision.
 
 ``make test-model`` runs the post-check on logs written from the model as a
 design that follows the specification would produce them, which must pass,
 and on copies with one deliberate test bug each, which must fail. These bugs
-are planted in logs that the test writes, never in the product.
+are planted in logs that the test writes, or in the post-check as the test
+loads it, never in the product.
 
-=====================================  ===========================================
-deliberate test bug in the log         the post-check reports
-=====================================  ===========================================
-cap of the first block one above       CAP against the formula
-DURATION of the first block one above  DURATION against T_DEC and T_ITER
-``t`` from before the first LLR beat   ``t`` outside the block's window
-backstop one iteration early           the stop iteration against the replay
-=====================================  ===========================================
+=========================================  ===================================================
+deliberate test bug                        the post-check reports
+=========================================  ===================================================
+cap of the first block one above           CAP against the formula
+DURATION of the first block one above      DURATION against T_DEC and T_ITER
+``t`` from before the first LLR beat       ``t`` outside the block's window
+backstop one iteration early               the stop iteration against the replay
+a TIME write backwards left out of the     ``t`` outside the window of a later block, and no
+log                                        time stamp in two cycles
+the replay gives up on every block, with   no governed block, status word or governed record
+the counters left out (``--no-stats``)     checked (the post-check before these counts passed it)
+the engine checkers' count at 0, or its    the checkers saw no block, or the log has no count
+line missing from the simulator log
+=========================================  ===================================================
 
 Overload figure
 ~~~~~~~~~~~~~~~
@@ -329,8 +432,14 @@ Every other governor test (``top_gov_*`` and ``top_random_gov_s*``) passed
 on both builds at seed 7, with the governor in the RTL, each with its
 post-check. The deadline stops of ``top_gov_time_jump`` (one on the small
 build, two on the large) and the middle caps of ``top_gov_mid`` (six on each
-build, smallest slack 27 and 29 cycles) come from those runs.
-=======
+build, smallest slack 27 and 29 cycles) come from those runs. After the
+counts of checked blocks, the quiesced-run checks and the record timing
+were added, all 24 governor targets (the 21 ``top_gov_*`` tests, both
+``top_random_gov_s*`` and ``top_governor``) were run again one at a time on
+each build at seed 7 and passed, with the overload figures above unchanged.
+The longest was ``top_governor`` (528 s on the small build, on a loaded
+machine), and the four new tests took 16 to 117 s each.
+
 Checks under a quiesce
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -357,20 +466,26 @@ The faults below are deliberate test bugs, planted only to show that a check
 can fail. ``dv/tb/plant_fault.py FAULT DIR`` copies the tree to ``DIR`` and
 places the fault in a wrapper between the copied ``pud_top`` and its ports,
 so the RTL of the product is never changed. Each row names the run in the
-copy and what it reported, all on the large build at seed 7. They were run
-before the RTL wrote the ring index, with ``TB_OPTS=+no_ring_index``. The
+copy and what it reported, all on the large build at seed 7. The first four
+were run before the RTL wrote the ring index, with
+``TB_OPTS=+no_ring_index``, and the last two on the tree with it. The
 testbench before the checks of this section passed the first two faults
-with no error of theirs.
+with no error of theirs. In the last two the simulation itself passed, and
+only the governor's post-check failed.
 
-=====================  ==================================================================  =========================================================================================
-fault                  planted behaviour                                                   run and result
-=====================  ==================================================================  =========================================================================================
-``cut_packet_tag``     TAG one higher on the closing beat of a TB packet cut by a quiesce  ``make test-top_quiesce`` fails: the cut packet matches no expected packet, and the ABORT record sees no TB packet
-``abort_record_tag``   TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
-``llr_overflow_drop``  LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
-                       cycles
-``irq_delay``          ``irq`` one cycle late                                              ``make trace-smoke BUILD=large`` fails: the traces differ at the first ``irq`` line
-=====================  ==================================================================  =========================================================================================
+======================  ==================================================================  =========================================================================================
+fault                   planted behaviour                                                   run and result
+======================  ==================================================================  =========================================================================================
+``cut_packet_tag``      TAG one higher on the closing beat of a TB packet cut by a quiesce  ``make test-top_quiesce`` fails: the cut packet matches no expected packet, and the ABORT record sees no TB packet
+``abort_record_tag``    TAG one higher in COMP_DATA0 of a record with ABORT                 ``make test-top_quiesce`` fails on the three aborted records
+``llr_overflow_drop``   LLR beats taken and dropped once ``m_axis_tb`` has waited 1,000     ``make test-top_stall_tb`` fails: beat 2,448 taken at the bound, the input never stops, and the UCI values differ
+                        cycles
+``irq_delay``           ``irq`` one cycle late                                              ``make trace-smoke BUILD=large`` fails: the traces differ at the first ``irq`` line
+``irq_at_status_beat``  ``irq`` raised by a TB status beat, ahead of the record it          ``make test-top_gov_record_late`` fails: the record was visible at cycle 1,341, before its
+                        announces                                                           last HARQ write response at cycle 2,553
+``abort_record_late``   LATE inverted in COMP_DATA3 of a record with ABORT                  ``make test-top_gov_quiesce_mid`` fails: LATE 1 on both aborted records, whose TB packets
+                                                                                            closed before DEADLINE
+======================  ==================================================================  =========================================================================================
 
 Release 1.0 port traces
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,8 +670,9 @@ the block's header leaves, that its T is that TIME, that its cap lies between
 MIN_ITER and ITER_LIMIT (and is ITER_LIMIT without GOV), that ITERS is at
 most the cap, and that CAPPED and GOV agree with the command. It prints the
 number of blocks it checked, and every engine test fails when that line is
-missing or shows no block. The top-level tests bind it too, but do not yet
-require its count.
+missing or shows no block. The top-level tests bind it too, and the
+governor's post-check requires the counts of every engine in the run to
+add up to more than 0 (Governor checks).
 
 ``engine_bound`` elaborates the whole engine at 32 lanes. The syndrome, the
 sign flips, the CRC result, the entry table's shifts and columns, and every
@@ -608,12 +724,16 @@ before the load starts. M45 to M48 were drawn with ``draw.py``'s candidate
 filter, ``shuf`` and operator list (random source ``obihiro-governor``), but
 only over the engine lines that the governor added or changed, two control
 and two data lines. Row M17 follows its line, which now compares with the cap.
-M17, M43, M44, M47 and M48 are killed by ``engine`` and ``engine_gov``. M46,
-which joins the sign flips after every write instead of at the iteration end,
-passes every engine simulation, because a write that flips a sign between a
-clean iteration and its decision does not occur in them, and it is killed by
-``engine_stop_proof``, the stop unit's proof run as a test. M45 survives and is
-listed in ``dv/mutants/known.tsv``.
+M17, M43, M44, M47 and M48 are killed by ``engine`` and ``engine_gov``. M43
+was also applied by hand to a copy of the tree and run against
+``top_gov_half`` on both builds, where it fails the post-check: eight blocks
+stop on the backstop at their first decision while the replay runs them to
+ITER_LIMIT. Before that test no top-level run without a TIME write could
+tell it apart. M46, which joins the sign flips after every write instead of
+at the iteration end, passes every engine simulation, because a write that
+flips a sign between a clean iteration and its decision does not occur in
+them, and it is killed by ``engine_stop_proof``, the stop unit's proof run
+as a test. M45 survives and is listed in ``dv/mutants/known.tsv``.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -986,15 +1106,13 @@ release 1.0 comparison outside CI                      ``make trace-release`` co
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the 16 job slots, the only bound that the documents give in LLR beats. At seed 7 (``make test-top_stall_tb``, ``make test-top_stall_csi2``) the input stopped after 984 and 392 beats of the stall against bounds of 1,948 and 2,236 on the large build, and after 1,220 and 913 beats against 3,884 and 4,158 on the small build, so a unit that buffered far more than its chapter says would still pass.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 47 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis, layout and trace runs on the same machine. The proofs took 35 minutes of it. It has not been timed on an idle machine.
-governor checker count at the top level                The top-level tests bind ``pud_engine_gov_chk``, which prints the number of governed blocks it checked, but no top-level test requires that number to be above 0. ``engine_gov`` does.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the 80 cycles of ``top_retx_stall``, so on the large build the keep-up figure of the interface chapter holds for one retransmission behind a new transmission but not for a train. The small build, whose ingest is half as fast, stalls the fourth job 1 cycle. ``top_retx_stall`` measures only the first case. In 4-bit storage the halved read traffic keeps up: the fourth job of ``top_h4_retx_train`` stalls 1 cycle. In ``top_h4_retx_train_low`` the fourth job stalls 265 cycles, which is the 264 that the combine's line rate implies, but the third stalls 384, above the 344 allowed, and the testbench checks the stall of one job only.
 stall allowance                                        The 80 cycles added to the stall bounds of the 4-bit tests are the allowance of ``top_retx_stall``, which was not derived for these cases.
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
-backstop reached only through TIME writes              A block whose cap follows the formula decides before its backstop threshold, so deadline stops are exercised only by ``top_gov_time_jump``, where TIME jumps 20,000 cycles ahead. A backstop that compares against ``t`` instead of TIME would give the same stops in the other tests.
-time stamp to cycle                                    The post-check takes the earliest cycle in the job's window whose TIME equals ``t``. Only a TIME write backwards inside the window makes two cycles match, and no test does that.
+backstop without a TIME write                          While TIME counts one a cycle, the backstop can stop a block only where the cap's numerator wraps, with DEADLINE about half the TIME range behind ``t`` (Governor checks). ``top_gov_half`` reaches it there for one case (BG2 at 4 rows, one block a job, MIN_ITER of 1). Every other deadline stop at the top level comes from a TIME write (``top_gov_time_jump``).
+deadline half the TIME range behind                    By the interface chapter's rule a block whose DEADLINE passed between ``2^31 - T_TAIL - n T_LOAD`` and ``2^31`` cycles before ``t`` gets the cap ITER_LIMIT, because the 32-bit numerator wraps, and the design grants it (``top_gov_half``). The chapter states the rule but not this outcome, so software must keep every DEADLINE closer than that to TIME.
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
-governed quiesce                                       ``top_gov_quiesce`` uses deadlines far ahead, because the quiesce checks compare records against the model's outright, so no replayed job meets a quiesce.
-L2 margin                                              ``top_gov_write_latency`` requires the status beat within 600 cycles ahead of DEADLINE and the record without LATE. Whether the record itself then completes after DEADLINE is not observed, because the testbench does not log when records enter the FIFO.
+governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 =====================================================  ==================================================================================
