@@ -267,11 +267,12 @@ last reset and, for every job:
   before that beat. There must be at least one. The data of the first
   blocks leave while later blocks still decode, so the job's first TB beat
   bounds only block 0. A TIME write backwards can give two cycles of the
-  window the same TIME. The post-check then keeps only the choices under
-  which no more than ENGINES blocks lie between their ``t`` and their
-  decision at once, because an engine starts a load only after its
-  previous decision (LDPC engine chapter, Channel buffer and load), and
-  every cycle left must give the block the same stop. In
+  window the same TIME. No more than ENGINES blocks may lie between their
+  ``t`` and their decision at once, because an engine starts a load only
+  after its previous decision (LDPC engine chapter, Channel buffer and
+  load). A run that breaks this fails, and where ``t`` names two cycles
+  the post-check keeps only the choices that keep it. Every cycle left
+  must give the block the same stop. In
   ``top_gov_time_back`` at seed 7 one block (small build) and three blocks
   (large) had ``t`` in two cycles, and the engine count left one cycle for
   each,
@@ -395,6 +396,8 @@ the replay gives up on every block, with   no governed block, status word or gov
 the counters left out (``--no-stats``)     checked (the post-check before these counts passed it)
 the engine checkers' count at 0, or its    the checkers saw no block, or the log has no count
 line missing from the simulator log
+block 1 loaded 10 cycles after block 0,    more than ENGINES blocks between their ``t`` and
+on the small build's one engine            their decision at once
 =========================================  ===================================================
 
 Overload figure
@@ -438,7 +441,9 @@ were added, all 24 governor targets (the 21 ``top_gov_*`` tests, both
 ``top_random_gov_s*`` and ``top_governor``) were run again one at a time on
 each build at seed 7 and passed, with the overload figures above unchanged.
 The longest was ``top_governor`` (528 s on the small build, on a loaded
-machine), and the four new tests took 16 to 117 s each.
+machine), and the four new tests took 16 to 117 s each. The check on the
+engine count for blocks whose ``t`` names one cycle was added after those
+runs and was run again on their logs, where it passed.
 
 Checks under a quiesce
 ~~~~~~~~~~~~~~~~~~~~~~

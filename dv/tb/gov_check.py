@@ -176,6 +176,8 @@ def settle_stamps(windows, engines, fail, limit=4096):
     open_blocks = [(key, cycles, duration) for key, (cycles, duration) in windows.items() if len(cycles) > 1]
     left = {key: cycles for key, (cycles, _) in windows.items()}
     if not open_blocks:
+        if most_decoding(fixed) > engines:
+            fail(f"more than {engines} blocks lie between their t and their decision at once")
         return left
     combinations = 1
     for _, cycles, _ in open_blocks:

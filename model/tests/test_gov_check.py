@@ -62,6 +62,8 @@ def _write_run(folder, run, starts_after=900, tail=150, time_base=0, fault=None,
                 anchors.append((start + 300, (time_of(start + 300) + jump) & 0xFFFFFFFF))
             outcomes = []
             for r, trace in enumerate(traces):
+                if fault == "overlap" and r == 1:
+                    start -= governor.T_LOAD + duration - 10
                 t = time_of(start)
                 t_iter, t_dec = governor.iteration_timing(p.bg, p.rows[r])
                 rule = governor.for_block(d, p.c, r, t, t_iter, 1)
@@ -125,7 +127,7 @@ def test_a_faithful_log_passes(tmp_path, run_mid):
     assert _gov_check().main(["--vec", str(tmp_path), "--log", log]) == 0
 
 
-@pytest.mark.parametrize("fault", ["cap", "duration", "stamp", "early_backstop"])
+@pytest.mark.parametrize("fault", ["cap", "duration", "stamp", "early_backstop", "overlap"])
 def test_each_fault_fails(tmp_path, run_mid, fault):
     log = _write_run(tmp_path, run_mid, fault=fault, jump=1500)
     assert _gov_check().main(["--vec", str(tmp_path), "--log", log]) == 1
