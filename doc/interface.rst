@@ -657,6 +657,11 @@ where the numerator is the signed 32-bit difference and a negative numerator
 gives MIN_ITER. The cap replaces ITER_LIMIT for that block, and early stop
 works as before. A block without GOV has the cap ITER_LIMIT.
 
+The numerator wraps when DEADLINE lies more than
+``2^31 - T_TAIL - n x T_LOAD`` cycles behind ``t``, and the block then gets
+ITER_LIMIT, so software must keep every DEADLINE of a governed job closer
+than that to TIME.
+
 =======  =====  =====  ===============================================================
 name     large  small  meaning
 =======  =====  =====  ===============================================================

@@ -1232,7 +1232,6 @@ retransmission trains (``top_retx_train``)             Four 8-bit combining retr
 stall allowance                                        The limits of the retransmission tests add all the extra drain cycles that the UL-SCH rate recovery chapter lists (4 on the large build, 1 on the small one), which that chapter says can overlap, so a fault that costs fewer cycles than the overlap passes. The first job of each test is not checked, because its stall includes the first descriptor fetch (240 to 247 cycles at seed 7).
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
 backstop without a TIME write                          While TIME counts one a cycle, the backstop can stop a block only where the cap's numerator wraps, with DEADLINE about half the TIME range behind ``t`` (Governor checks). ``top_gov_half`` reaches it there for one case (BG2 at 4 rows, one block a job, MIN_ITER of 1). Every other deadline stop at the top level comes from a TIME write (``top_gov_time_jump``).
-deadline half the TIME range behind                    By the interface chapter's rule a block whose DEADLINE passed between ``2^31 - T_TAIL - n T_LOAD`` and ``2^31`` cycles before ``t`` gets the cap ITER_LIMIT, because the 32-bit numerator wraps, and the design grants it (``top_gov_half``). The chapter states the rule but not this outcome, so software must keep every DEADLINE closer than that to TIME.
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
