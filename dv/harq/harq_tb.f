@@ -17,4 +17,5 @@
 ../checkers/pud_harq_chk.sv
 ../checkers/pud_harq_wr_chk.sv
 ../checkers/pud_harq_wr_bind.sv
+../checkers/pud_harq_copy_chk.sv
 tb_harq.sv

@@ -26,7 +26,7 @@ module harq_cmb_equiv (
     input wire        quiesce
 );
 
-  localparam OUT_W = 62;
+  localparam OUT_W = 64;
 
   // Reset in the first cycle
   reg started = 1'b0;
@@ -150,13 +150,15 @@ module harq_cmb_side #(
     input  wire        cmd_free,
     output wire        fire,
     output wire        advance,
-    output wire [61:0] outputs
+    output wire [63:0] outputs
 );
 
   wire s_cbl_ready;
   wire cmb_advance;
   wire [0:0] line_id;
   wire [0:0] line_beat;
+  wire [0:0] ram_id;
+  wire [0:0] ram_beat;
   wire line_read;
   wire free;
   wire m_ld_valid;
@@ -202,6 +204,8 @@ module harq_cmb_side #(
           .s_cbl_last    (s_cbl_last),
           .line_id       (line_id),
           .line_beat     (line_beat),
+          .ram_id        (ram_id),
+          .ram_beat      (ram_beat),
           .line_ready    (line_ready),
           .line_slot_busy(line_slot_busy),
           .line_error    (line_error),
@@ -253,6 +257,8 @@ module harq_cmb_side #(
           .s_cbl_last    (s_cbl_last),
           .line_id       (line_id),
           .line_beat     (line_beat),
+          .ram_id        (ram_id),
+          .ram_beat      (ram_beat),
           .line_ready    (line_ready),
           .line_slot_busy(line_slot_busy),
           .line_error    (line_error),
@@ -288,6 +294,8 @@ module harq_cmb_side #(
     cmb_advance,
     line_id,
     line_beat,
+    ram_id,
+    ram_beat,
     line_read,
     free,
     m_ld_valid,

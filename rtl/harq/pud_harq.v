@@ -202,6 +202,8 @@ module pud_harq #(
 
   wire [ID_W-1:0] line_id;
   wire [BURST_W-1:0] line_beat;
+  wire [ID_W-1:0] ram_id;
+  wire [BURST_W-1:0] ram_beat;
   wire line_ready;
   wire line_error;
   wire line_read;
@@ -231,6 +233,8 @@ module pud_harq #(
       .m_axi_rlast (m_axi_harq_rlast),
       .line_id     (line_id),
       .line_beat   (line_beat),
+      .ram_id      (ram_id),
+      .ram_beat    (ram_beat),
       .line_ready  (line_ready),
       .line_error  (line_error),
       .line_read   (line_read),
@@ -307,6 +311,8 @@ module pud_harq #(
       .s_cbl_last    (cbl_last),
       .line_id       (line_id),
       .line_beat     (line_beat),
+      .ram_id        (ram_id),
+      .ram_beat      (ram_beat),
       .line_ready    (line_ready),
       .line_slot_busy(slot_busy[line_id]),
       .line_error    (line_error),

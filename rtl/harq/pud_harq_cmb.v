@@ -45,6 +45,8 @@ module pud_harq_cmb #(
     // reorder buffer
     output wire [       ID_W-1:0] line_id,
     output wire [    BURST_W-1:0] line_beat,
+    output wire [       ID_W-1:0] ram_id,
+    output wire [    BURST_W-1:0] ram_beat,
     input  wire                   line_ready,
     input  wire                   line_slot_busy,
     input  wire                   line_error,
@@ -107,6 +109,11 @@ module pud_harq_cmb #(
   reg [NLINES_W-1:0] line_reg;
   reg [ID_W-1:0] id_reg;
 
+  // The reorder buffer's RAM address has copies of its own, because its
+  // macro pins would else load the position that the line start waits on
+  (* keep *) reg [ID_W-1:0] ram_id_reg;
+  (* keep *) reg [BURST_W:0] ram_line_reg;
+
   reg c1_valid_reg;
   reg c1_harq4_reg;
   reg c1_upper_reg;
@@ -162,6 +169,8 @@ module pud_harq_cmb #(
   assign cmb_advance = fire && block_last;
   assign line_id = id_reg;
   assign line_beat = beat;
+  assign ram_id = ram_id_reg;
+  assign ram_beat = cmb_harq4 ? ram_line_reg[BURST_W:1] : ram_line_reg[BURST_W-1:0];
   assign line_read = fire && burst_read;
   assign free = fire && burst_read && burst_end;
   assign busy = c1_valid_reg || c2_valid_reg || (line_reg != {NLINES_W{1'b0}});
@@ -200,11 +209,17 @@ module pud_harq_cmb #(
   // Position counters
   always @(posedge clk) begin
     if (!rst_n) begin
-      line_reg <= {NLINES_W{1'b0}};
-      id_reg   <= {ID_W{1'b0}};
+      line_reg     <= {NLINES_W{1'b0}};
+      id_reg       <= {ID_W{1'b0}};
+      ram_line_reg <= {(BURST_W + 1) {1'b0}};
+      ram_id_reg   <= {ID_W{1'b0}};
     end else if (fire) begin
-      line_reg <= block_last ? {NLINES_W{1'b0}} : line_reg + 1'b1;
-      if (free) id_reg <= id_reg + 1'b1;
+      line_reg     <= block_last ? {NLINES_W{1'b0}} : line_reg + 1'b1;
+      ram_line_reg <= block_last ? {(BURST_W + 1) {1'b0}} : ram_line_reg + 1'b1;
+      if (free) begin
+        id_reg     <= id_reg + 1'b1;
+        ram_id_reg <= ram_id_reg + 1'b1;
+      end
     end
   end
 

@@ -61,6 +61,11 @@ module pud_harq_hazard #(
   reg [PTR_W-1:0] cmb_reg;
   reg [PTR_W-1:0] head_reg;
 
+  reg [ADDR_W-1:0] cmb_addr_reg;
+  reg [NLINES_W-1:0] cmb_nlines_reg;
+  reg cmb_combine_reg;
+  reg cmb_harq4_reg;
+
   wire [BLOCK_W-1:0] tail_index = tail_reg[BLOCK_W-1:0];
   wire [BLOCK_W-1:0] rd_index = rd_reg[BLOCK_W-1:0];
   wire [BLOCK_W-1:0] cmb_index = cmb_reg[BLOCK_W-1:0];
@@ -81,10 +86,10 @@ module pud_harq_hazard #(
   assign rd_blocked = |dep_reg[rd_index];
 
   assign cmb_valid = (cmb_reg != tail_reg);
-  assign cmb_addr = addr_reg[cmb_index];
-  assign cmb_nlines = nlines_reg[cmb_index];
-  assign cmb_combine = combine_reg[cmb_index];
-  assign cmb_harq4 = harq4_reg[cmb_index];
+  assign cmb_addr = cmb_addr_reg;
+  assign cmb_nlines = cmb_nlines_reg;
+  assign cmb_combine = cmb_combine_reg;
+  assign cmb_harq4 = cmb_harq4_reg;
 
   assign head_slot = slot_reg[head_index];
 
@@ -103,6 +108,40 @@ module pud_harq_hazard #(
       addr_reg[tail_index]   <= s_blk_addr;
       nlines_reg[tail_index] <= s_blk_nlines;
       slot_reg[tail_index]   <= s_blk_slot;
+    end
+  end
+
+  // Combine pointer fields
+  //
+  // The entry at the combine pointer is copied into registers, so the combine
+  // start never waits on the table decode. Both candidates, the entry at the
+  // pointer and the one after it, are read from the registered pointer with
+  // the record being pushed in their place, and the late advance only picks one.
+  wire [BLOCK_W-1:0] cmb_step_index = cmb_index + 1'b1;
+  wire stay_push = push && (tail_index == cmb_index);
+  wire step_push = push && (tail_index == cmb_step_index);
+
+  wire [ADDR_W-1:0] stay_addr = stay_push ? s_blk_addr : addr_reg[cmb_index];
+  wire [NLINES_W-1:0] stay_nlines = stay_push ? s_blk_nlines : nlines_reg[cmb_index];
+  wire stay_combine = stay_push ? s_blk_combine : combine_reg[cmb_index];
+  wire stay_harq4 = stay_push ? s_blk_harq4 : harq4_reg[cmb_index];
+  wire [ADDR_W-1:0] step_addr = step_push ? s_blk_addr : addr_reg[cmb_step_index];
+  wire [NLINES_W-1:0] step_nlines = step_push ? s_blk_nlines : nlines_reg[cmb_step_index];
+  wire step_combine = step_push ? s_blk_combine : combine_reg[cmb_step_index];
+  wire step_harq4 = step_push ? s_blk_harq4 : harq4_reg[cmb_step_index];
+
+  always @(posedge clk) begin
+    cmb_addr_reg   <= cmb_advance ? step_addr : stay_addr;
+    cmb_nlines_reg <= cmb_advance ? step_nlines : stay_nlines;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmb_combine_reg <= 1'b0;
+      cmb_harq4_reg   <= 1'b0;
+    end else begin
+      cmb_combine_reg <= cmb_advance ? step_combine : stay_combine;
+      cmb_harq4_reg   <= cmb_advance ? step_harq4 : stay_harq4;
     end
   end
 

@@ -36,6 +36,8 @@ module pud_harq_rob #(
     // combine side
     input  wire [   ID_W-1:0] line_id,
     input  wire [BURST_W-1:0] line_beat,
+    input  wire [   ID_W-1:0] ram_id,
+    input  wire [BURST_W-1:0] ram_beat,
     output wire               line_ready,
     output wire               line_error,
     input  wire               line_read,
@@ -101,7 +103,7 @@ module pud_harq_rob #(
       .wr_addr(write_addr),
       .wr_data(write_data),
       .rd_en  (line_read),
-      .rd_addr({line_id, line_beat}),
+      .rd_addr({ram_id, ram_beat}),
       .rd_data(line_data)
   );
 

@@ -1,0 +1,44 @@
+// Register copies kept for timing in the HARQ manager
+//
+// Each copy must equal the value it stands for whenever that value is used,
+// so a copy that drifts shows here before it shows at a port.
+module pud_harq_copy_chk #(
+    parameter WIDTH = 1,
+    parameter NAME  = "copy"
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             check,
+    input wire [WIDTH-1:0] original,
+    input wire [WIDTH-1:0] copy
+);
+
+  a_copy_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) check |-> copy == original)
+  else $error("harq %s: copy %h, original %h", NAME, $sampled(copy), $sampled(original));
+
+endmodule
+
+// Combine pointer fields against the table entry
+bind pud_harq_hazard pud_harq_copy_chk #(
+    .WIDTH(ADDR_W + NLINES_W + 2),
+    .NAME ("combine pointer fields")
+) u_cmb_fields_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (cmb_valid),
+    .original({addr_reg[cmb_index], nlines_reg[cmb_index], combine_reg[cmb_index], harq4_reg[cmb_index]}),
+    .copy    ({cmb_addr_reg, cmb_nlines_reg, cmb_combine_reg, cmb_harq4_reg})
+);
+
+// Reorder buffer read address against the combine position
+bind pud_harq_cmb pud_harq_copy_chk #(
+    .WIDTH(ID_W + BURST_W + 1),
+    .NAME ("reorder buffer read address")
+) u_ram_addr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (1'b1),
+    .original({id_reg, line_reg[BURST_W:0]}),
+    .copy    ({ram_id_reg, ram_line_reg})
+);
