@@ -145,6 +145,17 @@ arrives.
 Every combined line goes to ``m_ld`` in order, with ``last`` on line NLINES - 1.
 ``m_ld`` has a 4-line output queue.
 
+The start of a line is decided late in the cycle, so two things are kept off
+its path. The block table holds the fields of the block at the combine
+pointer (ADDR, NLINES, COMBINE, HARQ4) in registers of their own. Each cycle
+they load either the entry at the pointer or the one after it, both read from
+the registered pointer with a record being pushed in their place, and the
+start only picks which. The reorder buffer's RAM is addressed from copies of
+the read ID and the line position, because its macro pins would otherwise
+load the same registers that the slot lookup reads. Every copy is checked
+against the value it stands for in every simulation (``pud_harq_copy_chk``),
+and no port of the unit sees them.
+
 4-bit blocks
 ~~~~~~~~~~~~
 
@@ -463,18 +474,20 @@ run                                                 result
 ``make test-harq4_*``, seeds 7, 1, 2 and 3          all thirteen 4-bit tests pass on each seed
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seeds 7, 1, 2 and 3       792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``                                passed depth 18 of 20 on this RTL, the run to depth
-                                                    20 not finished
-``make formal-harq_equiv_M37``                      proved (PDR) in about a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,681 cells
-                                                    and 183 ps of setup
+``make formal-harq``                                passed to depth 20 in 14 minutes
+``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,952 cells
+                                                    and 231 ps of setup
                                                     slack at 2.5 ns (slow corner, before buffering)
-``make pnr-harq``                                   47,254 routed cells, 21 macros, setup and hold
-                                                    met at WC (+305.9 / +64.9 ps) and BC
-                                                    (+1053.5 / +8.5 ps), no DRC violation,
+``make pnr-harq``                                   48,342 routed cells, 21 macros, setup and hold
+                                                    met at WC (+384.7 / +32.1 ps) and BC
+                                                    (+1048.1 / +6.9 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on
                                                     eight cases of both formats
-coverage flow (``dv/coverage/run.py --only``) over  257 of 257 lines, 146 of 146 branches and 5 of 5
+``make test-harq_*`` and ``test-harq4_*`` with      on seeds 7, 1, 2 and 3, every port trace of the
+``HARQ_PLUSARGS=+trace=FILE``                       27 tests that take it equals that of the RTL
+                                                    before the combine start re-timing
+coverage flow (``dv/coverage/run.py --only``) over  280 of 280 lines, 178 of 178 branches and 5 of 5
 the 26 HARQ benches of ``make coverage``            cover points of ``rtl/harq``
 ==================================================  ====================================================
 

@@ -75,7 +75,7 @@ per-block status words and the ring index, at seed 7.
 run                                            result
 =============================================  ==========================================================================
 ``.ci/run`` from a fresh clone                 290 passed, 0 failed, in about 47 minutes on 8 cores, with synthesis, layout and trace runs on the same machine; coverage 99.7% of lines and 99.6% of branches, 35 of 35 cover points
-``make synth BUILD=large``, ``small``          no failing endpoint; the large build misses the 50 ps margin before buffering (table under Synthesis)
+``make synth BUILD=large``, ``small``          no failing endpoint; the large build missed the 50 ps margin before buffering with +29.5 ps (Synthesis has the figures after the HARQ combine re-timing)
 ``make pnr`` of the changed units              ``pud_ldpc_engine`` at 32 lanes, ``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs``, ``pud_frontend``, ``pud_harq`` and ``pud_uci_rr`` close, each with its equivalence proved and its netlist test passing (table under Layout)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small)
 ``make ber-harq``                              the 4-bit loss on two seeds at both sizes (README)
@@ -86,6 +86,32 @@ HARQ ordering has not changed, and ``make gates``. The layout runs of
 ``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs`` and ``pud_uci_rr`` were made
 on their own branches before integration, and the units have not changed
 since except for the shared include file's new constants.
+
+Runs after the HARQ combine re-timing
+-------------------------------------
+
+The HARQ manager's combine start was re-timed later (HARQ chapter, Combine),
+with no change at any port. These runs were made on that tree, at seed 7
+unless the row says otherwise.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make test-harq_*``, ``test-harq4_*``         all 28 pass on seeds 7, 1, 2 and 3, and the port traces of the 27 that take ``HARQ_PLUSARGS=+trace=FILE`` equal those of the tree before
+``make test-top_*``, large build               ``top_smoke``, ``top_retx_stall`` (0 stall cycles on the retransmission, as before), ``top_same_process``, ``top_rv_sequence``, ``top_reset``, ``top_quiesce``, ``top_h4_rv_bg1``, ``top_h4_rv_bg2``, ``top_h4_same_process``, ``top_h4_same_process_c1``, ``top_h4_retx_stall``, ``top_h4_ack_latency`` and ``top_h4_mixed`` pass
+``make test-top_*``, small build               ``top_smoke``, ``top_retx_stall``, ``top_same_process``, ``top_h4_rv_bg2`` and ``top_h4_retx_stall`` pass
+``make formal-harq``                           passes to depth 20 in 14 minutes on the shared machine, ``formal-harq_quiesce`` in 18, and ``formal-harq_collision`` fails at step 13 as it must
+``make formal-harq_equiv_M37``                 proved, and the same harness fails on M40 as before
+``python3 dv/mutants/run.py --only`` (HARQ)    the ten HARQ rows: nine killed, M37 proved equivalent
+``make lint``                                  both builds clean
+``dv/coverage/run.py --only`` (HARQ benches)   280 of 280 lines and 178 of 178 branches of ``rtl/harq``, 5 of 5 cover points, over the 26 HARQ benches
+``make synth``                                 large, small and ``pud_harq`` alone (tables under Synthesis and in the README)
+``make pnr-harq``                              closes at WC and BC, equivalence proved, netlist test passed on eight cases of both formats (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), the same counts as before
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, the whole coverage run, the other units'
+layouts, and the top-level tests not named above.
 
 Unit tests
 ----------
@@ -721,11 +747,11 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 23,681
-     - 47,254
+     - 23,952
+     - 48,342
      - 21
-     - +305.9 / +64.9
-     - +1053.5 / +8.5
+     - +384.7 / +32.1
+     - +1048.1 / +6.9
      - 0
      - proved
      - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
@@ -789,9 +815,10 @@ row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
 (``syn/config.mk``), because routing took up to 12 ps off their placed figures
 at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
-register file end hold repair at the fast corner with 7.5 to 9.5 ps, short of
+register file end hold repair at the fast corner with 6.9 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
-30 ps, but none is negative.
+30 ps, but none is negative. ``pud_harq``'s row is its run after the combine
+start re-timing, with 6.9 ps at the fast corner.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -811,20 +838,26 @@ each failing path can be traced to its unit.
 ========  =========  =========  ======  ==========  ===============
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
-large     1,472,722  280,468    1,594   +29.5 ps    +108 ps
-small     885,117    171,015    1,035   +90.9 ps    +84 ps
+large     1,472,547  280,519    1,594   +89.5 ps    +35 ps
+small     886,028    171,069    1,035   +86.7 ps    +153 ps
 ========  =========  =========  ======  ==========  ===============
 
-Both rows are runs of the integrated tree, with 4-bit HARQ storage, the
-governor and the re-timed front end and HARQ manager. At the top the front
-end now drives GOV, so the governor's divider and backstop are synthesized
-there. The worst path of the large build before buffering runs from the HARQ
-hazard table's combine flag through the 43-fanout start of a combine line
-into the combine's address register (``u_harq.u_cmb.c1_addr_reg``), and the
-latest by the estimate from TIME into the engine's stop unit. The small
-build meets the 50 ps margin both ways. Its worst path before buffering runs
-from a UCI rate recovery's flush read address to a staging bank, and its
-latest by the estimate inside the engine's forward shift network.
+Both rows are runs of the integrated tree after the HARQ combine re-timing
+(below). At the top the front end drives GOV, so the governor's divider and
+backstop are synthesized there. The worst path of the large build before
+buffering runs from the LLR input's ``tvalid`` into the level of the ingest's
+state FIFO, and no HARQ manager path is among the worst five. Its latest path
+by the estimate runs from the lifting size register of the engine's backward
+shift network (``u_write.u_shift_back.zc2_reg``) into an output register of
+the forward one (``u_read.u_shift_fwd.out_reg``), which misses the 50 ps
+margin (see the known issues). The small build meets the margin both ways.
+Its worst path before buffering runs inside a UCI rate recovery's fold stage,
+and its latest by the estimate from an engine's output load flag into the
+completion FIFO of the register file.
+
+Before the re-timing the large build had +29.5 ps before buffering and
++108 ps by the estimate (1,472,722 cells), and the small build +90.9 ps and
++84 ps (885,117 cells).
 
 The engine's re-read was re-timed in two steps, on a tree without the other
 units' changes. Before them the large build met the clock by +14 ps by the
@@ -842,6 +875,18 @@ queue credit), and each was re-timed with every port cycle kept. The large
 build went from +32 ps to +29.5 ps before buffering with them, because its
 worst path moved to the HARQ combine's start, which the credit change did not
 touch.
+
+The third step re-timed that start (HARQ chapter, Combine). With only the
+block fields at the combine pointer registered, the large build had +16.5 ps
+before buffering and +59 ps by the estimate, on a path from the combine's read
+ID through the reorder buffer's RAM address pins, the slot lookup and the
+start into those registers. The read ID drove 16 macro address pins and the
+slot lookup on one net. With the RAM addressed from copies of its own, the
+large build reached +89.5 ps before buffering, and the HARQ manager alone
+went from +183 ps to +231 ps. The estimate fell to +35 ps on the engine path
+above, in RTL that the step did not change. The path starts in one shift
+network and ends in the other, whose own lifting size register holds the same
+value, so synthesis may have shared one register between the two.
 
 A run takes about 10 minutes and 9 GB (large) on four threads. A change in
 one unit can move paths in others by tens of ps, because the whole design is
@@ -865,6 +910,7 @@ front end's record FIFO to the planner's offset add    a register slice on the s
 UCI rate recovery flush, queue head to row lengths     head registers beside the row registers, both next lengths side by side
 UL-SCH intake, lane offset to rotation                 the rotation chosen among values formed side by side
 front end fetch, symbol words to the spacing products  products registered in halves, the UL-SCH LLR total kept as a running sum
+HARQ block table pointer and read ID to the combine    block fields at the combine pointer kept in registers, the reorder RAM addressed from kept copies
 =====================================================  ==================================================================
 
 Neither build runs in CI.
@@ -968,7 +1014,7 @@ one survivor (M45).
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                Missed in the large build after two attempts. ``make synth BUILD=large`` meets 2.5 ns with +29.5 ps before buffering and +108 ps by synthesis's layout estimate, against a 50 ps margin both ways, and ``make synth BUILD=small`` with +90.9 ps and +84 ps, which meets it. The large build's worst path runs from the HARQ hazard table's combine flag through the 43-fanout start of a combine line (``u_harq.u_cmb``) into its address register. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, each with every port cycle kept. The best large-build figure on the integrated tree was +32.1 ps before buffering, before the credit change. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
+whole-top timing margin                                Missed in the large build by synthesis's layout estimate after three attempts. ``make synth BUILD=large`` meets 2.5 ns with +89.5 ps before buffering, which meets the 50 ps margin, and +35 ps by the estimate, which does not. ``make synth BUILD=small`` meets it with +86.7 ps and +153 ps. The large build's latest path by the estimate runs from the lifting size register of the engine's backward shift network into an output register of the forward one, in RTL that the third attempt (the HARQ combine start) did not change, and on the tree before it the estimate was +108 ps on a path from TIME into the engine's stop unit. The path crosses from one shift network into the other, so a kept lifting size register in each network is the likely fix, which has not been tried. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, the third the HARQ combine start, each with every port cycle kept. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.

@@ -134,8 +134,8 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,472,722 | 1,594 | +29.5 ps before buffering (a HARQ manager path, short of the 50 ps margin, see the known issues), +108 ps by synthesis's layout estimate, no failing endpoint |
-| small | 885,117 | 1,035 | +90.9 ps before buffering (a UCI rate recovery path), +84 ps by synthesis's layout estimate, no failing endpoint |
+| large | 1,472,547 | 1,594 | +89.5 ps before buffering (an ingest path), +35 ps by synthesis's layout estimate (an engine shift network path, short of the 50 ps margin, see the known issues), no failing endpoint |
+| small | 886,028 | 1,035 | +86.7 ps before buffering (a UCI rate recovery path), +153 ps by synthesis's layout estimate, no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
@@ -146,7 +146,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 30,032 | 5 | +282 ps |
-| `pud_harq` | 23,681 | 21 | +183 ps |
+| `pud_harq` | 23,952 | 21 | +231 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
 | `pud_crc_deseg` | 7,625 | 2 | +468 ps |
@@ -172,7 +172,7 @@ routed:
 | `pud_cb_sched` | 6,496 | 0 | +495.4 / +30.4 | +991.4 / +9.8 | 0 | proved |
 | `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
-| `pud_harq` | 47,254 | 21 | +305.9 / +64.9 | +1053.5 / +8.5 | 0 | proved |
+| `pud_harq` | 48,342 | 21 | +384.7 / +32.1 | +1048.1 / +6.9 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
 | `pud_crc_deseg` | 13,460 | 2 | +447.4 / +76.6 | +1022.7 / +5.0 | 0 | proved |
 | `pud_frontend` | 44,304 | 5 | +433.1 / +14.7 | +1082.2 / +7.5 | 0 | proved |
