@@ -108,6 +108,7 @@ run                                            result
 ``make synth``                                 large, small and ``pud_harq`` alone (tables under Synthesis and in the README)
 ``make pnr-harq``                              closes at WC and BC, equivalence proved, netlist test passed on eight cases of both formats (table under Layout)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), the same counts as before
+``make trace-release-build``, both builds      with ``TRACE_RELEASE`` set to the commit before the re-timing and ``TRACE_TESTS`` and the ``TRACE_MODEL_`` options set to ``top_h4_rv_bg1``, ``top_h4_retx_train``, ``top_h4_mixed`` and ``top_random_s2`` (whose mix puts about a third of the TBs in 4-bit storage): all eight pairs of traces equal, from 2,273 transfers (``h4_mixed``, large) to 43,615 (``random_s2``, small), with record word 3 left out as in ``make trace-release``
 =============================================  ==========================================================================
 
 Not run on this tree: ``make ci``, the whole coverage run, the other units'
