@@ -109,8 +109,8 @@ module pud_harq_cmb #(
   reg [NLINES_W-1:0] line_reg;
   reg [ID_W-1:0] id_reg;
 
-  // The reorder buffer's RAM address has copies of its own, because its
-  // macro pins would else load the position that the line start waits on
+  // The reorder buffer's RAM is addressed from copies of the ID and position,
+  // so its macro pins do not load the registers that the line start waits on
   (* keep *) reg [ID_W-1:0] ram_id_reg;
   (* keep *) reg [BURST_W:0] ram_line_reg;
 
