@@ -888,7 +888,10 @@ went from +183 ps to +231 ps. The estimate fell to +35 ps on the engine path
 above, in RTL that the step did not change. In both netlists of the step the
 forward network of each engine has no ``zc1_reg`` and only bits 8 to 4 of its
 ``zc2_reg``, so synthesis shares the backward network's registers, which then
-drive the lane masks of both networks.
+drive the lane masks of both networks. With both registers kept in
+``pud_shift``, on a copy of the tree, the large build had +90.9 ps before
+buffering and +129 ps by the estimate, which meets the margin both ways, but
+that change is not in this tree (see the known issues).
 
 A run takes about 10 minutes and 9 GB (large) on four threads. A change in
 one unit can move paths in others by tens of ps, because the whole design is
@@ -1016,7 +1019,7 @@ one survivor (M45).
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                Missed in the large build by synthesis's layout estimate after three attempts. ``make synth BUILD=large`` meets 2.5 ns with +89.5 ps before buffering, which meets the 50 ps margin, and +35 ps by the estimate, which does not. ``make synth BUILD=small`` meets it with +86.7 ps and +153 ps. The large build's latest path by the estimate runs from the lifting size register of the engine's backward shift network into an output register of the forward one, in RTL that the third attempt (the HARQ combine start) did not change, and on the tree before it the estimate was +108 ps on a path from TIME into the engine's stop unit. The netlist shows why: the forward network's ``zc1_reg`` and the low four bits of its ``zc2_reg`` are shared with the backward network's, so one register drives both networks' lane masks. A kept lifting size register in each network is the likely fix, which has not been tried. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, the third the HARQ combine start, each with every port cycle kept. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
+whole-top timing margin                                Missed in the large build by synthesis's layout estimate after three attempts. ``make synth BUILD=large`` meets 2.5 ns with +89.5 ps before buffering, which meets the 50 ps margin, and +35 ps by the estimate, which does not. ``make synth BUILD=small`` meets it with +86.7 ps and +153 ps. The large build's latest path by the estimate runs from the lifting size register of the engine's backward shift network into an output register of the forward one, in RTL that the third attempt (the HARQ combine start) did not change, and on the tree before it the estimate was +108 ps on a path from TIME into the engine's stop unit. The netlist shows why: the forward network's ``zc1_reg`` and the low four bits of its ``zc2_reg`` are shared with the backward network's, so one register drives both networks' lane masks. On a copy of this tree with ``zc1_reg`` and ``zc2_reg`` kept in ``pud_shift``, so that each network has its own, ``make synth BUILD=large`` gave +90.9 ps before buffering and +129 ps by the estimate (1,460,422 cells). That change is in the engine, outside the HARQ re-timing, and is not in this tree. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, the third the HARQ combine start, each with every port cycle kept. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
