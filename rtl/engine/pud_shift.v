@@ -28,7 +28,10 @@ module pud_shift #(
   // Stage 1: low bits of both shifts
   reg [VEC_W-1:0] down1_reg;
   reg [VEC_W-1:0] up1_reg;
-  reg [CTRL_W-1:0] zc1_reg;
+  // Kept in each network, because synthesis otherwise merges the lifting
+  // size registers of the forward and backward networks, and the merged
+  // copies drive both networks' lane masks on the engine's latest path.
+  (* keep *) reg [CTRL_W-1:0] zc1_reg;
   reg [CTRL_W-1:0] s1_reg;
   reg [CTRL_W-1:0] up1_reg_amt;
 
@@ -58,7 +61,7 @@ module pud_shift #(
   // Stage 2: middle bits
   reg [VEC_W-1:0] down2_reg;
   reg [VEC_W-1:0] up2_reg;
-  reg [CTRL_W-1:0] zc2_reg;
+  (* keep *) reg [CTRL_W-1:0] zc2_reg;
   reg [CTRL_W-1:0] s2_reg;
   reg [CTRL_W-1:0] up2_reg_amt;
 
