@@ -690,17 +690,21 @@ module pud_crc_deseg (
   assign m_axis_tb_tuser  = out_data[DATA_W+8+:`PUD_TB_USER_W];
   assign m_axis_tb_tlast  = out_data[DATA_W+8+`PUD_TB_USER_W];
 
-  // LATE is judged by TIME in the cycle of the status beat's transfer
+  // LATE is judged by TIME in the cycle of the status beat's transfer. That
+  // TIME and the job's deadline are registered there and compared on the way
+  // out, to keep the 32-bit compare off the output queue's read mux.
   wire [GOV_W-1:0] out_gov = out_data[OUT_W-1-:GOV_W];
-  wire out_governed = out_gov[GOV_W-1];
-  wire [`PUD_TIME_W-1:0] out_deadline = out_gov[CAP_W+C_W+:`PUD_TIME_W];
-  wire [`PUD_TIME_W-1:0] past_deadline = time_now - out_deadline;
-  wire late = out_governed && !past_deadline[`PUD_TIME_W-1] && past_deadline != {`PUD_TIME_W{1'b0}};
 
   reg done_valid_reg;
-  reg [`PUD_TBGOV_W-1:0] done_gov_reg;
+  reg [`PUD_TBGOV_W-2:0] done_gov_reg;
+  reg done_governed_reg;
+  reg [`PUD_TIME_W-1:0] done_time_reg;
+  reg [`PUD_TIME_W-1:0] done_deadline_reg;
 
-  assign tb_done_gov   = done_gov_reg;
+  wire [`PUD_TIME_W-1:0] past_deadline = done_time_reg - done_deadline_reg;
+  wire late = done_governed_reg && !past_deadline[`PUD_TIME_W-1] && past_deadline != {`PUD_TIME_W{1'b0}};
+
+  assign tb_done_gov   = {late, done_gov_reg};
 
   assign tb_done_valid = rst_n && done_valid_reg;
 
@@ -709,7 +713,10 @@ module pud_crc_deseg (
       done_valid_reg <= 1'b0;
       tb_done_slot   <= {SLOT_W{1'b0}};
       tb_done_status <= {`PUD_TBST_W{1'b0}};
-      done_gov_reg   <= {`PUD_TBGOV_W{1'b0}};
+      done_gov_reg   <= {(`PUD_TBGOV_W-1){1'b0}};
+      done_governed_reg <= 1'b0;
+      done_time_reg <= {`PUD_TIME_W{1'b0}};
+      done_deadline_reg <= {`PUD_TIME_W{1'b0}};
     end else begin
       done_valid_reg <= out_valid && m_axis_tb_tready && m_axis_tb_tlast;
       if (out_valid && m_axis_tb_tready && m_axis_tb_tlast) begin
@@ -717,7 +724,9 @@ module pud_crc_deseg (
         tb_done_status <= out_data[DATA_W-1:0];
         done_gov_reg[`PUD_TBGOV_CAPPED] <= out_gov[C_W-1:0];
         done_gov_reg[`PUD_TBGOV_MIN_CAP] <= out_gov[C_W+:CAP_W];
-        done_gov_reg[`PUD_TBGOV_LATE] <= late;
+        done_governed_reg <= out_gov[GOV_W-1];
+        done_time_reg <= time_now;
+        done_deadline_reg <= out_gov[CAP_W+C_W+:`PUD_TIME_W];
       end
     end
   end
