@@ -59,7 +59,8 @@ export HOLD_SLACK_MARGIN = 30
 endif
 
 ifeq ($(PNR_UNIT),engine)
-# Routing took 12 ps off the placed hold slack of a check-row register file's
-# write address at the fast corner, so hold is repaired to 25 ps here
-export HOLD_SLACK_MARGIN = 25
+# Routing and its setup rebuffering took up to 25 ps off the placed hold slack
+# of a check-row register file's write pins at the fast corner, so hold is
+# repaired to 40 ps here
+export HOLD_SLACK_MARGIN = 40
 endif
