@@ -120,3 +120,18 @@ formal-engine_stop formal-engine_bound: formal-%:
 	    *) grep -qF "$(ENGINE_FORMAL_DONE_weak)" $$log || fail=1 ;; \
 	  esac; \
 	done; exit $$fail
+
+# Mutants of the governor that no simulation can tell apart, each proved equal
+# to the governor from reset wherever the engine reads it, on both builds.
+# ENGINE_EQUIV_PORTS_<id> says whether the governor's own ports still differ.
+ENGINE_EQUIV_MUTANTS := M45
+ENGINE_EQUIV_PORTS_M45 := differ
+FORMAL_JOBS += $(addprefix engine_equiv_,$(ENGINE_EQUIV_MUTANTS))
+
+.PHONY: $(addprefix formal-engine_equiv_,$(ENGINE_EQUIV_MUTANTS))
+$(addprefix formal-engine_equiv_,$(ENGINE_EQUIV_MUTANTS)): formal-engine_equiv_%:
+	@rm -rf $(ENGINE_BUILD)/formal/equiv_$* $(ENGINE_BUILD)/formal/equiv_$*_small
+	$(PYTHON) formal/engine/gov_equiv.py --mutant $* --out $(ENGINE_BUILD)/formal/equiv_$* \
+	  --ports $(ENGINE_EQUIV_PORTS_$*)
+	$(PYTHON) formal/engine/gov_equiv.py --mutant $* --out $(ENGINE_BUILD)/formal/equiv_$*_small \
+	  --ports $(ENGINE_EQUIV_PORTS_$*) --small
