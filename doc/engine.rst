@@ -497,4 +497,6 @@ blocks, and a bound checker on the stop unit (``pud_ldpc_stop_chk``) asserts
 the same rules in every simulation. A second checker
 (``pud_engine_gov_chk``) ties each block's ``t`` to the first cycle of its
 load and holds its cap between MIN_ITER and ITER_LIMIT. The verification
-chapter describes them under "Engine stop bound".
+chapter describes them under "Engine stop bound". The governor's cap and
+backstop arithmetic has a proof harness of its own, described there under
+"Governor arithmetic", whose bounded runs do not finish yet.

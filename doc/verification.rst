@@ -441,9 +441,18 @@ Proofs
    * - ``engine_bound``
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free, and GOV, MIN_ITER (1 to ITER_LIMIT), DEADLINE, T_ITER and TIME in every cycle free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to the block's cap, and the cap lies between MIN_ITER and ITER_LIMIT (ITER_LIMIT without GOV), for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
      - bounded, 236 steps, every block decided by step 234 (asserted), 5.7 min of process time, and 1.8 min for its failing run, which still fails at step 155 (23 min of wall time on a machine loaded about ten times over)
+   * - ``engine_gov``
+     - the governor alone on each build, for one load from any state, with C, r, ITER_LIMIT, MIN_ITER (1 to ITER_LIMIT), T_ITER (1 to 511), DEADLINE and TIME free: the stamp is TIME of the load's first cycle, the cap is ITER_LIMIT until step 10 and from step 11 the interface chapter's cap, CAPPED agrees with it, and from step 5 the backstop time is the interface chapter's formula, with every register of the steps, the divider's after each of its six steps included, tied to the reference at its step; the results then hold from step 12 until the next load or reset
+     - bounded, 15 cycles from the load, which is the whole computation, and one cycle from any state for the hold, so unbounded; the bounded runs stop undecided at their 120 s limit (see the known issues), 4.6 min for the job
+   * - ``engine_equiv_M45``
+     - the governor with mutant M45 applied equals the governor from reset on both builds, with loads, resets and TIME free and the command held as the engine holds it: every other register and output in every cycle, and the backstop time in every cycle from step 6 of a load until the next load
+     - unbounded (PDR after signal correspondence, then k-induction at depth 4), 20 s for both builds
 
 Each property is also a concurrent assertion in the unit's bound checker and
-runs in every simulation.
+runs in every simulation. The governor's arithmetic is the exception: in
+simulation ``engine_gov`` checks each block's cap, and the backstop through
+the block's stop, against the reference after the run, and
+``pud_engine_gov_chk`` checks the cap's range only.
 
 The HARQ harness returns, for every read, a tag of the line's address, so an
 output line shows which old line it was combined with. Read order is checked
@@ -581,6 +590,62 @@ at 6 rows and three iterations is the last, at step 257 (181 cycles, bound
 not finish in CI, and they are checked by ``pud_engine_stop_chk`` in
 simulation only.
 
+Governor arithmetic
+~~~~~~~~~~~~~~~~~~~
+
+``engine_gov`` drives ``pud_ldpc_gov`` alone (``formal/engine/gov_formal.sv``)
+and checks it against the interface chapter's cap and backstop formulas,
+written afresh in the harness with T_LOAD and T_TAIL typed in from that
+chapter's table. The run starts in a state that nobody chose, so it stands
+for every history before the load, a reset or a load part way through the
+steps of an earlier block included. The load starts in the first cycle and
+the harness holds the command from then on, as the engine's command register
+does. C, r (below C), ITER_LIMIT, MIN_ITER, T_ITER (any nonzero value, not
+only the table's), DEADLINE and TIME in every cycle are free, so numerators
+of either sign, time stamps on both sides of the wrap and backstop times
+that wrap below 0 are all in reach. The cover run reaches each of these.
+
+The harness never divides. ``q = floor(N / d)`` is the one ``q`` with
+``q d <= N < q d + d``, so the run checks that the divider's quotient has
+that property and then clamps it as the formula says, with a negative
+numerator giving MIN_ITER and a numerator of 64 divisors or more giving
+ITER_LIMIT. Each register of the governor is tied to the reference from the
+step that writes it, and the divider's remainder, divisor and quotient after
+each of its six steps. Two facts keep the solver's work per cycle small. A
+product of n uses the governor's own block count, once the harness has
+checked that count against ``ceil((C - r) / ENGINES)``, because two
+multipliers whose operands are only equal in value are hard for it to match.
+The split of the backstop product into byte halves is proved on its own for
+every pair of operands (the ``split`` run, 21 s) and taken as given by the
+bounded runs. Every check that has held is also taken as given in the cycles
+after it, which leaves the first failing cycle failing.
+
+The cap is settled at step 11 and the backstop time at step 5, both far
+ahead of the first decision at T_DEC (132 cycles at least). The bounded runs
+cover steps 0 to 13, and the ``hold`` run shows, from any state, that once
+the steps are done nothing moves until the next load or reset, so together
+they cover every cycle in which a decision can read the results. An ``early``
+check of the cap one cycle before step 11 and of the backstop time one cycle
+before step 5 must fail, and it fails at step 4.
+
+The bounded runs do not finish yet. Each passes every cycle up to step 9
+in about a minute (47 s on the large build and 57 s on the small one), but
+the cycle of the divider's last step was still open after 400 s under ABC's
+BMC, so each run has a limit of 120 s and the job fails. The known issues
+list it.
+
+The mutant miter (``formal/engine/gov_equiv.py`` and ``gov_equiv.sv``) takes
+a row of ``dv/mutants/mutants.tsv`` on the governor, applies it to a copy
+under another module name, and runs the copy beside the governor on the same
+free inputs. One run proves every register but the backstop time equal in
+every cycle, by signal correspondence and PDR, and a second run takes that as
+given and proves the backstop time equal from step 6 of every load until the
+next one, by k-induction. A third run compares the backstop port in every
+cycle and must fail for M45, and it fails two cycles after reset, where the
+governor still shows 0 and the mutant DEADLINE - T_TAIL. On a copy whose
+mutant also adds 1 to the backstop time after step 9, the second run no
+longer proves.
+
 Mutants
 -------
 
@@ -612,8 +677,12 @@ M17, M43, M44, M47 and M48 are killed by ``engine`` and ``engine_gov``. M46,
 which joins the sign flips after every write instead of at the iteration end,
 passes every engine simulation, because a write that flips a sign between a
 clean iteration and its decision does not occur in them, and it is killed by
-``engine_stop_proof``, the stop unit's proof run as a test. M45 survives and is
-listed in ``dv/mutants/known.tsv``.
+``engine_stop_proof``, the stop unit's proof run as a test. M45, which
+rewrites the backstop time in every step but step 4, passes every engine
+simulation, because it differs only in the first steps of a load and before
+the first load. It is proved equal to the governor wherever the engine reads
+the backstop time by ``make formal-engine_equiv_M45`` (under Governor
+arithmetic), and its row is in ``dv/mutants/proved.tsv``.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -961,8 +1030,8 @@ Known issues
 
 Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the one test that fails today
-(``top_retx_train``, on the large build), and ``dv/mutants/known.tsv`` holds
-one survivor (M45).
+(``top_retx_train``, on the large build), ``make formal`` fails on one job
+(``engine_gov``), and ``dv/mutants/known.tsv`` holds no survivor.
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -972,14 +1041,14 @@ whole-top timing margin                                Missed in the large build
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
-engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, but no proof shows that the cap equals the interface chapter's formula or that the backstop time is computed right: no harness for the governor's arithmetic has been written. ``engine_gov`` checks both against the reference in simulation, and ``pud_engine_gov_chk`` checks the cap's range in every simulation.
+engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (next line), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. On the small build the short-job run takes 154.8 cycles a job, mostly stalls inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
 mutant draw of shift operators                         ``draw.py`` turns ``>>`` into ``>=>``, which does not build. The HARQ draw for 4-bit storage hit it on one line, whose row was dropped, and the next control line drawn in its place.
-mutant M45 survives                                    The backstop time recomputed in every step but step 4 survives ``engine_gov``. It is wrong only in the first steps of a load, long before the first decision, so we believe it equivalent, but it is not proved, and the two waivers are taken.
+governor arithmetic proof (``engine_gov``)             ``make formal-engine_gov`` fails. Its two bounded runs, one per build, pass every cycle up to step 9 of the load (the stamp, the block count, the numerator, the backstop time from step 5 and the divider's first five steps) in about a minute each, but the cycle of the divider's last step, and with it the cap from step 11, is not decided within the 120 s that each run is given. With a 400 s limit the same cycle was still open when the run stopped, and earlier forms of the harness stalled sooner under yices and bitwuzla. Its ``split``, ``hold``, ``early`` and cover runs pass as they should. Until that step closes, no cycle of the cap is proved against the formula, and the backstop time is proved from step 5 to step 9 only.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).

@@ -121,6 +121,29 @@ formal-engine_stop formal-engine_bound: formal-%:
 	  esac; \
 	done; exit $$fail
 
+# Governor arithmetic: the cap and the backstop time against the interface
+# chapter's formulas, for one load from any state on each build, bounded at
+# 15 cycles, and their hold from then until the next load, unbounded. The
+# split run proves the backstop product's byte halves, which the two bounded
+# runs take as given. The early run checks one cycle too soon and must fail,
+# and the cover run reaches each clamp of the cap and both wraps. The runs go
+# one after another, and each bounded run stops after 120 s.
+FORMAL_JOBS += engine_gov
+ENGINE_GOV_TASKS := split prove prove_small hold early cover
+
+.PHONY: formal-engine_gov
+formal-engine_gov:
+	@mkdir -p $(ENGINE_BUILD)/formal
+	@fail=0; for task in $(ENGINE_GOV_TASKS); do \
+	  log=$(ENGINE_BUILD)/formal/gov_$$task.log; \
+	  sby -f -d $(abspath $(ENGINE_BUILD))/formal/gov_$$task formal/engine/gov.sby $$task > $$log 2>&1; \
+	  grep -E "failed assertion|reached cover|DONE" $$log; \
+	  case $$task in \
+	    early) grep -qF "DONE (FAIL, rc=0)" $$log || fail=1 ;; \
+	    *) grep -qF "DONE (PASS, rc=0)" $$log || fail=1 ;; \
+	  esac; \
+	done; exit $$fail
+
 # Mutants of the governor that no simulation can tell apart, each proved equal
 # to the governor from reset wherever the engine reads it, on both builds.
 # ENGINE_EQUIV_PORTS_<id> says whether the governor's own ports still differ.

@@ -118,7 +118,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | 4-bit against 8-bit HARQ storage, loss at 10% BLER after combining rv 0 and rv 2 (QPSK, E = 1.5 K' each), BG1 Zc=384 | 0.25 dB, whole 95% interval below | 0.062 dB (95% interval 0.052 to 0.071) at seed 1, with 1,000 blocks per point and 2,000 at -0.8, -0.7 and -0.6 dB on a 0.05 dB grid; 0.047 dB (0.038 to 0.059) at seed 2, with 1,000 blocks at each of 6 points 0.1 dB apart | `make ber-harq BG=1 ZC=384 SEED=1`, `make ber-harq BG=1 ZC=384 SEED=2 REFINE=0` |
 | the same, BG2 Zc=52 | 0.25 dB, whole 95% interval below | 0.039 dB (0.029 to 0.053) at seed 1, with 4,000 or 5,000 blocks at the ten points from -0.5 to 0.4 dB; 0.089 dB (0.056 to 0.117) at seed 2, with 2,000 or 3,000 blocks at the five points from -0.6 to -0.2 dB; 1,000 blocks at every other point | `make ber-harq BG=2 ZC=52 SEED=1` (run beside the other candidate tables, see `doc/harq.rst`), `make ber-harq BG=2 ZC=52 SEED=2 REFINE=2000` |
 | line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (4042/4053), 99.6% branches (1590/1596), 35 of 35 points | `make coverage` (run by `make ci`) |
-| mutants killed | 30, at most two waived | 54 rows: 50 killed, 1 proved equivalent by a formal run (M37), 2 waived as equivalent, 1 listed survivor (M45, see the known issues) | `make mutants` (run by `make ci`) |
+| mutants killed | 30, at most two waived | 54 rows: 50 killed, 2 proved equivalent by formal runs (M37, M45), 2 waived as equivalent | `make mutants` (run by `make ci`) |
 | whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
 | synthesized top passes a top-level test | pass | pass, 1,367 cycles (large), 1,673 (small), bit for bit against the model | `make gates-top_smoke` |
 | control outputs known after a reset from unknown state | every valid, ready and irq known | pass, 4,405 cycles checked after reset, both builds | `make gates-top_reset` |
@@ -196,15 +196,16 @@ bit and cycle for cycle at every port except record word 3, which
 `make trace-release` checks against the release 1.0 RTL outside CI.
 
 `make test` runs 144 unit and top-level tests on the large build and 142 on
-the small one, `make formal` nine proof runs, and `make mutants` 54 one-line
+the small one, `make formal` eleven proof runs, and `make mutants` 54 one-line
 faults. Every unit closes `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
 They list the thin BG2 margin, the whole top's timing margin, the UCI rate
 recovery's macro count above its aim, the 8-bit keep-up figure for
 back-to-back retransmissions (`top_retx_train` fails on the large build),
-the engine's proof and netlist test at 32 lanes only, and weaknesses of some
-checks, each with its reason.
+the engine's proof and netlist test at 32 lanes only, the governor's
+arithmetic proof, whose bounded runs do not finish (`make formal` fails on
+`engine_gov`), and weaknesses of some checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
