@@ -629,7 +629,7 @@ check of the cap one cycle before step 11 and of the backstop time one cycle
 before step 5 must fail, and it fails at step 4.
 
 The bounded runs do not finish yet. Each passes every cycle up to step 9
-in about a minute (47 s on the large build and 57 s on the small one), but
+in about a minute (55 s on the large build and 58 s on the small one), but
 the cycle of the divider's last step was still open after 400 s under ABC's
 BMC, so each run has a limit of 120 s and the job fails. The known issues
 list it.
