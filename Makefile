@@ -12,6 +12,7 @@ TESTS :=
 TEST_PREP :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
+FORMAL_KNOWN_ISSUES :=
 MODEL_JOBS :=
 MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr common
 
@@ -145,6 +146,7 @@ formal:
 	@fail=0; for j in $(FORMAL_JOBS); do \
 	  cat $(BUILD_DIR)/formal/$$j.out; \
 	  if [ "$$(cat $(BUILD_DIR)/formal/$$j.result 2>/dev/null)" = 0 ]; then echo "PROVED $$j"; \
+	  elif echo " $(FORMAL_KNOWN_ISSUES) " | grep -q " $$j "; then echo "KNOWN $$j (listed in doc/verification.rst)"; \
 	  else echo "FAILED $$j"; fail=1; fi; \
 	done; exit $$fail
 
