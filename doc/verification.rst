@@ -1112,20 +1112,20 @@ row register at all.
      - proved
      - passed (``ulsch_rr_large``)
    * - ``pud_ldpc_engine``, 32 lanes
-     - 67,292
-     - 113,770
+     - 67,319
+     - 123,531
      - 49
-     - +249.3 / +38.4
-     - +980.8 / +13.3
+     - +370.9 / +79.6
+     - +980.4 / +21.5
      - 0
      - proved
      - passed (``tb_engine`` on the ``lanes32`` suite)
 
 Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
-repairs hold to 30 ps, and the engine and ``pud_ulsch_rr`` to 25 ps
-(``syn/config.mk``), because routing took up to 12 ps off their placed figures
-at 10 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
+repairs hold to 30 ps, ``pud_ulsch_rr`` to 25 ps and the engine to 40 ps
+(``syn/config.mk``), because routing took up to 12 ps off the placed figures
+of the first two at 10 ps, and up to 25 ps off the engine's at 25 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
 register file end hold repair at the fast corner with 6.9 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative. ``pud_harq``'s row is its run after the combine
@@ -1282,9 +1282,11 @@ flow at 32 lanes (``ENGINE_PNR_LANES``), from the same configuration and SDC
 as the other units. It hands the flow the engine's top, its file list and the
 lane count, and then runs the same stages as ``make pnr-<unit>``: synthesis,
 layout, the equivalence check, the unit test on the netlist and the report.
-The engine's hold is repaired to a 25 ps margin instead of the 10 ps of the
-other units (``syn/config.mk``), because routing took 12 ps off the placed
-figure of a check-row register-file address in an earlier run. The netlist
+The engine's hold is repaired to a 40 ps margin instead of the 10 ps of the
+other units (``syn/config.mk``), because routing and its setup rebuffering
+took up to 25 ps off the placed figure of a check-row register file's write
+pins. At 25 ps of margin the run after the shift networks' lifting size
+registers were kept ended at -0.0 ps at the fast corner. The netlist
 test runs ``tb_engine`` with ``PUD_NETLIST`` defined, which leaves out the
 read slot count and the forwarding counts that read the engine's registers by
 name, on the ``lanes32`` vectors of ``dv/engine/gen_vectors.py``: twelve
@@ -1292,20 +1294,21 @@ blocks of both graphs at lifting sizes from 2 to 32, some with a row subset,
 with early stop by syndrome and by CRC, against the model bit for bit. One
 output buffer of release 1.0's routed netlist, changed to an inverter in a
 copy, failed it with 37 beat errors. The run at seed 7 of the engine with the
-governor gave these figures, next to release 1.0's.
+governor and the kept lifting size registers (``make pnr-engine_lanes``) gave
+these figures, next to release 1.0's.
 
 ===============================  ==========================  ==========================
 figure                           with the governor           release 1.0
 ===============================  ==========================  ==========================
-synthesized cells                67,292                      62,200
-routed standard cells            113,770 (no fill or tap)    102,163 (no fill or tap)
+synthesized cells                67,319                      62,200
+routed standard cells            123,531 (no fill or tap)    102,163 (no fill or tap)
 macros                           49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
-WC setup / hold                  +249.3 ps / +38.4 ps        +659.0 ps / +51.5 ps
-BC setup / hold                  +980.8 ps / +13.3 ps        +1086.5 ps / +11.0 ps
+WC setup / hold                  +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
+BC setup / hold                  +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
 unrouted nets, router DRC        0, 0                        0, 0
 equivalence                      proved                      proved
 netlist test                     passed, 12 blocks           passed, 12 blocks
-layout time                      8.9 min on four threads     5.9 min on four threads
+layout time                      3.5 min on four threads     5.9 min on four threads
 ===============================  ==========================  ==========================
 
 The setup slack is lower than the release's because the engine alone takes
@@ -1333,7 +1336,7 @@ item                                                   reason
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
 whole-top timing margin                                Missed in the large build by synthesis's layout estimate after three attempts. ``make synth BUILD=large`` meets 2.5 ns with +89.5 ps before buffering, which meets the 50 ps margin, and +35 ps by the estimate, which does not. ``make synth BUILD=small`` meets it with +86.7 ps and +153 ps. The large build's latest path by the estimate runs from the lifting size register of the engine's backward shift network into an output register of the forward one, in RTL that the third attempt (the HARQ combine start) did not change, and on the tree before it the estimate was +108 ps on a path from TIME into the engine's stop unit. The netlist shows why: the forward network's ``zc1_reg`` and the low four bits of its ``zc2_reg`` are shared with the backward network's, so one register drives both networks' lane masks. On a copy of this tree with ``zc1_reg`` and ``zc2_reg`` kept in ``pud_shift``, so that each network has its own, ``make synth BUILD=large`` gave +90.9 ps before buffering and +129 ps by the estimate (1,460,422 cells). That change is in the engine, outside the HARQ re-timing, and is not in this tree. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, the third the HARQ combine start, each with every port cycle kept. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
-hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 25 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (next line), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
