@@ -244,9 +244,12 @@ block from the TB CRC. The first beat of the next job waits at the pack
 stage until the last word has been read, because the next job writes the
 same entries. The wait only follows a job with CBS, so a run of jobs without
 CBS keeps the release 1.0 timing. The governor fields of the status beat
-(GOV, DEADLINE, MIN_CAP, CAPPED) travel with it through the output queue, and
-the subtraction for LATE sits between the queue's output and the
-``tb_done_gov`` register.
+(GOV, DEADLINE, MIN_CAP, CAPPED) travel with it through the output queue.
+At the status beat's transfer, TIME and DEADLINE are registered next to
+``tb_done_gov``, and the subtraction for LATE runs from those registers to
+the register file, so it is kept off the queue's read mux. The small build's
+synthesis had put a ripple subtraction behind that mux, 122 ps short of
+2.5 ns before buffering.
 
 The job start and job end flags (first beat of block 0, last beat of block
 C - 1) are decoded from the offered header as the input register loads, not

@@ -1076,11 +1076,11 @@ row register at all.
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 7,625
-     - 13,460
+     - 7,776
+     - 14,470
      - 2
-     - +447.4 / +76.6
-     - +1022.7 / +5.0
+     - +290.7 / +75.5
+     - +992.9 / +8.4
      - 0
      - proved
      - passed (``crc_deseg``)
