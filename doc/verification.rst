@@ -78,7 +78,7 @@ per-block status words and the ring index, at seed 7.
 run                                            result
 =============================================  ==========================================================================
 ``.ci/run`` from a fresh clone                 290 passed, 0 failed, in about 47 minutes on 8 cores, with synthesis, layout and trace runs on the same machine; coverage 99.7% of lines and 99.6% of branches, 35 of 35 cover points
-``make synth BUILD=large``, ``small``          no failing endpoint; the large build missed the 50 ps margin before buffering with +29.5 ps (Synthesis has the figures after the HARQ combine re-timing)
+``make synth BUILD=large``, ``small``          no failing endpoint; the large build missed the 50 ps margin before buffering with +29.5 ps (Synthesis has the figures of this tree, which meet it)
 ``make pnr`` of the changed units              ``pud_ldpc_engine`` at 32 lanes, ``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs``, ``pud_frontend``, ``pud_harq`` and ``pud_uci_rr`` close, each with its equivalence proved and its netlist test passing (table under Layout)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small)
 ``make ber-harq``                              the 4-bit loss on two seeds at both sizes (README)
@@ -86,9 +86,9 @@ run                                            result
 
 Not run: ``make ber``, whose decoder has not changed, ``make model``, whose
 HARQ ordering has not changed, and ``make gates``. The layout runs of
-``pud_cb_sched``, ``pud_crc_deseg``, ``pud_regs`` and ``pud_uci_rr`` were made
-on their own branches before integration, and the units have not changed
-since except for the shared include file's new constants.
+``pud_cb_sched``, ``pud_regs`` and ``pud_uci_rr`` were made on their own
+branches before integration, and the units have not changed since except for
+the shared include file's new constants.
 
 Runs after the HARQ combine re-timing
 -------------------------------------
@@ -1149,22 +1149,20 @@ each failing path can be traced to its unit.
 ========  =========  =========  ======  ==========  ===============
 build     cells      registers  macros  unbuffered  layout estimate
 ========  =========  =========  ======  ==========  ===============
-large     1,472,547  280,519    1,594   +89.5 ps    +35 ps
-small     886,028    171,069    1,035   +86.7 ps    +153 ps
+large     1,458,175  280,717    1,594   +90.9 ps    +86 ps
+small     886,204    171,151    1,035   +72.9 ps    +112 ps
 ========  =========  =========  ======  ==========  ===============
 
-Both rows are runs of the integrated tree after the HARQ combine re-timing
-(below). At the top the front end drives GOV, so the governor's divider and
-backstop are synthesized there. The worst path of the large build before
-buffering runs from the LLR input's ``tvalid`` into the level of the ingest's
-state FIFO, and no HARQ manager path is among the worst five. Its latest path
-by the estimate runs from the lifting size register of the engine's backward
-shift network (``u_write.u_shift_back.zc2_reg``) into an output register of
-the forward one (``u_read.u_shift_fwd.out_reg``), which misses the 50 ps
-margin (see the known issues). The small build meets the margin both ways.
-Its worst path before buffering runs inside a UCI rate recovery's fold stage,
-and its latest by the estimate from an engine's output load flag into the
-completion FIFO of the register file.
+Both rows are runs of this tree, with the HARQ combine start re-timed, the
+lifting size registers of each shift network kept and LATE compared from
+registers (below), and both builds meet the 50 ps margin both ways. At the
+top the front end drives GOV, so the governor's divider and backstop are
+synthesized there. The worst path of the large build before buffering ends
+at a read address pin of a UCI rate recovery staging bank, and its latest by
+the estimate runs from an engine's remainder register into the forward shift
+network. The small build's worst path before buffering ends at the lane start
+register of a UCI rate recovery's triangle ingest, and its latest by the
+estimate runs from a check-row queue macro into the backward shift network.
 
 Before the re-timing the large build had +29.5 ps before buffering and
 +108 ps by the estimate (1,472,722 cells), and the small build +90.9 ps and
@@ -1199,9 +1197,14 @@ above, in RTL that the step did not change. In both netlists of the step the
 forward network of each engine has no ``zc1_reg`` and only bits 8 to 4 of its
 ``zc2_reg``, so synthesis shares the backward network's registers, which then
 drive the lane masks of both networks. With both registers kept in
-``pud_shift``, on a copy of the tree, the large build had +90.9 ps before
-buffering and +129 ps by the estimate, which meets the margin both ways, but
-that change is not in this tree (see the known issues).
+``pud_shift`` the large build had +90.9 ps before buffering and +129 ps by the
+estimate (1,460,422 cells), but the small build then had -121.8 ps before
+buffering (+108 ps by the estimate). Its synthesis had put a ripple
+subtraction for LATE behind the read mux of CRC and desegmentation's output
+queue, whose read pointer drove 37 loads. With TIME and DEADLINE registered
+at the status beat's transfer and compared on the way to the register file
+(CRC and desegmentation chapter), both builds meet the margin, as the table
+above gives. Every step kept every port cycle.
 
 A run takes about 10 minutes and 9 GB (large) on four threads. A change in
 one unit can move paths in others by tens of ps, because the whole design is
@@ -1334,7 +1337,6 @@ the large build (``top_retx_train`` and ``top_h4_retx_train_low``),
 item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
-whole-top timing margin                                Missed in the large build by synthesis's layout estimate after three attempts. ``make synth BUILD=large`` meets 2.5 ns with +89.5 ps before buffering, which meets the 50 ps margin, and +35 ps by the estimate, which does not. ``make synth BUILD=small`` meets it with +86.7 ps and +153 ps. The large build's latest path by the estimate runs from the lifting size register of the engine's backward shift network into an output register of the forward one, in RTL that the third attempt (the HARQ combine start) did not change, and on the tree before it the estimate was +108 ps on a path from TIME into the engine's stop unit. The netlist shows why: the forward network's ``zc1_reg`` and the low four bits of its ``zc2_reg`` are shared with the backward network's, so one register drives both networks' lane masks. On a copy of this tree with ``zc1_reg`` and ``zc2_reg`` kept in ``pud_shift``, so that each network has its own, ``make synth BUILD=large`` gave +90.9 ps before buffering and +129 ps by the estimate (1,460,422 cells). That change is in the engine, outside the HARQ re-timing, and is not in this tree. The first attempt re-timed the engine's re-read and stop unit, the second the front end's fetch, HARQ address and E split paths and the HARQ line queue credit, the third the HARQ combine start, each with every port cycle kept. Runs on trees that differ in one unit move other paths by tens of ps, and the top has not been laid out whole.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.

@@ -146,8 +146,8 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,472,547 | 1,594 | +89.5 ps before buffering (an ingest path), +35 ps by synthesis's layout estimate (an engine shift network path, short of the 50 ps margin, see the known issues), no failing endpoint |
-| small | 886,028 | 1,035 | +86.7 ps before buffering (a UCI rate recovery path), +153 ps by synthesis's layout estimate, no failing endpoint |
+| large | 1,458,175 | 1,594 | +90.9 ps before buffering (a UCI rate recovery staging address), +86 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
+| small | 886,204 | 1,035 | +72.9 ps before buffering (a UCI rate recovery triangle ingest path), +112 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
@@ -215,7 +215,7 @@ the small one, `make formal` eleven proof runs, and `make mutants` 55 one-line
 faults. Every unit closes `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
-They list the thin BG2 margin, the whole top's timing margin, the UCI rate
+They list the thin BG2 margin, the UCI rate
 recovery's macro count above its aim, the keep-up figure for back-to-back
 retransmissions (`top_retx_train` and `top_h4_retx_train_low` fail on the
 large build), the engine's proof and netlist test at 32 lanes only, the
