@@ -117,6 +117,28 @@ run                                            result
 Not run on this tree: ``make ci``, the whole coverage run, the other units'
 layouts, and the top-level tests not named above.
 
+Runs of the closing tree
+------------------------
+
+Two changes followed, each with every port cycle kept: the lifting size
+registers of each shift network are kept (engine chapter), and CRC and
+desegmentation judge LATE from registered TIME and DEADLINE (CRC and
+desegmentation chapter). These runs were made on the tree with both, at
+seed 7.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``.ci/run`` from a fresh clone                 299 passed, 0 failed (``top_retx_train`` and ``top_h4_retx_train_low`` known on the large build, ``engine_gov`` known among the proofs), in about 48 minutes on 8 cores with synthesis and trace runs on the machine for its first half; coverage 99.7% of lines (4071 of 4082) and 99.6% of branches (1620 of 1626), 35 of 35 cover points; mutants 51 killed, M37 and M45 proved, M05 and M22 waived
+``make synth BUILD=large``, ``small``          both builds meet 2.5 ns with at least 50 ps before buffering and by the estimate (table under Synthesis)
+``make pnr-engine_lanes``                      closes with hold repaired to 40 ps, equivalence proved, netlist test passed (table under Layout)
+``make pnr-crc_deseg``                         closes, equivalence proved, netlist test passed, 54 of its governed status beats late as the reference gives (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small)
+engine and CRC tests before CI                 ``engine``, ``engine_random``, ``engine_large``, ``engine_r2``, ``engine_rom``, ``shift``, ``engine_timing``, ``engine_gov`` and ``formal-shift``; ``crc_deseg``, ``regs_top`` and the governor tests that read LATE (``top_gov_record_late``, ``top_gov_write_latency``, ``top_gov_quiesce_mid``, ``top_gov_mid``, ``top_gov_time_jump``) on both builds or the large one, all pass
+``python3 dv/mutants/run.py --only M52``       killed, on its moved line
+``make lint``                                  both builds clean
+=============================================  ==========================================================================
+
 Unit tests
 ----------
 
@@ -1340,7 +1362,7 @@ fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
-engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (next line), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
+engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (governor arithmetic proof, below), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
@@ -1352,7 +1374,7 @@ governed engine choice                                 The scheduler's choice by
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the units' buffers that the interface chapter adds up. ``dv/tb/stall_bound.py`` covers a held TB stream and a held polar UCI stream whose oldest job has one segment, on runs without error flags. It stops with an error for a small-payload or Reed-Muller class on the held stream, so a stall on such a stream has no test yet.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
-CI time                                                ``.ci/run`` took about 47 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis, layout and trace runs on the same machine. The proofs took 35 minutes of it. It has not been timed on an idle machine.
+CI time                                                ``.ci/run`` took about 48 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis and trace runs on the same machine for its first half. The tests of each build took 36 minutes and the proofs 32, with the longest proofs started first and three at a time. It has not been timed on an idle machine.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth job by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the keep-up limit of 4 cycles, so the keep-up figure holds for one retransmission behind a new transmission (``top_retx_stall``, 0 cycles) but not for an 8-bit train, as the interface chapter says. The small build stalls the three jobs 0, 0 and 1 cycles. In 4-bit storage the train keeps up (0, 2 and 1 cycles on the large build).
 4-bit train below keep-up (``top_h4_retx_train_low``)  At E = 8448 on the large build the fourth job stalls 265 cycles against its limit of 268 (the 264-cycle wait for a code-block buffer and the allowance of 4), but the third stalls 384, 116 cycles above the same limit (seed 7, ``make test-top_h4_retx_train_low``). The second job does not stall. The small build stalls the three jobs 0, 0 and 1 cycles, within 1.
