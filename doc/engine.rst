@@ -481,6 +481,12 @@ remainder with ``Zc = a 2^j`` and an odd ``a`` of at most 15, as
 ``((V >> j) mod a) 2^j + (V mod 2^j)``, where the inner remainder is nine
 conditional subtractions of ``a 2^m``.
 
+The Zc registers of the first two stages are kept in each network. Both
+networks see the same Zc, so synthesis would otherwise merge the forward
+network's copies into the inverse one's, and those then drive the lane masks
+of both networks, which set the large build's latest path by the layout
+estimate.
+
 Verification
 ------------
 
