@@ -45,6 +45,7 @@ port group                    dir    protocol
 ``m_axis_csi1_*``             mstr   as ``m_axis_ack_*``
 ``m_axis_csi2_*``             mstr   as ``m_axis_ack_*``
 ``m_axis_tb_*``               mstr   AXI4-Stream, 64 bits, tkeep, 18-bit tuser, tlast
+``m_axis_soft_*``             mstr   AXI4-Stream, 256 bits, 26-bit tuser, tlast
 ``irq``                       out    level, high while an enabled interrupt is pending
 ============================  =====  ==========================================================
 
@@ -107,6 +108,7 @@ offset  name             access  fields
 0x084   STAT_LATE        RO      governed jobs whose TB status beat left after DEADLINE
 0x088   STAT_CAPPED      RO      governed code blocks whose cap was below ITER_LIMIT
 0x08C   STAT_DL_STOP     RO      code blocks stopped by the governor's deadline backstop
+0x090   STAT_SOFT        RO      soft packets sent whole, without ABORT
 ======  ===============  ======  ===========================================================
 
 Statistics counters are 32 bits and saturate at their maximum.
@@ -193,6 +195,7 @@ word  bits      field
 5     31:9      PROC_STRIDE, bytes between HARQ processes, bits 31 to 9
 6     14:0      NREF, circular-buffer limit N_ref in bits, 0 for none
 6     21:16     MIN_ITER, the governor's iteration floor, 1 to ITER_LIMIT (read only with GOV)
+6     24        SOFT, a soft packet per code block on ``m_axis_soft``
 7     15:0      RNTI
 7     25:16     NID, data scrambling identity
 8     10:0      O_ACK, HARQ-ACK payload bits
@@ -205,7 +208,7 @@ word  bits      field
 15    31:0      DEADLINE, in TIME units (read only with GOV)
 ====  ========  ============================================================================
 
-A job that leaves HARQ4, GOV and CBS clear behaves exactly as in release 1.0,
+A job that leaves HARQ4, GOV, CBS and SOFT clear behaves exactly as in release 1.0,
 bit for bit and cycle for cycle at every port, except for word 3 of its
 completion record, which carries the ring index.
 
@@ -401,6 +404,34 @@ bits     per-block status word field
 
 ``tuser[15:0]`` carries the TAG on every beat and ``tuser[17]`` the ABORT
 flag on the beat that closes an aborted packet.
+
+Soft output stream
+------------------
+
+A job with SOFT and a TB packet gets one packet on ``m_axis_soft`` per code
+block, in block order, with the a-posteriori value of every non-filler
+position of the block's circular buffer. The packet has the layout of the
+8-bit HARQ image (HARQ soft buffer): value ``32 L + i`` of the ``Ncb - F``
+values sits in ``tdata[8 i + 7:8 i]`` of beat ``L``, values past ``Ncb - F``
+in the last beat are 0, and the packet has ``ceil((Ncb - F) / 32)`` beats.
+Each value is the block's APP value at the position, saturated to
+[-127, 127], positive for bit 0. A job without SOFT, a UCI-only job, a
+part-1 pass and a rejected job send no soft packet.
+
+=========================  ===============================================
+``tuser`` bits             field
+=========================  ===============================================
+15:0                       TAG
+23:16                      CB, the block index
+24                         LAST_CB, the job's last block
+25                         ABORT, the packet was cut short by a quiesce
+=========================  ===============================================
+
+``tuser`` is the same on every beat of a packet except ABORT, which is set
+only on the beat that closes an aborted packet. Soft packets leave in the
+order in which blocks retire, which is the order of the TB stream. Their
+timing against the TB stream is free. A job's completion record waits for
+the transfer of the last beat of its last soft packet.
 
 Output backpressure
 -------------------

@@ -33,6 +33,7 @@
 #define PUD_STAT_LATE         0x084u
 #define PUD_STAT_CAPPED       0x088u
 #define PUD_STAT_DL_STOP      0x08Cu
+#define PUD_STAT_SOFT         0x090u
 
 #define PUD_ID_VALUE          0x50554401u
 
@@ -107,6 +108,7 @@
 
 /* Descriptor words of the governor */
 #define PUD_DESC6_MIN_ITER(v)    (((v) & 0x3Fu) << 16)
+#define PUD_DESC6_SOFT           (1u << 24)
 #define PUD_DESC_WORD_DEADLINE   15u
 
 /* TB status word, upper word */

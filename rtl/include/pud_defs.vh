@@ -179,7 +179,8 @@
 `define PUD_ECMD_MIN_ITER 140:135
 `define PUD_ECMD_DEADLINE 172:141
 `define PUD_ECMD_T_ITER 181:173
-`define PUD_ECMD_W 182
+`define PUD_ECMD_SOFT 182
+`define PUD_ECMD_W 183
 
 // Decoded block header: engine to scheduler to CRC and desegmentation
 `define PUD_DHDR_SLOT 3:0
@@ -200,6 +201,14 @@
 `define PUD_DHDR_DEADLINE 169:138
 `define PUD_DHDR_W 170
 `define PUD_DEC_W 64
+
+// Soft packet header: engine to scheduler to the soft output, one per block
+// of a job with SOFT
+`define PUD_SHDR_SLOT 3:0
+`define PUD_SHDR_CB 11:4
+`define PUD_SHDR_LAST_CB 12
+`define PUD_SHDR_TAG 28:13
+`define PUD_SHDR_W 29
 
 // Transport block status word: last beat of a TB packet and completion record
 `define PUD_TBST_CRC_OK 0
@@ -264,6 +273,11 @@
 `define PUD_TB_USER_STATUS 16
 `define PUD_TB_USER_ABORT 17
 `define PUD_TB_USER_W 18
+`define PUD_SOFT_USER_TAG 15:0
+`define PUD_SOFT_USER_CB 23:16
+`define PUD_SOFT_USER_LAST_CB 24
+`define PUD_SOFT_USER_ABORT 25
+`define PUD_SOFT_USER_W 26
 
 // LLR stream sideband
 `define PUD_LLR_USER_SYMBOL 0
