@@ -605,18 +605,45 @@ half (32 codes or fewer), the upper half goes out as codes 0 with the strobes
 of the lower half. Bursts stay 16 lines long, counted from the start of the
 region. In a burst of a job with COMBINE, a half line (32 codes, 16
 strobes) that the transmission did not reach is sent with its strobes off,
-and a burst with no half line that it reached is not written. The combine
-still runs one 32-value line per cycle, so a retransmission keeps up with the
-large build's ingest while E is at least ``(Ncb - F) / 2``, as in 8-bit mode.
-That figure holds for a retransmission behind a new transmission. When
-combining retransmissions follow each other back to back, the reads of one
-block share the HARQ bus with the write-back of the one before, and in 8-bit
-mode the input can stall for some hundred cycles (495 cycles in the fourth of
-four at BG1 Zc = 384 and E = 12,672, ``make test-top_retx_train``). The
-halved traffic of 4-bit mode keeps up in the same case.
+and a burst with no half line that it reached is not written.
 A combining job must use the format that wrote its region. A job that reads a
 region in the other format gets wrong soft values, but no hang and no error
 flag.
+
+The block combines one line of 32 values a cycle in both formats, and a
+job with COMBINE reads every memory line of each block. The new values of a
+block collect in one of two code-block buffers while the block before is
+combined, so a block keeps up with the LLR input when its input
+(``E / LLR_LANES`` cycles) lasts at least as long as its combine. Given a
+memory that returns one R beat and accepts one W beat in every cycle, the
+combine of a block of NLINES lines of values takes NLINES cycles, and a
+retransmission keeps up while E is at least ``(Ncb - F) / 2`` on the large
+build and ``(Ncb - F) / 4`` on the small one. For example, at BG1 Zc = 384
+(``Ncb - F`` = 25,344, 792 lines) the large build keeps up from E = 12,672.
+Below the figure, a train of equal combining jobs back to back waits
+``NLINES - E / LLR_LANES`` cycles for a code-block buffer in each job from
+the third on, 264 cycles at E = 8,448.
+
+A memory that returns or accepts a beat in only a share ``p`` of the cycles
+stretches the combine of a block to ``M / p`` cycles when that is longer than
+NLINES, where ``M`` is the number of memory lines that the block reads or
+writes (NLINES in 8-bit storage, ``ceil(NLINES / 2)`` in 4-bit). At
+``p`` = 0.7 an 8-bit block of 792 lines takes 1,132 cycles, so the large build
+keeps up only from E = 18,112, and a train at E = 12,672 waits 340 cycles in
+each job from the third on. The small build's input of 1,584 cycles at
+E = 12,672 still keeps up. A 4-bit block of 792 lines reads 396 memory lines
+in 566 cycles and stays at 792.
+
+The figure also needs every read burst back in time. The reorder buffer holds
+32 bursts of 16 lines, and the slot of a burst is freed only once the burst
+has been combined, so at one line a cycle an AR is raised about 495 cycles
+before the combine needs the first line of its burst. With a read latency of
+up to 400 cycles, that leaves about 90 cycles in which the burst's beats may
+wait behind those of other bursts. A burst that returns later holds
+the combine. While E is exactly at the figure the input loses the same
+cycles, because neither the input nor the combine runs faster than one line a
+cycle, so the cycles are not made up. With E above the figure, they come out
+of the margin.
 
 Jobs that share a region behave as if each job's reads and writes happened in
 ring order: a combining job always sees the write-back of every earlier job

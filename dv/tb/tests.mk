@@ -60,14 +60,12 @@ $(eval $(call top_test,quiesce_uci,--tbs 0 --ack 4 --csi1 12 --prb 4 --jobs 6,+r
 
 # The targets. A polar HARQ-ACK of E = 1104 (N = 1024, T = 47) must leave
 # within 64 cycles while a retransmission reads HARQ, with its own stream
-# always ready. A retransmission at E = 12672, where the combine just keeps
-# up with the stream, may stall the input only by the extra drain cycles of
-# the UL-SCH rate recovery (RETX_ALLOWANCE, below).
+# always ready. The input stall tests of retransmissions follow the 4-bit
+# tests below.
 $(eval $(call top_test,ack_latency,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
 # The same jobs with the other three streams ready only 5% of the time,
 # while the HARQ-ACK must still leave within 64 cycles
 $(eval $(call top_test,ack_backpressure,$(TB_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100 +ready_pct=5))
-$(eval $(call top_test,retx_stall,$(TB_RETX_STALL),+stall_jobs=1 +max_stalls=$$(RETX_ALLOWANCE) +llr_gap_pct=0))
 
 # Decoded throughput of the large build, 8 full iterations at every row,
 # measured over the 8 TBs that follow the first of 9 jobs
@@ -235,37 +233,55 @@ $(eval $(call top_test,h4_mixed,$(TB_H4_MIXED),+check_stats))
 $(eval $(call top_test,h4_wrong_format,$(TB_H4_WRONG_FORMAT),+check_stats))
 $(eval $(call top_test,h4_ack_latency,$(TB_H4_ACK_LATENCY),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
 
-# Input stall of 4-bit retransmissions at BG1 Zc = 384 (Ncb - F = 25344),
-# whose combine still takes one 32-value line a cycle. A retransmission
-# behind a new transmission at E = 12672, half of Ncb - F, has the bound of
-# top_retx_stall. The trains are four combining jobs back to back on four
-# processes, and every job after the first is held to its own limit. At
-# E = 12672 the input must keep up as the interface chapter states. At
-# E = 8448 the combine needs 792 cycles against 528 beats of ingest, and
-# with two code-block buffers in the rate recovery each job from the third
-# on waits those 264 cycles for a buffer. The small build's ingest takes
-# 1056 cycles, so there every train keeps up. Each limit adds the rate
-# recovery's extra drain cycles of a block at Qm = 2 with EROW a multiple
-# of 16 in one pass: the boundary group, one split run a row and the job's
-# parameter load, or on the small build the boundary group alone. The 8-bit
-# train is held to the same figure, which the interface chapter says it
-# misses.
+# Input stall of retransmissions at BG1 Zc = 384 (Ncb - F = 25344, 792
+# lines). The combine takes one 32-value line a cycle in both formats, and
+# a memory that returns a beat in a share p of the cycles stretches it to
+# the block's memory lines over p when that is longer. Every job after the
+# first is held to its own limit. At E = 12672 the input of a block takes
+# 792 cycles on the large build, as long as the combine at full memory
+# rate. At E = 8448 it takes 528, and with two code-block buffers in the
+# rate recovery each job from the third on waits the other 264 cycles for a
+# buffer. At 70% an 8-bit block reads 792 memory lines in 1132 cycles, so
+# the third and fourth job of the 8-bit train wait 340 cycles, while a
+# 4-bit block reads 396 in 566 and still takes the combine's 792. The small
+# build's ingest takes 1056 or 1584 cycles, so there every job keeps up.
+# Each limit adds the rate recovery's extra drain cycles of a block at
+# Qm = 2 with EROW a multiple of 16 in one pass: the boundary group, one
+# split run a row and the job's parameter load, or on the small build the
+# boundary group alone.
 ifeq ($(BUILD),large)
 RETX_ALLOWANCE := 4
 RETX_LOW_WAIT := 268
+RETX_SLOW_WAIT := 344
 else
 RETX_ALLOWANCE := 1
 RETX_LOW_WAIT := 1
+RETX_SLOW_WAIT := 1
 endif
+RETX_FULL_RATE := +llr_gap_pct=0 +mem_ready_pct=100
+RETX_SLOW_RATE := +llr_gap_pct=0 +mem_ready_pct=70
+RETX_ONE_STALL := +stall_jobs=1 +max_stalls=$(RETX_ALLOWANCE)
 RETX_TRAIN_STALLS := +stall_jobs=1,2,3 +max_stalls=$(RETX_ALLOWANCE),$(RETX_ALLOWANCE),$(RETX_ALLOWANCE)
 RETX_LOW_STALLS := +stall_jobs=1,2,3 +max_stalls=$(RETX_ALLOWANCE),$(RETX_LOW_WAIT),$(RETX_LOW_WAIT)
-$(eval $(call top_test,h4_retx_stall,$(TB_H4_RETX_STALL),+stall_jobs=1 +max_stalls=$$(RETX_ALLOWANCE) +llr_gap_pct=0))
-$(eval $(call top_test,h4_retx_train,$(TB_H4_RETX_TRAIN),$$(RETX_TRAIN_STALLS) +llr_gap_pct=0))
-$(eval $(call top_test,h4_retx_train_low,$(TB_H4_RETX_TRAIN_LOW),$$(RETX_LOW_STALLS) +llr_gap_pct=0))
-$(eval $(call top_test,retx_train,$(TB_RETX_TRAIN),$$(RETX_TRAIN_STALLS) +llr_gap_pct=0))
+RETX_SLOW_STALLS := +stall_jobs=1,2,3 +max_stalls=$(RETX_ALLOWANCE),$(RETX_SLOW_WAIT),$(RETX_SLOW_WAIT)
+
+# A retransmission behind a new transmission, then trains of four combining
+# jobs back to back on four processes, at full memory rate
+$(eval $(call top_test,retx_stall,$(TB_RETX_STALL),$$(RETX_ONE_STALL) $$(RETX_FULL_RATE)))
+$(eval $(call top_test,h4_retx_stall,$(TB_H4_RETX_STALL),$$(RETX_ONE_STALL) $$(RETX_FULL_RATE)))
+$(eval $(call top_test,h4_retx_train,$(TB_H4_RETX_TRAIN),$$(RETX_TRAIN_STALLS) $$(RETX_FULL_RATE)))
+$(eval $(call top_test,h4_retx_train_low,$(TB_H4_RETX_TRAIN_LOW),$$(RETX_LOW_STALLS) $$(RETX_FULL_RATE)))
+$(eval $(call top_test,retx_train,$(TB_RETX_TRAIN),$$(RETX_TRAIN_STALLS) $$(RETX_FULL_RATE)))
+
+# The same at the testbench memory's default of 70% ready on R, W and B
+$(eval $(call top_test,retx_stall_mem70,$(TB_RETX_STALL),$$(RETX_ONE_STALL) $$(RETX_SLOW_RATE)))
+$(eval $(call top_test,h4_retx_stall_mem70,$(TB_H4_RETX_STALL),$$(RETX_ONE_STALL) $$(RETX_SLOW_RATE)))
+$(eval $(call top_test,h4_retx_train_mem70,$(TB_H4_RETX_TRAIN),$$(RETX_TRAIN_STALLS) $$(RETX_SLOW_RATE)))
+$(eval $(call top_test,h4_retx_train_low_mem70,$(TB_H4_RETX_TRAIN_LOW),$$(RETX_LOW_STALLS) $$(RETX_SLOW_RATE)))
+$(eval $(call top_test,retx_train_mem70,$(TB_RETX_TRAIN),$$(RETX_SLOW_STALLS) $$(RETX_SLOW_RATE)))
 
 # Fail on the large build for the reasons that the known issues give
-KNOWN_ISSUE_TESTS += top_retx_train top_h4_retx_train_low
+KNOWN_ISSUE_TESTS += top_retx_train top_retx_train_mem70 top_h4_retx_train_low_mem70
 
 # Slot-deadline governor and per-block status words. The testbench keeps its
 # own TIME and logs every TB beat with it, the records and the counters, and
