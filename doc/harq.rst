@@ -106,12 +106,24 @@ of these hold:
 
 * every older block with the same ADDR has left the table,
 * the reorder slot of the next ID is free,
+* as many cycles have passed since the AR before it as that burst has beats,
 * ``quiesce`` is low and no AR is waiting for ``arready``.
 
 IDs are used in rotation 0, 1, ..., 31, 0, and so on, and ID ``n`` always
 reads into reorder slot ``n`` (16 lines of 256 bits, 512 lines in all). Up to
 32 bursts are outstanding, and the prefetch runs across block boundaries. The
-next block waits only if it conflicts with an older one. A slot is busy from
+next block waits only if it conflicts with an older one.
+
+The spacing of the ARs matches the R channel, which carries one beat a cycle.
+Without it, a block whose reads start into an empty reorder buffer (the first
+retransmission after a new transmission or after idle) raises 32 ARs in 32
+cycles. The memory then holds all of them at once and may return their beats
+interleaved, so the first burst that the combine needs can be among the last
+to complete. Without the spacing, the third job of
+``top_h4_retx_train_low_mem70`` waited 384 cycles at seed 7, 120 more than
+its wait for a code-block buffer, because the first block's combine waited
+that long for its first bursts. Once the combine runs, it frees a slot every
+16 lines, so the spacing costs nothing there. A slot is busy from
 the cycle its AR is raised until the combine has used the slot's last line.
 Its burst is open from the cycle the AR is accepted until its last R beat,
 counted against ``arlen`` (``rlast`` is not used). R beats of one ID arrive
@@ -330,7 +342,21 @@ at least ``(Ncb - F) / 2``, as in 8-bit storage. For example, at BG1 and
 Zc = 384 (Ncb - F = 25344, 792 lines) the limit is E = 12672. At E = 8448 the
 ingest brings the block in over 528 cycles, the combine needs 792, and the
 input runs at two thirds of its rate. ``harq4_perf`` measures the combine
-rate of a 4-bit retransmission.
+rate of a 4-bit retransmission. The interface chapter gives the figure and
+how it scales with a memory that returns fewer beats.
+
+The reorder buffer is also what a burst's latency has to fit into. A burst
+reuses the slot of the burst 32 places ahead of it, which is freed only when
+that burst has been combined, so with the combine at one line a cycle its AR
+is raised about 495 cycles before the combine needs its first line. At 400
+cycles of latency that leaves about 90 cycles for the 16 beats, which is
+plenty when bursts return in the order they were asked for. A memory that interleaves the beats of many bursts can take
+longer, and then the combine waits at the head of the buffer while R beats of
+younger bursts fill the slots behind it. No cycle of the R channel is wasted
+while a beat is due, but the combine cannot make up the wait, because it
+never runs faster than one line a cycle. A larger reorder buffer, with its
+slots no longer tied to the read IDs, would widen the margin by 16 cycles for
+every 512 bytes of RAM.
 
 Models and decisions
 --------------------

@@ -108,6 +108,36 @@ module pud_harq_chk #(
       arvalid |-> ({20'd0, araddr[11:0]} + (32'(arlen) + 1) * LINE_BYTES) <= 4096)
   else $error("pud_harq: read burst crosses 4 KB");
 
+  // AR spacing: a new AR follows the one before by at least its beats
+  reg ar_wait_reg;
+  reg ar_seen_reg;
+  reg [8:0] ar_since_reg;
+  reg [8:0] ar_beats_reg;
+  wire ar_raise = arvalid && !ar_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_wait_reg  <= 1'b0;
+      ar_seen_reg  <= 1'b0;
+      ar_since_reg <= 9'd0;
+      ar_beats_reg <= 9'd0;
+    end else begin
+      ar_wait_reg <= arvalid && !arready;
+      if (ar_raise) begin
+        ar_seen_reg  <= 1'b1;
+        ar_since_reg <= 9'd1;
+        ar_beats_reg <= {1'b0, arlen} + 9'd1;
+      end else if (ar_since_reg != 9'h1ff) begin
+        ar_since_reg <= ar_since_reg + 9'd1;
+      end
+    end
+  end
+
+  a_ar_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_raise && ar_seen_reg |-> ar_since_reg >= ar_beats_reg)
+  else $error("pud_harq: AR raised %0d cycles after one of %0d beats", ar_since_reg, ar_beats_reg);
+
   a_stray_r :
   assert property (@(posedge clk) disable iff (!rst_n) r_stray == stray_expected)
   else $error("pud_harq: stray R beat misjudged");

@@ -281,7 +281,7 @@ $(eval $(call top_test,h4_retx_train_low_mem70,$(TB_H4_RETX_TRAIN_LOW),$$(RETX_L
 $(eval $(call top_test,retx_train_mem70,$(TB_RETX_TRAIN),$$(RETX_SLOW_STALLS) $$(RETX_SLOW_RATE)))
 
 # Fail on the large build for the reasons that the known issues give
-KNOWN_ISSUE_TESTS += top_retx_train top_retx_train_mem70 top_h4_retx_train_low_mem70
+KNOWN_ISSUE_TESTS += top_retx_train top_retx_train_mem70
 
 # Slot-deadline governor and per-block status words. The testbench keeps its
 # own TIME and logs every TB beat with it, the records and the counters, and

@@ -51,6 +51,7 @@ module pud_harq_rd #(
   reg [ID_W-1:0] arid_reg;
   reg [ADDR_W-1:0] araddr_reg;
   reg [BURST_W-1:0] arlen_reg;
+  reg [BURST_W-1:0] pace_reg;
 
   // Burst geometry; a 4-bit block holds two lines of values per memory line
   wire [NLINES_W-1:0] value_line_last = rd_nlines - 1'b1;
@@ -63,9 +64,16 @@ module pud_harq_rd #(
   };
 
   // Issue decision
+  //
+  // An AR follows the one before by at least as many cycles as that burst
+  // has beats, the rate at which the R channel returns them. Otherwise reads
+  // that start into an empty reorder buffer raise 32 ARs in 32 cycles, the
+  // memory may interleave all of their beats, and the first burst that the
+  // combine needs can be among the last to complete.
   wire skip = rd_valid && !rd_combine;
   wire ar_free = !arvalid_reg || m_axi_arready;
-  wire issue = rd_valid && rd_combine && !rd_blocked && !quiesce && ar_free && !slot_busy[next_id_reg];
+  wire paced = (pace_reg == {BURST_W{1'b0}});
+  wire issue = rd_valid && rd_combine && !rd_blocked && !quiesce && ar_free && paced && !slot_busy[next_id_reg];
 
   assign rd_advance = skip || (issue && final_burst);
   assign alloc = issue;
@@ -87,7 +95,10 @@ module pud_harq_rd #(
       burst_reg   <= {BURSTS_W{1'b0}};
       next_id_reg <= {ID_W{1'b0}};
       arvalid_reg <= 1'b0;
+      pace_reg    <= {BURST_W{1'b0}};
     end else begin
+      if (issue) pace_reg <= beats_minus_one;
+      else if (!paced) pace_reg <= pace_reg - 1'b1;
       if (m_axi_arready) arvalid_reg <= 1'b0;
       if (issue) begin
         arvalid_reg <= 1'b1;
