@@ -455,8 +455,9 @@ The checker compares every ``m_ld`` line with the sum of the accepted line and
 the R data of its address. It also follows every block from its record to its
 last B response and asserts that reads go out in block and burst order, that
 no read starts while an older block on its ADDR is incomplete, that no AR
-overlaps a written burst waiting for its B response, and that no AW meets an
-open read of its address. With the dependency check of the block table
+overlaps a written burst waiting for its B response, that no AW meets an
+open read of its address, and that each AR follows the one before by at least
+as many cycles as the earlier burst has beats (``a_ar_spacing``). With the dependency check of the block table
 disabled, ``harq_r1`` fails on these assertions and on the data. With a
 different AWID for every burst, it fails on the final memory. For a 4-bit
 block the checker expands the half of the R data that the line uses, and
@@ -497,30 +498,35 @@ run                                                 result
 ``make model-harq``                                 both models pass (2,360 and 1,934 states)
 ``make test-harq_*``, seed 7                        every 8-bit test passes, ``harq_random_init``
                                                     included
-``make test-harq4_*``, seeds 7, 1, 2 and 3          all thirteen 4-bit tests pass on each seed
+``make test-harq4_*``, seed 7                       all thirteen 4-bit tests pass
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
-``make test-harq4_perf``, seeds 7, 1, 2 and 3       792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``                                passed to depth 20 in 14 minutes
+``make test-harq4_perf``, seed 7                    792 lines in 792 cycles, 1.00 lines per cycle
+``make formal-harq``                                every step up to 18 passes; steps 19 and 20 were
+                                                    not decided when the run was stopped (the
+                                                    verification chapter, Runs after the read issue
+                                                    spacing)
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,952 cells
-                                                    and 231 ps of setup
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,941 cells
+                                                    and 336 ps of setup
                                                     slack at 2.5 ns (slow corner, before buffering)
-``make pnr-harq``                                   48,342 routed cells, 21 macros, setup and hold
-                                                    met at WC (+384.7 / +32.1 ps) and BC
-                                                    (+1048.1 / +6.9 ps), no DRC violation,
+``make pnr-harq``                                   46,416 routed cells, 21 macros, setup and hold
+                                                    met at WC (+405.0 / +37.9 ps) and BC
+                                                    (+1084.5 / +5.5 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on
                                                     eight cases of both formats
-``make test-harq_*`` and ``test-harq4_*`` with      on seeds 7, 1, 2 and 3, every port trace of the
-``HARQ_PLUSARGS=+trace=FILE``                       27 tests that take it equals that of the RTL
-                                                    before the combine start re-timing
-coverage flow (``dv/coverage/run.py --only``) over  280 of 280 lines, 178 of 178 branches and 5 of 5
-the 26 HARQ benches of ``make coverage``            cover points of ``rtl/harq``
 ==================================================  ====================================================
 
-Blocks without HARQ4 behave as in release 1.0 cycle for cycle. We checked
-this by hand, not with a make target: every output port of the unit was
-traced in every cycle of the fourteen 8-bit tests, on seeds 7 and 1, and the
-traces of the release RTL and of this RTL were identical.
+The models, the proof of M37 and the coverage flow (280 of 280 lines and 178
+of 178 branches over the 26 HARQ benches) were last run before the read issue
+spacing and were not repeated for it. The spacing adds one counter to
+``pud_harq_rd``, whose lines every combining test reaches.
+
+Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
+issue spacing, which we checked by tracing every output port of the unit in
+every cycle of the fourteen 8-bit tests, on seeds 7 and 1. The spacing moves
+the AR of a combining block whenever the AR before it was raised fewer cycles
+earlier than its burst has beats, and with it the R beats and everything
+that waits for them. The data at every port stays as it was.
 
 4-bit level table
 -----------------

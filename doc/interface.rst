@@ -576,8 +576,9 @@ Lines move in bursts of 16, counted from the start of the region, so burst
 ``b`` of a block starts at byte ``512 b`` of its region and only the last
 burst of a block can be shorter. Up to 32 reads are outstanding under
 distinct IDs (0 to 31), and their responses may return in any order across
-IDs. Every write uses ID 0, so writes reach memory in the order they were
-issued and their B responses return in that order. In a written burst of a
+IDs. Each AR follows the one before it by at least as many cycles as the
+earlier burst has beats. Every write uses ID 0, so writes reach memory in the
+order they were issued and their B responses return in that order. In a written burst of a
 job with COMBINE, the lines that the transmission did not reach are sent with
 every strobe off, and a burst with no line that it reached is not written.
 
@@ -637,13 +638,14 @@ in 566 cycles and stays at 792.
 The figure also needs every read burst back in time. The reorder buffer holds
 32 bursts of 16 lines, and the slot of a burst is freed only once the burst
 has been combined, so at one line a cycle an AR is raised about 495 cycles
-before the combine needs the first line of its burst. With a read latency of
-up to 400 cycles, that leaves about 90 cycles in which the burst's beats may
-wait behind those of other bursts. A burst that returns later holds
-the combine. While E is exactly at the figure the input loses the same
-cycles, because neither the input nor the combine runs faster than one line a
-cycle, so the cycles are not made up. With E above the figure, they come out
-of the margin.
+before the combine needs the first line of its burst (about twice that in
+4-bit storage, where a memory line holds two lines of values). With a read
+latency of up to 400 cycles, an 8-bit burst's beats have about 90 cycles in
+which they may wait behind those of other bursts. A burst that returns later holds the
+combine. Where a block's combine takes at least as long as its input, as at
+E = ``(Ncb - F) / 2`` with a full-rate memory, the input loses the same
+cycles, because neither runs faster than one line a cycle and the cycles are
+never made up. Where the input is longer, they come out of the margin.
 
 Jobs that share a region behave as if each job's reads and writes happened in
 ring order: a combining job always sees the write-back of every earlier job

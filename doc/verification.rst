@@ -139,6 +139,33 @@ engine and CRC tests before CI                 ``engine``, ``engine_random``, ``
 ``make lint``                                  both builds clean
 =============================================  ==========================================================================
 
+Runs after the read issue spacing
+---------------------------------
+
+The HARQ manager's read issue now spaces its ARs by the beats of each burst
+(HARQ chapter, Prefetch), which moves ARs at the HARQ port and what follows
+from them, and the retransmission stall tests run at full memory rate and at
+70%. These runs were made on that tree.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make test-top_<test>``, both builds          the ten retransmission stall tests at seeds 7 and 1 (table under Input stall limits): ``top_retx_train`` fails on the large build at both seeds and ``top_retx_train_mem70`` at seed 7, every other one passes
+the same tests on the RTL before the spacing   run under this tree's testbench, where ``a_ar_spacing`` fails as it must; at seed 1 the three trains only (table under Input stall limits)
+``make test-harq_*``, ``test-harq4_*``         all 28 pass at seed 7, ``harq_perf`` and ``harq4_perf`` at 792 lines in 792 cycles
+``make synth SYNTH_TOP=pud_harq``              23,941 cells, +335.8 ps before buffering and +407 ps by the estimate (23,952 cells and +230.7 ps on the RTL before, run the same way)
+``make pnr-harq``                              closes at WC and BC, equivalence proved, netlist test passed on eight cases of both formats (table under Layout)
+``make trace-release``                         ``smoke`` and ``customer`` equal release 1.0 on both builds. ``rv_sequence``, ``ack_latency``, ``random_s1`` and ``quiesce`` differ on both builds from the first HARQ AR that the spacing delays (ID 1 or 2 of reads that start into an empty reorder buffer), and each passes its own checks
+``make formal-harq``                           every step up to 18 passes (7.6 minutes of CPU over 42 minutes on the shared machine); steps 19 and 20 were still open when the work stopped, so depth 20 is not proved on this tree
+``make formal-harq_collision``                 fails at step 13 as it must, in 14 seconds
+``python3 dv/mutants/run.py --only harq``      the eleven HARQ rows: ten killed, M37 proved equivalent as before
+``verilator --lint-only -Wall``, large build   clean with ``rtl/lint.vlt``
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, the coverage run, ``make formal-harq_quiesce``,
+``make model``, the HARQ unit tests at other seeds, and the top-level tests
+other than those named above.
+
 Unit tests
 ----------
 
@@ -210,7 +237,7 @@ test                         case
 ``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
 ``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
 ``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
-``top_retx_stall``           retransmission at E = 12672 behind a new transmission, input stall of the retransmission held to the keep-up limit (R5, see Input stall limits)
+``top_retx_stall``           retransmission at E = 12672 behind a new transmission at full memory rate, input stall of the retransmission held to the keep-up limit (R5, see Input stall limits)
 ``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
 ``top_random_init``          the whole design from a random register state
 ``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
@@ -243,6 +270,7 @@ test                         case
 ``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of each job after the first held to the keep-up limit (L4)
 ``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, where on the large build each job from the third on also waits 264 cycles for a code-block buffer of the rate recovery (L4)
 ``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, held to the same limits
+``top_*retx*_mem70``         each of the five tests above with the memory ready 70% of the time on R, W and B, held to the limits of the keep-up figure at that rate
 ``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
 ``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
 ``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
@@ -295,20 +323,28 @@ The retransmission tests hold every job after the first to a limit of its
 own (``+stall_jobs``, ``+max_stalls``). A job's stall is the number of
 cycles in which the LLR input holds a beat of that job valid while
 ``tready`` is low. The first job is not checked, because its stall includes
-the first descriptor fetch, which the memory model sets.
+the first descriptor fetch, which the memory model sets. Each test runs at
+full memory rate (``+mem_ready_pct=100``), and its ``_mem70`` variant at the
+testbench memory's default of 70% ready on R, W and B.
 
 A limit is the wait that the keep-up figure of the interface chapter (HARQ
-soft buffer) gives, plus an allowance. The combine takes one line of 32
-values a cycle in both storage formats, so a block of NLINES lines keeps up
-with an ingest of ``E / LLR_LANES`` cycles while E is at least
-``32 NLINES / LLR_LANES``, that is ``(Ncb - F) / 2`` on the large build and
-``(Ncb - F) / 4`` on the small one. Below that, the UL-SCH rate recovery's
-two code-block buffers set the wait. A block claims a buffer only once the
-readout of the block two ahead of it has ended, so in a back-to-back train
-of equal jobs the second job does not wait, and the third and every later
-one wait ``NLINES - E / LLR_LANES`` cycles. At BG1 Zc = 384 and E = 8448
-that is 792 - 528 = 264 cycles on the large build, and nothing on the small
-build, whose ingest takes 1056 cycles.
+soft buffer) gives at the test's memory rate, plus an allowance. A block's
+combine takes ``max(NLINES, M / p)`` cycles, where M is the number of memory
+lines it reads or writes and p the memory's rate, and its input takes
+``E / LLR_LANES`` cycles. The UL-SCH rate recovery has two code-block
+buffers, and a block claims one only once the readout of the block two
+ahead of it has ended. In a back-to-back train of equal jobs the second job
+therefore does not wait, and the third and every later one wait for the
+difference when the combine is the longer. At BG1 Zc = 384 (792 lines):
+
+=====================  ======  ======  ===========  ===================  ===================
+case                   E       rate    combine      large: input, wait   small: input, wait
+=====================  ======  ======  ===========  ===================  ===================
+8-bit                  12672   100%    792          792, 0               1584, 0
+8-bit                  12672   70%     1132         792, 340             1584, 0
+4-bit                  12672   either  792          792, 0               1584, 0
+4-bit                  8448    either  792          528, 264             1056, 0
+=====================  ======  ======  ===========  ===================  ===================
 
 The allowance is the sum of the extra drain cycles of a block that the
 UL-SCH rate recovery chapter lists, each of which ends up as an input stall
@@ -320,25 +356,53 @@ multiple of 16 and which makes one pass, so the allowance is 1 + 2 + 0 + 1
 = 4 cycles on the large build. On the small build the drain stays ahead and
 only the boundary group costs a cycle, so the allowance is 1. The 20 cycles
 of a job that finds the rate recovery idle do not count, because every job
-checked follows another without a gap.
+checked follows another without a gap. The limits are 4 for one
+retransmission behind a new transmission, 4, 4, 4 for the trains at
+E = 12672 (4, 344, 344 for the 8-bit train at 70%) and 4, 268, 268 for the
+4-bit train at E = 8448, and 1 in every case on the small build.
 
-The interface chapter gives no keep-up figure for 8-bit retransmissions
-back to back, and says that they can stall for some hundred cycles.
-``top_retx_train`` is held to the figure of the 4-bit train all the same,
-and it stays among the known issues.
+The keep-up figure assumes that every read burst returns within the time
+that the reorder buffer gives it (HARQ chapter, Sizes and rates). The
+testbench memory draws each read latency from 1 to 400 cycles and
+interleaves the beats of all due bursts at random, so now and then a burst
+returns later. A 4-bit block's 32 bursts hold 1,024 lines of values, so its
+ARs go out about 1,000 cycles ahead of the combine and a late burst is
+absorbed. An 8-bit block's go out about 495 cycles ahead, and the 8-bit
+train at E = 12672 has no margin left for a late burst, at full rate because
+it reads 792 memory lines in the 792 cycles of its input, and at 70% because
+its combine runs at the memory's rate on R and W. Its jobs therefore stall
+by whatever the late bursts cost, for which the figure gives no bound, so
+``top_retx_train`` and ``top_retx_train_mem70`` stay among the known issues.
 
-At seed 7 the runs gave these stalls, in cycles, job by job
-(``make test-<test>`` on each build).
+The stalls of jobs 1 to 3 (jobs 1 alone for the two ``stall`` tests), in
+cycles, before and after the read issue was spaced by the beats of each
+burst (HARQ chapter, Prefetch), from ``make test-top_<test>`` on each build
+and the same runs on the RTL before the change:
 
-=========================  ==========  ============  ==========================  ============  ==============
-test                       jobs        large limit   large measured              small limit   small measured
-=========================  ==========  ============  ==========================  ============  ==============
-``top_retx_stall``         1           4             0                           1             0
-``top_h4_retx_stall``      1           4             0                           1             0
-``top_h4_retx_train``      1, 2, 3     4, 4, 4       0, 2, 1                     1, 1, 1       0, 0, 1
-``top_h4_retx_train_low``  1, 2, 3     4, 268, 268   0, 384, 265 (fails)         1, 1, 1       0, 0, 1
-``top_retx_train``         1, 2, 3     4, 4, 4       0, 230, 495 (fails)         1, 1, 1       0, 0, 1
-=========================  ==========  ============  ==========================  ============  ==============
+=========================  =====  ====  ===============  ===============  ===============  ===============
+test                       build  seed  100% before      100% after       70% before       70% after
+=========================  =====  ====  ===============  ===============  ===============  ===============
+``top_retx_stall``         large  7     0                0                0                0
+``top_retx_stall``         large  1     not run          0                not run          0
+``top_retx_stall``         small  7     0                0                0                0
+``top_retx_stall``         small  1     not run          0                not run          0
+``top_h4_retx_stall``      large  7     0                0                0                0
+``top_h4_retx_stall``      large  1     not run          0                not run          0
+``top_h4_retx_stall``      small  7     0                0                0                0
+``top_h4_retx_stall``      small  1     not run          0                not run          0
+``top_h4_retx_train``      large  7     0, 2, 1          0, 2, 1          0, 2, 1          0, 2, 1
+``top_h4_retx_train``      large  1     0, 2, 1          0, 2, 1          0, 2, 1          0, 2, 1
+``top_h4_retx_train``      small  7     0, 0, 1          0, 0, 1          0, 0, 1          0, 0, 1
+``top_h4_retx_train``      small  1     0, 0, 1          0, 0, 1          0, 0, 1          0, 0, 1
+``top_h4_retx_train_low``  large  7     0, 266, 265      0, 266, 265      0, 384, 265      0, 266, 265
+``top_h4_retx_train_low``  large  1     0, 266, 265      0, 266, 265      0, 429, 265      0, 266, 265
+``top_h4_retx_train_low``  small  7     0, 0, 1          0, 0, 1          0, 0, 1          0, 0, 1
+``top_h4_retx_train_low``  small  1     0, 0, 1          0, 0, 1          0, 0, 1          0, 0, 1
+``top_retx_train``         large  7     0, 34, 24        0, 2, 42         0, 230, 495      0, 245, 401
+``top_retx_train``         large  1     0, 76, 1         0, 2, 31         0, 130, 439      0, 207, 295
+``top_retx_train``         small  7     0, 0, 1          0, 0, 1          0, 0, 1          0, 0, 1
+``top_retx_train``         small  1     0, 0, 1          0, 0, 1          0, 0, 1          0, 0, 1
+=========================  =====  ====  ===============  ===============  ===============  ===============
 
 The output stall tests hold the input to the bound of the units' buffers that
 the interface chapter derives (Output backpressure), and to the job slots.
@@ -1080,11 +1144,11 @@ row register at all.
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 23,952
-     - 48,342
+     - 23,941
+     - 46,416
      - 21
-     - +384.7 / +32.1
-     - +1048.1 / +6.9
+     - +405.0 / +37.9
+     - +1084.5 / +5.5
      - 0
      - proved
      - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
@@ -1148,10 +1212,10 @@ row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
 repairs hold to 30 ps, ``pud_ulsch_rr`` to 25 ps and the engine to 40 ps
 (``syn/config.mk``), because routing took up to 12 ps off the placed figures
 of the first two at 10 ps, and up to 25 ps off the engine's at 25 ps. ``pud_harq``, the ingest, the demultiplexer, the front end and the
-register file end hold repair at the fast corner with 6.9 to 9.5 ps, short of
+register file end hold repair at the fast corner with 5.5 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
-30 ps, but none is negative. ``pud_harq``'s row is its run after the combine
-start re-timing, with 6.9 ps at the fast corner.
+30 ps, but none is negative. ``pud_harq``'s row is its run after the read
+issue spacing (HARQ chapter, Prefetch), with 5.5 ps at the fast corner.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -1351,7 +1415,7 @@ Known issues
 
 Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
-the large build (``top_retx_train`` and ``top_h4_retx_train_low``),
+the large build (``top_retx_train`` and ``top_retx_train_mem70``),
 ``FORMAL_KNOWN_ISSUES`` names the one proof job that fails
 (``engine_gov``), and ``dv/mutants/known.tsv`` holds no survivor.
 
@@ -1367,6 +1431,7 @@ HARQ region after a failed write                       A failed HARQ write is no
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
+HARQ proof depth after the read spacing                ``make formal-harq`` was re-run after the read issue spacing and passed every step up to 18, but steps 19 and 20 were still open after 42 minutes on the shared machine, so its depth of 20 is not yet proved on this tree. The spacing adds one counter to the read issue and changes no ordering rule. ``formal-harq_quiesce`` was not re-run.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
 governor arithmetic proof (``engine_gov``)             ``make formal-engine_gov`` fails. Its two bounded runs, one per build, pass every cycle up to step 9 of the load (the stamp, the block count, the numerator, the backstop time from step 5 and the divider's first five steps) in about a minute each, but the cycle of the divider's last step, and with it the cap from step 11, is not decided within the 120 s that each run is given. With a 400 s limit the same cycle was still open when the run stopped, and earlier forms of the harness stalled sooner under yices and bitwuzla. Its ``split``, ``hold``, ``early`` and cover runs pass as they should. Until that step closes, no cycle of the cap is proved against the formula, and the backstop time is proved from step 5 to step 9 only.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
@@ -1376,9 +1441,8 @@ output backpressure bound                              ``top_stall_tb`` and ``to
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 48 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis and trace runs on the same machine for its first half. The tests of each build took 36 minutes and the proofs 32, with the longest proofs started first and three at a time. It has not been timed on an idle machine.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
-retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth job by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the keep-up limit of 4 cycles, so the keep-up figure holds for one retransmission behind a new transmission (``top_retx_stall``, 0 cycles) but not for an 8-bit train, as the interface chapter says. The small build stalls the three jobs 0, 0 and 1 cycles. In 4-bit storage the train keeps up (0, 2 and 1 cycles on the large build).
-4-bit train below keep-up (``top_h4_retx_train_low``)  At E = 8448 on the large build the fourth job stalls 265 cycles against its limit of 268 (the 264-cycle wait for a code-block buffer and the allowance of 4), but the third stalls 384, 116 cycles above the same limit (seed 7, ``make test-top_h4_retx_train_low``). The second job does not stall. The small build stalls the three jobs 0, 0 and 1 cycles, within 1.
-stall allowance                                        The limits of the retransmission tests add all the extra drain cycles that the UL-SCH rate recovery chapter lists (4 on the large build, 1 on the small one), which that chapter says can overlap, so a fault that costs fewer cycles than the overlap passes. The first job of each test is not checked, because its stall includes the first descriptor fetch (240 to 247 cycles at seed 7).
+8-bit retransmission trains (``top_retx_train``)       Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes meet the keep-up figure exactly, at full memory rate because input and combine both take 792 cycles a block, and at 70% (``top_retx_train_mem70``) because the combine then runs at the memory's rate. A read burst that the testbench memory returns later than the reorder buffer allows (HARQ chapter, Sizes and rates) therefore costs input stall cycles that nothing makes up. On the large build at seed 7 the jobs after the first stall 0, 2 and 42 cycles at full rate against 4 each, and 0, 245 and 401 at 70% against 4, 344 and 344. At seed 1 they stall 0, 2 and 31 at full rate, and 0, 207 and 295 at 70%, which passes. The read issue and the combine lose no cycle at block or job boundaries, so the cost depends on the memory's latency spread alone, for which the figure gives no bound. Keeping up at these rates needs a larger reorder buffer, whose slots are no longer tied to the read IDs, and that is an architecture change. The small build's input is twice as long and keeps up (0, 0 and 1 cycles). The 4-bit trains keep up in both cases.
+stall allowance                                        The limits of the retransmission tests add all the extra drain cycles that the UL-SCH rate recovery chapter lists (4 on the large build, 1 on the small one), which that chapter says can overlap, so a fault that costs fewer cycles than the overlap passes. The first job of each test is not checked, because its stall includes the first descriptor fetch (233 to 247 cycles at seed 7).
 deadlines near the middle                              The model estimates them from the LLR beats at 20% gaps and the block cycles without the governor. The post-check holds whatever caps the design grants to the formula, and ``--expect-middle`` fails a run whose caps all land on MIN_ITER or ITER_LIMIT, but a far wrong estimate then needs new options, not a new check.
 backstop without a TIME write                          While TIME counts one a cycle, the backstop can stop a block only where the cap's numerator wraps, with DEADLINE about half the TIME range behind ``t`` (Governor checks). ``top_gov_half`` reaches it there for one case (BG2 at 4 rows, one block a job, MIN_ITER of 1). Every other deadline stop at the top level comes from a TIME write (``top_gov_time_jump``).
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
