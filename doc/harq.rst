@@ -112,18 +112,7 @@ of these hold:
 IDs are used in rotation 0, 1, ..., 31, 0, and so on, and ID ``n`` always
 reads into reorder slot ``n`` (16 lines of 256 bits, 512 lines in all). Up to
 32 bursts are outstanding, and the prefetch runs across block boundaries. The
-next block waits only if it conflicts with an older one.
-
-The spacing of the ARs matches the R channel, which carries one beat a cycle.
-Without it, a block whose reads start into an empty reorder buffer (the first
-retransmission after a new transmission or after idle) raises 32 ARs in 32
-cycles. The memory then holds all of them at once and may return their beats
-interleaved, so the first burst that the combine needs can be among the last
-to complete. Without the spacing, the third job of
-``top_h4_retx_train_low_mem70`` waited 384 cycles at seed 7, 120 more than
-its wait for a code-block buffer, because the first block's combine waited
-that long for its first bursts. Once the combine runs, it frees a slot every
-16 lines, so the spacing costs nothing there. A slot is busy from
+next block waits only if it conflicts with an older one. A slot is busy from
 the cycle its AR is raised until the combine has used the slot's last line.
 Its burst is open from the cycle the AR is accepted until its last R beat,
 counted against ``arlen`` (``rlast`` is not used). R beats of one ID arrive
@@ -131,6 +120,16 @@ in order, beats of different IDs in any order and interleaved. ``rready`` is
 high whenever the unit is out of reset. Each beat is registered and written
 into its slot in the next cycle, and whether it belongs to an open burst is
 decided from the state of its ID in the cycle it arrives.
+
+The spacing of the ARs matches the R channel, which carries one beat a cycle.
+Reads that start into an empty reorder buffer would otherwise raise 32 ARs in
+32 cycles. The memory then holds all of them at once and may return their
+beats interleaved, so the first burst that the combine needs can be among the
+last to complete. Before the spacing, the third job of
+``top_h4_retx_train_low_mem70`` waited 384 cycles at seed 7, 120 more than
+its wait for a code-block buffer, because the first block's combine waited
+that long for its first bursts. Once the combine runs, it frees a slot every
+16 lines, so the spacing costs nothing there.
 
 Combine
 ~~~~~~~
@@ -346,15 +345,16 @@ rate of a 4-bit retransmission. The interface chapter gives the figure and
 how it scales with a memory that returns fewer beats.
 
 The reorder buffer is also what a burst's latency has to fit into. A burst
-reuses the slot of the burst 32 places ahead of it, which is freed only when
+reuses the slot of the burst 32 places before it, which is freed only when
 that burst has been combined, so with the combine at one line a cycle its AR
 is raised about 495 cycles before the combine needs its first line. At 400
 cycles of latency that leaves about 90 cycles for the 16 beats, which is
-plenty when bursts return in the order they were asked for. A memory that interleaves the beats of many bursts can take
-longer, and then the combine waits at the head of the buffer while R beats of
-younger bursts fill the slots behind it. No cycle of the R channel is wasted
-while a beat is due, but the combine cannot make up the wait, because it
-never runs faster than one line a cycle. A larger reorder buffer, with its
+plenty when bursts return in the order they were asked for. A memory that
+interleaves the beats of many bursts can take longer, and then the combine
+waits at the head of the buffer while R beats of younger bursts fill the
+slots behind it. No cycle of the R channel is wasted while a beat is due,
+but the combine cannot make up the wait, because it never runs faster than
+one line a cycle. A larger reorder buffer, with its
 slots no longer tied to the read IDs, would widen the margin by 16 cycles for
 every 512 bytes of RAM.
 
@@ -457,9 +457,10 @@ last B response and asserts that reads go out in block and burst order, that
 no read starts while an older block on its ADDR is incomplete, that no AR
 overlaps a written burst waiting for its B response, that no AW meets an
 open read of its address, and that each AR follows the one before by at least
-as many cycles as the earlier burst has beats (``a_ar_spacing``). With the dependency check of the block table
-disabled, ``harq_r1`` fails on these assertions and on the data. With a
-different AWID for every burst, it fails on the final memory. For a 4-bit
+as many cycles as the earlier burst has beats (``a_ar_spacing``). With the
+dependency check of the block table disabled, ``harq_r1`` fails on these
+assertions and on the data. With a different AWID for every burst, it fails
+on the final memory. For a 4-bit
 block the checker expands the half of the R data that the line uses, and
 counts reads and bursts in memory lines.
 
@@ -518,8 +519,7 @@ run                                                 result
 
 The models, the proof of M37 and the coverage flow (280 of 280 lines and 178
 of 178 branches over the 26 HARQ benches) were last run before the read issue
-spacing and were not repeated for it. The spacing adds one counter to
-``pud_harq_rd``, whose lines every combining test reaches.
+spacing and were not repeated for it.
 
 Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
 issue spacing, which we checked by tracing every output port of the unit in
