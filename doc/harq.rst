@@ -502,10 +502,8 @@ run                                                 result
 ``make test-harq4_*``, seed 7                       all thirteen 4-bit tests pass
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seed 7                    792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``                                every step up to 18 passes; steps 19 and 20 were
-                                                    not decided when the run was stopped (the
-                                                    verification chapter, Runs after the read issue
-                                                    spacing)
+``make formal-harq``                                passed to depth 20 in 27 minutes on the shared
+                                                    machine
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
 ``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,941 cells
                                                     and 336 ps of setup

@@ -156,10 +156,10 @@ the same tests on the RTL before the spacing   run under this tree's testbench, 
 ``make synth SYNTH_TOP=pud_harq``              23,941 cells, +335.8 ps before buffering and +407 ps by the estimate (23,952 cells and +230.7 ps on the RTL before, run the same way)
 ``make pnr-harq``                              closes at WC and BC, equivalence proved, netlist test passed on eight cases of both formats (table under Layout)
 ``make trace-release``                         ``smoke`` and ``customer`` equal release 1.0 on both builds. ``rv_sequence``, ``ack_latency``, ``random_s1`` and ``quiesce`` differ on both builds from the first HARQ AR that the spacing delays (ID 1 or 2 of reads that start into an empty reorder buffer), and each passes its own checks
-``make formal-harq``                           every step up to 18 passes (7.6 minutes of CPU over 42 minutes on the shared machine); steps 19 and 20 were still open when the work stopped, so depth 20 is not proved on this tree
+``make formal-harq``                           passes to depth 20 in 27 minutes on the shared machine (10.5 minutes of CPU)
 ``make formal-harq_collision``                 fails at step 13 as it must, in 14 seconds
 ``python3 dv/mutants/run.py --only harq``      the eleven HARQ rows: ten killed, M37 proved equivalent as before
-``verilator --lint-only -Wall``, large build   clean with ``rtl/lint.vlt``
+``make lint``                                  both builds clean
 =============================================  ==========================================================================
 
 Not run on this tree: ``make ci``, the coverage run, ``make formal-harq_quiesce``,
@@ -374,7 +374,7 @@ its combine runs at the memory's rate on R and W. Its jobs therefore stall
 by whatever the late bursts cost, for which the figure gives no bound, so
 ``top_retx_train`` and ``top_retx_train_mem70`` stay among the known issues.
 
-The stalls of jobs 1 to 3 (jobs 1 alone for the two ``stall`` tests), in
+The stalls of jobs 1 to 3 (job 1 alone for the two ``stall`` tests), in
 cycles, before and after the read issue was spaced by the beats of each
 burst (HARQ chapter, Prefetch), from ``make test-top_<test>`` on each build
 and the same runs on the RTL before the change:
@@ -1431,7 +1431,6 @@ HARQ region after a failed write                       A failed HARQ write is no
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
-HARQ proof depth after the read spacing                ``make formal-harq`` was re-run after the read issue spacing and passed every step up to 18, but steps 19 and 20 were still open after 42 minutes on the shared machine, so its depth of 20 is not yet proved on this tree. The spacing adds one counter to the read issue and changes no ordering rule. ``formal-harq_quiesce`` was not re-run.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
 governor arithmetic proof (``engine_gov``)             ``make formal-engine_gov`` fails. Its two bounded runs, one per build, pass every cycle up to step 9 of the load (the stamp, the block count, the numerator, the backstop time from step 5 and the divider's first five steps) in about a minute each, but the cycle of the divider's last step, and with it the cap from step 11, is not decided within the 120 s that each run is given. With a 400 s limit the same cycle was still open when the run stopped, and earlier forms of the harness stalled sooner under yices and bitwuzla. Its ``split``, ``hold``, ``early`` and cover runs pass as they should. Until that step closes, no cycle of the cap is proved against the formula, and the backstop time is proved from step 5 to step 9 only.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
