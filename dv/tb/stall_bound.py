@@ -34,6 +34,10 @@ STAGING_GROUPS = 2
 ORDER_ENTRIES = 4
 HELD_GROUP = 1
 
+# A fold job (1 to 11 bits) starts only when its result will have room, so
+# the job in the accumulators counts against the two result entries
+FOLD_RESULTS = 2
+
 
 def classes_of_symbol(desc, sym):
     """Classes of every RE of one symbol by the interface chapter's rules."""
@@ -131,9 +135,12 @@ def column_lengths(t, e):
 def beats_after(jobs, cls, job, beat, count):
     """Beats that may be taken when `count` more beats with the class may follow `beat`."""
     later = [b for j in jobs[job:] for b in j.class_beats(cls) if b > beat]
-    if len(later) <= count:
+    if len(later) < count:
         return None
-    return later[count]
+
+    # Every beat takes a credit of every class queue, so once the last of
+    # them is in, no beat is taken, whether it carries the class or not
+    return later[count - 1] + 1
 
 
 def tb_limit(jobs, build, k, remaining):
@@ -198,71 +205,82 @@ def tb_limit(jobs, build, k, remaining):
     return None
 
 
+def uci_items(jobs, cls, k):
+    """Jobs after k on a UCI stream, one (job, segment, kind) a packet, in stream order."""
+    items = []
+    for j in range(k + 1, len(jobs)):
+        u = jobs[j].uci[cls]
+        if u.mode == nrcore.UCI_NONE or u.g == 0:
+            items.append((j, 0, "none"))
+        elif u.mode == nrcore.UCI_POLAR:
+            items += [(j, s, "polar") for s in range(u.segments)]
+        else:
+            items.append((j, 0, "fold"))
+    return items
+
+
+def packet_beats(u):
+    return -(-nrcore.uci_packet_length(u) // 32) if u.mode != nrcore.UCI_NONE and u.g else 0
+
+
 def uci_limit(jobs, cls, k, remaining):
     """Beats that may be taken while the packet of job k on a UCI stream has `remaining` beats to leave."""
     slice_free = max(0, SLICE - remaining)
     queue_free = UCI_BEATS - SLICE - max(0, remaining - SLICE)
     buffers = SEGMENT_BUFFERS
+    results = FOLD_RESULTS
     entries = ORDER_ENTRIES
     if remaining > SLICE:
         entries -= 1
-    if queue_free < 0:
+    spilled = queue_free < 0
+    if spilled:
         buffers -= 1
         queue_free = 0
-    segments = []
-    for j in range(k + 1, len(jobs)):
-        u = jobs[j].uci[cls]
-        if u.mode == nrcore.UCI_NONE:
-            continue
-        if u.mode != nrcore.UCI_POLAR:
-            raise SystemExit(f"stall_bound.py: job {j} has a {u.mode} payload on the stalled stream, "
-                             "which the bound does not cover")
-        segments += [(j, s) for s in range(u.segments)]
-    place = 0
+    groups = STAGING_GROUPS
     owner = None
 
-    # Beats in the output slice and the beat queue, then whole segment buffers
-    while place < len(segments):
-        j, s = segments[place]
-        beats = -(-jobs[j].uci[cls].n // 32)
+    # A job that cannot start keeps only the input slice and the credits
+    def blocked(j):
+        return beats_after(jobs, cls, j, jobs[j].first_beat - 1, SLICE + CREDITS)
+
+    for j, s, kind in uci_items(jobs, cls, k):
+        u = jobs[j].uci[cls]
+        beats = packet_beats(u)
         into_slice = min(slice_free, beats)
         slice_free -= into_slice
         rest = beats - into_slice
-        if rest and owner != j:
-            entries -= 1
-            owner = j
-        if rest <= queue_free:
-            queue_free -= rest
-            place += 1
-            continue
-        queue_free = 0
-        break
-    while place < len(segments) and buffers > 0:
-        j, s = segments[place]
-        if owner != j:
-            entries -= 1
-            owner = j
-        buffers -= 1
-        place += 1
-    if place >= len(segments):
-        return None
 
-    # Triangle groups in the staging buffer, while the order queue has room
-    groups = STAGING_GROUPS
-    while place < len(segments):
-        j, s = segments[place]
-        u = jobs[j].uci[cls]
-        if owner != j:
+        # Order queue entry of a started job whose packet is not in the slice
+        if owner != j and (rest or (kind == "none" and entries < ORDER_ENTRIES)):
             if entries == 0:
-                first = jobs[j].class_beats(cls)[0]
-                return beats_after(jobs, cls, j, first - 1, SLICE + CREDITS)
+                return blocked(j)
             entries -= 1
             owner = j
+        if not rest:
+            continue
+
+        # Fold result, counting the job in the accumulators
+        if kind == "fold":
+            if results == 0:
+                return blocked(j)
+            results -= 1
+            continue
+
+        # Polar beats in the beat queue, then whole segment buffers
+        if not spilled and rest <= queue_free:
+            queue_free -= rest
+            continue
+        spilled = True
+        queue_free = 0
+        if buffers > 0:
+            buffers -= 1
+            continue
+
+        # Triangle groups in the staging buffer
         lengths = column_lengths(u.tri_t, u.e)
         need = -(-len(lengths) // 16)
         if need <= groups:
             groups -= need
-            place += 1
             continue
         staged = sum(lengths[:16 * groups])
         last = jobs[j].beat_of(cls, s * u.e + staged - 1) if staged or s else \
@@ -313,9 +331,9 @@ def main():
                 packet = job.tb_beats()
             else:
                 u = job.uci[STREAMS[args.stream]]
-                packet = -(-u.n // 32) if u.mode == nrcore.UCI_POLAR else 0
-                if u.mode not in (nrcore.UCI_NONE, nrcore.UCI_POLAR) or u.segments > 1:
+                if u.mode == nrcore.UCI_POLAR and u.segments > 1:
                     continue
+                packet = packet_beats(u)
             for remaining in range(1, packet + 1):
                 if args.stream == "tb":
                     limit = tb_limit(jobs, args.build, k, remaining)
