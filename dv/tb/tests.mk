@@ -209,6 +209,14 @@ endef
 $(eval $(call stall_test,stall_tb,$(TB_OUTPUT_STALL),tb,$(TB_OUTPUT_STALL_OPTS)))
 $(eval $(call stall_test,stall_csi2,$(TB_OUTPUT_STALL),csi2,$(TB_OUTPUT_STALL_OPTS)))
 
+# The same with a fold class held: a 2-bit HARQ-ACK, which has no latency
+# bound while its own stream is held, and a Reed-Muller CSI part 1 of 8 bits,
+# while the HARQ-ACK keeps its 64 cycles
+TB_STALL_ACK2 := --bg 2 --zc 52 --ack 2 --csi1 12 --csi2 20 --snr 10 --jobs 40 --combine-seq 0
+TB_STALL_CSI1_RM := --bg 2 --zc 52 --ack 4 --csi1 8 --csi2 20 --snr 10 --jobs 40 --combine-seq 0
+$(eval $(call stall_test,stall_ack2,$(TB_STALL_ACK2),ack,+stall_after_beats=500 +stall_cycles=20000 +check_stats))
+$(eval $(call stall_test,stall_csi1_rm,$(TB_STALL_CSI1_RM),csi1,$(TB_OUTPUT_STALL_OPTS)))
+
 # 4-bit HARQ storage. Every test checks the HARQ memory image against the
 # model, so each compressed write-back is compared code by code. A region is
 # read back only by jobs in its own format, except in h4_wrong_format.
