@@ -104,6 +104,40 @@ FAULTS = {
   end
 """,
     ),
+    "uci_output_fifo": (
+        "a 2-beat FIFO behind m_axis_ack and m_axis_csi1, which holds packets past the output slice",
+        [f"m_axis_{stream}_{signal}" for stream in ("ack", "csi1")
+         for signal in ("tvalid", "tready", "tdata", "tkeep", "tuser", "tlast")],
+        "\n  localparam UCI_W = UCI_LANES * `PUD_LLR_W + UCI_LANES + `PUD_UCI_USER_W + 1;\n" +
+        "".join(f"""
+  reg [UCI_W-1:0] {stream}_fifo_data [0:1];
+  reg [1:0] {stream}_fifo_count;
+  reg {stream}_fifo_read;
+  reg {stream}_fifo_write;
+  wire {stream}_fifo_push = m_axis_{stream}_tvalid_core && m_axis_{stream}_tready_core;
+  wire {stream}_fifo_pop = m_axis_{stream}_tvalid && m_axis_{stream}_tready;
+  assign m_axis_{stream}_tready_core = rst_n && {stream}_fifo_count != 2'd2;
+  assign m_axis_{stream}_tvalid = {stream}_fifo_count != 2'd0;
+  assign {{m_axis_{stream}_tdata, m_axis_{stream}_tkeep, m_axis_{stream}_tuser,
+          m_axis_{stream}_tlast}} = {stream}_fifo_data[{stream}_fifo_read];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      {stream}_fifo_count <= 2'd0;
+      {stream}_fifo_read <= 1'b0;
+      {stream}_fifo_write <= 1'b0;
+    end else begin
+      if ({stream}_fifo_push) begin
+        {stream}_fifo_data[{stream}_fifo_write] <=
+            {{m_axis_{stream}_tdata_core, m_axis_{stream}_tkeep_core,
+              m_axis_{stream}_tuser_core, m_axis_{stream}_tlast_core}};
+        {stream}_fifo_write <= !{stream}_fifo_write;
+      end
+      if ({stream}_fifo_pop) {stream}_fifo_read <= !{stream}_fifo_read;
+      {stream}_fifo_count <= {stream}_fifo_count + {{1'b0, {stream}_fifo_push}} - {{1'b0, {stream}_fifo_pop}};
+    end
+  end
+""" for stream in ("ack", "csi1")),
+    ),
     "irq_at_status_beat": (
         "irq raised by a TB status beat, ahead of the record it announces",
         ["irq"],
