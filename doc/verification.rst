@@ -231,6 +231,8 @@ test                         case
 ``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
 ``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, and within the buffers of the units behind the stream as the interface chapter adds them up (``dv/tb/stall_bound.py``), stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
 ``top_stall_csi2``           the same with ``m_axis_csi2`` held
+``top_stall_ack2``           the same with ``m_axis_ack`` held and a 2-bit HARQ-ACK, whose latency is not checked while its own stream is held
+``top_stall_csi1_rm``        the same with ``m_axis_csi1`` held and an 8-bit Reed-Muller CSI part 1, with HARQ-ACK within 64 cycles throughout
 ``top_h4_rv_bg1``            4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
 ``top_h4_rv_bg2``            the same sequence at BG2 Zc = 20, QPSK near the BLER knee
 ``top_h4_qm_change``         4-bit storage, a retransmission at a different modulation order (the jobs of ``top_qm_change``)
@@ -282,7 +284,7 @@ reset while HARQ reads are outstanding             ``top_reset`` (memories reset
 reset of the block alone                           ``top_reset_alone`` at the top level, and every unit's own reset case. The block has one reset, so there is no other reset to test alone
 reset in mid-traffic                               ``top_reset``, ``top_quiesce``, ``top_quiesce_uci``, ``top_reset_alone``, and the reset cases of ``common``, ``ingest``, ``ulsch_rr_*``, ``crc_deseg``, ``regs`` and ``harq_*``
 access in the first cycle after reset              every top-level test (a register read is offered in the first cycle after each reset), ``top_reset_alone`` (also an LLR beat and a stray beat on the descriptor R, HARQ R and HARQ B channels), and the unit benches of ``regs``, ``ingest``, ``ulsch_rr``, ``crc_deseg``, ``cb_sched``, ``harq``, ``uci_rr``, ``frontend`` and ``common``
-backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, a stream held not ready for 20,000 cycles in ``top_stall_tb`` and ``top_stall_csi2``, and ``harq_backpressure`` and ``engine_large``
+backpressure                                       every top-level test (random ready on every output and memory channel, LLR gaps, HARQ latency up to 400 cycles with reordered returns), with the rates drawn from the seed in ``top_random_s*``, a stream held not ready for 20,000 cycles in ``top_stall_tb``, ``top_stall_csi2``, ``top_stall_ack2`` and ``top_stall_csi1_rm``, and ``harq_backpressure`` and ``engine_large``
 errors                                             ``top_random_s*`` (rejected descriptors, framing errors, HARQ read errors), ``top_random_err_s*`` and ``top_axi_errors`` (SLVERR and DECERR on descriptor beats, HARQ reads and HARQ writes), ``regs_top``, ``regs_top_ulsch``, ``top_reset_alone`` (strays), ``frontend``, ``ingest``, ``harq_error``, ``harq_stray``
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
@@ -344,18 +346,47 @@ The output stall tests hold the input to the bound of the units' buffers that
 the interface chapter derives (Output backpressure), and to the job slots.
 ``dv/tb/stall_bound.py`` fills the places of that section for every oldest
 job and every count of its beats still to leave, from the vectors, and the
-testbench reads the result with ``+stall_bounds``. At seed 7 the input took
-these LLR beats in all.
+testbench reads the result with ``+stall_bounds``.
 
-====================  ===============================  ===============================
-test                  large: taken, units, slots       small: taken, units, slots
-====================  ===============================  ===============================
-``top_stall_tb``      1,484, 1,486, 2,448              1,720, 1,722, 4,384
-``top_stall_csi2``    892, 892, 2,736                  1,413, 1,413, 4,658
-====================  ===============================  ===============================
+That section lists the places of a held TB stream and of a held polar UCI
+stream only. For a payload of 1 to 11 bits, which the UCI rate recovery folds
+into one packet of one beat, we take the places from that chapter. Two packets
+fit in the output slice and two more in the fold result entries. A fold job
+starts only when its result will have room, so the job in the accumulators
+counts against those two entries, and the next job keeps only the input slice
+and the credits. Every job in the order queue holds an entry until its packet
+is in the output slice, and that includes a job without a payload of the class
+that waits behind one. On a stream that mixes polar and fold jobs, each job
+fills the places of its own kind in stream order.
 
-In ``top_stall_csi2`` the input takes every beat that the buffers allow on
-both builds, so every place of the table is filled to its stated size.
+Every bound ends at the beat that takes the last credit of the held class. The
+ingest commits a beat only with a credit of every class queue (UCI
+demultiplexer chapter), so after that beat it takes none, whatever the beats
+carry. A 2-bit HARQ-ACK sits in two runs of beats in each job, and the bound
+of ``top_stall_ack2`` at seed 7 on the large build is 62 beats tighter than if it ran
+up to the next beat of the class. The bounds of ``top_stall_tb`` and
+``top_stall_csi2`` are the same either way.
+
+The input took these LLR beats in all (``make test-<test>`` on each build),
+with the oldest job ``k`` held back and the beats of its packet still to leave.
+
+=====================  ====  =========================================  =========================================
+test                   seed  large: k, left, taken, units, slots        small: k, left, taken, units, slots
+=====================  ====  =========================================  =========================================
+``top_stall_tb``       7     1, 8, 1,484, 1,486, 2,448                  0, 8, 1,720, 1,722, 4,384
+``top_stall_csi2``     7     3, 8, 892, 892, 2,736                      1, 2, 1,413, 1,413, 4,658
+``top_stall_ack2``     7     3, 1, 1,024, 1,024, 2,736                  2, 1, 1,667, 1,667, 4,932
+``top_stall_csi1_rm``  7     3, 1, 1,088, 1,088, 2,736                  2, 1, 1,665, 1,665, 4,932
+``top_stall_tb``       2     1, 8, 1,484, 1,486, 2,448                  0, 8, 1,720, 1,722, 4,384
+``top_stall_csi2``     2     3, 8, 892, 892, 2,736                      1, 1, 1,413, 1,413, 4,658
+``top_stall_ack2``     2     3, 1, 1,024, 1,024, 2,736                  2, 1, 1,667, 1,667, 4,932
+``top_stall_csi1_rm``  2     3, 1, 1,088, 1,088, 2,736                  2, 1, 1,665, 1,665, 4,932
+=====================  ====  =========================================  =========================================
+
+In every test but ``top_stall_tb`` the input takes every beat that the
+units allow, so each place is filled to its stated size. While CSI part 1 is
+held, every HARQ-ACK of ``top_stall_csi1_rm`` leaves within 12 cycles on both
+builds and both seeds.
 
 Governor checks
 ~~~~~~~~~~~~~~~
@@ -600,7 +631,8 @@ ring index, with ``TB_OPTS=+no_ring_index``, and the three LLR faults and the
 last two on the tree with it, the LLR faults with the bound of the units'
 buffers. The testbench before the checks of this section passed the first
 two faults with no error of theirs. In the last two the simulation itself passed, and
-only the governor's post-check failed.
+only the governor's post-check failed. ``uci_output_fifo`` was run once the bound
+covered every UCI class.
 
 ======================  ==================================================================  =========================================================================================
 fault                   planted behaviour                                                   run and result
@@ -616,6 +648,11 @@ fault                   planted behaviour                                       
                                                                                             1,486, and ``make test-top_stall_csi2 BUILD=small`` at beat 1,412
 ``llr_start_hold``      the job-start beat of job 2 held 16 cycles more                     ``make test-top_h4_retx_train`` fails: job 2 stalls 16 cycles against its limit of 4.
                                                                                             Job 3, the only job that the earlier check looked at, stalled 0
+``uci_output_fifo``     a 2-beat FIFO behind ``m_axis_ack`` and ``m_axis_csi1``, so         ``make test-top_stall_ack2`` fails: beat 1,024 taken, where the units' buffers allow 1,024
+                        two more fold packets leave the block while the stream is held      beats. ``make test-top_stall_csi1_rm`` fails the same way at beat 1,088. The job slots'
+                                                                                            bound of 2,736 is not reached, and the only other error comes from the same check,
+                                                                                            which stops watching at that beat. Every value matches the model. On the small
+                                                                                            build both fail the same way, at beats 1,667 and 1,665
 ``irq_at_status_beat``  ``irq`` raised by a TB status beat, ahead of the record it          ``make test-top_gov_record_late`` fails: the record was visible at cycle 1,341, before its
                         announces                                                           last HARQ write response at cycle 2,553
 ``abort_record_late``   LATE inverted in COMP_DATA3 of a record with ABORT                  ``make test-top_gov_quiesce_mid`` fails: LATE 1 on both aborted records, whose TB packets
@@ -1372,7 +1409,7 @@ governor arithmetic proof (``engine_gov``)             ``make formal-engine_gov`
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
-output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the units' buffers that the interface chapter adds up. ``dv/tb/stall_bound.py`` covers a held TB stream and a held polar UCI stream whose oldest job has one segment, on runs without error flags. It stops with an error for a small-payload or Reed-Muller class on the held stream, so a stall on such a stream has no test yet.
+output backpressure bound                              ``dv/tb/stall_bound.py`` bounds the input for a held TB stream and for a held UCI stream of every class, on runs without error flags. It writes no bound for an oldest job whose polar payload has two segments, because the testbench counts only the beats of the packet at the head of the stream and cannot tell segment 0 from segment 1. A stall with such a job oldest would fail for want of a bound, and no test holds one. The interface chapter adds up the places of a held TB stream and a held polar stream only. For payloads of 1 to 11 bits they come from the UCI rate recovery chapter, which does not say outright whether the job in the accumulators counts against the two result entries. The bound takes it that it does, and every run so far takes exactly that many beats.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 48 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis and trace runs on the same machine for its first half. The tests of each build took 36 minutes and the proofs 32, with the longest proofs started first and three at a time. It has not been timed on an idle machine.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.

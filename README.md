@@ -123,6 +123,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | HARQ-ACK latency, N = 1024, T = 47, 4-bit HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_h4_ack_latency` |
 | input stall of jobs 1 to 3 of four back-to-back 4-bit retransmissions, BG1 Zc=384, E = 12672 and E = 8448 | 4, 4, 4 and 4, 268, 268 cycles (large), 1 each (small), from the keep-up figure, see `doc/verification.rst` | 0, 2, 1 and 0, 384, 265 cycles (large, the third job of the second train misses), 0, 0, 1 and 0, 0, 1 (small) | `make test-top_h4_retx_train`, `make test-top_h4_retx_train_low` |
 | LLR beats taken while `m_axis_tb` or `m_axis_csi2` is held not ready | the units' buffers as the interface chapter adds them up: 1,486 and 892 beats (large), 1,722 and 1,413 (small) | 1,484 and 892 (large), 1,720 and 1,413 (small) | `make test-top_stall_tb`, `make test-top_stall_csi2` |
+| LLR beats taken while `m_axis_ack` (2-bit HARQ-ACK) or `m_axis_csi1` (8-bit Reed-Muller CSI part 1) is held not ready | the units' buffers, with the places of a 1 to 11-bit payload from the UCI rate recovery chapter: 1,024 and 1,088 beats (large), 1,667 and 1,665 (small) | 1,024 and 1,088 (large), 1,667 and 1,665 (small) | `make test-top_stall_ack2`, `make test-top_stall_csi1_rm` |
+| HARQ-ACK latency of a 4-bit payload while `m_axis_csi1` is held for 20,000 cycles | 64 cycles | 12 cycles (both builds) | `make test-top_stall_csi1_rm` |
 | front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job | `make test-frontend_rate` |
 | back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
