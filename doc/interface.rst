@@ -515,6 +515,29 @@ of the next segment in stream order, column ``j`` with ``L_j`` LLRs, and a
 segment of a job that cannot start because the order queue holds 4 jobs keeps
 only the input slice and the credits.
 
+When a UCI stream of a payload of 1 to 11 bits (small or Reed-Muller) stops,
+its UCI rate recovery holds fewer places, because a fold packet is a single
+beat that goes from the fold result queue to the output slice and never
+passes the beat queue.
+
+=====================================================  ====================================  ==========================
+place                                                  size                                  chapter
+=====================================================  ====================================  ==========================
+output slice                                           2 beats                               UCI rate recovery
+fold result queue, with the job in the accumulators    2 jobs                                UCI rate recovery
+order queue                                            4 jobs started                        UCI rate recovery
+input slice                                            2 groups                              UCI rate recovery
+credits of the class queue (with the beat queue)       8 beats                               UCI demultiplexer
+=====================================================  ====================================  ==========================
+
+A fold job starts only when the result queue will have room for its result,
+so the job in the accumulators counts against the two entries. An entry of
+the order queue is freed when the job's packet has entered the output slice,
+and a job with no payload of the class still takes one. A stream that mixes
+fold and polar jobs fills the places of both tables in job order. In every
+case the input takes no beat after the one that takes the last credit of the
+held class.
+
 The scheduler's output buffer, the input slices of the two rate recovery
 units and the UCI output slice are each a register slice with a skid entry
 (``pud_skid``), which holds at most 2 entries. The credits also count the beats in the ingest's two register stages,
