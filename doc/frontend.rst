@@ -294,7 +294,9 @@ Calculator
 
 The calculator pops the oldest pending summary, reads the job's eight header
 beats from the header RAM and works through the rules above in a fixed
-order. It has two restoring dividers that produce one quotient bit per cycle,
+order. ``pud_fe_calc`` loads the header, runs the descriptor checks and the
+three UCI units and builds the records, and its ``pud_fe_chain`` holds the
+job sequence, the two dividers and the code block parameters. It has two restoring dividers that produce one quotient bit per cycle,
 and each division runs only as many steps as its quotient can have bits:
 
 ==============================  =========  ================

@@ -6,6 +6,7 @@
 ../../rtl/frontend/pud_fe_lifting.v
 ../../rtl/frontend/pud_fe_uci.v
 ../../rtl/frontend/pud_fe_fetch.v
+../../rtl/frontend/pud_fe_chain.v
 ../../rtl/frontend/pud_fe_calc.v
 ../../rtl/frontend/pud_fe_srec_out.v
 ../../rtl/frontend/pud_fe_hblk_out.v
