@@ -219,6 +219,11 @@ word           runs the TB CRC over each word, masks and bit-reverses the words 
                bits and writes them into a four-entry output queue
 =============  ================================================================================
 
+The input and pack stages and the word register are in
+``pud_crc_deseg_pack``, which also masks and bit-reverses the word register's
+contents for the data beat. ``pud_crc_deseg`` holds the word stage, the block
+word RAM, the output queue and the completion report.
+
 After a job's last beat, the pack stage spends one cycle on the partial last
 word, and the word stage writes the status beat one cycle after that word,
 so a job costs about two cycles beyond its beats. Each stage holds only when

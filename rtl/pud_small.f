@@ -60,3 +60,4 @@ rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg.v
 rtl/top/pud_top.v
+rtl/crc_deseg/pud_crc_deseg_pack.v

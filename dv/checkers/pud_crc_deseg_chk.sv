@@ -156,15 +156,15 @@ bind pud_crc_deseg pud_crc_deseg_chk u_crc_deseg_chk (
     .tb_done_valid   (tb_done_valid),
     .tb_done_status  (tb_done_status),
     .idle            (idle),
-    .rem_bits        (rem_bits),
-    .fill            (fill_reg),
-    .fill_slices     (fill_slice_reg),
-    .acc             (acc_reg),
+    .rem_bits        (u_pack.rem_bits),
+    .fill            (u_pack.fill_reg),
+    .fill_slices     (u_pack.fill_slice_reg),
+    .acc             (u_pack.acc_reg),
     .out_ready       (out_ready),
     .push            (push_data || push_status || push_block),
     .push_kinds      ({push_data, push_status, push_block}),
     .block_write     (block_write),
-    .block_words_owed(cbs_owed_reg)
+    .block_words_owed(u_pack.cbs_owed_reg)
 );
 
 bind pud_crc_deseg pud_stream_chk #(

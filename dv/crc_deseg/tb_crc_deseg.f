@@ -3,6 +3,7 @@
 ../../rtl/common/pud_ram_1r1w.v
 ../models/fakeregfile_128x64.v
 ../../rtl/crc_deseg/pud_crc_deseg_crc.v
+../../rtl/crc_deseg/pud_crc_deseg_pack.v
 ../../rtl/crc_deseg/pud_crc_deseg.v
 ../checkers/pud_stream_chk.sv
 ../checkers/pud_fifo_chk.sv

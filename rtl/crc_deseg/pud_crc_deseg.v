@@ -1,11 +1,11 @@
 // CRC and desegmentation
 //
-// We check each code block's CRC24B, drop its parity and join the data bits
-// of the blocks into 64-bit transport-block words with a 128-bit packing
-// accumulator. The TB CRC runs over every word, and the words that hold TB
-// bits go out MSB-first per byte, followed by the status beat. A job with
-// CBS keeps one status word per block in a small RAM and sends them between
-// its data beats and its status beat.
+// The pack stage checks each code block's CRC24B, drops its parity and joins
+// the data bits of the blocks into 64-bit transport-block words. Here the TB
+// CRC runs over every word, and the words that hold TB bits go out MSB-first
+// per byte, followed by the status beat. A job with CBS keeps one status word
+// per block in a small RAM and sends them between its data beats and its
+// status beat.
 `include "pud_defs.vh"
 
 // The FIFO level output is left open.
@@ -42,440 +42,88 @@ module pud_crc_deseg (
 );
 
   localparam DATA_W = `PUD_DEC_W;
-  localparam K_W = `PUD_K_W;
-  localparam REM_W = K_W + 2;
-  localparam A_W = `PUD_A_W;
-  localparam INDEX_W = A_W - 5;
   localparam ITER_W = `PUD_ITER_W;
   localparam SLOT_W = `PUD_SLOT_W;
   localparam TAG_W = `PUD_TAG_W;
   localparam C_W = `PUD_C_W;
   localparam SUM_W = 16;
-  localparam FILL_W = 6;
-  localparam FILL_COPIES = 8;
-  localparam SLICE_W = DATA_W / FILL_COPIES;
   localparam CAP_W = 6;
   localparam GOV_W = 1 + `PUD_TIME_W + CAP_W + C_W;
   localparam OUT_W = GOV_W + DATA_W + 8 + `PUD_TB_USER_W + 1 + SLOT_W;
   localparam [23:0] POLY_24A = 24'h864CFB;
-  localparam [23:0] POLY_24B = 24'h800063;
   localparam [15:0] POLY_16 = 16'h1021;
 
-  // Word kinds from the pack stage
-  localparam [1:0] WORD_DATA = 2'd0;
-  localparam [1:0] WORD_FINAL = 2'd1;
-  localparam [1:0] WORD_ABORT = 2'd2;
+  // Pack stage
+  wire                   pack_idle;
+  wire                   block_write;
+  wire [        C_W-1:0] block_index;
+  wire [     DATA_W-1:0] block_word_in;
+  wire                   cbs_done;
+  wire                   word_valid;
+  wire                   word_take;
+  wire                   word_end;
+  wire                   word_abort;
+  wire                   word_has_data;
+  wire [     DATA_W-1:0] word_data;
+  wire                   in_packet;
+  wire [            7:0] data_keep;
+  wire [     DATA_W-1:0] data_msb_first;
+  wire [     SLOT_W-1:0] word_slot;
+  wire [      TAG_W-1:0] word_tag;
+  wire [        C_W-1:0] word_c;
+  wire [            1:0] word_crc_sel;
+  wire [        C_W-1:0] word_failed;
+  wire [     ITER_W-1:0] word_max_iters;
+  wire [        C_W-1:0] word_early;
+  wire [      SUM_W-1:0] word_iter_sum;
+  wire [        C_W-1:0] word_deadline_stops;
+  wire [        C_W-1:0] word_capped;
+  wire [      CAP_W-1:0] word_min_cap;
+  wire                   word_gov;
+  wire                   word_cbs;
+  wire [`PUD_TIME_W-1:0] word_deadline;
 
-  function [DATA_W-1:0] low_mask;
-    input [6:0] count;
-    begin
-      low_mask = (count[6]) ? {DATA_W{1'b1}} : ~({DATA_W{1'b1}} << count[5:0]);
-    end
-  endfunction
-
-  // Input register
-  reg in_valid_reg;
-  reg [DATA_W-1:0] in_data_reg;
-  reg in_last_reg;
-  reg [SLOT_W-1:0] in_slot_reg;
-  reg [C_W-1:0] in_c_reg;
-  reg [1:0] in_crc_sel_reg;
-  reg [A_W-1:0] in_a_reg;
-  reg [TAG_W-1:0] in_tag_reg;
-  reg [ITER_W-1:0] in_iters_reg;
-  reg [1:0] in_stop_reg;
-  reg [C_W-1:0] in_cb_reg;
-  reg [CAP_W-1:0] in_cap_reg;
-  reg [`PUD_TIME_W-1:0] in_t_reg;
-  reg [`PUD_DURATION_W-1:0] in_duration_reg;
-  reg in_capped_reg;
-  reg in_gov_reg;
-  reg in_cbs_reg;
-  reg [`PUD_TIME_W-1:0] in_deadline_reg;
-  reg in_first_reg;
-  reg in_job_start_reg;
-  reg in_job_end_reg;
-  reg [6:0] in_tb_bits_reg;
-  wire in_take;
-
-  // Position of the offered beat inside its block
-  reg next_first_reg;
-  reg [REM_W-1:0] next_bits_reg;
-  reg [REM_W-1:0] next_data_reg;
-
-  wire [K_W-1:0] offer_kp = s_dec_hdr[`PUD_DHDR_KP];
-  wire [C_W-1:0] offer_cb = s_dec_hdr[`PUD_DHDR_CB];
-  wire [C_W-1:0] offer_c = s_dec_hdr[`PUD_DHDR_C];
-  wire offer_multi = offer_c != {{(C_W - 1) {1'b0}}, 1'b1};
-  wire [REM_W-1:0] rem_bits = next_first_reg ? {2'b00, offer_kp} : next_bits_reg;
-  wire [REM_W-1:0] rem_data = next_first_reg ?
-      {2'b00, offer_kp} - (offer_multi ? 16'd24 : 16'd0) : next_data_reg;
-  wire [6:0] beat_bits = (rem_bits >= 16'd64) ? 7'd64 : rem_bits[6:0];
-  wire [6:0] beat_data = rem_data[REM_W-1] ? 7'd0 : (rem_data >= 16'd64) ? 7'd64 : rem_data[6:0];
-
-  assign s_dec_ready = rst_n && (!in_valid_reg || in_take);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_reg   <= 1'b0;
-      next_first_reg <= 1'b1;
-      next_bits_reg  <= {REM_W{1'b0}};
-      next_data_reg  <= {REM_W{1'b0}};
-    end else begin
-      if (s_dec_ready) in_valid_reg <= s_dec_valid;
-      if (s_dec_valid && s_dec_ready) begin
-        next_first_reg <= s_dec_last;
-        next_bits_reg  <= rem_bits - 16'd64;
-        next_data_reg  <= rem_data - 16'd64;
-      end
-    end
-  end
-
-  // Bits past K' are cleared here, so the block CRC sees zero padding
-  always @(posedge clk) begin
-    if (s_dec_valid && s_dec_ready) begin
-      in_data_reg <= s_dec_data & low_mask(beat_bits);
-      in_last_reg <= s_dec_last;
-      in_slot_reg <= s_dec_hdr[`PUD_DHDR_SLOT];
-      in_c_reg <= s_dec_hdr[`PUD_DHDR_C];
-      in_crc_sel_reg <= s_dec_hdr[`PUD_DHDR_CRC_SEL];
-      in_a_reg <= s_dec_hdr[`PUD_DHDR_A];
-      in_tag_reg <= s_dec_hdr[`PUD_DHDR_TAG];
-      in_iters_reg <= s_dec_hdr[`PUD_DHDR_ITERS];
-      in_stop_reg <= s_dec_hdr[`PUD_DHDR_STOP];
-      in_cb_reg <= offer_cb;
-      in_cap_reg <= s_dec_hdr[`PUD_DHDR_CAP];
-      in_t_reg <= s_dec_hdr[`PUD_DHDR_T];
-      in_duration_reg <= s_dec_hdr[`PUD_DHDR_DURATION];
-      in_capped_reg <= s_dec_hdr[`PUD_DHDR_CAPPED];
-      in_gov_reg <= s_dec_hdr[`PUD_DHDR_GOV];
-      in_cbs_reg <= s_dec_hdr[`PUD_DHDR_CBS];
-      in_deadline_reg <= s_dec_hdr[`PUD_DHDR_DEADLINE];
-      in_first_reg <= next_first_reg;
-      in_job_start_reg <= next_first_reg && (offer_cb == {C_W{1'b0}});
-      in_job_end_reg <= s_dec_last && (offer_cb == offer_c - 1'b1);
-      in_tb_bits_reg <= beat_data;
-    end
-  end
-
-  // Header fields
-  wire [SLOT_W-1:0] hdr_slot = in_slot_reg;
-  wire [C_W-1:0] hdr_c = in_c_reg;
-  wire [1:0] hdr_crc_sel = in_crc_sel_reg;
-  wire [A_W-1:0] hdr_a = in_a_reg;
-  wire [TAG_W-1:0] hdr_tag = in_tag_reg;
-  wire [ITER_W-1:0] hdr_iters = in_iters_reg;
-  wire [1:0] hdr_stop = in_stop_reg;
-
-  // Pack stage state
-  reg flush_reg;
-  reg open_reg;
-  reg drop_reg;
-  reg [23:0] block_crc_reg;
-  reg [6:0] fill_reg;
-  reg [DATA_W-1:0] acc_reg;
-
-  // The fill level steers the 64-bit shift and the accumulator select, far
-  // more loads than one flop can drive at speed. Each slice of 8 accumulator
-  // bits therefore has its own kept copy of the level and its own add, and
-  // fill_reg is left to the word control.
-  (* keep *) reg [FILL_COPIES*FILL_W-1:0] fill_slice_reg;
-  reg [INDEX_W-1:0] index_reg;
-  reg [C_W-1:0] failed_reg;
-  reg [ITER_W-1:0] max_iters_reg;
-  reg [C_W-1:0] early_reg;
-  reg [SUM_W-1:0] iter_sum_reg;
-  reg [C_W-1:0] deadline_stops_reg;
-  reg [C_W-1:0] capped_reg;
-  reg [CAP_W-1:0] min_cap_reg;
-  reg cbs_owed_reg;
-  reg gov_reg;
-  reg cbs_reg;
-  reg [`PUD_TIME_W-1:0] deadline_reg;
-  reg [SLOT_W-1:0] slot_reg;
-  reg [TAG_W-1:0] tag_reg;
-  reg [C_W-1:0] c_reg;
-  reg [A_W-1:0] a_reg;
-  reg [1:0] crc_sel_reg;
-
-  // Word register between the stages
-  reg word_valid_reg;
-  reg [1:0] word_kind_reg;
-  reg [DATA_W-1:0] word_data_reg;
-  reg word_has_data_reg;
-  reg [INDEX_W-1:0] word_index_reg;
-  reg [SLOT_W-1:0] word_slot_reg;
-  reg [TAG_W-1:0] word_tag_reg;
-  reg [C_W-1:0] word_c_reg;
-  reg [A_W-1:0] word_a_reg;
-  reg [1:0] word_crc_sel_reg;
-  reg [C_W-1:0] word_failed_reg;
-  reg [ITER_W-1:0] word_max_iters_reg;
-  reg [C_W-1:0] word_early_reg;
-  reg [SUM_W-1:0] word_iter_sum_reg;
-  reg [C_W-1:0] word_deadline_stops_reg;
-  reg [C_W-1:0] word_capped_reg;
-  reg [CAP_W-1:0] word_min_cap_reg;
-  reg word_gov_reg;
-  reg word_cbs_reg;
-  reg [`PUD_TIME_W-1:0] word_deadline_reg;
-
-  wire word_take;
-  wire pack_advance = !word_valid_reg || word_take;
-
-  // Job boundaries
-  // Both are decoded as the beat is taken in, because job_start steers the
-  // enables of the fill level copies and the accumulator.
-  wire job_start = in_job_start_reg;
-  wire job_end = in_job_end_reg;
-  wire multi = hdr_c != {{(C_W - 1) {1'b0}}, 1'b1};
-
-  // Code-block CRC
-  wire [23:0] block_crc_next;
-
-  pud_crc_deseg_crc #(
-      .WIDTH(24),
-      .POLY (POLY_24B)
-  ) u_block_crc (
-      .state(in_first_reg ? 24'd0 : block_crc_reg),
-      .data (in_data_reg),
-      .next (block_crc_next)
+  pud_crc_deseg_pack #(
+      .CAP_W(CAP_W),
+      .SUM_W(SUM_W)
+  ) u_pack (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_dec_valid        (s_dec_valid),
+      .s_dec_ready        (s_dec_ready),
+      .s_dec_data         (s_dec_data),
+      .s_dec_last         (s_dec_last),
+      .s_dec_hdr          (s_dec_hdr),
+      .block_write        (block_write),
+      .block_index        (block_index),
+      .block_word         (block_word_in),
+      .cbs_done           (cbs_done),
+      .word_valid         (word_valid),
+      .word_take          (word_take),
+      .word_end           (word_end),
+      .word_abort         (word_abort),
+      .word_has_data      (word_has_data),
+      .word_data          (word_data),
+      .word_in_packet     (in_packet),
+      .word_keep          (data_keep),
+      .word_beat          (data_msb_first),
+      .word_slot          (word_slot),
+      .word_tag           (word_tag),
+      .word_c             (word_c),
+      .word_crc_sel       (word_crc_sel),
+      .word_failed        (word_failed),
+      .word_max_iters     (word_max_iters),
+      .word_early         (word_early),
+      .word_iter_sum      (word_iter_sum),
+      .word_deadline_stops(word_deadline_stops),
+      .word_capped        (word_capped),
+      .word_min_cap       (word_min_cap),
+      .word_gov           (word_gov),
+      .word_cbs           (word_cbs),
+      .word_deadline      (word_deadline),
+      .quiesce            (quiesce),
+      .idle               (pack_idle)
   );
-  wire block_fail = multi && (block_crc_next != 24'd0);
-
-  // Packing
-  // The level stays below 64, so bit 6 of a sum is the word-out flag and the
-  // low bits are the next level whether or not a word leaves.
-  wire [DATA_W-1:0] pack_data = in_data_reg & low_mask(in_tb_bits_reg);
-  wire [6:0] fill_sum = {1'b0, fill_reg[FILL_W-1:0]} + in_tb_bits_reg;
-  wire word_out = fill_sum[6];
-  wire [DATA_W-1:0] combined_low;
-  wire [DATA_W-1:0] acc_pack_next;
-  wire [FILL_COPIES*FILL_W-1:0] fill_slice_next;
-
-  genvar slice;
-  generate
-    for (slice = 0; slice < FILL_COPIES; slice = slice + 1) begin : g_slice
-      wire [FILL_W-1:0] slice_fill = fill_slice_reg[slice*FILL_W+:FILL_W];
-      wire [6:0] slice_sum = {1'b0, slice_fill} + in_tb_bits_reg;
-      // Each slice uses only its own bits of the shift, and synthesis drops
-      // the rest.
-      // verilator lint_off UNUSEDSIGNAL
-      wire [2*DATA_W-1:0] slice_shifted = {{DATA_W{1'b0}}, pack_data} << slice_fill;
-      // verilator lint_on UNUSEDSIGNAL
-      wire [SLICE_W-1:0] slice_low = acc_reg[slice*SLICE_W+:SLICE_W] |
-          slice_shifted[slice*SLICE_W+:SLICE_W];
-
-      assign combined_low[slice*SLICE_W+:SLICE_W] = slice_low;
-      assign acc_pack_next[slice*SLICE_W+:SLICE_W] = slice_sum[6] ?
-          slice_shifted[DATA_W+slice*SLICE_W+:SLICE_W] : slice_low;
-      assign fill_slice_next[slice*FILL_W+:FILL_W] = slice_sum[FILL_W-1:0];
-    end
-  endgenerate
-
-  // Block statistics
-  wire [C_W-1:0] failed_base = job_start ? {C_W{1'b0}} : failed_reg;
-  wire [ITER_W-1:0] max_base = job_start ? {ITER_W{1'b0}} : max_iters_reg;
-  wire [C_W-1:0] early_base = job_start ? {C_W{1'b0}} : early_reg;
-  wire [SUM_W-1:0] sum_base = job_start ? {SUM_W{1'b0}} : iter_sum_reg;
-  wire [SUM_W:0] sum_next = {1'b0, sum_base} + {{(SUM_W + 1 - ITER_W) {1'b0}}, hdr_iters};
-  wire [C_W-1:0] deadline_stops_base = job_start ? {C_W{1'b0}} : deadline_stops_reg;
-  wire [C_W-1:0] capped_base = job_start ? {C_W{1'b0}} : capped_reg;
-  wire [CAP_W-1:0] min_cap_base = job_start ? {CAP_W{1'b1}} : min_cap_reg;
-  wire early_stop = hdr_stop == `PUD_STOP_SYNDROME || hdr_stop == `PUD_STOP_CRC;
-
-  // Pack stage actions
-  // The scheduler throws away blocks of an aborted job that were not yet
-  // dispatched, so the drop also ends on the first beat of the next job.
-  // A job start waits while the block words of the job before are still to be
-  // read, because its blocks overwrite the same RAM entries.
-  wire abort_open = quiesce && open_reg;
-  wire beat_drop = in_valid_reg && drop_reg && !job_start;
-  wire start_hold = in_valid_reg && job_start && cbs_owed_reg;
-  wire beat_abort = in_valid_reg && job_start && quiesce && !cbs_owed_reg;
-  wire beat_pack = in_valid_reg && !beat_drop && !beat_abort && !start_hold;
-  wire pack_busy = flush_reg || abort_open || start_hold;
-  wire cbs_done;
-
-  assign in_take = pack_advance && !pack_busy && in_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_reg <= 1'b0;
-      open_reg <= 1'b0;
-      drop_reg <= 1'b0;
-      block_crc_reg <= 24'd0;
-      fill_reg <= 7'd0;
-      fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
-      acc_reg <= {DATA_W{1'b0}};
-      failed_reg <= {C_W{1'b0}};
-      max_iters_reg <= {ITER_W{1'b0}};
-      early_reg <= {C_W{1'b0}};
-      iter_sum_reg <= {SUM_W{1'b0}};
-      deadline_stops_reg <= {C_W{1'b0}};
-      capped_reg <= {C_W{1'b0}};
-      min_cap_reg <= {CAP_W{1'b1}};
-      cbs_owed_reg <= 1'b0;
-      word_valid_reg <= 1'b0;
-      word_kind_reg <= WORD_DATA;
-      word_has_data_reg <= 1'b0;
-    end else begin
-      if (word_take) word_valid_reg <= 1'b0;
-      if (cbs_done) cbs_owed_reg <= 1'b0;
-
-      if (pack_advance) begin
-        if (flush_reg) begin
-          // Final partial word of the job
-          word_valid_reg <= 1'b1;
-          word_kind_reg <= WORD_FINAL;
-          word_has_data_reg <= fill_reg != 7'd0;
-          flush_reg <= 1'b0;
-          fill_reg <= 7'd0;
-          fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
-          acc_reg <= {DATA_W{1'b0}};
-        end else if (abort_open) begin
-          word_valid_reg <= 1'b1;
-          word_kind_reg <= WORD_ABORT;
-          word_has_data_reg <= 1'b0;
-          open_reg <= 1'b0;
-          drop_reg <= 1'b1;
-          fill_reg <= 7'd0;
-          fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
-          acc_reg <= {DATA_W{1'b0}};
-        end else if (in_valid_reg) begin
-          if (beat_drop) begin
-            if (job_end) drop_reg <= 1'b0;
-          end else if (beat_abort) begin
-            word_valid_reg <= 1'b1;
-            word_kind_reg <= WORD_ABORT;
-            word_has_data_reg <= 1'b0;
-            drop_reg <= !job_end;
-            failed_reg <= {C_W{1'b0}};
-            max_iters_reg <= {ITER_W{1'b0}};
-            early_reg <= {C_W{1'b0}};
-            iter_sum_reg <= {SUM_W{1'b0}};
-            deadline_stops_reg <= {C_W{1'b0}};
-            capped_reg <= {C_W{1'b0}};
-            min_cap_reg <= {CAP_W{1'b1}};
-          end else if (beat_pack) begin
-            block_crc_reg <= block_crc_next;
-
-            // Per-block statistics on the first and last beat
-            if (in_first_reg) begin
-              max_iters_reg <= (hdr_iters > max_base) ? hdr_iters : max_base;
-              early_reg <= (early_stop && early_base != {C_W{1'b1}}) ?
-                  early_base + 1'b1 : early_base;
-              iter_sum_reg <= sum_next[SUM_W] ? {SUM_W{1'b1}} : sum_next[SUM_W-1:0];
-              deadline_stops_reg <= (hdr_stop == `PUD_STOP_DEADLINE &&
-                  deadline_stops_base != {C_W{1'b1}}) ? deadline_stops_base + 1'b1 :
-                  deadline_stops_base;
-              capped_reg <= (in_capped_reg && capped_base != {C_W{1'b1}}) ? capped_base + 1'b1 :
-                  capped_base;
-              min_cap_reg <= (in_gov_reg && in_cap_reg < min_cap_base) ? in_cap_reg : min_cap_base;
-            end
-            if (in_last_reg) begin
-              failed_reg <= (block_fail && failed_base != {C_W{1'b1}}) ?
-                  failed_base + 1'b1 : failed_base;
-            end else if (job_start) begin
-              failed_reg <= {C_W{1'b0}};
-            end
-
-            if (word_out) begin
-              word_valid_reg <= 1'b1;
-              word_kind_reg <= WORD_DATA;
-              word_has_data_reg <= 1'b1;
-            end
-            fill_reg <= {1'b0, fill_sum[FILL_W-1:0]};
-            fill_slice_reg <= fill_slice_next;
-            acc_reg <= acc_pack_next;
-
-            if (job_start) drop_reg <= 1'b0;
-            if (job_end) begin
-              flush_reg <= 1'b1;
-              open_reg  <= 1'b0;
-              if (in_cbs_reg) cbs_owed_reg <= 1'b1;
-            end else if (job_start) begin
-              open_reg <= 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Word register contents
-  wire pack_word = pack_advance && (flush_reg || abort_open ||
-      (in_valid_reg && (beat_abort || (beat_pack && word_out))));
-  wire [INDEX_W-1:0] index_base = (beat_pack && job_start && !flush_reg && !abort_open) ?
-      {INDEX_W{1'b0}} : index_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      index_reg <= {INDEX_W{1'b0}};
-    end else if (pack_word) begin
-      index_reg <= (flush_reg || abort_open || beat_abort) ? {INDEX_W{1'b0}} : index_base + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pack_advance && in_valid_reg && job_start && !pack_busy) begin
-      slot_reg <= hdr_slot;
-      tag_reg <= hdr_tag;
-      c_reg <= hdr_c;
-      a_reg <= hdr_a;
-      crc_sel_reg <= hdr_crc_sel;
-      gov_reg <= in_gov_reg;
-      cbs_reg <= in_cbs_reg;
-      deadline_reg <= in_deadline_reg;
-    end
-
-    // The word register loads on every advance, not only when a word leaves,
-    // so the word-out decision stays off its wide enable. The contents are
-    // read only while word_valid_reg is set.
-    if (pack_advance) begin
-      word_data_reg  <= flush_reg ? acc_reg : combined_low;
-      word_index_reg <= index_base;
-      if (beat_abort && !flush_reg && !abort_open) begin
-        word_slot_reg <= hdr_slot;
-        word_tag_reg <= hdr_tag;
-        word_c_reg <= hdr_c;
-        word_a_reg <= hdr_a;
-        word_crc_sel_reg <= hdr_crc_sel;
-        word_failed_reg <= {C_W{1'b0}};
-        word_max_iters_reg <= {ITER_W{1'b0}};
-        word_early_reg <= {C_W{1'b0}};
-        word_iter_sum_reg <= {SUM_W{1'b0}};
-        word_deadline_stops_reg <= {C_W{1'b0}};
-        word_capped_reg <= {C_W{1'b0}};
-        word_min_cap_reg <= {CAP_W{1'b0}};
-        word_gov_reg <= in_gov_reg;
-        word_cbs_reg <= 1'b0;
-        word_deadline_reg <= in_deadline_reg;
-      end else if (flush_reg || abort_open) begin
-        word_slot_reg <= slot_reg;
-        word_tag_reg <= tag_reg;
-        word_c_reg <= c_reg;
-        word_a_reg <= a_reg;
-        word_crc_sel_reg <= crc_sel_reg;
-        word_failed_reg <= failed_reg;
-        word_max_iters_reg <= max_iters_reg;
-        word_early_reg <= early_reg;
-        word_iter_sum_reg <= iter_sum_reg;
-        word_deadline_stops_reg <= deadline_stops_reg;
-        word_capped_reg <= capped_reg;
-        word_min_cap_reg <= gov_reg ? min_cap_reg : {CAP_W{1'b0}};
-        word_gov_reg <= gov_reg;
-        word_cbs_reg <= cbs_reg && flush_reg;
-        word_deadline_reg <= deadline_reg;
-      end else begin
-        word_slot_reg <= job_start ? hdr_slot : slot_reg;
-        word_tag_reg <= job_start ? hdr_tag : tag_reg;
-        word_c_reg <= hdr_c;
-        word_a_reg <= job_start ? hdr_a : a_reg;
-        word_crc_sel_reg <= job_start ? hdr_crc_sel : crc_sel_reg;
-      end
-    end
-  end
 
   // Word stage
   reg status_pending_reg;
@@ -496,7 +144,7 @@ module pud_crc_deseg (
   reg [`PUD_TIME_W-1:0] status_deadline_reg;
 
   wire out_ready;
-  wire sel16 = word_crc_sel_reg == `PUD_CRC_16;
+  wire sel16 = word_crc_sel == `PUD_CRC_16;
   wire [23:0] tb_crc24_next;
   wire [15:0] tb_crc16_next;
   wire [23:0] tb_crc_next = sel16 ? {8'd0, tb_crc16_next} : tb_crc24_next;
@@ -506,7 +154,7 @@ module pud_crc_deseg (
       .POLY (POLY_24A)
   ) u_tb_crc24 (
       .state(tb_crc_reg),
-      .data (word_data_reg),
+      .data (word_data),
       .next (tb_crc24_next)
   );
 
@@ -515,30 +163,9 @@ module pud_crc_deseg (
       .POLY (POLY_16)
   ) u_tb_crc16 (
       .state(tb_crc_reg[15:0]),
-      .data (word_data_reg),
+      .data (word_data),
       .next (tb_crc16_next)
   );
-
-  // Data beats of the packet
-  wire [5:0] a_tail = word_a_reg[5:0];
-  wire [INDEX_W-1:0] a_words = word_a_reg[A_W-1:6] + {{(INDEX_W - 1) {1'b0}}, a_tail != 6'd0};
-  wire in_packet = word_index_reg < a_words;
-  wire last_data = word_index_reg == a_words - 1'b1;
-  wire [DATA_W-1:0] data_masked = (last_data && a_tail != 6'd0) ? word_data_reg & low_mask(
-      {1'b0, a_tail}
-  ) : word_data_reg;
-  wire [3:0] tail_bytes = {1'b0, a_tail[5:3]} + {3'd0, a_tail[2:0] != 3'd0};
-  wire [7:0] data_keep = (last_data && a_tail != 6'd0) ? ~(8'hFF << tail_bytes) : 8'hFF;
-  reg [DATA_W-1:0] data_msb_first;
-  integer byte_index;
-  integer bit_index;
-  always @(*) begin
-    for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        data_msb_first[byte_index*8+7-bit_index] = data_masked[byte_index*8+bit_index];
-      end
-    end
-  end
 
   // Status word
   wire crc_ok = !status_abort_reg &&
@@ -561,17 +188,6 @@ module pud_crc_deseg (
   // as its last beat is packed. After the job's last data beat the words are
   // read back in order, one a cycle, with CRC_OK of a single block replaced
   // by the TB CRC result.
-  wire [DATA_W-1:0] block_word_in;
-  assign block_word_in[`PUD_CBST_CRC_OK] = block_crc_next == 24'd0;
-  assign block_word_in[`PUD_CBST_STOP] = in_stop_reg;
-  assign block_word_in[`PUD_CBST_ITERS] = in_iters_reg;
-  assign block_word_in[`PUD_CBST_CAP] = in_cap_reg;
-  assign block_word_in[15] = 1'b0;
-  assign block_word_in[`PUD_CBST_DURATION] = in_duration_reg;
-  assign block_word_in[`PUD_CBST_T] = in_t_reg;
-
-  wire block_write = in_take && beat_pack && in_last_reg && in_cbs_reg;
-
   reg block_more_reg;
   reg block_have_reg;
   reg [C_W-1:0] block_read_reg;
@@ -587,7 +203,7 @@ module pud_crc_deseg (
   ) u_block_words (
       .clk    (clk),
       .wr_en  (block_write),
-      .wr_addr(in_cb_reg),
+      .wr_addr(block_index),
       .wr_data(block_word_in),
       .rd_en  (block_read),
       .rd_addr(block_read_reg),
@@ -599,11 +215,11 @@ module pud_crc_deseg (
     block_word_out[DATA_W-1:1], single_block ? crc_ok : block_word_out[`PUD_CBST_CRC_OK]
   };
 
-  assign word_take = word_valid_reg && !status_pending_reg && out_ready;
+  assign word_take = word_valid && !status_pending_reg && out_ready;
 
-  wire push_data = word_take && word_has_data_reg && in_packet;
+  wire push_data = word_take && word_has_data && in_packet;
   wire push_status = status_pending_reg && out_ready && !block_more_reg && !block_have_reg;
-  wire [`PUD_TB_USER_W-1:0] data_user = {1'b0, 1'b0, word_tag_reg};
+  wire [`PUD_TB_USER_W-1:0] data_user = {1'b0, 1'b0, word_tag};
   wire [`PUD_TB_USER_W-1:0] block_user = {1'b0, 1'b0, status_tag_reg};
   wire [`PUD_TB_USER_W-1:0] status_user = {status_abort_reg, 1'b1, status_tag_reg};
   wire [GOV_W-1:0] status_gov = {
@@ -612,7 +228,7 @@ module pud_crc_deseg (
   wire [OUT_W-1:0] out_entry = push_status ?
       {status_gov, status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
       push_block ? {{GOV_W{1'b0}}, status_slot_reg, 1'b0, block_user, 8'hFF, block_word} :
-      {{GOV_W{1'b0}}, word_slot_reg, 1'b0, data_user, data_keep, data_msb_first};
+      {{GOV_W{1'b0}}, word_slot, 1'b0, data_user, data_keep, data_msb_first};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -636,11 +252,11 @@ module pud_crc_deseg (
         tb_crc_reg <= 24'd0;
       end
       if (word_take) begin
-        if (word_has_data_reg) tb_crc_reg <= tb_crc_next;
-        if (word_kind_reg != WORD_DATA) begin
+        if (word_has_data) tb_crc_reg <= tb_crc_next;
+        if (word_end) begin
           status_pending_reg <= 1'b1;
-          status_abort_reg   <= word_kind_reg == WORD_ABORT;
-          block_more_reg     <= word_cbs_reg;
+          status_abort_reg   <= word_abort;
+          block_more_reg     <= word_cbs;
           block_read_reg     <= {C_W{1'b0}};
         end
       end
@@ -648,20 +264,20 @@ module pud_crc_deseg (
   end
 
   always @(posedge clk) begin
-    if (word_take && word_kind_reg != WORD_DATA) begin
-      status_slot_reg <= word_slot_reg;
-      status_tag_reg <= word_tag_reg;
-      status_c_reg <= word_c_reg;
+    if (word_take && word_end) begin
+      status_slot_reg <= word_slot;
+      status_tag_reg <= word_tag;
+      status_c_reg <= word_c;
       status_sel16_reg <= sel16;
-      status_failed_reg <= word_failed_reg;
-      status_max_iters_reg <= word_max_iters_reg;
-      status_early_reg <= word_early_reg;
-      status_iter_sum_reg <= word_iter_sum_reg;
-      status_deadline_stops_reg <= word_deadline_stops_reg;
-      status_capped_reg <= word_capped_reg;
-      status_min_cap_reg <= word_min_cap_reg;
-      status_gov_reg <= word_gov_reg;
-      status_deadline_reg <= word_deadline_reg;
+      status_failed_reg <= word_failed;
+      status_max_iters_reg <= word_max_iters;
+      status_early_reg <= word_early;
+      status_iter_sum_reg <= word_iter_sum;
+      status_deadline_stops_reg <= word_deadline_stops;
+      status_capped_reg <= word_capped;
+      status_min_cap_reg <= word_min_cap;
+      status_gov_reg <= word_gov;
+      status_deadline_reg <= word_deadline;
     end
   end
 
@@ -734,8 +350,7 @@ module pud_crc_deseg (
   // The completion report trails the closing beat by a cycle, so we stay busy
   // until it has gone out. Otherwise a quiesce could force the record of the
   // job in the same cycle and the report would meet a freed slot.
-  assign idle = !in_valid_reg && !open_reg && !flush_reg && !word_valid_reg &&
-      !status_pending_reg && !out_valid && !done_valid_reg;
+  assign idle = pack_idle && !status_pending_reg && !out_valid && !done_valid_reg;
 
 endmodule
 
