@@ -4,9 +4,12 @@ UCI demultiplexer
 ``pud_uci_demux`` splits each job's LLRs into the HARQ-ACK, CSI part 1,
 CSI part 2 and UL-SCH streams by the per-symbol plan of 38.212, 6.2.7. It
 has two halves that meet only at the lane queue. The classifier
-(``pud_uci_class``, with one ``pud_uci_pick`` per rule) reads the plan records
-from the ingest's planner and, running ahead of the data, produces a class
-for every lane of every planned beat. The data path (``pud_uci_route``) pairs
+(``pud_uci_class``) reads the plan records from the ingest's planner and,
+running ahead of the data, produces a class for every lane of every planned
+beat. Its beat former is ``pud_uci_beat``, each rule is a ``pud_uci_pick``,
+and ``pud_uci_lanes`` maps the REs back onto lanes, flags the final group of
+each class and holds the lane queue. The layout of the group payload that passes between them
+is in ``pud_uci_group.vh``. The data path (``pud_uci_route``) pairs
 each beat from the ingest with its lane classes, packs the lanes of each
 class from lane 0 and writes one group per class into that class's output
 queue.

@@ -20,6 +20,8 @@ rtl/ingest/pud_gold_jump.v
 rtl/ingest/pud_ingest_plan.v
 rtl/ingest/pud_ingest.v
 rtl/ingest/pud_uci_pick.v
+rtl/ingest/pud_uci_beat.v
+rtl/ingest/pud_uci_lanes.v
 rtl/ingest/pud_uci_class.v
 rtl/ingest/pud_uci_pack.v
 rtl/ingest/pud_uci_route.v
@@ -57,6 +59,6 @@ rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
+rtl/crc_deseg/pud_crc_deseg_pack.v
 rtl/crc_deseg/pud_crc_deseg.v
 rtl/top/pud_top.v
-rtl/crc_deseg/pud_crc_deseg_pack.v
