@@ -98,7 +98,7 @@ pnr_gate_vec_cb_sched :=
 
 # The ingest testbench holds both the ingest and the demultiplexer, so one runs as a netlist and the other as RTL
 pnr_gate_ingest_rtl := rtl/common/pud_fifo.v rtl/common/pud_skid.v rtl/ingest/pud_gold_jump.v rtl/ingest/pud_ingest_plan.v rtl/ingest/pud_ingest.v
-pnr_gate_demux_rtl := rtl/common/pud_fifo.v $(addprefix rtl/ingest/pud_uci_,pick.v class.v pack.v route.v demux.v)
+pnr_gate_demux_rtl := rtl/common/pud_fifo.v $(addprefix rtl/ingest/pud_uci_,pick.v beat.v lanes.v class.v pack.v route.v demux.v)
 pnr_gate_tb_ingest := tb_ingest
 pnr_gate_files_ingest := $(pnr_gate_demux_rtl) dv/ingest/tb_ingest.sv
 pnr_gate_args_ingest = -GLLR_LANES=16 +stim=$(call pnr_dir,ingest)/gates/ingest.stim +exp=$(call pnr_dir,ingest)/gates/ingest.exp
