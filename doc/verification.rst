@@ -139,6 +139,49 @@ engine and CRC tests before CI                 ``engine``, ``engine_random``, ``
 ``make lint``                                  both builds clean
 =============================================  ==========================================================================
 
+Runs after the split of the long files
+--------------------------------------
+
+The three longest RTL files were split along their stages, with no change at
+any port and none in any register stage. The front end's calculator became
+``pud_fe_calc`` and ``pud_fe_chain``, CRC and desegmentation became
+``pud_crc_deseg`` and ``pud_crc_deseg_pack``, and the UCI classifier became
+``pud_uci_class``, ``pud_uci_beat`` and ``pud_uci_lanes``. Every register
+kept its name, and only its hierarchy changed.
+
+Each split top was proved equal to the same top before the split with Yosys.
+Both versions are read and flattened, their memories are mapped to
+registers, and the moved signals get their old names back by dropping the new
+instance's prefix. ``equiv_make``, then ``equiv_simple -seq 2`` and
+``equiv_induct -seq 2``, must prove every signal that the two share by name,
+registers and outputs included, and ``equiv_status -assert`` must pass. The
+register-file macros of the block word RAM are black boxes, compared at their
+pins. A constant changed on purpose in a copy of ``pud_fe_chain`` left four
+signals unproved. The equivalence tool does not compare two RTL versions, and
+its run of the split front end's routed netlist against the earlier RTL
+ended without a result, as ``tools/README.rst`` says. The Yosys proof was a
+run of its own against the RTL of the commit before each split and is not
+kept as a make target, so the routed netlist proofs of ``make pnr`` and the
+tests below are what guard the split RTL from here on.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+Yosys equivalence, ``pud_fe_calc``             proved, 4,909 signals
+Yosys equivalence, ``pud_crc_deseg``           proved, 6,197 signals
+Yosys equivalence, ``pud_uci_class``           proved at 16 and at 8 lanes, 16,777 and 9,106 signals
+``make lint``, ``make elab``                   both builds clean
+unit tests                                     ``frontend``, ``frontend_rate`` (64.0 cycles a job), ``frontend_random``, ``crc_deseg``, ``ingest``, ``ingest_small``, ``ingest_rate``, ``ingest_random``, ``uci_demux``, ``uci_demux_small``, ``uci_demux_random`` and ``mutant_draw`` pass
+``make formal-uci_demux``                      both tasks pass, ``class`` to depth 26 and ``route`` to depth 18
+top-level tests, large build                   ``top_smoke``, ``top_gov_cbs``, ``top_axi_errors`` and ``top_random_s1`` pass
+``make synth`` of the three units              cells and slack before buffering as before the split, except ``pud_frontend``, 30,018 cells and +289.4 ps against 29,976 and +275.7 ps (unit table in the README)
+``make pnr`` of the three units                ``pud_frontend``, ``pud_crc_deseg`` and ``pud_uci_demux`` close, each with its equivalence proved and its netlist test passing (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), the same counts as before
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, the whole coverage run, ``make synth`` of
+the whole top, ``make gates`` and the top-level tests not named above.
+
 Unit tests
 ----------
 
@@ -1090,28 +1133,28 @@ row register at all.
      - passed (``harq_r1``, both reset and all three quiesce cases, ``harq4_r1``, ``harq4_quiesce``)
    * - ``pud_uci_demux``
      - 53,310
-     - 81,062
+     - 80,060
      - 0
-     - +688.1 / +68.7
-     - +1081.7 / +7.8
+     - +777.0 / +66.6
+     - +1125.7 / +7.1
      - 0
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
      - 7,776
-     - 14,470
+     - 14,080
      - 2
-     - +290.7 / +75.5
-     - +992.9 / +8.4
+     - +296.2 / +74.2
+     - +956.8 / +5.0
      - 0
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 29,977
-     - 44,304
+     - 30,018
+     - 47,128
      - 5
-     - +433.1 / +14.7
-     - +1082.2 / +7.5
+     - +487.3 / +20.5
+     - +1048.2 / +7.7
      - 0
      - proved
      - passed (``frontend``)

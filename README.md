@@ -157,11 +157,11 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 30,032 | 5 | +282 ps |
+| `pud_frontend` | 30,018 | 5 | +289 ps |
 | `pud_harq` | 23,952 | 21 | +231 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
-| `pud_crc_deseg` | 7,625 | 2 | +468 ps |
+| `pud_crc_deseg` | 7,776 | 2 | +489 ps |
 | `pud_cb_sched` | 2,481 | 0 | +626 ps |
 
 Each `pud_uci_rr` places 64 `fakeregfile_64x64` for its triangle staging
@@ -185,9 +185,9 @@ routed:
 | `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 48,342 | 21 | +384.7 / +32.1 | +1048.1 / +6.9 | 0 | proved |
-| `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
-| `pud_crc_deseg` | 14,470 | 2 | +290.7 / +75.5 | +992.9 / +8.4 | 0 | proved |
-| `pud_frontend` | 44,304 | 5 | +433.1 / +14.7 | +1082.2 / +7.5 | 0 | proved |
+| `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
+| `pud_crc_deseg` | 14,080 | 2 | +296.2 / +74.2 | +956.8 / +5.0 | 0 | proved |
+| `pud_frontend` | 47,128 | 5 | +487.3 / +20.5 | +1048.2 / +7.7 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 123,531 | 49 | +370.9 / +79.6 | +980.4 / +21.5 | 0 | proved |
