@@ -177,6 +177,7 @@ top-level tests, large build                   ``top_smoke``, ``top_gov_cbs``, `
 ``make synth`` of the three units              cells and slack before buffering as before the split, except ``pud_frontend``, 30,018 cells and +289.4 ps against 29,976 and +275.7 ps (unit table in the README)
 ``make pnr`` of the three units                ``pud_frontend``, ``pud_crc_deseg`` and ``pud_uci_demux`` close, each with its equivalence proved and its netlist test passing (table under Layout)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), the same counts as before
+``dv/coverage/run.py --only`` (six benches)    ``frontend``, ``crc_deseg``, ``ingest``, ``ingest_small``, ``uci_demux`` and ``uci_demux_small`` build and pass with the checkers' moved taps; lines and branches of ``rtl/crc_deseg`` 270 of 270 and 129 of 130, ``rtl/frontend`` 717 of 723 and 250 of 252, ``rtl/ingest`` 604 of 609 and 234 of 236, a partial run that is no coverage result
 ``python3 dv/mutants/run.py --only``           the 16 rows of ``frontend``, ``crc_deseg`` and ``ingest``: 14 killed, M05 and M22 survive as before and stay waived
 =============================================  ==========================================================================
 
