@@ -497,11 +497,11 @@ Results
 run                                                 result
 ==================================================  ====================================================
 ``make model-harq``                                 both models pass (2,360 and 1,934 states)
-``make test-harq_*``, seed 7                        every 8-bit test passes, ``harq_random_init``
+``make test-harq_*``, seeds 7 and 1                 every 8-bit test passes, ``harq_random_init``
                                                     included
-``make test-harq4_*``, seed 7                       all thirteen 4-bit tests pass
+``make test-harq4_*``, seeds 7 and 1                all thirteen 4-bit tests pass on each seed
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
-``make test-harq4_perf``, seed 7                    792 lines in 792 cycles, 1.00 lines per cycle
+``make test-harq4_perf``, seeds 7 and 1             792 lines in 792 cycles, 1.00 lines per cycle
 ``make formal-harq``                                passed to depth 20 in 27 minutes on the shared
                                                     machine
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute

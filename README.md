@@ -124,6 +124,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | input stall of jobs 1 to 3 of four back-to-back 4-bit retransmissions, BG1 Zc=384, E = 12672 and E = 8448, memory ready 100% and 70% | 4, 4, 4 and 4, 268, 268 cycles (large), 1 each (small), from the keep-up figure, see `doc/verification.rst` | 0, 2, 1 and 0, 266, 265 cycles at both rates (large), 0, 0, 1 in every case (small) | `make test-top_h4_retx_train`, `make test-top_h4_retx_train_low` and their `_mem70` variants |
 | the same train in 8-bit storage at E = 12672 | 4, 4, 4 cycles at 100% and 4, 344, 344 at 70% (large), 1 each (small), from the keep-up figure | 0, 2, 42 at 100% and 0, 245, 401 at 70% (large, the fourth job misses at both rates, see the known issues), 0, 0, 1 at both rates (small) | `make test-top_retx_train`, `make test-top_retx_train_mem70` |
 | LLR beats taken while `m_axis_tb` or `m_axis_csi2` is held not ready | the units' buffers as the interface chapter adds them up: 1,486 and 892 beats (large), 1,722 and 1,413 (small) | 1,484 and 892 (large), 1,720 and 1,413 (small) | `make test-top_stall_tb`, `make test-top_stall_csi2` |
+| LLR beats taken while `m_axis_ack` (2-bit HARQ-ACK) or `m_axis_csi1` (8-bit Reed-Muller CSI part 1) is held not ready | the units' buffers, with the places of a 1 to 11-bit payload from the UCI rate recovery chapter: 1,024 and 1,088 beats (large), 1,667 and 1,665 (small) | 1,024 and 1,088 (large), 1,667 and 1,665 (small) | `make test-top_stall_ack2`, `make test-top_stall_csi1_rm` |
+| HARQ-ACK latency of a 4-bit payload while `m_axis_csi1` is held for 20,000 cycles | 64 cycles | 12 cycles (both builds) | `make test-top_stall_csi1_rm` |
 | front-end job rate, 40 short jobs at 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 64.0 cycles a job | `make test-frontend_rate` |
 | back-to-back short jobs at the LLR input, 400 cycles of descriptor latency | none stated (the test fails above 128 cycles a job) | 85.0 cycles a job (40 jobs) | `make test-top_short_jobs` |
 | fixed-point loss at 10% BLER, BG1 Zc=384 rate 1/3 | 0.2 dB | 0.094 dB (95% interval 0.086 to 0.101) at seed 1, 0.091 dB (0.083 to 0.099) at seed 2; 1,000 blocks per point, 2,000 at the five points nearest the crossings | `make ber BG=1 ZC=384 SEED=1` |
@@ -158,11 +160,11 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 30,032 | 5 | +282 ps |
+| `pud_frontend` | 30,018 | 5 | +289 ps |
 | `pud_harq` | 23,941 | 21 | +336 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,380 | 0 | +220 ps |
-| `pud_crc_deseg` | 7,625 | 2 | +468 ps |
+| `pud_crc_deseg` | 7,776 | 2 | +489 ps |
 | `pud_cb_sched` | 2,481 | 0 | +626 ps |
 
 Each `pud_uci_rr` places 64 `fakeregfile_64x64` for its triangle staging
@@ -186,9 +188,9 @@ routed:
 | `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
-| `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
-| `pud_crc_deseg` | 14,470 | 2 | +290.7 / +75.5 | +992.9 / +8.4 | 0 | proved |
-| `pud_frontend` | 44,304 | 5 | +433.1 / +14.7 | +1082.2 / +7.5 | 0 | proved |
+| `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
+| `pud_crc_deseg` | 14,080 | 2 | +296.2 / +74.2 | +956.8 / +5.0 | 0 | proved |
+| `pud_frontend` | 47,128 | 5 | +487.3 / +20.5 | +1048.2 / +7.7 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 123,531 | 49 | +370.9 / +79.6 | +980.4 / +21.5 | 0 | proved |
@@ -211,7 +213,7 @@ other items of the requirements' later work are not built: preemption of long
 jobs at code-block boundaries, soft outputs for iterative receivers and a
 third engine on a shared shift network.
 
-`make test` runs 154 unit and top-level tests on the large build and 152 on
+`make test` runs 156 unit and top-level tests on the large build and 154 on
 the small one, `make formal` eleven proof runs, and `make mutants` 55 one-line
 faults. Every unit closes `make pnr` with its equivalence proved.
 
