@@ -204,14 +204,16 @@ top-level tests, large build                   ``top_same_process``, ``top_reset
 ``make pnr-harq``                              closes at WC and BC, equivalence proved, netlist test passed on eight cases of both formats (table under Layout)
 ``make trace-release``                         ``smoke`` and ``customer`` equal release 1.0 on both builds. ``rv_sequence``, ``ack_latency``, ``random_s1`` and ``quiesce`` differ on both builds from the first HARQ AR that the spacing delays (ID 1 or 2 of reads that start into an empty reorder buffer), and each passes its own checks
 ``make formal-harq``                           passes to depth 20 in 27 minutes on the shared machine (10.5 minutes of CPU)
+``make formal-harq_quiesce``                   passes to depth 20 in 12 minutes
 ``make formal-harq_collision``                 fails at step 13 as it must, in 14 seconds
 ``python3 dv/mutants/run.py --only harq``      the eleven HARQ rows: ten killed, M37 proved equivalent as before
 ``make lint``                                  both builds clean
+after the merge, large build, seed 7           ``top_h4_retx_train_low_mem70`` (0, 266, 265), ``top_retx_train`` (0, 2, 42, a known issue) stall as before the merge, and ``top_smoke`` passes
 =============================================  ==========================================================================
 
-Not run on this tree: ``make ci``, the coverage run, ``make formal-harq_quiesce``,
-``make model``, the HARQ unit tests at seeds 2 and 3, and the top-level tests
-other than those named above and the six of ``make trace-release``.
+Not run on this tree: ``make ci``, the coverage run, ``make model``, the HARQ
+unit tests at seeds 2 and 3, and the top-level tests other than those named
+above and the six of ``make trace-release``.
 
 Unit tests
 ----------
