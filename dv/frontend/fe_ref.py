@@ -105,6 +105,7 @@ def parse(words):
     d["PROC_STRIDE"] = bits(w[5], 31, 9) << 9
     d["NREF"] = bits(w[6], 14, 0)
     d["MIN_ITER"] = bits(w[6], 21, 16)
+    d["SOFT"] = bits(w[6], 24, 24)
     d["RNTI"] = bits(w[7], 15, 0)
     d["NID"] = bits(w[7], 25, 16)
     d["O"] = [bits(w[8], 10, 0), bits(w[10], 10, 0), bits(w[12], 10, 0)]
@@ -323,6 +324,7 @@ def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False):
         | int(d["O"][1] > 0) << 1
         | int(d["O"][2] > 0 and not d["PART1"]) << 2
         | int(has_ulsch) << 3
+        | int(has_ulsch and d["SOFT"]) << 4
     )
     out["ijob"].append(
         pack(
@@ -391,7 +393,7 @@ def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False):
                         F=p["F"], NF_LEN=p["NF_LEN"], ROWS=rows,
                         ITER_LIMIT=d["ITER_LIMIT"], OFFSET=d["OFFSET"], ES_SYN=d["ES_SYN"],
                         ES_CRC=d["ES_CRC"], CRC_SEL=p["CRC_SEL"], A=d["A"], TAG=d["TAG"],
-                        GOV=d["GOV"], CBS=d["CBS"],
+                        GOV=d["GOV"], CBS=d["CBS"], SOFT=d["SOFT"],
                         MIN_ITER=d["MIN_ITER"] if d["GOV"] else 0,
                         DEADLINE=d["DEADLINE"] if d["GOV"] else 0,
                         T_ITER=T_ITER[d["BG"]][rows],

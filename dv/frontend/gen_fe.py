@@ -124,7 +124,7 @@ def encode(d):
     w[3] = (d["HARQ_BASE"] & 0xFFFFFFFF) | d["JUNK3"]
     w[4] = d["HARQ_BASE"] >> 32
     w[5] = d["PROC_STRIDE"] | d["JUNK5"]
-    w[6] = d["NREF"] | d["MIN_ITER"] << 16
+    w[6] = d["NREF"] | d["MIN_ITER"] << 16 | d["SOFT"] << 24
     w[7] = d["RNTI"] | d["NID"] << 16
     w[8], w[9] = d["O"][0], d["G"][0]
     w[10], w[11] = d["O"][1], d["G"][1]
@@ -165,6 +165,7 @@ def make_desc(rng, tag, **force):
         d["MIN_ITER"] = options_rng.randint(1, d["ITER_LIMIT"])
     else:
         d["MIN_ITER"] = options_rng.randint(0, 63)
+    d["SOFT"] = int(options_rng.random() < 0.3)
     o = [rng.choice([0, 0, 1, 2, rng.randint(3, 11), rng.randint(12, 400)]) for _ in range(3)]
     if "O" in force:
         o = force.pop("O")
@@ -443,7 +444,7 @@ def main():
                 files[s].write("%x\n" % r)
         rep.write("%x\n" % (report["slot"] | report["tag"] << 4 | report["part1"] << 20 |
                             report["flags"] << 21 | report["expect"] << 29 |
-                            report["ring_index"] << 33))
+                            report["ring_index"] << 34))
         cnt.write(" ".join(str(len(recs[s])) for s in streams) + "\n")
         errf.write("%d\n" % axi_err.get(j, 64))
     with open(os.path.join(args.out, "params.txt"), "w") as f:

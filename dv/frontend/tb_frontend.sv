@@ -75,7 +75,7 @@ module tb_frontend;
   wire [           15:0] job_tag;
   wire                   job_part1;
   wire [            7:0] job_flags;
-  wire [            3:0] job_expect;
+  wire [            4:0] job_expect;
   wire [           15:0] job_ring_index;
   wire                   desc_stray;
   wire                   desc_axi_err;
@@ -142,7 +142,7 @@ module tb_frontend;
 
   // Expected values
   logic   [REC_W-1:0] expected    [STREAMS][$];
-  logic   [     48:0] exp_report  [$];
+  logic   [     49:0] exp_report  [$];
   integer             counts      [MAX_JOBS][STREAMS];
   integer             err_beat    [MAX_JOBS];
   logic   [     63:0] memory      [$];
@@ -185,7 +185,7 @@ module tb_frontend;
       load_hex({vec_dir, "/exp_", files[s], ".hex"}, expected[s]);
     end
     load_hex({vec_dir, "/exp_job.hex"}, tmp);
-    foreach (tmp[i]) exp_report.push_back(tmp[i][48:0]);
+    foreach (tmp[i]) exp_report.push_back(tmp[i][49:0]);
     tmp.delete();
     load_hex({vec_dir, "/desc.hex"}, tmp);
     foreach (tmp[i]) memory.push_back(tmp[i][63:0]);

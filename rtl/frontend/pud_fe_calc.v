@@ -53,7 +53,7 @@ module pud_fe_calc (
     output wire [`PUD_TAG_W-1:0] tag,
     output wire                  part1,
     output wire [`PUD_ERR_W-1:0] err_flags,
-    output wire [           3:0] expect_parts
+    output wire [           4:0] expect_parts
 );
 
   localparam [4:0] ST_IDLE = 5'd0;
@@ -165,6 +165,7 @@ module pud_fe_calc (
   wire [           31:0] d_stride = {word[5][31:9], 9'd0};
   wire [ `PUD_NCB_W-1:0] d_nref = word[6][14:0];
   wire [            5:0] d_min_iter = word[6][21:16];
+  wire                   d_soft = word[6][24];
   wire [           15:0] d_rnti = word[7][15:0];
   wire [            9:0] d_nid = word[7][25:16];
   wire [           10:0] d_o_ack = word[8][10:0];
@@ -801,6 +802,7 @@ module pud_fe_calc (
     ecmd_rec[`PUD_ECMD_TAG] = d_tag;
     ecmd_rec[`PUD_ECMD_GOV] = d_gov;
     ecmd_rec[`PUD_ECMD_CBS] = d_cbs;
+    ecmd_rec[`PUD_ECMD_SOFT] = d_soft;
     if (d_gov) begin
       ecmd_rec[`PUD_ECMD_MIN_ITER] = d_min_iter;
       ecmd_rec[`PUD_ECMD_DEADLINE] = d_deadline;
@@ -837,7 +839,7 @@ module pud_fe_calc (
   assign tag = d_tag;
   assign part1 = d_part1;
   assign err_flags = flags;
-  assign expect_parts = accept ? {job_ulsch, (d_o_csi2 != 11'd0) && !d_part1,
-                                  d_o_csi1 != 11'd0, d_o_ack != 11'd0} : 4'd0;
+  assign expect_parts = accept ? {d_soft && job_ulsch, job_ulsch, (d_o_csi2 != 11'd0) && !d_part1,
+                                  d_o_csi1 != 11'd0, d_o_ack != 11'd0} : 5'd0;
 
 endmodule

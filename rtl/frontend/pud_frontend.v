@@ -74,7 +74,7 @@ module pud_frontend (
     output wire                   job_part1,
     output wire [ `PUD_ERR_W-1:0] job_flags,
     output wire [            15:0] job_ring_index,
-    output wire [            3:0] job_expect,
+    output wire [            4:0] job_expect,
     output wire                   desc_stray,
     output wire                   desc_axi_err
 );

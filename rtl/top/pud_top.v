@@ -144,7 +144,7 @@ module pud_top #(
   wire [ `PUD_ERR_W-1:0] job_flags;
   wire [            15:0] job_ring_index;
   wire [`PUD_TIME_W-1:0] time_now;
-  wire [            3:0] job_expect;
+  wire [            4:0] job_expect;
   wire                   desc_stray;
   wire                   desc_axi_err;
   wire [     IDLE_W-1:0] unit_idle;
@@ -683,7 +683,7 @@ module pud_top #(
 
   // Every job with a TB also sends its blocks through the HARQ manager, so the
   // HARQ part (bit 4) is expected exactly when the TB part (bit 3) is.
-  wire [4:0] regs_expect = {job_expect[3], job_expect};
+  wire [4:0] regs_expect = {job_expect[3], job_expect[3:0]};
 
   pud_regs #(
       .ENGINES  (ENGINES),
