@@ -1,4 +1,4 @@
-// Behavioural engine stand-in with two queued commands, one decode and one output buffer
+// Behavioural engine stand-in with two queued commands, one decode, one output buffer and one soft buffer
 `include "pud_defs.vh"
 
 package tb_cb_pkg;
@@ -25,6 +25,23 @@ package tb_cb_pkg;
     expected_header[`PUD_DHDR_DEADLINE] = cmd[`PUD_ECMD_DEADLINE];
   endfunction
 
+  // Soft packet of a block with SOFT: 1 to 7 lines from spare command bits
+  function automatic integer soft_lines(input [`PUD_ECMD_W-1:0] cmd);
+    soft_lines = 1 + cmd[`PUD_ECMD_NF_LEN] % 7;
+  endfunction
+
+  function automatic [`PUD_LINE_W-1:0] soft_line(input [63:0] sig, input integer line);
+    soft_line = {sig ^ 64'h0123_4567_89ab_cdef, ~sig, sig + line, 32'd0, line};
+  endfunction
+
+  function automatic [`PUD_SHDR_W-1:0] soft_header(input [`PUD_ECMD_W-1:0] cmd);
+    soft_header = '0;
+    soft_header[`PUD_SHDR_SLOT] = cmd[`PUD_ECMD_SLOT];
+    soft_header[`PUD_SHDR_CB] = cmd[`PUD_ECMD_CB];
+    soft_header[`PUD_SHDR_LAST_CB] = cmd[`PUD_ECMD_CB] == cmd[`PUD_ECMD_C] - 1'b1;
+    soft_header[`PUD_SHDR_TAG] = cmd[`PUD_ECMD_TAG];
+  endfunction
+
 endpackage
 
 module tb_cb_engine
@@ -46,7 +63,12 @@ module tb_cb_engine
     output reg  [ `PUD_DEC_W-1:0] m_dec_data,
     output reg                    m_dec_last,
     output reg  [`PUD_DHDR_W-1:0] m_dec_hdr,
-    output reg  [ `PUD_ETA_W-1:0] start_eta
+    output reg  [ `PUD_ETA_W-1:0] start_eta,
+    output reg                    m_soft_valid,
+    input  wire                   m_soft_ready,
+    output reg  [`PUD_LINE_W-1:0] m_soft_data,
+    output reg                    m_soft_last,
+    output reg  [`PUD_SHDR_W-1:0] m_soft_hdr
 );
 
   logic [`PUD_ECMD_W-1:0] cmds[$];
@@ -66,6 +88,11 @@ module tb_cb_engine
   logic [`PUD_ECMD_W-1:0] loaded_cmd;
   logic [63:0] loaded_sig;
   logic stall;
+  logic soft_full;
+  logic [`PUD_ECMD_W-1:0] soft_cmd;
+  logic [63:0] soft_sig;
+  integer soft_line_count;
+  integer soft_waits = 0;
 
   // Readies are registered from the state after each edge, so the scheduler never
   // sees them change in the middle of a clock edge
@@ -92,6 +119,8 @@ module tb_cb_engine
       out_full = 1'b0;
       m_dec_valid <= 1'b0;
       stall = 1'b0;
+      soft_full = 1'b0;
+      m_soft_valid <= 1'b0;
     end else begin
       stall = ($urandom % 100) < 20;
       if (s_ld_valid && s_ld_ready) begin
@@ -114,6 +143,12 @@ module tb_cb_engine
         else times.push_back(1 + ($urandom % (4 + 40 * s_cmd_data[`PUD_ECMD_ITER_LIMIT] / 8)));
       end
 
+      // A block with SOFT cannot finish while the soft buffer still holds the previous packet
+      if (m_soft_valid && m_soft_ready) begin
+        soft_line_count = soft_line_count + 1;
+        if (m_soft_last) soft_full = 1'b0;
+      end
+
       // Decode time spreads widely so the engines finish out of order
       if (loaded && !decoding) begin
         decoding = 1'b1;
@@ -123,12 +158,20 @@ module tb_cb_engine
         decode_left = loaded_time;
       end else if (decoding) begin
         decode_left = decode_left - 1;
-        if (decode_left <= 0 && !out_full) begin
+        if (decode_left <= 0 && !out_full && decode_cmd[`PUD_ECMD_SOFT] && soft_full)
+          soft_waits = soft_waits + 1;
+        if (decode_left <= 0 && !out_full && !(decode_cmd[`PUD_ECMD_SOFT] && soft_full)) begin
           decoding = 1'b0;
           out_full = 1'b1;
           out_cmd  = decode_cmd;
           out_sig  = decode_sig;
           out_beat = 0;
+          if (decode_cmd[`PUD_ECMD_SOFT]) begin
+            soft_full = 1'b1;
+            soft_cmd = decode_cmd;
+            soft_sig = decode_sig;
+            soft_line_count = 0;
+          end
         end
       end
 
@@ -143,6 +186,13 @@ module tb_cb_engine
         m_dec_hdr   <= expected_header(out_cmd);
       end else begin
         m_dec_valid <= 1'b0;
+      end
+      // Soft lines with random gaps; an offer is held until taken
+      if (!m_soft_valid || m_soft_ready) begin
+        m_soft_valid <= soft_full && ($urandom % 100) >= 25;
+        m_soft_data <= soft_line(soft_sig, soft_line_count);
+        m_soft_last <= soft_line_count == soft_lines(soft_cmd) - 1;
+        m_soft_hdr <= soft_header(soft_cmd);
       end
       cmd_ready_reg <= cmds.size() < 2;
       begin

@@ -1,4 +1,4 @@
-// Scheduler with engine stand-ins: order, steering, backpressure, reset and quiesce
+// Scheduler with engine stand-ins: order, steering, soft packets, backpressure, reset and quiesce
 `include "pud_defs.vh"
 
 module tb_cb_sched;
@@ -48,6 +48,19 @@ module tb_cb_sched;
   wire blk_capped;
   wire [ENGINES*`PUD_ETA_W-1:0] start_eta;
   wire idle;
+  wire [ENGINES-1:0] soft_valid;
+  wire [ENGINES-1:0] soft_ready;
+  wire [ENGINES*`PUD_LINE_W-1:0] soft_data;
+  wire [ENGINES-1:0] soft_last;
+  wire [ENGINES*`PUD_SHDR_W-1:0] soft_hdr;
+  wire axis_soft_tvalid;
+  reg axis_soft_tready;
+  wire [`PUD_LINE_W-1:0] axis_soft_tdata;
+  wire [`PUD_SOFT_USER_W-1:0] axis_soft_tuser;
+  wire axis_soft_tlast;
+  wire soft_done_valid;
+  wire [`PUD_SLOT_W-1:0] soft_done_slot;
+  wire soft_sent;
 
   pud_cb_sched
 `ifndef PUD_NETLIST
@@ -89,6 +102,19 @@ module tb_cb_sched;
       .blk_deadline(blk_deadline),
       .blk_capped  (blk_capped),
       .eng_start_eta(start_eta),
+      .s_soft_valid(soft_valid),
+      .s_soft_ready(soft_ready),
+      .s_soft_data (soft_data),
+      .s_soft_last (soft_last),
+      .s_soft_hdr  (soft_hdr),
+      .m_axis_soft_tvalid(axis_soft_tvalid),
+      .m_axis_soft_tready(axis_soft_tready),
+      .m_axis_soft_tdata(axis_soft_tdata),
+      .m_axis_soft_tuser(axis_soft_tuser),
+      .m_axis_soft_tlast(axis_soft_tlast),
+      .soft_done_valid(soft_done_valid),
+      .soft_done_slot(soft_done_slot),
+      .soft_sent   (soft_sent),
       .idle        (idle)
   );
 
@@ -110,7 +136,12 @@ module tb_cb_sched;
           .m_dec_data (dec_data[e*`PUD_DEC_W+:`PUD_DEC_W]),
           .m_dec_last (dec_last[e]),
           .m_dec_hdr  (dec_hdr[e*`PUD_DHDR_W+:`PUD_DHDR_W]),
-          .start_eta  (start_eta[e*`PUD_ETA_W+:`PUD_ETA_W])
+          .start_eta  (start_eta[e*`PUD_ETA_W+:`PUD_ETA_W]),
+          .m_soft_valid(soft_valid[e]),
+          .m_soft_ready(soft_ready[e]),
+          .m_soft_data(soft_data[e*`PUD_LINE_W+:`PUD_LINE_W]),
+          .m_soft_last(soft_last[e]),
+          .m_soft_hdr (soft_hdr[e*`PUD_SHDR_W+:`PUD_SHDR_W])
       );
     end
   endgenerate
@@ -121,9 +152,11 @@ module tb_cb_sched;
   logic [`PUD_LINE_W-1:0] line_of[BLOCKS][6];
   logic [63:0] sig_of[BLOCKS];
 
-  // +ungoverned makes every block ungoverned, and +trace=FILE lists every
-  // transfer at the ports, for comparing a run with the release 1.0 design
+  // +ungoverned makes every block ungoverned, +nosoft clears SOFT in every
+  // block, and +trace=FILE lists every transfer at the ports, for comparing
+  // a run with the release 1.0 design
   bit ungoverned;
+  bit nosoft;
   integer trace_file = 0;
 
   integer block;
@@ -131,6 +164,7 @@ module tb_cb_sched;
   initial begin
     string trace_name;
     ungoverned = $test$plusargs("ungoverned");
+    nosoft = $test$plusargs("nosoft");
     if ($value$plusargs("trace=%s", trace_name)) trace_file = $fopen(trace_name, "w");
     for (block = 0; block < BLOCKS; block = block + 1) begin
       cmd_of[block] = {$urandom, $urandom, $urandom, $urandom, $urandom};
@@ -143,6 +177,9 @@ module tb_cb_sched;
         cmd_of[block][`PUD_ECMD_GOV] = 1'b0;
         cmd_of[block][`PUD_ECMD_OFFSET] = cmd_of[block][`PUD_ECMD_OFFSET] & 4'b0110;
       end
+      // One block in four closes its job, so done reports come often
+      if ($urandom % 4 == 0) cmd_of[block][`PUD_ECMD_C] = cmd_of[block][`PUD_ECMD_CB] + 1;
+      cmd_of[block][`PUD_ECMD_SOFT] = !nosoft && $urandom % 2;
       lines_of[block] = 1 + $urandom % 6;
       sig_of[block] = 64'd0;
       for (line = 0; line < lines_of[block]; line = line + 1) begin
@@ -242,6 +279,92 @@ module tb_cb_sched;
     end
   end
 
+  // Soft stream: one packet per block with SOFT, in block order. A quiesce
+  // may cut one packet with ABORT on its closing beat, and nothing may follow.
+  integer soft_block;
+  integer soft_beat;
+  integer soft_ready_percent;
+  integer soft_whole;
+  integer soft_sent_count;
+  integer soft_aborts;
+  integer soft_dones;
+  integer held_retires = 0;
+  bit soft_cut;
+  bit soft_second_open;
+  logic [`PUD_SLOT_W-1:0] soft_done_expect[$];
+  logic [`PUD_ECMD_W-1:0] sc;
+  logic [`PUD_SHDR_W-1:0] sh;
+  logic [`PUD_SOFT_USER_W-1:0] soft_user;
+
+  function automatic integer next_soft(input integer from);
+    integer b;
+    b = from;
+    while (b < 2 * BLOCKS && !cmd_of[b % BLOCKS][`PUD_ECMD_SOFT]) b = b + 1;
+    return b;
+  endfunction
+
+  always @(posedge clk) begin
+    axis_soft_tready <= ($urandom % 100) < soft_ready_percent;
+    if (rst_n && axis_soft_tvalid && axis_soft_tready) begin
+      if (soft_cut) begin
+        $error("soft beat after a packet was cut by quiesce");
+        errors = errors + 1;
+      end
+      if (soft_beat == 0) soft_block = next_soft(soft_block);
+      if (soft_beat == 0 && soft_block >= 1) soft_second_open = 1'b1;
+      sc = cmd_of[soft_block % BLOCKS];
+      sh = soft_header(sc);
+      soft_user = '0;
+      soft_user[`PUD_SOFT_USER_TAG] = sh[`PUD_SHDR_TAG];
+      soft_user[`PUD_SOFT_USER_CB] = sh[`PUD_SHDR_CB];
+      soft_user[`PUD_SOFT_USER_LAST_CB] = sh[`PUD_SHDR_LAST_CB];
+      soft_user[`PUD_SOFT_USER_ABORT] = axis_soft_tuser[`PUD_SOFT_USER_ABORT];
+      if (axis_soft_tuser !== soft_user || axis_soft_tdata !== soft_line(sig_of[soft_block % BLOCKS], soft_beat)) begin
+        $error("soft block %0d beat %0d: tuser %h data %h, expected %h %h", soft_block, soft_beat,
+               axis_soft_tuser, axis_soft_tdata, soft_user,
+               soft_line(sig_of[soft_block % BLOCKS], soft_beat));
+        errors = errors + 1;
+      end
+      if (axis_soft_tuser[`PUD_SOFT_USER_ABORT] && !quiesce) begin
+        $error("soft block %0d: ABORT without quiesce", soft_block);
+        errors = errors + 1;
+      end
+      if (axis_soft_tlast !== (axis_soft_tuser[`PUD_SOFT_USER_ABORT] || soft_beat == soft_lines(sc) - 1)) begin
+        $error("soft block %0d beat %0d: tlast %b", soft_block, soft_beat, axis_soft_tlast);
+        errors = errors + 1;
+      end
+      soft_beat = soft_beat + 1;
+      if (axis_soft_tlast) begin
+        if (axis_soft_tuser[`PUD_SOFT_USER_ABORT]) begin
+          soft_aborts = soft_aborts + 1;
+          soft_cut = 1'b1;
+        end else begin
+          soft_whole = soft_whole + 1;
+          if (sh[`PUD_SHDR_LAST_CB]) soft_done_expect.push_back(sh[`PUD_SHDR_SLOT]);
+        end
+        soft_block = soft_block + 1;
+        soft_beat = 0;
+      end
+    end
+    if (rst_n && soft_done_valid) begin
+      if (soft_done_expect.size() == 0 || soft_done_slot !== soft_done_expect[0]) begin
+        $error("soft done for slot %0d, expected %p", soft_done_slot, soft_done_expect);
+        errors = errors + 1;
+      end
+      if (soft_done_expect.size() > 0) void'(soft_done_expect.pop_front());
+      soft_dones = soft_dones + 1;
+    end
+    if (rst_n && soft_sent) soft_sent_count = soft_sent_count + 1;
+    if (rst_n && blk_valid && soft_ready_percent == 0 && axis_soft_tvalid) held_retires = held_retires + 1;
+  end
+
+  wire [ENGINES-1:0] soft_buffer_full;
+  generate
+    for (e = 0; e < ENGINES; e = e + 1) begin : g_soft_full
+      assign soft_buffer_full[e] = g_engine[e].u_engine.soft_full;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     integer k;
     if (trace_file != 0 && rst_n) begin
@@ -253,6 +376,8 @@ module tb_cb_sched;
         if (dec_valid[k] && dec_ready[k]) $fdisplay(trace_file, "%0d dec %0d", cycle, k);
       end
       if (out_valid && out_ready) $fdisplay(trace_file, "%0d out %h %h %b", cycle, out_data, out_hdr, out_last);
+      if (axis_soft_tvalid && axis_soft_tready)
+        $fdisplay(trace_file, "%0d soft %h %h %b", cycle, axis_soft_tdata, axis_soft_tuser, axis_soft_tlast);
       if (blk_valid)
         $fdisplay(trace_file, "%0d blk %0d %b %b %b", cycle, blk_iters, blk_early, blk_deadline,
                   blk_capped);
@@ -347,6 +472,15 @@ module tb_cb_sched;
     out_beat = 0;
     blk_first = first;
     dispatch_count = 0;
+    soft_block = first;
+    soft_beat = 0;
+    soft_cut = 1'b0;
+    soft_second_open = 1'b0;
+    soft_done_expect.delete();
+    soft_whole = 0;
+    soft_sent_count = 0;
+    soft_aborts = 0;
+    soft_dones = 0;
   endtask
 
   initial begin
@@ -356,6 +490,7 @@ module tb_cb_sched;
     source_limit = BLOCKS / 2;
     gap_percent = 30;
     ready_percent = 80;
+    soft_ready_percent = 70;
     blk_count = 0;
     iter_sum = 0;
     exp_iter_sum = 0;
@@ -370,6 +505,7 @@ module tb_cb_sched;
       @(posedge clk);
       timeout = timeout + 1;
       ready_percent = (timeout % 3000 < 800) ? 15 : 80;
+      soft_ready_percent = (timeout % 5000 < 1500) ? 0 : 70;
     end
     @(negedge clk);
     rst_n = 1'b0;
@@ -389,8 +525,29 @@ module tb_cb_sched;
       timeout = timeout + 1;
       ready_percent = (timeout % 2500 < 500) ? 5 : 90;
       gap_percent = (timeout % 4000 < 1000) ? 0 : 30;
+      soft_ready_percent = (timeout % 7000 < 2000) ? 0 : (timeout % 7000 < 3000) ? 100 : 40;
     end
+    soft_ready_percent = 100;
     repeat (20) @(posedge clk);
+    timeout = 0;
+    while (!idle && timeout < 20000) begin
+      @(posedge clk);
+      timeout = timeout + 1;
+    end
+    if (next_soft(soft_block) < BLOCKS || soft_beat != 0) begin
+      $error("soft packets stopped at block %0d beat %0d", soft_block, soft_beat);
+      errors = errors + 1;
+    end
+    if (soft_whole == 0 || soft_sent_count != soft_whole || soft_done_expect.size() != 0 ||
+        soft_dones == 0) begin
+      $error("soft reports: %0d packets, %0d counted, %0d done reports, %0d still expected",
+             soft_whole, soft_sent_count, soft_dones, soft_done_expect.size());
+      errors = errors + 1;
+    end
+    if (!nosoft && held_retires == 0) begin
+      $error("no block retired while the soft stream was held");
+      errors = errors + 1;
+    end
     if (out_block != BLOCKS) begin
       $error("only %0d of %0d blocks retired", out_block, BLOCKS);
       errors = errors + 1;
@@ -462,6 +619,46 @@ module tb_cb_sched;
       errors = errors + 1;
     end
 
+    // Quiesce with a soft packet open. Eight blocks of six soft lines each;
+    // once the first beat of a packet after the first has left, the quiesce
+    // must cut that packet with ABORT and drop every later one, while the
+    // engines' soft buffers still drain.
+    if (!nosoft) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        cmd_of[k][`PUD_ECMD_SOFT] = 1'b1;
+        cmd_of[k][`PUD_ECMD_NF_LEN] = 15'd5;
+        cmd_of[k][`PUD_ECMD_ITER_LIMIT] = 2;
+        cmd_of[k][`PUD_ECMD_C] = 8'd0;
+      end
+      cmd_of[7][`PUD_ECMD_C] = cmd_of[7][`PUD_ECMD_CB] + 1;
+      @(negedge clk);
+      restart(0);
+      source_limit = 8;
+      gap_percent = 0;
+      ready_percent = 100;
+      soft_ready_percent = 40;
+      blk_count = 0;
+      timeout = 0;
+      while (!soft_second_open && timeout < 20000) begin
+        @(posedge clk);
+        timeout = timeout + 1;
+      end
+      @(negedge clk);
+      quiesce = 1'b1;
+      timeout = 0;
+      while (!(idle && soft_buffer_full == '0) && timeout < 20000) begin
+        @(posedge clk);
+        timeout = timeout + 1;
+      end
+      repeat (20) @(posedge clk);
+      if (soft_aborts != 1 || soft_whole < 1 || soft_sent_count != soft_whole || !idle ||
+          soft_buffer_full != '0) begin
+        $error("soft quiesce: %0d cut, %0d whole, %0d counted, idle %b, soft buffers full %b",
+               soft_aborts, soft_whole, soft_sent_count, idle, soft_buffer_full);
+        errors = errors + 1;
+      end
+    end
+
     // Quiesce: commands and their lines are taken and dropped
     @(negedge clk);
     quiesce = 1'b1;
@@ -480,8 +677,8 @@ module tb_cb_sched;
     end
 
     if (errors == 0) begin
-      $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits, %0d governed blocks, %0d placed off the release 1.0 choice",
-               ENGINES, cycle, waited_cycles, governed_blocks, governed_moves);
+      $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits, %0d governed blocks, %0d placed off the release 1.0 choice, %0d blocks retired while the soft stream was held",
+               ENGINES, cycle, waited_cycles, governed_blocks, governed_moves, held_retires);
     end
     if (errors != 0) $error("FAIL tb_cb_sched: %0d errors", errors);
     $finish;

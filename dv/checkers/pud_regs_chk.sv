@@ -27,6 +27,8 @@ module pud_regs_chk (
     input wire [3*`PUD_SLOT_W-1:0] uci_done_slot,
     input wire                     tb_valid,
     input wire [  `PUD_SLOT_W-1:0] tb_slot,
+    input wire                     soft_done_valid,
+    input wire [  `PUD_SLOT_W-1:0] soft_done_slot,
     input wire [              3:0] irq_status_reg,
     input wire [              3:0] irq_enable_reg,
     input wire [              4:0] in_flight_reg,
@@ -113,7 +115,8 @@ module pud_regs_chk (
   logic stale_event;
   always_comb begin
     stale_event = (ingest_err_valid && !live(ingest_err_slot)) ||
-        (harq_done_valid && !live(harq_done_slot)) || (tb_valid && !live(tb_slot));
+        (harq_done_valid && !live(harq_done_slot)) || (tb_valid && !live(tb_slot)) ||
+        (soft_done_valid && !live(soft_done_slot));
     for (int i = 0; i < 3; i++) begin
       if (uci_done_valid[i] && !live(uci_done_slot[i*`PUD_SLOT_W+:`PUD_SLOT_W])) stale_event = 1'b1;
     end
@@ -151,6 +154,8 @@ bind pud_regs pud_regs_chk u_regs_chk (
     .uci_done_slot   (uci_done_slot),
     .tb_valid        (tb_valid),
     .tb_slot         (tb_slot),
+    .soft_done_valid (soft_done_valid),
+    .soft_done_slot  (soft_done_slot),
     .irq_status_reg  (irq_status_reg),
     .irq_enable_reg  (irq_enable_reg),
     .in_flight_reg   (in_flight_reg),

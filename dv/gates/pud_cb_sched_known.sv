@@ -11,11 +11,16 @@ module pud_cb_sched_known_chk #(
     input wire [ENGINES-1:0] s_dec_ready,
     input wire m_dec_valid,
     input wire blk_valid,
+    input wire [ENGINES-1:0] s_soft_ready,
+    input wire m_axis_soft_tvalid,
+    input wire soft_done_valid,
+    input wire soft_sent,
     input wire idle
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {s_ecmd_ready, s_ld_ready, m_cmd_valid, m_ld_valid, s_dec_ready, m_dec_valid, blk_valid, idle}
+      {s_ecmd_ready, s_ld_ready, m_cmd_valid, m_ld_valid, s_dec_ready, m_dec_valid, blk_valid,
+       s_soft_ready, m_axis_soft_tvalid, soft_done_valid, soft_sent, idle}
   ))
   else $error("unknown control output after reset");
 
@@ -31,5 +36,9 @@ bind pud_cb_sched pud_cb_sched_known_chk u_known_chk (
     .s_dec_ready (s_dec_ready),
     .m_dec_valid (m_dec_valid),
     .blk_valid   (blk_valid),
+    .s_soft_ready(s_soft_ready),
+    .m_axis_soft_tvalid(m_axis_soft_tvalid),
+    .soft_done_valid(soft_done_valid),
+    .soft_sent   (soft_sent),
     .idle        (idle)
 );

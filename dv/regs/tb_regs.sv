@@ -47,7 +47,7 @@ module tb_regs;
   reg  [15:0] job_tag;
   reg         job_part1;
   reg  [ 7:0] job_flags;
-  reg  [ 4:0] job_expect;
+  reg  [ 5:0] job_expect;
   reg         desc_stray = 1'b0;
   reg         desc_axi_err = 1'b0;
   reg         ingest_err_valid = 1'b0;
@@ -71,6 +71,9 @@ module tb_regs;
   reg         blk_capped = 1'b0;
   reg  [14:0] tb_gov = 15'd0;
   reg  [15:0] job_ring_index;
+  reg         soft_done_valid = 1'b0;
+  reg  [ 3:0] soft_done_slot;
+  reg         soft_sent = 1'b0;
   wire [31:0] time_now;
   reg  [IDLE_W-1:0] unit_idle = {IDLE_W{1'b1}};
   wire        irq;
@@ -105,7 +108,8 @@ module tb_regs;
       .uci_done_valid(uci_done_valid), .uci_done_slot(uci_done_slot), .tb_valid(tb_valid),
       .tb_slot(tb_slot), .tb_status(tb_status), .blk_valid(blk_valid), .blk_iters(blk_iters),
       .blk_early(blk_early), .blk_deadline(blk_deadline), .blk_capped(blk_capped),
-      .tb_gov(tb_gov), .job_ring_index(job_ring_index), .time_now(time_now),
+      .tb_gov(tb_gov), .job_ring_index(job_ring_index), .soft_done_valid(soft_done_valid),
+      .soft_done_slot(soft_done_slot), .soft_sent(soft_sent), .time_now(time_now),
       .unit_idle(unit_idle), .irq(irq)
   );
 
@@ -213,7 +217,7 @@ module tb_regs;
 
   // Events are single-cycle pulses driven between clock edges
   task automatic report_job(input [3:0] slot, input [15:0] tag, input part1, input [7:0] flags,
-                            input [4:0] expect_mask);
+                            input [5:0] expect_mask);
     if (!prefetched) begin
       @(negedge clk);
       fetch_issued = 1'b1;
@@ -265,6 +269,14 @@ module tb_regs;
     ingest_err_valid = 1'b0;
   endtask
 
+  task automatic soft_done(input [3:0] slot);
+    @(negedge clk);
+    soft_done_valid = 1'b1;
+    soft_done_slot = slot;
+    @(negedge clk);
+    soft_done_valid = 1'b0;
+  endtask
+
   task automatic tb_done(input [3:0] slot, input [63:0] status, input [14:0] gov = 15'd0);
     @(negedge clk);
     tb_valid = 1'b1;
@@ -305,19 +317,20 @@ module tb_regs;
   localparam [11:0] STAT_ITERS = 12'h06C, STAT_EARLY = 12'h070, STAT_FRAME = 12'h074;
   localparam [11:0] STAT_DESC = 12'h078, STAT_AXI = 12'h07C, STAT_STRAY = 12'h080;
   localparam [11:0] STAT_LATE = 12'h084, STAT_CAPPED = 12'h088, STAT_DL_STOP = 12'h08C;
-  localparam STAT_COUNT = 12;
-  localparam REGS_SEEN = 36;
+  localparam [11:0] STAT_SOFT = 12'h090;
+  localparam STAT_COUNT = 13;
+  localparam REGS_SEEN = 37;
 
   // Read-only registers, the unmapped offsets 0x038, 0x03C, 0x050 to 0x058,
-  // 0x090 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
+  // 0x094 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
   // STAT_CLEAR and TIME
   localparam [11:0] ignored_writes[27] = '{
       12'h000, 12'h004, 12'h00C, 12'h028, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C,
       12'h060, 12'h06C, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h038, 12'h03C, 12'h050,
-      12'h058, 12'h090, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D, 12'h026, 12'h035
+      12'h058, 12'h094, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D, 12'h026, 12'h035
   };
   localparam [11:0] zero_reads[8] = '{
-      12'h030, 12'h05C, 12'h038, 12'h090, 12'h009, 12'h001, 12'h062, 12'hFFF
+      12'h030, 12'h05C, 12'h038, 12'h094, 12'h009, 12'h001, 12'h062, 12'hFFF
   };
 
   initial begin
@@ -866,6 +879,83 @@ module tb_regs;
     end
     expect_record({5'd0, 1'b0, 1'b1, 1'b1, 8'd0, 16'hC005}, {8'd0, 2'd0, 6'd0, 8'd0, 8'd2},
                   32'd0, "record met by STAT_CLEAR", {1'b1, 6'd2, 8'd1});
+
+    // A job with SOFT waits for its soft report after its TB status and HARQ
+    // report. A soft report for a slot with no job in flight is dropped, and
+    // STAT_SOFT counts every packet sent whole, two in consecutive cycles
+    // included, with STAT_CLEAR winning over an increment in its own cycle.
+    axil_write(POP, 32'h1);
+    report_job(4'd5, 16'hC006, 1'b0, 8'd0, 6'b111000);
+    report_job(4'd6, 16'hC007, 1'b0, 8'd0, 6'b011000);
+    tb_done(4'd6, status);
+    harq_done(4'd6, 8'd0);
+    tb_done(4'd5, status);
+    harq_done(4'd5, 8'd0);
+    repeat (4) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "SOFT job waits for its soft report");
+    soft_done(4'd5);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd2, "SOFT job and the job behind it written after the soft report");
+    expect_record({5'd0, 1'b0, 1'b1, 1'b1, 8'd0, 16'hC006}, {8'd0, 2'd0, 6'd0, 8'd0, 8'd2},
+                  32'd0, "SOFT job");
+    axil_write(POP, 32'h1);
+    axil_write(POP, 32'h1);
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b1;
+`endif
+    report_job(4'd7, 16'hC008, 1'b0, 8'd0, 6'b111000);
+    soft_done(4'd8);
+    tb_done(4'd7, status);
+    harq_done(4'd7, 8'd0);
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b0;
+`endif
+    repeat (4) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "a soft report of another slot completes nothing");
+    @(negedge clk);
+    soft_sent = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    soft_sent = 1'b0;
+    @(negedge clk);
+    soft_sent = 1'b1;
+    soft_done_valid = 1'b1;
+    soft_done_slot = 4'd7;
+    @(negedge clk);
+    soft_sent = 1'b0;
+    soft_done_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    expect_reg(STAT_SOFT, 32'd3, "STAT_SOFT");
+    expect_reg(LEVEL, 32'd1, "SOFT job written on its soft report");
+    axil_write(POP, 32'h1);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = STAT_CLEAR;
+    wvalid = 1'b1;
+    wdata = 32'h1;
+    soft_sent = 1'b1;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    soft_sent = 1'b0;
+    if (!write_held) begin
+      $error("STAT_CLEAR did not take effect with the soft packet");
+      errors = errors + 1;
+    end
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    expect_reg(STAT_SOFT, 32'd0, "STAT_CLEAR meeting a soft packet");
+`ifndef PUD_NETLIST
+    @(negedge clk);
+    dut.stat_reg[12] = 32'hFFFF_FFFE;
+    soft_sent = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    soft_sent = 1'b0;
+    expect_reg(STAT_SOFT, 32'hFFFF_FFFF, "STAT_SOFT saturates");
+`endif
 
     if (errors == 0) $display("PASS tb_regs");
     else $error("FAIL tb_regs: %0d errors", errors);

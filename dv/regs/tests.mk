@@ -14,7 +14,7 @@ $(REGS_TOP_F): $(RTL_F) dv/regs/tests.mk
 	@sed -e 's|^+incdir+rtl|+incdir+$(CURDIR)/rtl|' -e 's|^rtl/|$(CURDIR)/rtl/|' $(RTL_F) > $(REGS_TOP_F).tmp
 	@for f in $(MACRO_MODELS) dv/checkers/pud_stream_chk.sv dv/checkers/pud_fifo_chk.sv \
 	  dv/checkers/pud_common_bind.sv dv/checkers/pud_frontend_chk.sv dv/checkers/pud_regs_chk.sv \
-	  dv/checkers/pud_cb_sched_chk.sv dv/regs/tb_regs_top.sv; do echo $(CURDIR)/$$f; done >> $(REGS_TOP_F).tmp
+	  dv/checkers/pud_cb_sched_chk.sv dv/checkers/pud_soft_chk.sv dv/regs/tb_regs_top.sv; do echo $(CURDIR)/$$f; done >> $(REGS_TOP_F).tmp
 	@mv $(REGS_TOP_F).tmp $(REGS_TOP_F)
 
 TEST_PREP += $(REGS_TOP_F)

@@ -6,6 +6,7 @@ dv/models/fakeregfile_128x64.v
 dv/models/fakeregfile_32x46.v
 dv/models/fakeregfile_64x64.v
 dv/checkers/pud_cb_sched_chk.sv
+dv/checkers/pud_soft_chk.sv
 dv/checkers/pud_crc_deseg_chk.sv
 dv/checkers/pud_engine_chk.sv
 dv/checkers/pud_engine_stop_chk.sv

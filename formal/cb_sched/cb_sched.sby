@@ -22,15 +22,16 @@ governed: abc bmc3
 governed_weak: smtbmc yices
 
 [script]
-prove: read_slang -I. pud_fifo.v pud_skid.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
-weak: read_slang -I. -DCB_SCHED_WEAK_BOUND pud_fifo.v pud_skid.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
-governed: read_slang -I. -DCB_SCHED_GOVERNED pud_fifo.v pud_skid.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
-governed_weak: read_slang -I. -DCB_SCHED_GOVERNED -DCB_SCHED_WEAK_BOUND pud_fifo.v pud_skid.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
+prove: read_slang -I. pud_fifo.v pud_skid.v pud_soft_out.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
+weak: read_slang -I. -DCB_SCHED_WEAK_BOUND pud_fifo.v pud_skid.v pud_soft_out.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
+governed: read_slang -I. -DCB_SCHED_GOVERNED pud_fifo.v pud_skid.v pud_soft_out.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
+governed_weak: read_slang -I. -DCB_SCHED_GOVERNED -DCB_SCHED_WEAK_BOUND pud_fifo.v pud_skid.v pud_soft_out.v pud_cb_sched.v cb_sched_formal.sv --top cb_sched_formal
 prep -top cb_sched_formal
 
 [files]
 ../../rtl/include/pud_defs.vh
 ../../rtl/common/pud_fifo.v
 ../../rtl/common/pud_skid.v
+../../rtl/sched/pud_soft_out.v
 ../../rtl/sched/pud_cb_sched.v
 cb_sched_formal.sv

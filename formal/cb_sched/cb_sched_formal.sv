@@ -156,6 +156,19 @@ module cb_sched_formal (
       .blk_deadline(),
       .blk_capped  (),
       .eng_start_eta(start_eta),
+      .s_soft_valid({ENGINES{1'b0}}),
+      .s_soft_ready(),
+      .s_soft_data ({ENGINES * `PUD_LINE_W{1'b0}}),
+      .s_soft_last ({ENGINES{1'b0}}),
+      .s_soft_hdr  ({ENGINES * `PUD_SHDR_W{1'b0}}),
+      .m_axis_soft_tvalid(),
+      .m_axis_soft_tready(1'b1),
+      .m_axis_soft_tdata(),
+      .m_axis_soft_tuser(),
+      .m_axis_soft_tlast(),
+      .soft_done_valid(),
+      .soft_done_slot(),
+      .soft_sent   (),
       .idle        (idle)
   );
 

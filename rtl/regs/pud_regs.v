@@ -51,7 +51,7 @@ module pud_regs #(
     input wire [ `PUD_TAG_W-1:0] job_tag,
     input wire                   job_part1,
     input wire [ `PUD_ERR_W-1:0] job_flags,
-    input wire [            4:0] job_expect,
+    input wire [            5:0] job_expect,
     input wire                   desc_stray,
     input wire                   desc_axi_err,
 
@@ -77,6 +77,9 @@ module pud_regs #(
     input wire                     blk_capped,
     input wire [ `PUD_TBGOV_W-1:0] tb_gov,
     input wire [             15:0] job_ring_index,
+    input wire                     soft_done_valid,
+    input wire [  `PUD_SLOT_W-1:0] soft_done_slot,
+    input wire                     soft_sent,
 
     // Governor time
     output wire [`PUD_TIME_W-1:0] time_now,
@@ -108,7 +111,7 @@ module pud_regs #(
   localparam [11:0] ADDR_COMP_DATA3 = 12'h04C;
   localparam [11:0] ADDR_STAT_CLEAR = 12'h05C;
   localparam [11:0] ADDR_STAT_JOBS = 12'h060;
-  localparam [11:0] ADDR_STAT_DL_STOP = 12'h08C;
+  localparam [11:0] ADDR_STAT_SOFT = 12'h090;
 
   localparam [31:0] ID_VALUE = 32'h5055_4401;
   localparam [31:0] BUILD_VALUE = {7'd0, Z_LANES[8:0], 3'd0, LLR_LANES[4:0], 4'd0, ENGINES[3:0]};
@@ -119,7 +122,7 @@ module pud_regs #(
   localparam IRQ_STRAY = 2;
   localparam IRQ_QUIESCED = 3;
 
-  localparam STATS = 12;
+  localparam STATS = 13;
   localparam STAT_JOBS = 0;
   localparam STAT_BLOCKS = 1;
   localparam STAT_CRC_FAIL = 2;
@@ -132,6 +135,7 @@ module pud_regs #(
   localparam STAT_LATE = 9;
   localparam STAT_CAPPED = 10;
   localparam STAT_DL_STOP = 11;
+  localparam STAT_SOFT = 12;
 
   // Write channel
   reg         aw_full_reg;
@@ -303,6 +307,8 @@ module pud_regs #(
       .tb_slot         (tb_slot),
       .tb_status       (tb_status),
       .tb_gov          (tb_gov),
+      .soft_done_valid (soft_done_valid),
+      .soft_done_slot  (soft_done_slot),
       .force_abort     (quiesce_reg && all_idle),
       .pop             (wr_pop),
       .head_record     (comp_head),
@@ -336,6 +342,7 @@ module pud_regs #(
     stat_inc[STAT_LATE] = {5'd0, comp_written && comp_late};
     stat_inc[STAT_CAPPED] = {5'd0, blk_valid && blk_capped};
     stat_inc[STAT_DL_STOP] = {5'd0, blk_valid && blk_deadline};
+    stat_inc[STAT_SOFT] = {5'd0, soft_sent};
   end
 
   // Each increment is registered ahead of its adder, which keeps the
@@ -404,7 +411,7 @@ module pud_regs #(
       ADDR_COMP_DATA2:   read_value = comp_head[95:64];
       ADDR_COMP_DATA3:   read_value = comp_head[127:96];
       default: begin
-        if (s_axil_araddr >= ADDR_STAT_JOBS && s_axil_araddr <= ADDR_STAT_DL_STOP &&
+        if (s_axil_araddr >= ADDR_STAT_JOBS && s_axil_araddr <= ADDR_STAT_SOFT &&
             s_axil_araddr[1:0] == 2'd0) begin
           read_value = stat_view[stat_index[3:0]];
         end

@@ -1,10 +1,10 @@
 // Completion assembly and the completion record FIFO
 //
-// Each job slot collects its error flags, UCI done events, HARQ report and TB
-// status as they arrive. The oldest job is written to the FIFO once every part
-// that its job report asked for has come in, or, while quiescing with every
-// unit idle, at once with the ABORT flag. Events for a slot with no job in
-// flight are dropped.
+// Each job slot collects its error flags, UCI done events, HARQ report, TB
+// status and soft report as they arrive. The oldest job is written to the FIFO
+// once every part that its job report asked for has come in, or, while
+// quiescing with every unit idle, at once with the ABORT flag. Events for a
+// slot with no job in flight are dropped.
 `include "pud_defs.vh"
 
 module pud_regs_comp (
@@ -17,7 +17,7 @@ module pud_regs_comp (
     input wire [ `PUD_TAG_W-1:0] job_tag,
     input wire                   job_part1,
     input wire [ `PUD_ERR_W-1:0] job_flags,
-    input wire [            4:0] job_expect,
+    input wire [            5:0] job_expect,
     input wire [           15:0] job_ring_index,
 
     // Unit events
@@ -33,6 +33,8 @@ module pud_regs_comp (
     input wire [  `PUD_SLOT_W-1:0] tb_slot,
     input wire [  `PUD_TBST_W-1:0] tb_status,
     input wire [ `PUD_TBGOV_W-1:0] tb_gov,
+    input wire                     soft_done_valid,
+    input wire [  `PUD_SLOT_W-1:0] soft_done_slot,
 
     // Abort every job in flight
     input wire force_abort,
@@ -55,7 +57,7 @@ module pud_regs_comp (
   localparam FIFO_DEPTH = 16;
   localparam RECORD_W = 128;
   localparam [`PUD_ERR_W-1:0] RECORD_FLAGS = 8'h1f;
-  localparam PARTS = 5;
+  localparam PARTS = 6;
   localparam EXPECT_TB = 3;
 
   reg [SLOTS-1:0] known_reg;
@@ -137,6 +139,7 @@ module pud_regs_comp (
               ((harq_done_valid && harq_done_slot == slot[`PUD_SLOT_W-1:0]) ?
                harq_done_flags : 8'd0);
           got_reg[slot] <= got_reg[slot] | {
+              soft_done_valid && soft_done_slot == slot[`PUD_SLOT_W-1:0],
               harq_done_valid && harq_done_slot == slot[`PUD_SLOT_W-1:0],
               tb_valid && tb_slot == slot[`PUD_SLOT_W-1:0],
               uci_done_valid[2] && uci_done_slot[3*`PUD_SLOT_W-1:2*`PUD_SLOT_W] == slot[`PUD_SLOT_W-1:0],

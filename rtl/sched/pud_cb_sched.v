@@ -6,11 +6,14 @@
 // and steer the block's lines from the HARQ manager to it. A retire
 // queue in block order then pulls each decoded block from the engine that
 // holds it, so blocks leave in order even when engines finish out of order.
+// Soft packets have an order queue of their own, so the soft stream follows
+// retire order without ever holding the retirement of a block.
 `include "pud_defs.vh"
 
 module pud_cb_sched #(
     parameter ENGINES = `PUD_ENGINES,
-    parameter RETIRE_DEPTH = 8
+    parameter RETIRE_DEPTH = 8,
+    parameter SOFT_DEPTH = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,6 +43,25 @@ module pud_cb_sched #(
     input  wire [ ENGINES*`PUD_DEC_W-1:0] s_dec_data,
     input  wire [            ENGINES-1:0] s_dec_last,
     input  wire [ENGINES*`PUD_DHDR_W-1:0] s_dec_hdr,
+
+    // Soft packets of the engines
+    input  wire [            ENGINES-1:0] s_soft_valid,
+    output wire [            ENGINES-1:0] s_soft_ready,
+    input  wire [ENGINES*`PUD_LINE_W-1:0] s_soft_data,
+    input  wire [            ENGINES-1:0] s_soft_last,
+    input  wire [ENGINES*`PUD_SHDR_W-1:0] s_soft_hdr,
+
+    // Soft output stream
+    output wire                        m_axis_soft_tvalid,
+    input  wire                        m_axis_soft_tready,
+    output wire [     `PUD_LINE_W-1:0] m_axis_soft_tdata,
+    output wire [`PUD_SOFT_USER_W-1:0] m_axis_soft_tuser,
+    output wire                        m_axis_soft_tlast,
+
+    // Soft packets sent
+    output wire                   soft_done_valid,
+    output wire [`PUD_SLOT_W-1:0] soft_done_slot,
+    output wire                   soft_sent,
 
     // Decoded blocks in order
     output wire                   m_dec_valid,
@@ -74,6 +96,10 @@ module pud_cb_sched #(
   wire [ PAD*`PUD_DEC_W-1:0] dec_data_pad;
   wire [PAD*`PUD_DHDR_W-1:0] dec_hdr_pad;
   wire [ PAD*`PUD_ETA_W-1:0] eta_pad;
+  wire [            PAD-1:0] soft_valid_pad;
+  wire [            PAD-1:0] soft_last_pad;
+  wire [PAD*`PUD_LINE_W-1:0] soft_data_pad;
+  wire [PAD*`PUD_SHDR_W-1:0] soft_hdr_pad;
 
   genvar pad;
   generate
@@ -85,6 +111,10 @@ module pud_cb_sched #(
         assign dec_data_pad[pad*`PUD_DEC_W+:`PUD_DEC_W] = s_dec_data[pad*`PUD_DEC_W+:`PUD_DEC_W];
         assign dec_hdr_pad[pad*`PUD_DHDR_W+:`PUD_DHDR_W] = s_dec_hdr[pad*`PUD_DHDR_W+:`PUD_DHDR_W];
         assign eta_pad[pad*`PUD_ETA_W+:`PUD_ETA_W] = eng_start_eta[pad*`PUD_ETA_W+:`PUD_ETA_W];
+        assign soft_valid_pad[pad] = s_soft_valid[pad];
+        assign soft_last_pad[pad] = s_soft_last[pad];
+        assign soft_data_pad[pad*`PUD_LINE_W+:`PUD_LINE_W] = s_soft_data[pad*`PUD_LINE_W+:`PUD_LINE_W];
+        assign soft_hdr_pad[pad*`PUD_SHDR_W+:`PUD_SHDR_W] = s_soft_hdr[pad*`PUD_SHDR_W+:`PUD_SHDR_W];
       end else begin : g_none
         assign ld_ready_pad[pad] = 1'b0;
         assign dec_valid_pad[pad] = 1'b0;
@@ -92,6 +122,10 @@ module pud_cb_sched #(
         assign dec_data_pad[pad*`PUD_DEC_W+:`PUD_DEC_W] = {`PUD_DEC_W{1'b0}};
         assign dec_hdr_pad[pad*`PUD_DHDR_W+:`PUD_DHDR_W] = {`PUD_DHDR_W{1'b0}};
         assign eta_pad[pad*`PUD_ETA_W+:`PUD_ETA_W] = {`PUD_ETA_W{1'b1}};
+        assign soft_valid_pad[pad] = 1'b0;
+        assign soft_last_pad[pad] = 1'b0;
+        assign soft_data_pad[pad*`PUD_LINE_W+:`PUD_LINE_W] = {`PUD_LINE_W{1'b0}};
+        assign soft_hdr_pad[pad*`PUD_SHDR_W+:`PUD_SHDR_W] = {`PUD_SHDR_W{1'b0}};
       end
     end
   endgenerate
@@ -111,6 +145,11 @@ module pud_cb_sched #(
   wire [                   PAD-1:0] lines_owed_pad;
   wire                              route_pop;
   wire                              retire_pop;
+  wire                              soft_order_ready;
+  wire                              soft_order_valid;
+  wire [              ENGINE_W-1:0] soft_head;
+  wire [  $clog2(SOFT_DEPTH+1)-1:0] soft_level;
+  wire                              soft_pop;
 
   generate
     if (PAD > ENGINES) begin : g_owed_pad
@@ -171,8 +210,11 @@ module pud_cb_sched #(
   wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
   wire choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
 
-  // While quiescing, commands are taken and their lines dropped
-  wire dispatch = s_ecmd_valid && route_ready && retire_ready && !quiesce && choice_ok;
+  // While quiescing, commands are taken and their lines dropped. A block
+  // with SOFT also needs room in the soft order queue.
+  wire soft_block = s_ecmd_data[`PUD_ECMD_SOFT];
+  wire dispatch = s_ecmd_valid && route_ready && retire_ready && (soft_order_ready || !soft_block) &&
+      !quiesce && choice_ok;
   wire discard = s_ecmd_valid && route_ready && quiesce;
 
   assign s_ecmd_ready = dispatch || discard;
@@ -213,6 +255,21 @@ module pud_cb_sched #(
       .m_ready(retire_pop),
       .m_data (retire_head),
       .level  (retire_level)
+  );
+
+  pud_fifo #(
+      .WIDTH(ENGINE_W),
+      .DEPTH(SOFT_DEPTH)
+  ) u_soft_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(dispatch && soft_block),
+      .s_ready(soft_order_ready),
+      .s_data (choice),
+      .m_valid(soft_order_valid),
+      .m_ready(soft_pop),
+      .m_data (soft_head),
+      .level  (soft_level)
   );
 
   // Line steering
@@ -264,6 +321,41 @@ module pud_cb_sched #(
   assign m_dec_last = out_data[OUT_W-1];
   assign m_dec_hdr  = out_data[`PUD_DEC_W+:`PUD_DHDR_W];
   assign m_dec_data = out_data[`PUD_DEC_W-1:0];
+
+  // Soft packets in block order, pulled from the engine at the head of the soft order queue
+  wire soft_out_ready;
+  wire soft_out_idle;
+  wire soft_head_valid = soft_order_valid && soft_valid_pad[soft_head];
+  wire soft_head_last = soft_last_pad[soft_head];
+  wire [`PUD_LINE_W-1:0] soft_head_data = soft_data_pad[soft_head*`PUD_LINE_W+:`PUD_LINE_W];
+  wire [`PUD_SHDR_W-1:0] soft_head_hdr = soft_hdr_pad[soft_head*`PUD_SHDR_W+:`PUD_SHDR_W];
+  assign soft_pop = soft_head_valid && soft_out_ready && soft_head_last;
+
+  generate
+    for (index = 0; index < ENGINES; index = index + 1) begin : g_soft
+      assign s_soft_ready[index] = soft_order_valid && soft_out_ready && soft_head == index;
+    end
+  endgenerate
+
+  pud_soft_out u_soft_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .quiesce           (quiesce),
+      .s_soft_valid      (soft_head_valid),
+      .s_soft_ready      (soft_out_ready),
+      .s_soft_data       (soft_head_data),
+      .s_soft_last       (soft_head_last),
+      .s_soft_hdr        (soft_head_hdr),
+      .m_axis_soft_tvalid(m_axis_soft_tvalid),
+      .m_axis_soft_tready(m_axis_soft_tready),
+      .m_axis_soft_tdata (m_axis_soft_tdata),
+      .m_axis_soft_tuser (m_axis_soft_tuser),
+      .m_axis_soft_tlast (m_axis_soft_tlast),
+      .done_valid        (soft_done_valid),
+      .done_slot         (soft_done_slot),
+      .sent              (soft_sent),
+      .idle              (soft_out_idle)
+  );
 
   // Block statistics at retirement
   reg                   blk_valid_reg;
@@ -322,8 +414,9 @@ module pud_cb_sched #(
     end
   end
 
-  assign idle = !route_valid && !retire_valid && !m_dec_valid && !s_ecmd_valid;
+  assign idle = !route_valid && !retire_valid && !m_dec_valid && !s_ecmd_valid && !soft_order_valid &&
+      soft_out_idle;
 
-  wire unused_levels = ^{retire_level, route_level};
+  wire unused_levels = ^{retire_level, route_level, soft_level};
 
 endmodule

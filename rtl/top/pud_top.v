@@ -121,6 +121,13 @@ module pud_top #(
     output wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser,
     output wire                      m_axis_tb_tlast,
 
+    // Soft values of code blocks
+    output wire                        m_axis_soft_tvalid,
+    input  wire                        m_axis_soft_tready,
+    output wire [     `PUD_LINE_W-1:0] m_axis_soft_tdata,
+    output wire [`PUD_SOFT_USER_W-1:0] m_axis_soft_tuser,
+    output wire                        m_axis_soft_tlast,
+
     output wire irq
 );
 
@@ -572,6 +579,20 @@ module pud_top #(
   wire                           blk_deadline;
   wire                           blk_capped;
   wire [ ENGINES*`PUD_ETA_W-1:0] eng_start_eta;
+  wire [            ENGINES-1:0] eng_soft_valid;
+  wire [            ENGINES-1:0] eng_soft_ready;
+  wire [ENGINES*`PUD_LINE_W-1:0] eng_soft_data;
+  wire [            ENGINES-1:0] eng_soft_last;
+  wire [ENGINES*`PUD_SHDR_W-1:0] eng_soft_hdr;
+  wire                           soft_done_valid;
+  wire [        `PUD_SLOT_W-1:0] soft_done_slot;
+  wire                           soft_sent;
+
+  assign eng_soft_valid = {ENGINES{1'b0}};
+  assign eng_soft_data  = {ENGINES * `PUD_LINE_W{1'b0}};
+  assign eng_soft_last  = {ENGINES{1'b0}};
+  assign eng_soft_hdr   = {ENGINES * `PUD_SHDR_W{1'b0}};
+  wire unused_soft_ready = ^eng_soft_ready;
 
   pud_cb_sched #(
       .ENGINES(ENGINES)
@@ -609,6 +630,19 @@ module pud_top #(
       .blk_deadline(blk_deadline),
       .blk_capped  (blk_capped),
       .eng_start_eta(eng_start_eta),
+      .s_soft_valid(eng_soft_valid),
+      .s_soft_ready(eng_soft_ready),
+      .s_soft_data (eng_soft_data),
+      .s_soft_last (eng_soft_last),
+      .s_soft_hdr  (eng_soft_hdr),
+      .m_axis_soft_tvalid(m_axis_soft_tvalid),
+      .m_axis_soft_tready(m_axis_soft_tready),
+      .m_axis_soft_tdata (m_axis_soft_tdata),
+      .m_axis_soft_tuser (m_axis_soft_tuser),
+      .m_axis_soft_tlast (m_axis_soft_tlast),
+      .soft_done_valid(soft_done_valid),
+      .soft_done_slot(soft_done_slot),
+      .soft_sent   (soft_sent),
       .idle        (unit_idle[8])
   );
 
@@ -682,8 +716,9 @@ module pud_top #(
   // Registers, statistics and interrupts
 
   // Every job with a TB also sends its blocks through the HARQ manager, so the
-  // HARQ part (bit 4) is expected exactly when the TB part (bit 3) is.
-  wire [4:0] regs_expect = {job_expect[3], job_expect[3:0]};
+  // HARQ part (bit 4) is expected exactly when the TB part (bit 3) is. The
+  // soft part (bit 5) comes from the front end.
+  wire [5:0] regs_expect = {job_expect[4], job_expect[3], job_expect[3:0]};
 
   pud_regs #(
       .ENGINES  (ENGINES),
@@ -749,6 +784,9 @@ module pud_top #(
       .blk_capped      (blk_capped),
       .tb_gov          (tb_gov),
       .job_ring_index  (job_ring_index),
+      .soft_done_valid (soft_done_valid),
+      .soft_done_slot  (soft_done_slot),
+      .soft_sent       (soft_sent),
       .time_now        (time_now),
       .unit_idle       (unit_idle),
       .irq             (irq)
