@@ -45,8 +45,8 @@ export HOLD_SLACK_MARGIN = 25
 endif
 
 ifeq ($(PNR_UNIT),cb_sched)
-# Pin-limited: 1,655 ports need a die perimeter of about 160 um
-export CORE_UTILIZATION = 20
+# Pin-limited: 2,524 ports with the soft lines need a die perimeter of about 250 um
+export CORE_UTILIZATION = 14
 endif
 
 ifeq ($(PNR_UNIT),uci_rr)
