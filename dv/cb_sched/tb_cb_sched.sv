@@ -464,6 +464,14 @@ module tb_cb_sched;
     end
   end
 
+  // Every queue and the soft output are empty in the first cycle after a reset
+  task automatic check_idle_after_reset;
+    if (!idle) begin
+      $error("scheduler not idle in the first cycle after reset");
+      errors = errors + 1;
+    end
+  endtask
+
   task automatic restart(input integer first);
     cmd_next = first;
     ld_block = first;
@@ -498,6 +506,8 @@ module tb_cb_sched;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
+    check_idle_after_reset();
 
     // First half, then a reset in the middle of traffic
     timeout = 0;
@@ -518,6 +528,8 @@ module tb_cb_sched;
     @(negedge clk);
     // The sources offer in the first cycle out of reset
     rst_n = 1'b1;
+    @(posedge clk);
+    check_idle_after_reset();
 
     timeout = 0;
     while (out_block < BLOCKS && timeout < 400000) begin

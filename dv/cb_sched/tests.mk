@@ -22,3 +22,18 @@ formal-cb_sched:
 	@grep -q "DONE (PASS" $(BUILD_DIR)/formal/cb_sched_governed/logfile.txt
 	cd formal/cb_sched && sby -f -d $(abspath $(BUILD_DIR))/formal/cb_sched_governed_weak cb_sched.sby governed_weak > /dev/null
 	@grep -q "DONE (FAIL, rc=0)" $(BUILD_DIR)/formal/cb_sched_governed_weak/logfile.txt
+
+# Mutants of the scheduler that no test can tell apart, each proved equal to
+# the scheduler with one and with two engines. The proof matches both designs
+# by name and runs induction over the matched signals, which holds from any
+# shared state. M64 needs the reset at one engine, where only a reset makes the
+# soft order queue's unused entries equal, so that run uses a miter from reset.
+SCHED_EQUIV_MUTANTS := M64 M65
+sched_equiv_e1_M64 := --from-reset
+FORMAL_JOBS += $(addprefix sched_equiv_,$(SCHED_EQUIV_MUTANTS))
+
+.PHONY: $(addprefix formal-sched_equiv_,$(SCHED_EQUIV_MUTANTS))
+$(addprefix formal-sched_equiv_,$(SCHED_EQUIV_MUTANTS)): formal-sched_equiv_%:
+	@rm -rf $(BUILD_DIR)/formal/sched_equiv_$*_e1 $(BUILD_DIR)/formal/sched_equiv_$*_e2
+	$(PYTHON) formal/cb_sched/sched_equiv.py --mutant $* --engines 1 $(sched_equiv_e1_$*) --out $(BUILD_DIR)/formal/sched_equiv_$*_e1
+	$(PYTHON) formal/cb_sched/sched_equiv.py --mutant $* --engines 2 --out $(BUILD_DIR)/formal/sched_equiv_$*_e2
