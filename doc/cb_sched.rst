@@ -7,7 +7,8 @@ engine for the block, sends the engine the command and then the block's
 lines from the HARQ manager's ``ld`` stream, and finally pulls the decoded
 blocks out of the engines in block order onto the ``dec`` stream to CRC and
 desegmentation. Blocks of one job may finish out of order on two engines, but
-they always leave in the order their commands arrived.
+they always leave in the order their commands arrived. The soft packets of
+blocks with SOFT leave the same way, in block order, on ``m_axis_soft``.
 
 Engine choice
 -------------
@@ -62,6 +63,46 @@ is not an early stop. ``blk_capped`` comes with ``blk_valid`` when the header
 has CAPPED set. The decoded header, which carries STOP, CAP, CAPPED, ``t``
 and DURATION from the engine, passes through unchanged.
 
+Soft packets
+------------
+
+Each engine sends one soft packet for every block whose command has SOFT,
+in its own block order. We put the engine of every block with SOFT into a
+soft order queue (``SOFT_DEPTH``, 16) when we hand the block out, and the
+head of that queue selects the engine whose soft lines go on to the soft
+output (``pud_soft_out``). The entry is popped on the packet's last line.
+This is the retire queue's scheme again, but the two queues never wait for
+each other, so a held ``m_axis_soft`` holds no block's retirement and a held
+``m_dec`` holds no soft packet. A block with SOFT waits for room in the soft
+order queue before it goes to an engine, which in practice never happens,
+because blocks not yet retired (8) plus one packet per engine's soft buffer
+stay below 16. A block without SOFT never looks at the queue, so a job
+without SOFT is handed out, routed and retired exactly as before, cycle for
+cycle.
+
+For example, on the large build blocks 0, 1 and 2 of a job with SOFT go to
+engines 0, 1 and 0. Engine 1 finishes block 1 first and its packet waits,
+because the queue's head is engine 0. Engine 0's packet of block 0 leaves,
+then engine 1's of block 1, then engine 0's of block 2, whatever the order
+in which the engines finished them.
+
+``pud_soft_out`` passes the lines through a register slice with a skid entry
+(``pud_skid``), so ``m_axis_soft`` comes from registers and ``tready`` reaches
+no ``tvalid`` in the same cycle. ``tuser`` takes TAG, CB and LAST_CB from the
+header on every beat. Under ``quiesce`` an open packet (one whose first line
+has entered the slice and whose last has not) ends with its next line, which
+goes out with ``tlast`` and ABORT, and the rest of it is taken and dropped.
+Packets that have not started are taken and dropped whole, so every engine's
+soft buffer drains. The lines already in the slice, at most 2, leave first.
+
+Two reports go to the register file, each one cycle after the beat that
+causes it. ``soft_done_valid`` with ``soft_done_slot`` comes when the last
+beat of a packet with LAST_CB leaves whole, which is the job's soft part of
+the completion record. ``soft_sent`` comes for every packet whose last beat
+leaves without ABORT, for STAT_SOFT. A cut or dropped packet reports
+nothing, so the record of its job is forced with ABORT at the end of the
+quiesce.
+
 Ports
 -----
 
@@ -77,8 +118,12 @@ port                                         dir  meaning
 ``blk_valid``, ``blk_iters``, ``blk_early``  out  one block retired, early for a syndrome or CRC stop
 ``blk_deadline``, ``blk_capped``             out  with ``blk_valid``: deadline stop, CAPPED set
 ``eng_start_eta[e]``                         in   cycles until engine e would start a block handed to it now
-``quiesce``                                  in   take commands and drop their blocks
-``idle``                                     out  no block queued, routed or unretired
+``s_soft_*[e]``                              in   soft lines, last and header of engine e
+``m_axis_soft_*``                            out  soft output stream, see the interface chapter
+``soft_done_valid``, ``soft_done_slot``      out  the job's last soft packet left whole
+``soft_sent``                                out  a soft packet left whole, for STAT_SOFT
+``quiesce``                                  in   take commands and drop their blocks, cut soft packets
+``idle``                                     out  no block queued, routed or unretired, no soft packet due
 ===========================================  ===  =============================================
 
 Iteration budget and bound
@@ -116,8 +161,10 @@ Quiesce and reset
 While ``quiesce`` is high no block goes to an engine. Commands are still
 taken and their lines are accepted and dropped, so the front end and the HARQ
 manager can drain. Blocks already given to an engine finish and retire
-normally. Reset clears both queues, so blocks in the engines at the time of a
-reset are lost with them.
+normally, and their soft packets are cut or dropped as above. Reset clears
+every queue and the output slice, so blocks and soft packets in the engines
+at the time of a reset are lost with them. No soft line is taken and no soft
+beat offered while ``rst_n`` is low.
 
 Verification
 ------------
@@ -147,7 +194,25 @@ governed block must then take the free engine 1, a second governed block
 arriving while both engines hold one block must also go to engine 1, and a
 last ungoverned block must keep the release 1.0 choice of engine 0.
 
-With ``+ungoverned`` every block is ungoverned, and ``+trace=FILE`` lists every
+Half of the blocks have SOFT, and each engine stand-in sends a packet of 1
+to 7 lines for each of them from a soft buffer of one packet, with random
+gaps, and cannot finish its next block with SOFT while that buffer is full.
+Every beat on ``m_axis_soft`` is compared with the packet of the next block
+with SOFT in block order (data, TAG, CB, LAST_CB and ``tlast``), and
+``soft_done_valid`` and ``soft_sent`` with the packets that left. The soft
+stream is held not ready for up to 2,000 cycles at a time, and the test
+requires that blocks retire on ``m_dec`` while it is held. A directed case
+then sends eight blocks with SOFT and raises ``quiesce`` after the first beat
+of the second packet has left. Exactly one packet must close with ABORT,
+nothing may follow it, the whole packets must be counted and the engines'
+soft buffers must drain. The checker ``pud_soft_order_chk`` compares every
+soft line inside the scheduler with the soft order queue, and
+``pud_soft_out_chk`` checks the handshake of ``m_axis_soft``, reset, ABORT
+only on a closing beat and under quiesce, and TAG, CB and LAST_CB constant
+over a packet.
+
+With ``+ungoverned`` every block is ungoverned, ``+nosoft`` clears SOFT in
+every block, and ``+trace=FILE`` lists every
 transfer at the ports and every retirement report. At seed 7, runs with one
 and with two engines gave the same lists (4,605 and 4,631 lines), cycle for
 cycle, with this design and with the release 1.0 design taken from version

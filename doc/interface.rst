@@ -433,6 +433,19 @@ order in which blocks retire, which is the order of the TB stream. Their
 timing against the TB stream is free. A job's completion record waits for
 the transfer of the last beat of its last soft packet.
 
+The two streams do not wait for each other inside the block. The code block
+scheduler keeps a queue of its own of the blocks with SOFT, in the order in
+which it hands blocks to the engines, and pulls each soft packet from the
+engine that holds it. A block can therefore retire on the TB stream while
+its soft packet, or an older one, still waits for ``m_axis_soft``, and a soft
+packet can leave before the TB packet of its job has started. ``tvalid``,
+``tdata``, ``tuser`` and ``tlast`` come from registers and are held while
+``tready`` is low. Blocks without SOFT never wait for the soft stream.
+
+STAT_SOFT counts a packet when its last beat is transferred without ABORT.
+A job with SOFT that was cut or lost a packet to a quiesce gets its
+completion record with ABORT, like any job that a quiesce ends.
+
 Output backpressure
 -------------------
 
@@ -448,6 +461,23 @@ HARQ-ACK RE, holds whatever the readiness of ``m_axis_csi1``,
 ``m_axis_csi2`` and ``m_axis_tb``. A full completion FIFO holds back the
 outputs in the same way (see Completion records). Every stream partner must
 therefore keep taking beats for the block to make progress.
+
+A held ``m_axis_soft`` first stops the engines. Each engine keeps one packet
+in its soft buffer, and while that packet has not left, the engine cannot
+start the soft copy of its next block with SOFT, so that block and the
+blocks behind it on the same engine wait there (the engine chapter gives the
+point). Blocks already decoded, and blocks without SOFT ahead of the waiting
+one, still retire on the TB stream. From the engines back the stall is that
+of a held ``m_axis_tb``: the engines' command queues and channel buffers
+fill, the scheduler hands out no more blocks, the HARQ manager's line stream
+and the UL-SCH rate recovery stop, and the input stops once their places in
+the table below or the job slots are full. The slots fill sooner, because
+the record of a job with SOFT waits for its last soft packet. Jobs without
+SOFT behind the held one wait with it, because blocks go to the engines and
+retire in block order. The soft output itself holds at most 2 beats. The UCI
+streams are fed from accepted LLRs and never wait for the engines, so the
+HARQ-ACK bound of 64 cycles holds whatever the readiness of
+``m_axis_soft``, as it does for ``m_axis_tb``.
 
 The input stops within a bound that the job slots give. While a partner
 holds ``tready`` low, let job ``k`` be the oldest job in ring order with a
@@ -774,7 +804,11 @@ until nothing is outstanding. Open output packets close at once with
 ``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
 error flag. STATUS.QUIESCED is then set. It waits until the closing beat of
 every cut packet has been taken, so the stream partners must keep taking
-beats during a quiesce. It also waits until the record of every job in
+beats during a quiesce. On ``m_axis_soft`` the beats already in the output
+register and its skid entry (at most 2) leave as they are, and the next line
+of an open packet closes it with ``tlast`` and ABORT. Soft packets that have
+not started are dropped, and the engines' soft buffers are still read out
+and their lines dropped, so that every engine drains. It also waits until the record of every job in
 flight has entered the completion FIFO. While the FIFO holds 16 records and
 jobs are still in flight, the quiesce does not finish until software pops
 records, so software must keep popping during a quiesce.
@@ -792,7 +826,9 @@ the block, because a late R beat of a read from before the reset cannot be
 told apart from the response to a new read with the same ID. After reset the
 registers hold their reset values (CTRL = 0, the ring registers 0, the FIFO
 empty, the counters 0). Every port may be offered a transfer from the first
-cycle after the reset. LLR beats up to the next job-start mark are accepted,
+cycle after the reset. No soft beat is offered and no soft line is taken
+while ``rst_n`` is low, and soft packets of blocks in the engines at the
+reset are lost with them. LLR beats up to the next job-start mark are accepted,
 dropped and counted in STAT_FRAME_ERR, and the first job opens on that mark.
 R and B beats whose ID has nothing outstanding are dropped and counted as
 strays.
@@ -824,4 +860,7 @@ one output stream stalled                        the LLR input stalls once its q
 TIME written in the cycle of a time stamp        the stamp gets the count before the write
 TIME written while governed blocks decode        caps already granted stay; the backstop and LATE use the new count from the next cycle
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
+TB and soft packets of one block                 free order; each stream is in retire order
+``m_axis_soft`` held while blocks retire         blocks without SOFT and blocks ahead retire; each engine stops at its next block with SOFT
+quiesce with a soft packet open                  at most 2 more beats, then a closing beat with ``tlast`` and ABORT; later packets dropped
 ===============================================  ================================================================

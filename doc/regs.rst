@@ -61,6 +61,8 @@ port                                         dir  meaning
 ``blk_deadline``, ``blk_capped``             in   that block stopped on the backstop, or had a cap below ITER_LIMIT
 ``tb_gov``                                   in   governor summary of a job (CAPPED, MIN_CAP, LATE), valid with ``tb_valid``
 ``job_ring_index``                           in   ring index of the reported job, valid with ``job_valid``
+``soft_done_valid``, ``soft_done_slot``      in   the job's last soft packet left whole, one-cycle event
+``soft_sent``                                in   one soft packet left whole, one-cycle event
 ``time_now``                                 out  TIME, to the units that use it
 ``unit_idle``                                in   idle level of every unit
 ``irq``                                      out  interrupt level
@@ -71,10 +73,13 @@ Completion assembly
 
 The front end reports every job once its parameters are known, with the slot,
 the TAG, PART1, its own error flags and a mask of the parts to wait for
-(bit 0 ACK, 1 CSI1, 2 CSI2, 3 TB, 4 HARQ). The HARQ part is the HARQ manager's
-report of the job, sent when the job's last code block has retired, that is
-after the last B response of its write-back. The top level sets bit 4 equal to
-bit 3, because every job with a TB sends its blocks through the HARQ manager.
+(bit 0 ACK, 1 CSI1, 2 CSI2, 3 TB, 4 HARQ, 5 SOFT). The HARQ part is the HARQ
+manager's report of the job, sent when the job's last code block has retired,
+that is after the last B response of its write-back. The top level sets bit 4
+equal to bit 3, because every job with a TB sends its blocks through the HARQ
+manager. The front end sets bit 5 for a job with a TB and SOFT, and the soft
+part is the scheduler's report that the job's last soft packet has left
+whole.
 We keep, per slot, the flags collected so far, the parts that have reported,
 the ring index, the TB status word and the governor summary that comes with
 it. Error events only OR flags into the slot, so they may
@@ -146,6 +151,7 @@ STAT_STRAY       ``desc_stray`` plus ``harq_stray``
 STAT_LATE        1 per record with LATE
 STAT_CAPPED      1 per ``blk_valid`` with ``blk_capped``
 STAT_DL_STOP     1 per ``blk_valid`` with ``blk_deadline``
+STAT_SOFT        1 per ``soft_sent``, a soft packet whose last beat left without ABORT
 ===============  ==================================================
 
 STAT_LATE counts at the record, not at ``tb_valid``, like STAT_CRC_FAIL, so
@@ -219,7 +225,11 @@ MIN_CAP and LATE. STAT_LATE, STAT_CAPPED and STAT_DL_STOP are checked against
 records and retired blocks, with ``blk_capped`` and ``blk_deadline`` also
 raised without ``blk_valid``, a LATE summary for a slot with no job in flight,
 saturation of STAT_CAPPED from a preset, and STAT_CLEAR in the cycle in which
-a LATE record is written and a block retires with both flags. ``pud_regs_chk`` checks the
+a LATE record is written and a block retires with both flags. A job with SOFT must wait for its soft
+report after its TB status and HARQ report, a soft report for a slot with no
+job in flight must complete nothing, and STAT_SOFT is checked with two
+packets in consecutive cycles, against STAT_CLEAR in the cycle of a packet
+and at saturation. ``pud_regs_chk`` checks the
 AXI4-Lite response rules, the interrupt level, the FIFO bound and that slots
 are released in ring order.
 
