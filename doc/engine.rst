@@ -31,6 +31,10 @@ port                     dir  width                 meaning
 ``m_dec_data``           out  64                    decoded bits
 ``m_dec_last``           out  1                     last beat of the block
 ``m_dec_hdr``            out  ``PUD_DHDR_W``        block header, stable over the block's beats
+``m_soft_valid/ready``   o/i  1                     soft line handshake
+``m_soft_data``          out  256                   32 soft values
+``m_soft_last``          out  1                     last line of the block's soft packet
+``m_soft_hdr``           out  ``PUD_SHDR_W``        soft packet header, stable over the packet
 ``quiesce``              in   1                     take no new command
 ``idle``                 out  1                     no block held anywhere in the engine
 ``stat_valid``           out  1                     one-cycle pulse when a block's decode ends
@@ -51,8 +55,8 @@ already accepted finish and leave on ``dec``, after which ``idle`` is
 asserted.
 
 The engine uses these command fields: BG, ILS, ZC, KP (K'), F, NF_LEN, ROWS,
-ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C, and for the governor GOV,
-CB, MIN_ITER, DEADLINE and T_ITER. SLOT, CB, C, KP, CRC_SEL, A, TAG, GOV, CBS
+ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C, for the governor GOV,
+CB, MIN_ITER, DEADLINE and T_ITER, and SOFT. SLOT, CB, C, KP, CRC_SEL, A, TAG, GOV, CBS
 and DEADLINE are copied into the header. ROWS must be at least 4 and
 ITER_LIMIT at least 1, and a governed block needs MIN_ITER from 1 to
 ITER_LIMIT and the T_ITER of its graph and row count.
@@ -298,6 +302,69 @@ iteration count), STOP, and the governor's CAP, T, DURATION and CAPPED, which
 every block carries, governed or not. When the output buffer is still full at a decision, the engine waits
 before it copies the result in. This is the one wait of the engine, and it
 comes after the decision, so it never changes a decode.
+
+Soft output
+-----------
+
+A block whose command has SOFT set also leaves as a soft packet on the
+``m_soft`` port, in the engine's own block order. Its values are what the APP
+memory holds when the engine stops the block, read out in the layout of the
+8-bit HARQ image. A block without SOFT has no soft packet, and the engine runs
+it exactly as it would without the soft path.
+
+**Which writes the values hold.** Let ``i`` be the iteration whose decision
+stops the block and ``D = w_last(i) + Kb + 8`` its decision cycle, on the
+count of the read slots (see `Timing`_). The soft values are the APP memory
+after every write of the decode at a cycle ``w <= D - 2``. The decode here
+holds the iterations below ITER_LIMIT of the command, even when GOV gives the
+block a lower cap, because the read stream runs on to ITER_LIMIT whatever the
+cap is. A write at cycle ``w`` reaches the memory at ``w + 2``, and the stop
+drops every write that has not reached it by ``D``.
+
+The writes of iteration ``i`` all come before ``w_last(i)``, so the values
+hold every write of iterations 0 to ``i``. When ``i + 1`` is below ITER_LIMIT
+they also hold the writes of iteration ``i + 1`` at cycles up to ``D - 2``.
+This is the same for every stop reason (syndrome, CRC, limit or cap,
+deadline). A block that stops in iteration ``ITER_LIMIT - 1`` has no writes of
+a next iteration, because reads of iteration ITER_LIMIT never start. The
+reads of iteration ``i + 1`` that come before ``D`` change nothing by
+themselves, but the writes that follow them take their values from them as
+usual, stale reads included.
+
+For example, a BG1 block with every row active that stops on its CRC at
+iteration 2 of an ITER_LIMIT of 5 carries the 28 writes of iteration 3 that
+land from ``w_last(2) + 1`` to ``D - 2``, which are the first writes of
+iteration 3's first layer. A BG2 block with every row active carries 12. The
+model can follow the rule directly: it applies the events of the timeline
+in cycle order as before, goes on past ``w_last(i)`` up to and including the
+writes at ``D - 2``, and takes the APP array then.
+
+**Values.** Non-filler index ``p`` of the packet is circular-buffer index
+``q`` and code bit ``n = q + 2 Zc`` as on ``ld`` (see `Channel buffer and
+load`_). Its soft value is the APP value of code bit ``n`` saturated to
+[-127, 127], positive for bit 0. The two punctured columns and the filler
+positions are not sent. Columns at and above ``Kb + ROWS`` are never written
+by the decode, so their values are the loaded channel values, with -128 sent
+as -127.
+
+**Signs against the hard output.** The hard output is snapshot ``i``, taken
+after the writes up to ``w_last(i)``, while the soft values carry the early
+writes of iteration ``i + 1`` as well, and any of these can move a value
+across zero. With a CRC stop the hard output is the snapshot that passed,
+which by the decision is one iteration older than the APP memory, and since
+the CRC says nothing of the parity rows such flips are not rare. With a
+syndrome stop the hard output is a code word of the active rows, and a
+write of iteration ``i + 1`` between the close of the syndrome window and
+``D - 2`` can still flip a sign (a lane at +3 that gets a difference of -8
+ends at -5). A sign check of soft values against the hard output or its
+re-encoding must therefore exempt the positions whose sign changed after
+``w_last(i)``.
+
+**Packet.** A packet has ``ceil(NF_LEN / 32)`` lines. Line ``L`` holds values
+``32 L`` to ``32 L + 31``, value ``32 L + j`` in bits ``8 j + 7`` to ``8 j``,
+and the bits past NF_LEN in the last line are 0. ``m_soft_last`` marks the
+last line, and ``m_soft_hdr`` holds SLOT, CB and TAG of the command, and
+LAST_CB set when ``CB = C - 1``, on every line of the packet.
 
 Governor
 --------

@@ -418,6 +418,15 @@ Each value is the block's APP value at the position, saturated to
 [-127, 127], positive for bit 0. A job without SOFT, a UCI-only job, a
 part-1 pass and a rejected job send no soft packet.
 
+The APP value is taken when the engine stops the block. Its decode may then
+already have written part of the next iteration, so the values hold every
+write up to two cycles before the stop decision, including writes of the
+iteration after the one that stopped the block, as the engine chapter states
+exactly under "Soft output". A sign may therefore differ from the decoded
+block: after a CRC stop the TB stream carries the snapshot that passed,
+one iteration older than the soft values, and after a syndrome stop a write
+of the next iteration can still move a value across zero.
+
 =========================  ===============================================
 ``tuser`` bits             field
 =========================  ===============================================
