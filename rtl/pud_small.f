@@ -55,6 +55,8 @@ rtl/engine/pud_ldpc_cnu.v
 rtl/engine/pud_ldpc_write.v
 rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
+rtl/engine/pud_ldpc_pack.v
+rtl/engine/pud_ldpc_soft.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg.v

@@ -40,6 +40,8 @@ bind pud_ldpc_engine pud_engine_chk #(
     .read_col_r0   (u_read.ctl_reg[0][14:8]),
     .reread_addr   (u_write.reread_addr_reg),
     .reread_col_w2 (u_write.w_col_reg[2]),
+    .copy_rd_valid (copy_rd_valid),
+    .copy_rd_col   (copy_rd_col),
     .load_addr     (load_addr_reg),
     .load_count    (load_count_reg),
     .clear_copies  (u_chbuf.acc_clear_reg),

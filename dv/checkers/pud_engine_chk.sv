@@ -42,6 +42,8 @@ module pud_engine_chk #(
     input wire [               6:0] read_col_r0,
     input wire [               6:0] reread_addr,
     input wire [               6:0] reread_col_w2,
+    input wire                      copy_rd_valid,
+    input wire [               6:0] copy_rd_col,
     input wire [               6:0] load_addr,
     input wire [               6:0] load_count,
     input wire [               7:0] clear_copies,
@@ -123,8 +125,18 @@ module pud_engine_chk #(
   else $error("engine: APP read address copy %0d differs from column %0d",
           $sampled(app_rd_addr), $sampled(read_col_r0));
 
+  // The soft copy takes the re-read address between a stop and the next decode
+  reg copy_taken;
+  reg [6:0] copy_col;
+
+  always @(posedge clk) begin
+    copy_taken <= rst_n && copy_rd_valid;
+    copy_col   <= copy_rd_col;
+  end
+
   a_reread_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) reread_addr === reread_col_w2)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reread_addr === (copy_taken ? copy_col : reread_col_w2))
   else $error("engine: re-read address copy %0d differs from column %0d",
           $sampled(reread_addr), $sampled(reread_col_w2));
 

@@ -11,6 +11,9 @@ bind pud_ldpc_engine pud_engine_stop_chk u_engine_stop_chk (
     .m_dec_valid(m_dec_valid),
     .m_dec_ready(m_dec_ready),
     .m_dec_last (m_dec_last),
+    .m_soft_valid(m_soft_valid),
+    .m_soft_ready(m_soft_ready),
+    .m_soft_last(m_soft_last),
     .stat_valid (stat_valid),
     .stat_iters (stat_iters),
     .load_done  (load_done)

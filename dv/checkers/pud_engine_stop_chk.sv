@@ -3,7 +3,9 @@
 // We number blocks in command order and give each one a start, the last of
 // three events: its final ld line plus the channel buffer's fill lag, the
 // decision of the block before it, and the drain of the block two before it
-// (whose output buffer the block before it waits for). The decision must then
+// (whose output buffer the block before it waits for), and when the block
+// before it has SOFT, the end of the soft packet ahead of that block's own
+// (whose soft buffer it waits for). The decision must then
 // come within ITER_LIMIT x (edges of its active rows + 12) + N_col + Kb +
 // STOP_MARGIN cycles of that start, and no earlier than one pass over its
 // active edges. From the engine's own load end it must come within
@@ -27,6 +29,9 @@ module pud_engine_stop_chk #(
     input wire                   m_dec_valid,
     input wire                   m_dec_ready,
     input wire                   m_dec_last,
+    input wire                   m_soft_valid,
+    input wire                   m_soft_ready,
+    input wire                   m_soft_last,
     input wire                   stat_valid,
     input wire [`PUD_ITER_W-1:0] stat_iters,
     input wire                   load_done
@@ -90,6 +95,11 @@ module pud_engine_stop_chk #(
   reg [TIME_W-1:0] decided_time_reg;
   reg [TIME_W-1:0] drained_time[0:SLOTS-1];
   reg [TIME_W-1:0] slack_reg;
+  reg soft_block[0:SLOTS-1];
+  reg [COUNT_W-1:0] soft_index[0:SLOTS-1];
+  reg [COUNT_W-1:0] soft_cmd_count_reg;
+  reg [COUNT_W-1:0] soft_end_count_reg;
+  reg [TIME_W-1:0] soft_end_time[0:SLOTS-1];
 
   // Head block: the next one to be decided
   wire [COUNT_W-1:0] head = decided_count_reg;
@@ -97,7 +107,11 @@ module pud_engine_stop_chk #(
   wire [SLOT_W-1:0] older_slot = head_slot - 2'd2;
   wire head_loaded = (loaded_count_reg != head);
   wire older_drained = (head < 2) || (drained_count_reg > head - 2'd2);
-  wire head_started = head_loaded && older_drained;
+  wire [SLOT_W-1:0] prior_slot = head_slot - 1'b1;
+  wire prior_waits = (head >= 1) && soft_block[prior_slot] && (soft_index[prior_slot] != 0);
+  wire [COUNT_W-1:0] prior_packet = soft_index[prior_slot] - 1'b1;
+  wire soft_released = !prior_waits || (soft_end_count_reg > prior_packet);
+  wire head_started = head_loaded && older_drained && soft_released;
 
   // The earliest start for the lower bound, the latest for the upper one
   reg [TIME_W-1:0] head_after;
@@ -106,6 +120,8 @@ module pud_engine_stop_chk #(
     head_after = {TIME_W{1'b0}};
     if (head != 0) head_after = decided_time_reg;
     if (head >= 2 && drained_time[older_slot] > head_after) head_after = drained_time[older_slot];
+    if (prior_waits && soft_end_time[prior_packet[SLOT_W-1:0]] > head_after)
+      head_after = soft_end_time[prior_packet[SLOT_W-1:0]];
     head_start = loaded_time[head_slot] + fill_lag[head_slot];
     if (head_after > head_start) head_start = head_after;
     if (loaded_time[head_slot] > head_after) head_after = loaded_time[head_slot];
@@ -129,6 +145,8 @@ module pud_engine_stop_chk #(
       loaded_count_reg  <= {COUNT_W{1'b0}};
       decided_count_reg <= {COUNT_W{1'b0}};
       drained_count_reg <= {COUNT_W{1'b0}};
+      soft_cmd_count_reg <= {COUNT_W{1'b0}};
+      soft_end_count_reg <= {COUNT_W{1'b0}};
       decided_time_reg  <= {TIME_W{1'b0}};
       slack_reg         <= {TIME_W{1'b1}};
       decoding_reg      <= 1'b0;
@@ -148,6 +166,9 @@ module pud_engine_stop_chk #(
         load_least[cmd_count_reg[SLOT_W-1:0]] <= cmd_load_least;
         edges[cmd_count_reg[SLOT_W-1:0]]      <= cmd_edges;
         iter_limit[cmd_count_reg[SLOT_W-1:0]] <= cmd_iter_limit;
+        soft_block[cmd_count_reg[SLOT_W-1:0]] <= s_cmd_data[`PUD_ECMD_SOFT];
+        soft_index[cmd_count_reg[SLOT_W-1:0]] <= soft_cmd_count_reg;
+        if (s_cmd_data[`PUD_ECMD_SOFT]) soft_cmd_count_reg <= soft_cmd_count_reg + 1'b1;
         cmd_count_reg                         <= cmd_count_reg + 1'b1;
       end
       if (ld_done) begin
@@ -158,6 +179,10 @@ module pud_engine_stop_chk #(
         decided_time_reg  <= now_reg;
         decided_count_reg <= decided_count_reg + 1'b1;
         if (head_due && head_bound - elapsed < slack_reg) slack_reg <= head_bound - elapsed;
+      end
+      if (m_soft_valid && m_soft_ready && m_soft_last) begin
+        soft_end_time[soft_end_count_reg[SLOT_W-1:0]] <= now_reg;
+        soft_end_count_reg <= soft_end_count_reg + 1'b1;
       end
       if (drain) begin
         drained_time[drained_count_reg[SLOT_W-1:0]] <= now_reg;

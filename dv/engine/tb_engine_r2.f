@@ -16,14 +16,18 @@
 ../../rtl/engine/pud_ldpc_write.v
 ../../rtl/engine/pud_ldpc_gov.v
 ../../rtl/engine/pud_ldpc_stop.v
+../../rtl/engine/pud_ldpc_pack.v
+../../rtl/engine/pud_ldpc_soft.v
 ../../rtl/engine/pud_ldpc_engine.v
 ../models/fakeregfile_128x64.v
 ../checkers/pud_stream_chk.sv
 ../checkers/pud_shift_chk.sv
 ../checkers/pud_engine_chk.sv
+../checkers/pud_engine_soft_chk.sv
 ../checkers/pud_engine_stop_chk.sv
 ../checkers/pud_engine_gov_chk.sv
 ../checkers/pud_ldpc_stop_chk.sv
 ../checkers/pud_engine_bind.sv
+../checkers/pud_engine_soft_bind.sv
 ../checkers/pud_engine_stop_bind.sv
 tb_engine.sv

@@ -8,6 +8,7 @@ dv/models/fakeregfile_64x64.v
 dv/checkers/pud_cb_sched_chk.sv
 dv/checkers/pud_crc_deseg_chk.sv
 dv/checkers/pud_engine_chk.sv
+dv/checkers/pud_engine_soft_chk.sv
 dv/checkers/pud_engine_stop_chk.sv
 dv/checkers/pud_engine_gov_chk.sv
 dv/checkers/pud_ldpc_stop_chk.sv
@@ -25,6 +26,7 @@ dv/checkers/pud_uci_rr_chk.sv
 dv/checkers/pud_ulsch_rr_chk.sv
 dv/checkers/pud_common_bind.sv
 dv/checkers/pud_engine_bind.sv
+dv/checkers/pud_engine_soft_bind.sv
 dv/checkers/pud_engine_stop_bind.sv
 dv/checkers/pud_harq_wr_bind.sv
 dv/checkers/pud_harq_copy_chk.sv

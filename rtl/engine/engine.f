@@ -16,4 +16,6 @@ rtl/engine/pud_ldpc_cnu.v
 rtl/engine/pud_ldpc_write.v
 rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
+rtl/engine/pud_ldpc_pack.v
+rtl/engine/pud_ldpc_soft.v
 rtl/engine/pud_ldpc_engine.v

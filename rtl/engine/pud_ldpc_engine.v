@@ -33,6 +33,13 @@ module pud_ldpc_engine #(
     output wire                   m_dec_last,
     output wire [`PUD_DHDR_W-1:0] m_dec_hdr,
 
+    // Soft values of blocks with SOFT
+    output wire                   m_soft_valid,
+    input  wire                   m_soft_ready,
+    output wire [`PUD_LINE_W-1:0] m_soft_data,
+    output wire                   m_soft_last,
+    output wire [`PUD_SHDR_W-1:0] m_soft_hdr,
+
     // Control and statistics
     input  wire                   quiesce,
     output wire                   idle,
@@ -129,7 +136,6 @@ module pud_ldpc_engine #(
 
   // Block state
   reg [1:0] state_reg;
-  // F and NF_LEN of the held command are only used by the channel buffer
   // verilator lint_off UNUSEDSIGNAL
   reg [`PUD_ECMD_W-1:0] cmd_reg;
   // verilator lint_on UNUSEDSIGNAL
@@ -442,6 +448,9 @@ module pud_ldpc_engine #(
   wire app_write;
   wire [6:0] app_write_col;
   wire [Z_LANES-1:0] app_write_hard;
+  wire copy_rd_valid;
+  wire [6:0] copy_rd_col;
+  wire [APP_VEC-1:0] copy_rd_data;
 
   pud_ldpc_write #(
       .Z_LANES(Z_LANES),
@@ -455,6 +464,9 @@ module pud_ldpc_engine #(
       .load_select   (load_write_reg),
       .load_col      (load_col_reg),
       .load_value    (load_value),
+      .copy_rd_valid (copy_rd_valid),
+      .copy_rd_col   (copy_rd_col),
+      .copy_rd_data  (copy_rd_data),
       .app_rd_addr   (app_rd_addr),
       .r1_col        (r1_col),
       .r1_app        (r1_app),
@@ -603,6 +615,46 @@ module pud_ldpc_engine #(
       .m_dec_hdr  (m_dec_hdr)
   );
 
+  // Soft copy, soft buffer and packer
+  // A block with SOFT leaves the output state only when the soft buffer is
+  // free, and its copy starts in that cycle, ahead of the next load.
+  wire soft_free;
+  wire soft_idle;
+  wire out_ready = !out_busy && !out_load_reg;
+  wire soft_block = cmd_reg[`PUD_ECMD_SOFT];
+  wire copy_start = (state_reg == S_OUTPUT) && out_ready && soft_block && soft_free;
+  wire [`PUD_SHDR_W-1:0] soft_hdr;
+
+  assign soft_hdr[`PUD_SHDR_SLOT] = cmd_reg[`PUD_ECMD_SLOT];
+  assign soft_hdr[`PUD_SHDR_CB] = cmd_reg[`PUD_ECMD_CB];
+  assign soft_hdr[`PUD_SHDR_LAST_CB] = (cmd_reg[`PUD_ECMD_CB] == cmd_reg[`PUD_ECMD_C] - 8'd1);
+  assign soft_hdr[`PUD_SHDR_TAG] = cmd_reg[`PUD_ECMD_TAG];
+
+  pud_ldpc_soft #(
+      .Z_LANES(Z_LANES),
+      .ZC_W   (ZC_W)
+  ) u_soft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .copy_start   (copy_start),
+      .bg           (bg),
+      .zc           (zc),
+      .kp           (kp),
+      .f            (cmd_reg[`PUD_ECMD_F]),
+      .nf_len       (cmd_reg[`PUD_ECMD_NF_LEN]),
+      .hdr          (soft_hdr),
+      .free         (soft_free),
+      .idle         (soft_idle),
+      .copy_rd_valid(copy_rd_valid),
+      .copy_rd_col  (copy_rd_col),
+      .copy_rd_data (copy_rd_data),
+      .m_soft_valid (m_soft_valid),
+      .m_soft_ready (m_soft_ready),
+      .m_soft_data  (m_soft_data),
+      .m_soft_last  (m_soft_last),
+      .m_soft_hdr   (m_soft_hdr)
+  );
+
   // Block state machine
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -643,7 +695,7 @@ module pud_ldpc_engine #(
           end
         end
         S_OUTPUT: begin
-          if (!out_busy && !out_load_reg) begin
+          if (out_ready && (!soft_block || soft_free)) begin
             out_load_reg <= 1'b1;
             state_reg    <= S_IDLE;
           end
@@ -705,6 +757,7 @@ module pud_ldpc_engine #(
   assign stat_iters = iters_reg;
   assign stat_cycles = cycles_reg;
 
-  assign idle = !cmd_valid && !chbuf_busy && (state_reg == S_IDLE) && !out_busy && !out_load_reg;
+  assign idle = !cmd_valid && !chbuf_busy && (state_reg == S_IDLE) && !out_busy && !out_load_reg &&
+                soft_idle;
 
 endmodule

@@ -23,6 +23,11 @@ module pud_ldpc_write #(
     input wire [           6:0] load_col,
     input wire [Z_LANES*10-1:0] load_value,
 
+    // Soft copy through the re-read port
+    input  wire                  copy_rd_valid,
+    input  wire [           6:0] copy_rd_col,
+    output wire [Z_LANES*10-1:0] copy_rd_data,
+
     // Read stream
     input  wire [           6:0] app_rd_addr,
     input  wire [           6:0] r1_col,
@@ -182,12 +187,14 @@ module pud_ldpc_write #(
 
   // w: re-read
   // A kept copy of w_col_reg[2] drives the tiles of the second APP copy, so
-  // that the column pipeline does not carry that load.
+  // that the column pipeline does not carry that load. Between a stop and the
+  // next decode no re-read is in flight, and the soft copy takes the port.
   (* keep *) reg [6:0] reread_addr_reg;
 
-  always @(posedge clk) reread_addr_reg <= w_col_reg[1];
+  always @(posedge clk) reread_addr_reg <= copy_rd_valid ? copy_rd_col : w_col_reg[1];
 
   assign app_b_rd_addr = reread_addr_reg;
+  assign copy_rd_data  = app_b_rd_data;
 
   // w + 1: add and saturate
   // The forwarding selects are compared a cycle early, on the columns that

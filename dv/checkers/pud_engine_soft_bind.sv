@@ -1,0 +1,25 @@
+// Soft path checker on every engine
+bind pud_ldpc_engine pud_engine_soft_chk u_engine_soft_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_soft_valid (m_soft_valid),
+    .m_soft_ready (m_soft_ready),
+    .m_soft_data  (m_soft_data),
+    .m_soft_last  (m_soft_last),
+    .m_soft_hdr   (m_soft_hdr),
+    .soft_stop    (flush && cmd_reg[`PUD_ECMD_SOFT]),
+    .bg           (bg),
+    .app_wr_en    (u_write.app_wr_en),
+    .app_wr_addr  (u_write.app_wr_addr),
+    .copy_rd_valid(copy_rd_valid),
+    .copy_rd_col  (copy_rd_col),
+    .reread_addr  (u_write.reread_addr_reg),
+    .copy_start   (copy_start),
+    .occupied     (u_soft.occupied_reg),
+    .buffer_wr_en (u_soft.wr_valid_reg),
+    .pack_start   (u_soft.pack_start_reg),
+    .pack_active  (u_soft.u_pack.active_reg),
+    .nf_len       (u_soft.nf_len_reg),
+    .fifo_push    (u_soft.u_pack.out_valid_reg),
+    .fifo_ready   (u_soft.u_pack.fifo_s_ready)
+);
