@@ -66,14 +66,15 @@ def _message(row, k, signs):
     return np.where(neg == 1, -mag, mag)
 
 
-def decode(cmd, values, trace=None, variant=None, stats=None, per_iteration=None):
+def decode(cmd, values, trace=None, variant=None, stats=None, per_iteration=None, soft=None):
     """Decode one block. cmd is a dict of the ECMD fields, values the NF_LEN channel values.
 
     Returns (bits, iterations, stop) with bits the K' decoded bits. A stats dict
     gets the read count and the stale reads (reads that miss the write of the
     layer before them on that column) over all iterations run. A per_iteration
     list gets (snapshot, syndrome clean, CRC passing) of every iteration up to
-    the stop.
+    the stop. A soft list gets the APP image (columns, Zc) that a stop at each
+    iteration leaves, after every write up to two cycles before its decision.
     """
     bg, zc, kp, f = cmd["bg"], cmd["zc"], cmd["kp"], cmd["f"]
     ils = cmd["ils"]
@@ -101,7 +102,10 @@ def decode(cmd, values, trace=None, variant=None, stats=None, per_iteration=None
     last_reader = {}
     applied = set()
     stale = []
+    cutoff = [last_write[i] + kb + 8 - 2 for i in range(limit)]
     for cycle, kind, ev in events:
+        while soft is not None and len(soft) < limit and cutoff[len(soft)] < cycle:
+            soft.append(app.copy())
         _, it, pos, k, col = ev
         layer = layers[pos]
         s = layer.shifts[col][ils] % zc
@@ -165,6 +169,8 @@ def decode(cmd, values, trace=None, variant=None, stats=None, per_iteration=None
                     flips[i] |= flip
             if cycle == last_write[it]:
                 snapshots[it] = (app[:kb].reshape(-1)[:kp] < 0).astype(np.int64)
+    while soft is not None and len(soft) < limit:
+        soft.append(app.copy())
     result = None
     for i in range(limit):
         syn = not syn_fail[i] and not flips[i]
@@ -238,6 +244,22 @@ def encode(bg, zc, ils, bits):
                 acc ^= term(r, c)
         x[kb + 4 + r - 4] = acc
     return x.reshape(-1)
+
+
+def soft_lines(cmd, app):
+    """Soft packet lines of an APP image, by the interface chapter's layout."""
+    zc, kp, f, nf_len = cmd["zc"], cmd["kp"], cmd["f"], cmd["nf_len"]
+    p = np.arange(nf_len)
+    q = np.where(p < kp - 2 * zc, p, p + f)
+    n = q + 2 * zc
+    values = np.clip(app.reshape(-1)[n], -127, 127)
+    lines = []
+    for line in range((nf_len + 31) // 32):
+        word = 0
+        for i, value in enumerate(values[32 * line:32 * line + 32]):
+            word |= (int(value) & 0xFF) << (8 * i)
+        lines.append(word)
+    return lines
 
 
 def check_codeword(bg, zc, ils, word, rows=None):

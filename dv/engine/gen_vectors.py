@@ -17,7 +17,7 @@ ECMD = {"slot": (0, 4), "cb": (4, 8), "c": (12, 8), "bg": (20, 1), "ils": (21, 3
         "zc": (24, 9), "kp": (33, 14), "f": (47, 14), "nf_len": (61, 15), "rows": (76, 6),
         "iter_limit": (82, 6), "offset": (88, 4), "es_syn": (92, 1), "es_crc": (93, 1),
         "crc_sel": (94, 2), "a": (96, 21), "tag": (117, 16), "gov": (133, 1), "cbs": (134, 1),
-        "min_iter": (135, 6), "deadline": (141, 32), "t_iter": (173, 9)}
+        "min_iter": (135, 6), "deadline": (141, 32), "t_iter": (173, 9), "soft": (182, 1)}
 DHDR = {"slot": (0, 4), "cb": (4, 8), "c": (12, 8), "kp": (20, 14), "crc_sel": (34, 2),
         "a": (36, 21), "tag": (57, 16), "iters": (73, 6), "stop": (79, 2), "cap": (81, 6),
         "t": (87, 32), "duration": (119, 16), "capped": (135, 1), "gov": (136, 1), "cbs": (137, 1),
@@ -64,6 +64,8 @@ def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, va
 
     n = (ncol - 2) * zc
     ncb = n if full_rows or rng.random() < 0.5 else int(rng.integers(k, n + 1))
+    if "ncb" in extra:
+        ncb = k + int(extra["ncb"] * (n - k))
     fs = kp - 2 * zc
     nf_len = ncb - min(max(ncb - fs, 0), f)
     q = np.arange(ncb)
@@ -99,20 +101,22 @@ def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, va
            "tag": tag, "gov": extra.get("gov", 0), "cbs": int(side.integers(0, 2)),
            "min_iter": extra.get("min_iter", int(side.integers(0, 64))),
            "deadline": extra.get("deadline", int(side.integers(0, 1 << 32))) & 0xFFFFFFFF,
-           "t_iter": t_iter}
+           "t_iter": t_iter, "soft": extra.get("soft", 0)}
     ref_cmd = dict(cmd)
     ref_cmd["bg"] = bg
     stats = {}
     iterations = []
+    images = []
     out, iters, stop = engine_ref.decode(ref_cmd, values, variant=variant, stats=stats,
-                                         per_iteration=iterations)
+                                         per_iteration=iterations, soft=images)
     # The header as an ungoverned block gives it; t is checked apart
     hdr = {"slot": cmd["slot"], "cb": cmd["cb"], "c": c, "kp": kp, "crc_sel": crc_sel,
            "a": cmd["a"], "tag": tag, "iters": iters, "stop": stop, "cap": limit, "t": 0,
            "duration": t_dec + (iters - 1) * t_iter, "capped": 0, "gov": cmd["gov"],
            "cbs": cmd["cbs"], "deadline": cmd["deadline"]}
     errors = int((out != np.asarray(msg)).sum())
-    return cmd, values, out, hdr, errors, stats, iterations, t_dec
+    soft = [engine_ref.soft_lines(cmd, image) for image in images] if cmd["soft"] else []
+    return cmd, values, out, hdr, errors, stats, iterations, t_dec, soft
 
 
 def write_beats(fh, out):
@@ -126,13 +130,16 @@ def write_beats(fh, out):
         fh.write(f"D {word:016x}\n")
 
 
-def write_block(fh, cmd, values, out, hdr, iterations, t_dec):
+def write_block(fh, cmd, values, out, hdr, iterations, t_dec, soft):
     nlines = (len(values) + 31) // 32
     padded = np.zeros(nlines * 32, dtype=int)
     padded[:len(values)] = values
     beats = (len(out) + 63) // 64
     governed = len(iterations) if cmd["gov"] else 0
-    fh.write(f"B {pack(cmd, ECMD):046x} {nlines} {beats} {pack(hdr, DHDR):043x} {t_dec} {governed}\n")
+    # soft packets: the one of the block's own stop, or one per iteration when governed
+    groups = (governed or 1) if cmd["soft"] else 0
+    fh.write(f"B {pack(cmd, ECMD):046x} {nlines} {beats} {pack(hdr, DHDR):043x} {t_dec} {governed} "
+             f"{groups}\n")
     for line in range(nlines):
         word = 0
         for i in range(32):
@@ -142,6 +149,10 @@ def write_block(fh, cmd, values, out, hdr, iterations, t_dec):
     # a governed block can stop at any iteration up to its own stop at ITER_LIMIT
     for snapshot, _, _ in iterations[:governed]:
         write_beats(fh, snapshot)
+    chosen = soft[:governed] if governed else soft[hdr["iters"] - 1:hdr["iters"]]
+    for lines in chosen[:groups]:
+        for word in lines:
+            fh.write(f"S {word:064x}\n")
 
 
 def timing_suite():
@@ -204,6 +215,28 @@ SUITES = {
         (2, 11, 4.0, 5, 1, 1, 1, True),
     ],
     "timing": timing_suite(),
+    # SOFT blocks of every set index, with fillers, N_ref limits and every
+    # ungoverned stop, beside blocks without SOFT
+    "soft": [
+        (1, 384, 5.0, 8, 1, 0, 2, True, {"soft": 1}),
+        (2, 2, 6.0, 8, 0, 1, 1, False, {"soft": 1}),
+        (1, 320, 1.0, 2, 0, 0, 2, False, {"soft": 1, "ncb": 0.4}),
+        (2, 56, 5.0, 6, 0, 1, 3, True, {"soft": 1}),
+        (1, 36, 3.0, 5, 1, 1, 2, True),
+        (2, 36, 5.0, 6, 1, 0, 2, False, {"soft": 1, "ncb": 0.7}),
+        (1, 352, 5.0, 3, 1, 1, 1, True, {"soft": 1}),
+        (2, 13, 1.5, 4, 0, 0, 2, True, {"soft": 1}),
+        (1, 208, 6.0, 5, 0, 1, 2, True, {"soft": 1}),
+        (2, 15, 0.5, 3, 1, 1, 1, False, {"soft": 1, "ncb": 0.2}),
+        (1, 30, 6.0, 4, 1, 0, 2, True, {"soft": 1}),
+        (2, 32, 4.0, 5, 1, 1, 2, True, {"soft": 1}),
+        (1, 64, 4.0, 5, 0, 1, 2, True, {"soft": 1}),
+        (2, 240, 2.0, 3, 1, 1, 2, True),
+        (1, 7, 5.0, 6, 1, 1, 2, True, {"soft": 1}),
+        (2, 9, 4.0, 4, 1, 0, 2, False, {"soft": 1}),
+    ],
+    # The governed blocks with SOFT, for cap and deadline stops
+    "soft_gov": [block[:8] + ({**(block[8] if len(block) > 8 else {}), "soft": 1},) for block in GOV_BLOCKS],
     "gov": GOV_BLOCKS,
     "r2": [
         (1, 15, 2.0, 3, 0, 0, 2, True),
@@ -234,7 +267,7 @@ def main():
     info = []
     with open(args.out, "w") as fh:
         for tag, (bg, zc, snr, limit, es_syn, es_crc, c, full, *extra) in enumerate(SUITES[args.suite]):
-            cmd, values, out, hdr, errors, stats, iterations, t_dec = make_block(
+            cmd, values, out, hdr, errors, stats, iterations, t_dec, soft = make_block(
                 rng, bg, zc, snr, limit, es_syn, es_crc, c, full, tag, args.schedule,
                 extra[0] if extra else None)
             if snr >= 5.0 and full:
@@ -242,7 +275,7 @@ def main():
             print(f"block {tag}: BG{bg} Zc {zc} K' {cmd['kp']} rows {cmd['rows']} "
                   f"iterations {hdr['iters']} stop {hdr['stop']} bit errors {errors} "
                   f"stale reads {stats['stale']} of {stats['reads']}")
-            write_block(fh, cmd, values, out, hdr, iterations, t_dec)
+            write_block(fh, cmd, values, out, hdr, iterations, t_dec, soft)
             info.append({"cmd": cmd, "bg": bg, "t_dec": t_dec, "iters": hdr["iters"], "stop": hdr["stop"],
                          "iterations": [[bool(syn), bool(crc)] for _, syn, crc in iterations]})
         fh.write("E\n")

@@ -11,6 +11,7 @@ module tb_engine;
   string results_path;
   int seed;
   int stall_pct;
+  int soft_stall_pct;
 
   reg quiesce = 1'b0;
   reg s_cmd_valid = 1'b0;
@@ -25,6 +26,11 @@ module tb_engine;
   wire [63:0] m_dec_data;
   wire m_dec_last;
   wire [`PUD_DHDR_W-1:0] m_dec_hdr;
+  wire m_soft_valid;
+  reg m_soft_ready = 1'b0;
+  wire [`PUD_LINE_W-1:0] m_soft_data;
+  wire m_soft_last;
+  wire [`PUD_SHDR_W-1:0] m_soft_hdr;
   wire idle;
   wire stat_valid;
   wire [`PUD_ITER_W-1:0] stat_iters;
@@ -47,6 +53,11 @@ module tb_engine;
       .m_dec_data (m_dec_data),
       .m_dec_last (m_dec_last),
       .m_dec_hdr  (m_dec_hdr),
+      .m_soft_valid(m_soft_valid),
+      .m_soft_ready(m_soft_ready),
+      .m_soft_data(m_soft_data),
+      .m_soft_last(m_soft_last),
+      .m_soft_hdr (m_soft_hdr),
       .quiesce    (quiesce),
       .idle       (idle),
       .stat_valid (stat_valid),
@@ -93,11 +104,15 @@ module tb_engine;
     int governed;
     int first_iter_beat;
     int send_cycle;
+    int soft_groups;
+    int first_soft;
+    int iters;
   } block_t;
 
   block_t blocks[$];
   logic [255:0] lines[$];
   logic [63:0] beats[$];
+  logic [255:0] soft_lines[$];
   int errors = 0;
 
   task automatic read_vectors();
@@ -115,7 +130,8 @@ module tb_engine;
     while (!$feof(fd)) begin
       void'($fscanf(fd, "%s", tag));
       if (tag == "B") begin
-        void'($fscanf(fd, "%h %d %d %h %d %d", cmd, nlines, nbeats, hdr, b.t_dec, b.governed));
+        void'($fscanf(fd, "%h %d %d %h %d %d %d", cmd, nlines, nbeats, hdr, b.t_dec, b.governed,
+                      b.soft_groups));
         b.cmd = cmd;
         b.hdr = hdr;
         b.lines = nlines;
@@ -137,6 +153,12 @@ module tb_engine;
           void'($fscanf(fd, "%s %h", tag, beat));
           beats.push_back(beat);
         end
+        b.first_soft = soft_lines.size();
+        for (int i = 0; i < b.soft_groups * nlines; i++) begin
+          void'($fscanf(fd, "%s %h", tag, line));
+          soft_lines.push_back(line);
+        end
+        b.iters = 0;
         blocks.push_back(b);
       end else if (tag == "E") begin
         break;
@@ -177,6 +199,7 @@ module tb_engine;
   endtask
 
   always @(posedge clk) m_dec_ready <= ($urandom_range(99) >= stall_pct);
+  always @(posedge clk) m_soft_ready <= ($urandom_range(99) >= soft_stall_pct);
 
   // Quiesce in bursts when asked for
   always @(posedge clk) begin
@@ -235,6 +258,7 @@ module tb_engine;
       logic [`PUD_DHDR_W-1:0] mask;
       b = blocks[done_blocks];
       iters = m_dec_hdr[`PUD_DHDR_ITERS];
+      blocks[done_blocks].iters = iters;
       expect_index = b.first_beat + beat_index;
       if (b.governed != 0) begin
         if (iters < 1 || iters > b.governed) begin
@@ -382,6 +406,101 @@ module tb_engine;
   endtask
 `endif
 
+  // Soft packets
+  // Each packet is kept as it arrives and compared once the block's decoded
+  // header has given its iteration count, which picks the expected lines of
+  // a governed block. Every line, the last flag and the header are checked.
+  typedef struct {
+    logic [`PUD_SHDR_W-1:0] hdr;
+    int first;
+    int lines;
+    int start_cycle;
+    int end_cycle;
+  } packet_t;
+
+  packet_t packets[$];
+  logic [255:0] got_lines[$];
+  int soft_open = 0;
+  int soft_checked = 0;
+  int soft_lines_checked = 0;
+  int soft_busy_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_soft_valid && m_soft_ready) begin
+      packet_t p;
+      if (!soft_open) begin
+        p.hdr = m_soft_hdr;
+        p.first = got_lines.size();
+        p.lines = 0;
+        p.start_cycle = cycle;
+        packets.push_back(p);
+        soft_open = 1;
+      end
+      if (m_soft_hdr !== packets[$].hdr) begin
+        $error("soft packet %0d: header changed within the packet", packets.size() - 1);
+        errors++;
+      end
+      got_lines.push_back(m_soft_data);
+      packets[$].lines++;
+      if (m_soft_last) begin
+        packets[$].end_cycle = cycle;
+        soft_open = 0;
+      end
+    end
+  end
+
+  task automatic check_soft();
+    int packet = 0;
+    foreach (blocks[n]) begin
+      block_t b;
+      logic [`PUD_SHDR_W-1:0] expect_hdr;
+      int group;
+      b = blocks[n];
+      if (b.soft_groups == 0) continue;
+      if (packet >= packets.size()) begin
+        $error("block %0d: no soft packet", n);
+        errors++;
+        return;
+      end
+      expect_hdr = '0;
+      expect_hdr[`PUD_SHDR_SLOT] = b.cmd[`PUD_ECMD_SLOT];
+      expect_hdr[`PUD_SHDR_CB] = b.cmd[`PUD_ECMD_CB];
+      expect_hdr[`PUD_SHDR_LAST_CB] = (b.cmd[`PUD_ECMD_CB] == b.cmd[`PUD_ECMD_C] - 1);
+      expect_hdr[`PUD_SHDR_TAG] = b.cmd[`PUD_ECMD_TAG];
+      if (packets[packet].hdr !== expect_hdr) begin
+        $error("block %0d: soft header %h expected %h", n, packets[packet].hdr, expect_hdr);
+        errors++;
+      end
+      if (packets[packet].lines != b.lines) begin
+        $error("block %0d: %0d soft lines expected %0d", n, packets[packet].lines, b.lines);
+        errors++;
+      end
+      group = (b.governed != 0) ? b.iters - 1 : 0;
+      if (group < 0 || group >= b.soft_groups) begin
+        $error("block %0d: no soft values for %0d iterations", n, b.iters);
+        errors++;
+      end else begin
+        for (int i = 0; i < b.lines && i < packets[packet].lines; i++) begin
+          soft_lines_checked++;
+          if (got_lines[packets[packet].first+i] !== soft_lines[b.first_soft+group*b.lines+i]) begin
+            $error("block %0d soft line %0d: got %h expected %h", n, i,
+                   got_lines[packets[packet].first+i], soft_lines[b.first_soft+group*b.lines+i]);
+            errors++;
+          end
+        end
+      end
+      soft_busy_cycles += packets[packet].end_cycle - packets[packet].start_cycle + 1;
+      soft_checked++;
+      packet++;
+    end
+    if (packet != packets.size()) begin
+      $error("%0d soft packets for %0d blocks with SOFT", packets.size(), packet);
+      errors++;
+    end
+    $display("soft packets checked: %0d, %0d lines in %0d cycles from first to last line", soft_checked,
+             soft_lines_checked, soft_busy_cycles);
+  endtask
+
   always @(posedge clk) begin
     if (stat_valid) $display("decode: %0d iterations in %0d cycles", stat_iters, stat_cycles);
   end
@@ -389,6 +508,7 @@ module tb_engine;
   initial begin
     if (!$value$plusargs("vectors=%s", vec_path)) vec_path = "build/engine/engine.vec";
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 20;
+    if (!$value$plusargs("soft_stall=%d", soft_stall_pct)) soft_stall_pct = stall_pct;
     void'($value$plusargs("time_start=%h", time_start));
     void'($value$plusargs("jump_block=%d", jump_block));
     void'($value$plusargs("jump_delay=%d", jump_delay));
@@ -408,7 +528,7 @@ module tb_engine;
     join_none
     fork
       begin
-        wait (done_blocks == blocks.size());
+        wait (done_blocks == blocks.size() && (idle || !$test$plusargs("expect_soft")));
         repeat (10) @(posedge clk);
       end
       begin
@@ -438,6 +558,11 @@ module tb_engine;
       errors++;
     end
 `endif
+    check_soft();
+    if ($test$plusargs("expect_soft") && soft_checked == 0) begin
+      $error("no soft packet was checked");
+      errors++;
+    end
     if (results_fd != 0) $fclose(results_fd);
     if (errors == 0) $display("engine test passed: %0d blocks", blocks.size());
     else $error("engine test failed: %0d errors", errors);

@@ -160,3 +160,40 @@ $(addprefix formal-engine_equiv_,$(ENGINE_EQUIV_MUTANTS)): formal-engine_equiv_%
 	  --ports $(ENGINE_EQUIV_PORTS_$*)
 	$(PYTHON) formal/engine/gov_equiv.py --mutant $* --out $(ENGINE_BUILD)/formal/equiv_$*_small \
 	  --ports $(ENGINE_EQUIV_PORTS_$*) --small
+
+# SOFT blocks beside blocks without it, every soft line against the reference,
+# with the soft stream and the decoded stream held apart at random
+TESTS += engine_soft engine_soft_gov
+test-engine_soft:
+	@mkdir -p $(ENGINE_BUILD)/soft
+	$(PYTHON) dv/engine/gen_vectors.py --suite soft --seed $(SEED) --out $(ENGINE_BUILD)/soft/soft.vec
+	$(call sim_test,engine_soft,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/soft/soft.vec) \
+	  +soft_stall=60 +expect_soft)
+	@$(call engine_gov_checked,engine_soft)
+
+# The governed blocks with SOFT: cap and deadline stops
+test-engine_soft_gov:
+	@mkdir -p $(ENGINE_BUILD)/soft_gov
+	$(PYTHON) dv/engine/gen_vectors.py --suite soft_gov --seed $(SEED) --out $(ENGINE_BUILD)/soft_gov/soft_gov.vec \
+	  --info $(ENGINE_BUILD)/soft_gov/soft_gov.json
+	$(call sim_test,engine_soft_gov,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/soft_gov/soft_gov.vec) \
+	  $(ENGINE_GOV_TIME) +results=$(abspath $(ENGINE_BUILD)/soft_gov/results.txt) +expect_soft)
+	@$(call engine_gov_checked,engine_soft_gov)
+	$(PYTHON) dv/engine/check_gov.py --info $(ENGINE_BUILD)/soft_gov/soft_gov.json --results $(ENGINE_BUILD)/soft_gov/results.txt
+
+# Soft buffer and packer alone: every lifting size of both graphs, fillers up
+# to several columns and N_ref limits, against the HARQ image layout, at 384
+# lanes with a held stream and with an always ready one for the rate, and at
+# 32 lanes, where the buffer has a single bank
+TESTS += engine_pack engine_pack_rate engine_pack_lanes32
+test-engine_pack test-engine_pack_rate: test-engine_pack%:
+	@mkdir -p $(ENGINE_BUILD)/pack
+	$(PYTHON) dv/engine/gen_soft.py --lanes 384 --seed $(SEED) --out $(ENGINE_BUILD)/pack/cases.txt
+	$(call sim_test,engine_pack$*,dv/engine/tb_soft.f,tb_soft,+cases=$(abspath $(ENGINE_BUILD)/pack/cases.txt) \
+	  $(if $*,+ready=100,+ready=60))
+
+test-engine_pack_lanes32:
+	@mkdir -p $(ENGINE_BUILD)/pack
+	$(PYTHON) dv/engine/gen_soft.py --lanes 32 --seed $(SEED) --out $(ENGINE_BUILD)/pack/cases32.txt
+	$(call sim_test,engine_pack_lanes32,dv/engine/tb_soft.f,tb_soft,+cases=$(abspath $(ENGINE_BUILD)/pack/cases32.txt) \
+	  -GZ_LANES=32 +ready=60)
