@@ -54,6 +54,7 @@ module pud_ldpc_pack #(
   reg active_reg;
   reg [6:0] col_reg;
   reg [ZC_W-1:0] lane_reg;
+  reg [ZC_W-1:0] col_left_reg;
   reg [5:0] fill_reg;
   reg [14:0] to_gap_reg;
   reg gap_pending_reg;
@@ -82,10 +83,9 @@ module pud_ldpc_pack #(
   // Step of this cycle
   wire at_gap = gap_pending_reg && (to_gap_reg == 15'd0);
   wire [5:0] room = 6'd32 - fill_reg;
-  wire [ZC_W-1:0] col_left = zc_reg - lane_reg;
 
   wire [14:0] room_dist = {9'd0, room};
-  wire [14:0] col_dist = {{(15 - ZC_W) {1'b0}}, col_left};
+  wire [14:0] col_dist = {{(15 - ZC_W) {1'b0}}, col_left_reg};
   wire room_lt_end = (room_dist < to_end_reg);
   wire room_le_gap = !gap_pending_reg || (room_dist <= to_gap_reg);
   wire room_le_col = seamless_reg || (room_dist <= col_dist);
@@ -101,18 +101,30 @@ module pud_ldpc_pack #(
 
   // A take never passes 32 values
   wire [5:0] take = ({6{take_room}} & room) | ({6{take_end}} & to_end_reg[5:0]) |
-                    ({6{take_gap}} & to_gap_reg[5:0]) | ({6{take_col}} & col_left[5:0]);
+                    ({6{take_gap}} & to_gap_reg[5:0]) | ({6{take_col}} & col_left_reg[5:0]);
+
+  // Whether the take ends the column, compared for every choice beside the
+  // others, so that no compare waits for the take
+  wire room_ends_col = (room_dist >= col_dist);
+  wire end_ends_col = (to_end_reg >= col_dist);
+  wire gap_ends_col = (to_gap_reg >= col_dist);
+  wire next_col = (take_room && room_ends_col) || (take_end && end_ends_col) ||
+                  (take_gap && gap_ends_col) || take_col;
 
   wire step = active_reg && credit;
   wire do_jump = step && at_gap;
   wire do_take = step && !at_gap;
 
-  wire [ZC_W:0] lane_sum = {1'b0, lane_reg} + {{(ZC_W - 5) {1'b0}}, take};
-  wire next_col = (lane_sum >= {1'b0, zc_reg});
-  wire [ZC_W-1:0] lane_wrapped = lane_sum[ZC_W-1:0] - zc_reg;
+  // A line is full exactly when the take is its room
+  wire [ZC_W-1:0] zc_plus_left = zc_reg + col_left_reg;
+  wire [ZC_W-1:0] take_wide = {{(ZC_W - 6) {1'b0}}, take};
+  wire [ZC_W-1:0] lane_sum = lane_reg + take_wide;
+  wire [ZC_W-1:0] lane_wrapped = take_wide - col_left_reg;
+  wire [ZC_W-1:0] left_after = col_left_reg - take_wide;
+  wire [ZC_W-1:0] left_wrapped = zc_plus_left - take_wide;
   wire [6:0] fill_sum = {1'b0, fill_reg} + {1'b0, take};
   wire last = take_end;
-  wire emit = last || (fill_sum == 7'd32);
+  wire emit = take_room || take_end;
 
   wire [BANK_W-1:0] low_bank = lane_reg[ZC_W-1:5];
   wire [BANK_W-1:0] high_bank = (low_bank == last_bank_reg) ? {BANK_W{1'b0}} : low_bank + 1'b1;
@@ -136,6 +148,7 @@ module pud_ldpc_pack #(
     if (start) begin
       col_reg         <= 7'd2;
       lane_reg        <= {ZC_W{1'b0}};
+      col_left_reg    <= zc;
       fill_reg        <= 6'd0;
       to_gap_reg      <= {1'b0, kp} - {5'd0, zc, 1'b0};
       gap_pending_reg <= (f != 14'd0);
@@ -148,13 +161,16 @@ module pud_ldpc_pack #(
     end else if (do_jump) begin
       col_reg         <= kb_reg;
       lane_reg        <= {ZC_W{1'b0}};
+      col_left_reg    <= zc_reg;
       gap_pending_reg <= 1'b0;
     end else if (do_take) begin
       if (next_col) begin
-        col_reg  <= col_reg + 7'd1;
-        lane_reg <= lane_wrapped;
+        col_reg      <= col_reg + 7'd1;
+        lane_reg     <= lane_wrapped;
+        col_left_reg <= left_wrapped;
       end else begin
-        lane_reg <= lane_sum[ZC_W-1:0];
+        lane_reg     <= lane_sum;
+        col_left_reg <= left_after;
       end
       fill_reg   <= emit ? 6'd0 : fill_sum[5:0];
       to_end_reg <= to_end_reg - {9'd0, take};

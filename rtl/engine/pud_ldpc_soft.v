@@ -179,7 +179,17 @@ module pud_ldpc_soft #(
       .m_soft_hdr  (m_soft_hdr)
   );
 
+  // Idle is registered, so that the soft path adds no logic to the engine's
+  // idle output. It lags the buffer by a cycle, and when a copy starts the
+  // output buffer's load and busy flag keep the engine busy over that cycle.
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) idle_reg <= 1'b1;
+    else idle_reg <= !occupied_reg && pack_idle;
+  end
+
   assign free = !occupied_reg;
-  assign idle = !occupied_reg && pack_idle;
+  assign idle = idle_reg;
 
 endmodule
