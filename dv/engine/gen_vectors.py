@@ -214,6 +214,8 @@ SUITES = {
         (1, 9, 6.0, 5, 1, 0, 2, True),
         (2, 11, 4.0, 5, 1, 1, 1, True),
     ],
+    # The same blocks with SOFT on every other one, for the netlist at 32 lanes
+    "lanes32_soft": [],
     "timing": timing_suite(),
     # SOFT blocks of every set index, with fillers, N_ref limits and every
     # ungoverned stop, beside blocks without SOFT
@@ -235,6 +237,9 @@ SUITES = {
         (1, 7, 5.0, 6, 1, 1, 2, True, {"soft": 1}),
         (2, 9, 4.0, 4, 1, 0, 2, False, {"soft": 1}),
     ],
+    # Back-to-back SOFT blocks of BG1 Zc = 384 that stop early, so that the
+    # soft buffer sets the pace
+    "soft_rate": [(1, 384, 10.0, 8, 1, 1, 2, True, {"soft": 1}) for _ in range(5)],
     # The governed blocks with SOFT, for cap and deadline stops
     "soft_gov": [block[:8] + ({**(block[8] if len(block) > 8 else {}), "soft": 1},) for block in GOV_BLOCKS],
     "gov": GOV_BLOCKS,
@@ -253,6 +258,9 @@ SUITES = {
         (1, 240, 5.0, 3, 1, 1, 1, True),
     ],
 }
+
+
+SUITES["lanes32_soft"] = [block + ({"soft": number % 2},) for number, block in enumerate(SUITES["lanes32"])]
 
 
 def main():

@@ -424,6 +424,8 @@ module tb_engine;
   int soft_checked = 0;
   int soft_lines_checked = 0;
   int soft_busy_cycles = 0;
+  int soft_period_max = 0;
+  int soft_period_limit = 0;
 
   always @(posedge clk) begin
     if (rst_n && m_soft_valid && m_soft_ready) begin
@@ -433,6 +435,8 @@ module tb_engine;
         p.first = got_lines.size();
         p.lines = 0;
         p.start_cycle = cycle;
+        if (packets.size() > 0 && cycle - packets[$].start_cycle > soft_period_max)
+          soft_period_max = cycle - packets[$].start_cycle;
         packets.push_back(p);
         soft_open = 1;
       end
@@ -499,6 +503,22 @@ module tb_engine;
     end
     $display("soft packets checked: %0d, %0d lines in %0d cycles from first to last line", soft_checked,
              soft_lines_checked, soft_busy_cycles);
+    // With +soft_span=N, every packet must go from its first line to its last
+    // in no more than its lines and N cycles
+    if ($value$plusargs("soft_span=%d", soft_period_limit)) begin
+      int span_max = -1000;
+      foreach (packets[k]) begin
+        int span;
+        span = packets[k].end_cycle - packets[k].start_cycle + 1 - packets[k].lines;
+        if (span > span_max) span_max = span;
+      end
+      $display("soft packets: at most %0d cycles over their lines (limit %0d), starts at most %0d cycles apart",
+               span_max, soft_period_limit, soft_period_max);
+      if (packets.size() == 0 || span_max > soft_period_limit) begin
+        $error("soft packet %0d cycles over its lines, limit %0d", span_max, soft_period_limit);
+        errors++;
+      end
+    end
   endtask
 
   always @(posedge clk) begin

@@ -197,3 +197,13 @@ test-engine_pack_lanes32:
 	$(PYTHON) dv/engine/gen_soft.py --lanes 32 --seed $(SEED) --out $(ENGINE_BUILD)/pack/cases32.txt
 	$(call sim_test,engine_pack_lanes32,dv/engine/tb_soft.f,tb_soft,+cases=$(abspath $(ENGINE_BUILD)/pack/cases32.txt) \
 	  -GZ_LANES=32 +ready=60)
+
+# SOFT rate with early stops: five BG1 Zc = 384 blocks of 792 lines that stop
+# after one iteration, with both output streams always ready. Each packet
+# takes one cycle per line and at most two more at the filler gap.
+TESTS += engine_soft_rate
+test-engine_soft_rate:
+	@mkdir -p $(ENGINE_BUILD)/soft_rate
+	$(PYTHON) dv/engine/gen_vectors.py --suite soft_rate --seed $(SEED) --out $(ENGINE_BUILD)/soft_rate/soft_rate.vec
+	$(call sim_test,engine_soft_rate,dv/engine/tb_engine.f,tb_engine,+vectors=$(abspath $(ENGINE_BUILD)/soft_rate/soft_rate.vec) \
+	  +stall=0 +soft_stall=0 +expect_soft +soft_span=2)

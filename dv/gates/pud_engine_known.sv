@@ -8,6 +8,8 @@ module pud_engine_known_chk (
     input wire s_ld_ready,
     input wire m_dec_valid,
     input wire m_dec_last,
+    input wire m_soft_valid,
+    input wire m_soft_last,
     input wire idle,
     input wire stat_valid,
     input wire [`PUD_ETA_W-1:0] start_eta
@@ -24,6 +26,12 @@ module pud_engine_known_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_dec_valid |-> !$isunknown(m_dec_last))
   else $error("unknown m_dec_last while valid");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_soft_valid))
+  else $error("unknown m_soft_valid after reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_soft_valid |-> !$isunknown(m_soft_last))
+  else $error("unknown m_soft_last while valid");
+
 endmodule
 
 bind pud_ldpc_engine pud_engine_known_chk u_known_chk (
@@ -33,6 +41,8 @@ bind pud_ldpc_engine pud_engine_known_chk u_known_chk (
     .s_ld_ready (s_ld_ready),
     .m_dec_valid(m_dec_valid),
     .m_dec_last (m_dec_last),
+    .m_soft_valid(m_soft_valid),
+    .m_soft_last(m_soft_last),
     .idle       (idle),
     .stat_valid (stat_valid),
     .start_eta  (start_eta)

@@ -40,16 +40,16 @@ gates-top_reset: $(GATES_NETLIST) $(GATES_DIR)/tb_top_reset_$(BUILD).f
 ENGINE_PNR_LANES ?= 32
 ENGINE_PNR_CORES ?= 4
 ENGINE_PNR_STAGES ?= synth layout eq gates report
-ENGINE_GATE_VEC := $(abspath $(BUILD_DIR))/pnr/engine/gates/lanes32.vec
+ENGINE_GATE_VEC := $(abspath $(BUILD_DIR))/pnr/engine/gates/lanes32_soft.vec
 
 pnr_gate_tb_engine := tb_engine
 pnr_gate_files_engine := $(MACRO_MODELS) dv/engine/tb_engine.sv
-pnr_gate_args_engine = +vectors=$(ENGINE_GATE_VEC) +stall=20
+pnr_gate_args_engine = +vectors=$(ENGINE_GATE_VEC) +stall=20 +expect_soft
 pnr_gate_vec_engine = $(ENGINE_GATE_VEC)
 
 $(ENGINE_GATE_VEC):
 	@mkdir -p $(dir $@)
-	$(PYTHON) dv/engine/gen_vectors.py --suite lanes32 --seed $(SEED) --out $@
+	$(PYTHON) dv/engine/gen_vectors.py --suite lanes32_soft --seed $(SEED) --out $@
 
 .PHONY: pnr-engine_lanes
 pnr-engine_lanes:
