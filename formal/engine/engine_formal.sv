@@ -144,6 +144,13 @@ module engine_formal (
       .m_dec_data (dec_data),
       .m_dec_last (dec_last),
       .m_dec_hdr  (dec_hdr),
+      .m_soft_ready(1'b1),
+      // verilator lint_off PINCONNECTEMPTY
+      .m_soft_valid(),
+      .m_soft_data(),
+      .m_soft_last(),
+      .m_soft_hdr (),
+      // verilator lint_on PINCONNECTEMPTY
       .quiesce    (1'b0),
       .idle       (idle),
       .stat_valid (stat_valid),
