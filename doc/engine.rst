@@ -366,6 +366,81 @@ and the bits past NF_LEN in the last line are 0. ``m_soft_last`` marks the
 last line, and ``m_soft_hdr`` holds SLOT, CB and TAG of the command, and
 LAST_CB set when ``CB = C - 1``, on every line of the packet.
 
+**Copy.** The values leave the APP memory through a copy into the engine's
+soft buffer. A block with SOFT leaves the output state (where its result goes
+into the output buffer) only when the soft buffer is free, and its copy
+starts in that cycle. The APP memory samples the copy's read of column ``c``
+(on the re-read port) at the end of cycle ``c + 2`` after the start, for all
+``N_col`` columns, and the saturated column is written into the soft buffer
+two cycles later. The next block's load writes column ``c`` at the end of
+cycle ``c + 4`` at the earliest, so the copy stays ahead of it and costs no
+decode cycle. Between a stop and the next
+decode no re-read is in flight, so the port is free. A copy runs whether or
+not another block is waiting.
+
+While the soft buffer holds a block that the packer has not read out, a
+second block with SOFT waits in the output state, and the blocks behind it
+wait with it. Like the wait for the output buffer, this comes after the
+decision and never changes a decode. A block without SOFT never waits for
+the soft buffer. ``start_eta`` leaves the wait out, as it leaves out the wait
+for the output buffer.
+
+**Soft buffer.** The buffer holds one block as ``ceil(Z_LANES / 32)`` banks of
+68 words by 256 bits. Bank ``b`` holds lanes ``32 b`` to ``32 b + 31`` of every
+column at the column's address. At 384 lanes that is 12 banks, each on four
+``fakeregfile_128x64`` macros, so 48 macros per engine. Lanes at and above
+Zc hold 0, as the APP memory does.
+
+**Packer.** The packer (``pud_ldpc_pack``) is the inverse of the channel
+buffer's writer. It walks the non-filler code bits from column 2 lane 0 and
+takes, in each step, the longest piece that fits the current line: up to the
+line's end, the filler gap, NF_LEN, or the column's end. At the filler gap
+(non-filler index ``K' - 2 Zc``) one step jumps to column ``Kb`` lane 0, the
+first code bit after the fillers, whatever F is. Each step reads the bank of
+its first lane and the bank after it, and a 64-value rotation puts the piece
+in place behind the values that the line already holds. When Zc is a
+multiple of 32 from 64 up, the bank after the last one of a column is bank 0
+of the next column, read at the next address in the same cycle, so a line
+crosses a column boundary in one step. A line is sent when it is full or
+when NF_LEN is reached, with zeros past NF_LEN. The walk depends on the
+command alone and runs ahead of the data on credits of an 8-line output
+FIFO, so the soft stream's backpressure stops it without a bubble.
+
+==========================================  ==================================
+lifting size                                steps of a packet
+==========================================  ==================================
+multiple of 32, from 64 up                  one per line, and at most two more
+                                            at the filler gap
+any other from 32 up                        one per line, and one more for
+                                            every line that crosses a column
+                                            boundary or the filler gap, and
+                                            the jump
+below 32                                    one per column piece and the jump
+==========================================  ==================================
+
+**Rate.** The first line of a packet is offered ``N_col + 9`` cycles after
+the copy starts, and with ``m_soft_ready`` high the packer takes one step a
+cycle, so a packet of BG1 at Zc = 384 (792 lines) takes at most 794 cycles
+from its first line to its last. The soft buffer is held from the copy's
+start until the packer's last step, ``N_col + 5`` cycles plus the steps (867
+cycles for that block), and the next copy may start in the following cycle.
+An engine that gets its channel lines at one a cycle needs about as long for
+the next block's lines and load (912 cycles in ``make
+test-engine_soft_rate``, where every block stops after one iteration), so
+the soft path holds up an engine only when the soft stream is held or the
+lines come faster than that. Per engine the SOFT rate with early stops is
+therefore one soft line a cycle while packing, and one BG1 Zc = 384 block
+per 867 cycles at best, 8,448 bits or 3.9 Gb/s at 400 MHz.
+
+On the large build the two engines together can fill a soft port of one
+line a cycle, so there a BG1 Zc = 384 block takes 792 cycles of the port
+(4.27 Gb/s). The small build's one engine gives one such block per 867
+cycles (3.9 Gb/s). Both are above the ingest's 2.13 Gb/s at rate 1/3, so SOFT
+jobs run at the ingest's rate unless a block's E is below 12,672 LLRs on the
+large build (792 beats of 16) or 6,936 on the small one (867 beats of 8).
+Such a block comes in faster than its soft packet leaves, and the job runs
+at the soft rate.
+
 Governor
 --------
 
@@ -471,6 +546,8 @@ module                 contents
                        estimate
 ``pud_ldpc_crc``       CRC of the snapshot, one column per cycle
 ``pud_ldpc_out``       output buffer and beat packer
+``pud_ldpc_soft``      soft copy, saturation and soft buffer
+``pud_ldpc_pack``      column-to-line packer of the soft buffer and its output FIFO
 ``pud_ldpc_rem``       shift remainder ``V mod Zc``
 ``pud_shift``          cyclic shift network, forward and inverse
 ``pud_bg_entry_rom``   generated entry table (column, position, write slot, shifts)
@@ -573,3 +650,14 @@ load and holds its cap between MIN_ITER and ITER_LIMIT. The verification
 chapter describes them under "Engine stop bound". The governor's cap and
 backstop arithmetic has a proof harness of its own, described there under
 "Governor arithmetic", whose bounded runs do not finish yet.
+
+The soft path has a bound checker of its own (``pud_engine_soft_chk``). It
+checks the soft stream's handshake and a header that stays constant over a
+packet, that no APP write reaches a column of a stopped SOFT block before the
+copy has read it, that the copy's reads sit on the re-read port, that a copy
+starts only into a free soft buffer and packing only after the copy, that
+the buffer is never written while the packer reads it, that the output FIFO
+never overflows, and that every packet has ``ceil(NF_LEN / 32)`` lines. The
+engine bench compares every soft line with ``engine_ref.py``, which takes the
+APP image at ``D - 2`` of each iteration, and the soft buffer and packer have
+a bench of their own against the HARQ image layout.

@@ -165,6 +165,11 @@ tests                            scope
 ``engine_rom``                   the three committed ROM modules equal a fresh generation
 ``engine_timing``                every row count of both graphs with two iterations, each decision at ``T_DEC + i T_ITER`` cycles from the block's time stamp as the interface chapter's table gives them, and the committed table equal to a fresh run of its generator
 ``engine_gov``                   governed blocks under the testbench's own TIME, which wraps and jumps ahead, with deadlines far ahead, already past and in between, MIN_ITER equal to ITER_LIMIT, and a backstop stop, checked against the reference, and ``start_eta`` in every cycle against the rule of the engine chapter
+``engine_soft``                  16 blocks of both graphs and every set index, 14 with SOFT, fillers, N_ref limits, syndrome, CRC and limit stops, every soft line against ``engine_ref.py`` with the soft stream held 60% of the time
+``engine_soft_gov``              the ``engine_gov`` blocks with SOFT, so cap and deadline stops, each packet against the image of the iteration the block reports
+``engine_soft_rate``             five BG1 Zc = 384 SOFT blocks that stop after one iteration, packets at most 867 cycles apart
+``engine_pack``, ``_rate``       the soft buffer and packer alone over every lifting size of both graphs, F from 0 to several columns, N_ref limits, against the HARQ image layout walked from the circular buffer, with a held and an always ready stream (a packet of Zc a multiple of 32 from 64 up within its lines and two cycles)
+``engine_pack_lanes32``          the same at 32 lanes, one bank
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason, HARQ4, GOV and CBS with the governor's floor check, T_ITER per block, the ring index over a wrapping ring, and an error response on a first beat
 ``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
