@@ -42,6 +42,8 @@ bind pud_ldpc_engine pud_engine_chk #(
     .reread_col_w2 (u_write.w_col_reg[2]),
     .copy_rd_valid (copy_rd_valid),
     .copy_rd_col   (copy_rd_col),
+    .out_load      (out_load_reg),
+    .out_load_copy (out_load_copy_reg),
     .load_addr     (load_addr_reg),
     .load_count    (load_count_reg),
     .clear_copies  (u_chbuf.acc_clear_reg),

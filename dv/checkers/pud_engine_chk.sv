@@ -44,6 +44,8 @@ module pud_engine_chk #(
     input wire [               6:0] reread_col_w2,
     input wire                      copy_rd_valid,
     input wire [               6:0] copy_rd_col,
+    input wire                      out_load,
+    input wire                      out_load_copy,
     input wire [               6:0] load_addr,
     input wire [               6:0] load_count,
     input wire [               7:0] clear_copies,
@@ -139,6 +141,11 @@ module pud_engine_chk #(
       reread_addr === (copy_taken ? copy_col : reread_col_w2))
   else $error("engine: re-read address copy %0d differs from column %0d",
           $sampled(reread_addr), $sampled(reread_col_w2));
+
+  a_out_load_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) out_load_copy === out_load)
+  else $error("engine: output load copy %b differs from the output load %b", $sampled(out_load_copy),
+          $sampled(out_load));
 
   a_load_address_copy :
   assert property (@(posedge clk) disable iff (!rst_n) state == 2'd1 |-> load_addr === load_count)

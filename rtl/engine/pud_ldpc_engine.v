@@ -622,7 +622,8 @@ module pud_ldpc_engine #(
   wire soft_idle;
   wire out_ready = !out_busy && !out_load_reg;
   wire soft_block = cmd_reg[`PUD_ECMD_SOFT];
-  wire copy_start = (state_reg == S_OUTPUT) && out_ready && soft_block && soft_free;
+  wire out_leave = (state_reg == S_OUTPUT) && out_ready && (!soft_block || soft_free);
+  wire copy_start = out_leave && soft_block;
   wire [`PUD_SHDR_W-1:0] soft_hdr;
 
   assign soft_hdr[`PUD_SHDR_SLOT] = cmd_reg[`PUD_ECMD_SLOT];
@@ -695,7 +696,7 @@ module pud_ldpc_engine #(
           end
         end
         S_OUTPUT: begin
-          if (out_ready && (!soft_block || soft_free)) begin
+          if (out_leave) begin
             out_load_reg <= 1'b1;
             state_reg    <= S_IDLE;
           end
@@ -757,7 +758,16 @@ module pud_ldpc_engine #(
   assign stat_iters = iters_reg;
   assign stat_cycles = cycles_reg;
 
-  assign idle = !cmd_valid && !chbuf_busy && (state_reg == S_IDLE) && !out_busy && !out_load_reg &&
+  // The output buffer's load enable reaches every flop of the buffer, so the
+  // idle output takes a kept copy of it and not the end of that tree.
+  (* keep *) reg out_load_copy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) out_load_copy_reg <= 1'b0;
+    else out_load_copy_reg <= out_leave;
+  end
+
+  assign idle = !cmd_valid && !chbuf_busy && (state_reg == S_IDLE) && !out_busy && !out_load_copy_reg &&
                 soft_idle;
 
 endmodule
