@@ -561,8 +561,9 @@ register or came out of an adder. The read addresses of both APP copies
 therefore come from copies of the column registers, and the channel buffer
 address from a copy of the load count, each driving the tiles alone. The two
 edge queue addresses are registers that follow the sums they stand for. The
-channel buffer's column clear is split into copies as well. The copies carry
-the ``keep`` attribute, because synthesis would otherwise join them with the
+channel buffer's column clear is split into copies as well, and the idle
+output takes a copy of the output buffer's load enable, whose own net reaches
+every flop of the buffer. The copies carry the ``keep`` attribute, because synthesis would otherwise join them with the
 registers they copy. The shift columns of the entry ROM are a second instance
 of the ROM with its own copies of the address and the graph bit, and the
 lifting set is decoded one-hot into a register, so the pick of V after the
