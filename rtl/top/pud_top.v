@@ -588,12 +588,6 @@ module pud_top #(
   wire [        `PUD_SLOT_W-1:0] soft_done_slot;
   wire                           soft_sent;
 
-  assign eng_soft_valid = {ENGINES{1'b0}};
-  assign eng_soft_data  = {ENGINES * `PUD_LINE_W{1'b0}};
-  assign eng_soft_last  = {ENGINES{1'b0}};
-  assign eng_soft_hdr   = {ENGINES * `PUD_SHDR_W{1'b0}};
-  wire unused_soft_ready = ^eng_soft_ready;
-
   pud_cb_sched #(
       .ENGINES(ENGINES)
   ) u_cb_sched (
@@ -676,7 +670,12 @@ module pud_top #(
           .stat_iters (eng_stat_iters[engine*`PUD_ITER_W+:`PUD_ITER_W]),
           .stat_cycles(eng_stat_cycles[engine*16+:16]),
           .time_now   (time_now),
-          .start_eta  (eng_start_eta[engine*`PUD_ETA_W+:`PUD_ETA_W])
+          .start_eta  (eng_start_eta[engine*`PUD_ETA_W+:`PUD_ETA_W]),
+          .m_soft_valid(eng_soft_valid[engine]),
+          .m_soft_ready(eng_soft_ready[engine]),
+          .m_soft_data (eng_soft_data[engine*`PUD_LINE_W+:`PUD_LINE_W]),
+          .m_soft_last (eng_soft_last[engine]),
+          .m_soft_hdr  (eng_soft_hdr[engine*`PUD_SHDR_W+:`PUD_SHDR_W])
       );
     end
   endgenerate
