@@ -149,7 +149,11 @@ The bound checker ``pud_cb_sched_chk`` asserts the same two properties in
 simulation for the real engine. There a block's clock starts at the later of
 its last line and the cycle it becomes the oldest unretired block, because
 the real engine takes a block's lines while its previous block decodes, and a
-decoded block may wait behind an older one with a higher ITER_LIMIT. The
+decoded block may wait behind an older one with a higher ITER_LIMIT. The clock
+of a block with SOFT also stops while an older soft packet is still owed,
+because its engine may then hold the decoded block until its soft buffer has
+drained, at the pace of ``m_axis_soft``. A block without SOFT keeps the
+bound as before. The
 decode bound is
 ``ITER_LIMIT x 328 + 196`` cycles from the engine chapter, plus the 7 cycles
 of the scheduler and one cycle for each of the block's ``ceil(K' / 64)``

@@ -22,6 +22,7 @@ module pud_cb_sched_chk #(
     input wire                   m_dec_last,
     input wire [`PUD_DHDR_W-1:0] m_dec_hdr,
     input wire [ `PUD_DEC_W-1:0] m_dec_data,
+    input wire                   soft_pop,
 
     // Governor
     input wire [           ENGINES-1:0] m_cmd_valid,
@@ -53,6 +54,9 @@ module pud_cb_sched_chk #(
   logic head_known;
   integer head_age;
   integer head_bound;
+  logic order_soft[$];
+  logic [11:0] soft_id[$];
+  logic soft_wait;
 
   wire dispatch = s_ecmd_valid && s_ecmd_ready && !quiesce;
   wire load_done = s_ld_valid && s_ld_ready && s_ld_last && !route_drop;
@@ -64,13 +68,20 @@ module pud_cb_sched_chk #(
       order_id.delete();
       order_limit.delete();
       order_beats.delete();
+      order_soft.delete();
+      soft_id.delete();
       age.delete();
       loaded = 0;
     end else begin
       // Only the oldest block's clock runs. A younger block can wait for
       // its engine's previous block, or sit decoded behind an older block
       // with a higher ITER_LIMIT, and neither wait belongs to its own bound.
-      if (!stalled && age.size() > 0) age[0] = age[0] + 1;
+      // A block with SOFT may also wait for its engine's soft buffer while an
+      // older soft packet is still owed, which the soft stream paces.
+      soft_wait = order_soft.size() > 0 && order_soft[0] && soft_id.size() > 0 &&
+          soft_id[0] != order_id[0];
+      if (!stalled && !soft_wait && age.size() > 0) age[0] = age[0] + 1;
+      if (soft_pop && soft_id.size() > 0) void'(soft_id.pop_front());
       if (load_done) begin
         age.push_back(0);
         loaded = loaded + 1;
@@ -79,6 +90,7 @@ module pud_cb_sched_chk #(
         void'(order_id.pop_front());
         void'(order_limit.pop_front());
         void'(order_beats.pop_front());
+        void'(order_soft.pop_front());
         if (age.size() > 0) void'(age.pop_front());
         loaded = loaded - 1;
       end
@@ -86,6 +98,9 @@ module pud_cb_sched_chk #(
         order_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
         order_limit.push_back(s_ecmd_data[`PUD_ECMD_ITER_LIMIT]);
         order_beats.push_back((s_ecmd_data[`PUD_ECMD_KP] + 63) / 64);
+        order_soft.push_back(s_ecmd_data[`PUD_ECMD_SOFT]);
+        if (s_ecmd_data[`PUD_ECMD_SOFT])
+          soft_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
       end
     end
     head_known = order_id.size() > 0;
@@ -161,6 +176,7 @@ bind pud_cb_sched pud_cb_sched_chk #(
     .m_dec_last   (m_dec_last),
     .m_dec_hdr    (m_dec_hdr),
     .m_dec_data   (m_dec_data),
+    .soft_pop     (soft_pop),
     .m_cmd_valid  (m_cmd_valid),
     .m_cmd_ready  (m_cmd_ready),
     .eng_start_eta(eng_start_eta),
