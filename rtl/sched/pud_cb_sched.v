@@ -132,7 +132,7 @@ module pud_cb_sched #(
 
   // Blocks per engine whose lines are still to come, and blocks not yet retired
   reg  [               ENGINES-1:0] lines_owed_reg;
-  reg  [               COUNT_W-1:0] in_flight_reg  [0:ENGINES-1];
+  reg  [               COUNT_W-1:0] in_flight_reg    [0:ENGINES-1];
 
   wire                              route_ready;
   wire                              route_valid;

@@ -73,11 +73,11 @@ module pud_soft_out (
   pud_skid #(
       .WIDTH(OUT_W)
   ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(push),
       .s_ready(out_ready),
-      .s_data ({
+      .s_data({
         s_soft_data,
         user,
         s_soft_last || abort,
@@ -86,7 +86,7 @@ module pud_soft_out (
       }),
       .m_valid(out_valid),
       .m_ready(m_axis_soft_tready),
-      .m_data ({m_axis_soft_tdata, m_axis_soft_tuser, m_axis_soft_tlast, out_job_end, out_slot})
+      .m_data({m_axis_soft_tdata, m_axis_soft_tuser, m_axis_soft_tlast, out_job_end, out_slot})
   );
 
   assign m_axis_soft_tvalid = out_valid;
