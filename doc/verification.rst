@@ -139,6 +139,35 @@ engine and CRC tests before CI                 ``engine``, ``engine_random``, ``
 ``make lint``                                  both builds clean
 =============================================  ==========================================================================
 
+Runs of the soft output
+-----------------------
+
+The soft output added the scheduler's soft order queue and ``pud_soft_out``,
+STAT_SOFT and the soft part of the completion record, and the front end's
+SOFT bit. These runs were made at seed 7 on that tree with the engine's soft
+copy, soft buffer and packer merged in, except the unit layouts, which ran
+on the same scheduler and register RTL before the merge.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean
+``make test-cb_sched_e1``, ``_e2``             pass; 13 and 12 blocks retired while the soft stream was held
+``make test-regs``, ``regs_top``, ``_ulsch``   pass
+``make test-frontend``, ``frontend_random``    pass, with SOFT drawn in 30% of the descriptors
+``make test-top_smoke``, both builds           pass in 1,367 (large) and 1,673 (small) cycles, as in release 1.0
+``make formal-cb_sched``                       all four runs as expected (two proofs pass, two weakened runs fail)
+``make formal-sched_equiv_M65``, ``_M64``      M65 proved on both builds; M64 proved with two engines, its one-engine run from reset stopped open after 30 minutes
+mutants M63, M66, M67 and M68                  all killed by ``cb_sched_e2`` (``python3 dv/mutants/run.py --only M63 M66 M67 M68 --jobs 2``)
+``make synth`` of the two units                ``pud_cb_sched`` +497 ps and ``pud_regs`` +188 ps before buffering, +448 ps and +68 ps by the estimate (README)
+``make pnr-cb_sched``, ``make pnr-regs``       both close at WC and BC, equivalence proved, netlist tests passed (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), with the engines' soft path merged in
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, ``make coverage``, ``make mutants`` as a
+whole, the whole-top ``make synth`` and ``make gates``, and the top-level
+tests of SOFT jobs, which come with the model's soft output and its tests.
+
 Unit tests
 ----------
 
@@ -175,8 +204,8 @@ tests                            scope
 ``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
-``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, and word 3 of every record
-``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1)
+``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, and STAT_SOFT with the record of a job with SOFT waiting for its soft report
+``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
 ``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
@@ -690,6 +719,9 @@ Proofs
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
      - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
+   * - ``sched_equiv_M64``, ``sched_equiv_M65``
+     - the scheduler with mutant M64 or M65 applied equals the scheduler, with one and with two engines: by induction over the signals that match by name, which holds from any state both share, and for M64 with one engine by a miter from reset, with every ready, valid and report compared in every cycle and every data output while its valid is set
+     - unbounded: induction, 20 s a run; M64 with one engine by PDR from reset, which was still open after 30 min and is not a formal job (known issues)
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 46 s of solver time with its failing and cover runs
@@ -905,6 +937,25 @@ longer proves.
 Mutants
 -------
 
+The soft output added rows M63 to M68, drawn over the scheduler's changed
+lines (``draw.py --unit sched --since`` the tree before it, first two
+control and two data lines, then one of each). ``cb_sched_e2`` kills M63,
+M66, M67 and M68 (``python3 dv/mutants/run.py --only M63 M66 M67 M68``). M68,
+which resets the soft output's open-packet flag to 1, shows only as the
+scheduler not being idle after a reset, which the bench now checks in the
+first cycle after each reset. M64 and M65 cannot be caught by a test. M65
+changes a wire that only gathers FIFO levels for lint. M64 sets the last
+flag of a padding engine that does not exist, which with two engines is not
+even built and with one engine is never selected, because every entry of
+the soft order queue is engine 0. Both are proved equal to the scheduler by
+``formal/cb_sched/sched_equiv.py`` (``make formal-sched_equiv_M64`` and
+``_M65``). Its induction run cannot prove M64 with one engine, because an
+entry that no reset clears could hold engine 1 before it is written, so that
+case runs as a miter from reset (``sched_miter.sv``) by PDR, which was still
+open after 30 minutes. M64 is therefore listed in ``dv/mutants/known.tsv``
+and its target is not among the formal jobs. A killable mutant (M66) fails
+the induction run on both builds, as it must.
+
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. The list is matched against
 whole operators, outside part selects and comments, so a ``>`` is never taken
@@ -1058,20 +1109,20 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 2,481
-     - 6,496
+     - 4,701
+     - 13,372
      - 0
-     - +495.4 / +30.4
-     - +991.4 / +9.8
+     - +419.0 / +30.5
+     - +968.7 / +10.6
      - 0
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 14,380
-     - 24,705
+     - 14,744
+     - 25,156
      - 0
-     - +840.1 / +78.5
-     - +1156.0 / +9.5
+     - +802.7 / +57.5
+     - +1135.7 / +9.4
      - 0
      - proved
      - passed (``regs``)
@@ -1156,7 +1207,11 @@ of the first two at 10 ps, and up to 25 ps off the engine's at 25 ps. ``pud_harq
 register file end hold repair at the fast corner with 6.9 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative. ``pud_harq``'s row is its run after the combine
-start re-timing, with 6.9 ps at the fast corner.
+start re-timing, with 6.9 ps at the fast corner. The rows of ``pud_cb_sched``
+and ``pud_regs`` are their runs with the soft output, the soft order queue,
+STAT_SOFT and the soft part of the completion record. The scheduler's 2,524
+ports need a die edge of about 250 um, so it is laid out at 14% utilization
+(``syn/config.mk``), where the 1,655 ports before the soft lines needed 20%.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -1358,7 +1413,7 @@ Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
 the large build (``top_retx_train`` and ``top_h4_retx_train_low``),
 ``FORMAL_KNOWN_ISSUES`` names the one proof job that fails
-(``engine_gov``), and ``dv/mutants/known.tsv`` holds no survivor.
+(``engine_gov``), and ``dv/mutants/known.tsv`` holds one survivor (M64).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -1378,6 +1433,8 @@ governor engine count                                  The engine forms ``ceil((
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the units' buffers that the interface chapter adds up. ``dv/tb/stall_bound.py`` covers a held TB stream and a held polar UCI stream whose oldest job has one segment, on runs without error flags. It stops with an error for a small-payload or Reed-Muller class on the held stream, so a stall on such a stream has no test yet.
+mutant M64 with one engine                             M64 sets the last flag of the scheduler's padding engine. With two engines that line is not built, and the induction run proves the mutant equal. With one engine it is equal only from reset, because the soft order queue's entries are not reset, and the miter from reset (``make formal-sched_equiv_M64``) was still open after 30 minutes of PDR. No test can tell it apart, so it is listed in ``dv/mutants/known.tsv`` until a proof from reset finishes.
+held soft stream bound                                 The interface chapter says which units stop behind a held ``m_axis_soft`` and that the HARQ-ACK bound holds, but gives no table of places and no LLR beat count for it, as it does for a held TB stream, and ``dv/tb/stall_bound.py`` does not cover it. The scheduler bench checks that blocks retire while the soft stream is held, and the soft output's own depth (2 beats) is fixed, but how many LLR beats the input takes before it stops has no figure and no test.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 48 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis and trace runs on the same machine for its first half. The tests of each build took 36 minutes and the proofs 32, with the longest proofs started first and three at a time. It has not been timed on an idle machine.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.

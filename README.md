@@ -160,9 +160,9 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_frontend` | 30,032 | 5 | +282 ps |
 | `pud_harq` | 23,952 | 21 | +231 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
-| `pud_regs` | 14,380 | 0 | +220 ps |
+| `pud_regs` | 14,744 | 0 | +188 ps |
 | `pud_crc_deseg` | 7,625 | 2 | +468 ps |
-| `pud_cb_sched` | 2,481 | 0 | +626 ps |
+| `pud_cb_sched` (with the soft output) | 4,701 | 0 | +497 ps |
 
 Each `pud_uci_rr` places 64 `fakeregfile_64x64` for its triangle staging
 banks, using 8 of 64 bits, and 64 `fakeregfile_32x46` for its segment banks,
@@ -181,8 +181,8 @@ routed:
 
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
-| `pud_cb_sched` | 6,496 | 0 | +495.4 / +30.4 | +991.4 / +9.8 | 0 | proved |
-| `pud_regs` | 24,705 | 0 | +840.1 / +78.5 | +1156.0 / +9.5 | 0 | proved |
+| `pud_cb_sched` (with the soft output) | 13,372 | 0 | +419.0 / +30.5 | +968.7 / +10.6 | 0 | proved |
+| `pud_regs` | 25,156 | 0 | +802.7 / +57.5 | +1135.7 / +9.4 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 48,342 | 21 | +384.7 / +32.1 | +1048.1 / +6.9 | 0 | proved |
 | `pud_uci_demux` | 81,062 | 0 | +688.1 / +68.7 | +1081.7 / +7.8 | 0 | proved |
