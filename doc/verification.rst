@@ -954,7 +954,10 @@ entry that no reset clears could hold engine 1 before it is written, so that
 case runs as a miter from reset (``sched_miter.sv``) by PDR, which was still
 open after 30 minutes. M64 is therefore listed in ``dv/mutants/known.tsv``
 and its target is not among the formal jobs. A killable mutant (M66) fails
-the induction run on both builds, as it must.
+the induction run on both builds, as it must. The rows on lines that the soft
+output moved (M07, M10 to M13, M32, M34, M36, M43 and M49 to M51) now give
+their new line numbers, and M35 follows its line, which now ends the
+statistics range at STAT_SOFT.
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. The list is matched against
