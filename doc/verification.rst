@@ -159,6 +159,7 @@ run                                            result
 ``make formal-cb_sched``                       all four runs as expected (two proofs pass, two weakened runs fail)
 ``make formal-sched_equiv_M65``, ``_M64``      M65 proved on both builds; M64 proved with two engines, its one-engine run from reset stopped open after 30 minutes
 mutants M63, M66, M67 and M68                  all killed by ``cb_sched_e2`` (``python3 dv/mutants/run.py --only M63 M66 M67 M68 --jobs 2``)
+moved rows and M35                             M07, M10 to M13, M32, M34 to M36, M43 and M49 to M51 all killed on their new lines; ``make test-mutant_draw`` passes
 ``make synth`` of the two units                ``pud_cb_sched`` +497 ps and ``pud_regs`` +188 ps before buffering, +448 ps and +68 ps by the estimate (README)
 ``make pnr-cb_sched``, ``make pnr-regs``       both close at WC and BC, equivalence proved, netlist tests passed (table under Layout)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), with the engines' soft path merged in
