@@ -161,6 +161,7 @@ run                                            result
 mutants M63, M66, M67 and M68                  all killed by ``cb_sched_e2`` (``python3 dv/mutants/run.py --only M63 M66 M67 M68 --jobs 2``)
 moved rows and M35                             M07, M10 to M13, M32, M34 to M36, M43 and M49 to M51 all killed on their new lines; ``make test-mutant_draw`` passes
 ``make synth`` of the two units                ``pud_cb_sched`` +497 ps and ``pud_regs`` +188 ps before buffering, +448 ps and +68 ps by the estimate (README)
+coverage of three benches alone                ``python3 dv/coverage/run.py --only cb_sched_e1 cb_sched_e2 regs``: every line and branch of ``pud_cb_sched``, ``pud_soft_out``, ``pud_regs`` and ``pud_regs_comp`` hit, 9 of 9 cover points, under Verilator; a partial run, not the coverage figure
 ``make pnr-cb_sched``, ``make pnr-regs``       both close at WC and BC, equivalence proved, netlist tests passed (table under Layout)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), with the engines' soft path merged in
 =============================================  ==========================================================================
