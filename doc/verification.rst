@@ -961,6 +961,20 @@ the first load. It is proved equal to the governor wherever the engine reads
 the backstop time by ``make formal-engine_equiv_M45`` (under Governor
 arithmetic), and its row is in ``dv/mutants/proved.tsv``.
 
+Soft outputs added rows M57 to M62 to the engine's share, drawn by
+``draw.py --unit engine --test engine_soft --control 3 --data 3 --since`` the
+revision before the soft path, so only its lines were candidates: three in
+the packer's control and data, two in the soft copy's saturation and one in
+the packer's filler gap. ``engine_soft`` kills all six (``python3
+dv/mutants/run.py --only M57 M58 M59 M60 M61 M62``). M57, a line pushed into
+the output FIFO out of reset, is caught by ``pud_engine_soft_chk`` as a push
+into a full FIFO. M58 and M59, the saturation bounds, and M62, the filler gap
+taken as pending when F is 0, give soft lines that differ from the reference.
+M60, the end taken in place of other steps, gives packets of the wrong
+length, and M61, a column step backwards, unknown data on the stream. M57,
+M61 and M62 follow their lines, which moved when the packer's step was
+re-timed, and M43 follows its line in the engine.
+
 ``make test-mutant_draw`` runs the pytest cases of ``dv/mutants/``. They give
 the draw a line for every operator of the list and compare the result with
 the expected text. Lines with non-blocking assignments, part selects and

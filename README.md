@@ -113,6 +113,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.115 Gb/s (5.286 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
 | slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 0 of 12 late with GOV (smallest slack 35 cycles), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
+| soft packet of an engine, BG1 Zc=384, blocks that stop after one iteration, soft stream ready | none in the requirements; the engine chapter's packer rate: at most the lines plus 2 cycles from first line to last | at most 2 cycles over the lines (5 packets of 792 lines); packets 912 cycles apart, the pace of the channel lines | `make test-engine_soft_rate` |
+| soft packer alone, Zc a multiple of 32 from 64 up, stream ready | the lines plus 2 cycles a packet | 31 packets, none over | `make test-engine_pack_rate` |
 | engine decision cycles against the interface chapter's iteration timing | every decision at T_DEC + i T_ITER from the time stamp | exact for every row count of both graphs (164 decisions of 82 blocks) | `make test-engine_timing` |
 | HARQ-ACK latency, N = 1024, T = 47, HARQ reads in flight | 64 cycles | 35 cycles (both builds) | `make test-top_ack_latency` |
 | HARQ-ACK latency, 151-bit polar at pi/2-BPSK, one layer, E = 7089, HARQ reads in flight | 64 cycles | 56 cycles (large), 52 (small) | `make test-top_ack_latency_bpsk` |
@@ -153,7 +155,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
 | unit | cells | macros | worst setup slack before buffering |
 |---|---|---|---|
-| `pud_ldpc_engine` (one engine) | 539,815 | 559 | +230 ps |
+| `pud_ldpc_engine` (one engine, with its soft path) | 566,820 | 607 | +146 ps (+209 ps by the layout estimate) |
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
@@ -163,6 +165,11 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_regs` | 14,380 | 0 | +220 ps |
 | `pud_crc_deseg` | 7,625 | 2 | +468 ps |
 | `pud_cb_sched` | 2,481 | 0 | +626 ps |
+
+Each engine's soft buffer places 48 `fakeregfile_128x64` (12 banks of 68
+words by 256 bits, using 68 of 128 words), 13,209 um2 of macro area per
+engine, and its engine row counts them. Before the soft path the engine had
+539,815 cells, 559 macros and +230 ps.
 
 Each `pud_uci_rr` places 64 `fakeregfile_64x64` for its triangle staging
 banks, using 8 of 64 bits, and 64 `fakeregfile_32x46` for its segment banks,
@@ -205,13 +212,19 @@ tested at the top level on both builds, in the random job mixes, by new
 mutant rows and by coverage. Every completion record now carries its ring
 index. A job that leaves the new options off runs as in release 1.0, bit for
 bit and cycle for cycle at every port except record word 3, which
-`make trace-release` checks against the release 1.0 RTL outside CI. The
-other items of the requirements' later work are not built: preemption of long
-jobs at code-block boundaries, soft outputs for iterative receivers and a
-third engine on a shared shift network.
+`make trace-release` checks against the release 1.0 RTL outside CI.
 
-`make test` runs 149 unit and top-level tests on the large build and 147 on
-the small one, `make formal` eleven proof runs, and `make mutants` 55 one-line
+Soft outputs for iterative receivers are built in the engines only. An
+engine copies the APP memory of a block with SOFT into a soft buffer and packs
+it into lines of the HARQ image layout on its soft port, as the engine
+chapter specifies, and this is tested at the engine level. The top-level
+`m_axis_soft` port, the soft packets' retire order, the soft statistics and
+the model's soft values are not built, so no job gets soft packets yet. The
+other items of the requirements' later work are not built: preemption of long
+jobs at code-block boundaries and a third engine on a shared shift network.
+
+`make test` runs 155 unit and top-level tests on the large build and 153 on
+the small one, `make formal` eleven proof runs, and `make mutants` 61 one-line
 faults. Every unit closes `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
