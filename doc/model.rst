@@ -197,6 +197,39 @@ sets the share of TBs that a random run keeps in 4-bit storage (a third by
 default). With 0 the run has release 1.0's options only, which the release
 trace comparison needs, and its jobs are otherwise those of the seed.
 
+Soft outputs
+~~~~~~~~~~~~
+
+``--soft`` sets SOFT on every job and ``--soft-seq`` job by job, so
+``--soft-seq 1,0`` alternates SOFT and non-SOFT jobs. With ``--random``,
+``--soft-share F`` sets SOFT on a share F of the jobs from a generator of its
+own (seeded from the seed and a fixed constant), so the jobs, noise and errors
+are those of the seed without the option. It is 0 by default, so the random
+mixes write the same vectors as before SOFT existed.
+
+A block's soft values come from ``soft_output`` in ``model/ldpc_decoder.py``,
+which replays the engine's reads and writes with the arithmetic of
+``decode_fixed`` and stops at the cut that the engine chapter gives for the
+soft copy::
+
+    soft_output(nf_values, bg, zc, kp, f, ncb, rows, iterations, iter_limit, offset)
+        -> SoftResult(values, changed)
+
+``nf_values``, ``bg`` to ``ncb``, ``rows`` and ``offset`` are those of
+``decode_fixed``. ``iterations`` is the ITERS of the block (whatever its stop
+reason) and ``iter_limit`` the job's ITER_LIMIT, because the reads of the
+next iteration start unless the block ran ITER_LIMIT iterations. ``values``
+holds the ``NF_LEN = Ncb - F`` soft values in non-filler order as int8, each
+the APP value saturated to [-127, 127]. The inactive columns keep their loaded
+values, since the load writes every column. ``changed`` holds the non-filler
+indices whose sign differs between the close of the stopping iteration's
+syndrome window (its last write) and the cut. For example, a BG1 block at
+Zc = 384 decided 30 cycles after its last write can take up to about 29
+writes of the next iteration, and a lane that goes from +3 to -5 in them is
+listed. ``model/pudmodel/soft.py`` calls it for every block of a job with SOFT
+and a TB packet, at the iterations that the decoder or the governor's outcome
+gives, and packs the values into 32-value lines as in the 8-bit HARQ image.
+
 Random mixes
 ~~~~~~~~~~~~
 
@@ -296,6 +329,8 @@ file                      line
 ``stats_free.txt``        counters left to the post-check, one name a line, with GOV or CBS
 ``governor.json``         the jobs' governor fields, code parameters and model records for ``dv/tb/gov_check.py``
 ``governor.npz``          every block's engine input and every TB of those jobs, for the same
+``soft.txt``              ``m_axis_soft`` beat: ``tuser tlast tkeep tdata`` (7, 1, 8, 64 digits), with SOFT
+``soft.json``             every soft block's code parameters, ITERS, stop reason, decoded bits and sign-changed positions
 ========================  ===========================================================================
 
 The keys of ``job.txt`` come in this order:
@@ -347,7 +382,13 @@ larger than the run and each descriptor is read once.
 ``stats.txt`` gives the counters that a run started after reset must end
 with, in the order jobs, blocks, crc_fail, iters, early_stop, frame_err16,
 frame_err8, desc_err, axi_err, stray, late, capped and dl_stop (STAT_JOBS to
-STAT_DL_STOP, with STAT_FRAME_ERR for each build).
+STAT_DL_STOP, with STAT_FRAME_ERR for each build), and soft (STAT_SOFT) in a run
+with SOFT. Without that line the testbench expects STAT_SOFT to read 0.
+
+``soft.txt`` holds one packet per block of every job with SOFT and a TB
+packet, in ring and block order, with ``ceil((Ncb - F) / 32)`` beats. Its
+``tkeep`` field is all ones, since the port has no ``tkeep``, and ``tuser``
+carries TAG, CB and LAST_CB.
 
 When the engine model is missing or fails, ``expect_tb`` is 0, ``tb.txt``,
 ``comp.txt`` and ``stats.txt`` are left out and ``job.txt`` says why. The other files do

@@ -56,6 +56,13 @@ With a list as ``trace`` every decision appends an
 the early-stop enables say, so a block can be replayed at any cap or stop
 iteration. Iterations past the last block's stop are not decided.
 
+``soft_output(nf_values, bg, zc, kp, f, ncb, rows, iterations, iter_limit,
+offset)`` returns ``SoftResult(values, changed)`` for one block that stopped
+after ``iterations`` iterations. ``values`` is an int8 array of the
+``NF_LEN`` soft values in non-filler order, each the APP value at the stop
+saturated to [-127, 127]. ``changed`` lists the non-filler indices whose sign
+changed between the close of the last syndrome window and the stop.
+
 ``channel_columns(nf_values, bg, zc, kp, f, ncb)`` gives the APP memory
 image after the load, shape ``(B, columns, zc)``, and ``engine_timeline(bg,
 zc, rows, iter_limit)`` the cycle of every read and write.
@@ -111,6 +118,7 @@ CRC_POLYS = {
 FixedResult = namedtuple("FixedResult", "bits iterations stop_reason stale_reads")
 FloatResult = namedtuple("FloatResult", "bits iterations stop_reason")
 IterationDecision = namedtuple("IterationDecision", "bits clean crc_ok")
+SoftResult = namedtuple("SoftResult", "values changed")
 
 
 def lifting_set(zc):
@@ -407,6 +415,77 @@ def decode_fixed(
     if single:
         return FixedResult(out_bits[0], int(out_iters[0]), int(out_reason[0]), stale_reads)
     return FixedResult(out_bits, out_iters, out_reason, stale_reads)
+
+
+# Soft output
+
+SOFT_MAX = 127
+
+# Cycles from the last write of the stopping iteration to the last write
+# that the soft values include
+SOFT_LAG = {1: SYSTEMATIC_COLUMNS[1] + 8, 2: 10 + 8}
+
+
+def soft_output(nf_values, bg, zc, kp, f, ncb, rows, iterations, iter_limit, offset):
+    """APP values of a block at its stop, in non-filler order, and the
+    non-filler indices whose sign changed after the syndrome window closed.
+
+    The stop comes after ``iterations`` iterations, whatever its reason. The
+    reads of the next iteration run up to the stop unless the block reached
+    ITER_LIMIT, so its early writes are included.
+    """
+    values = np.asarray(nf_values)
+    if values.ndim != 1:
+        raise ValueError("soft_output takes one block")
+    if not 1 <= iterations <= iter_limit:
+        raise ValueError(f"{iterations} iterations with ITER_LIMIT {iter_limit}")
+    image = channel_columns(values, bg, zc, kp, f, ncb).astype(np.int16)[0]
+    active = active_columns(bg, rows)
+    app = image[:active, :].copy()
+
+    plan = layer_plan(bg, zc, rows)
+    runs = min(iterations + 1, iter_limit)
+    events, _, _, last_write, _ = engine_timeline(bg, zc, rows, runs)
+    close = last_write[iterations - 1]
+    cut = close + SOFT_LAG[bg]
+    rotations = {}
+    for _, reads, _, _ in plan:
+        for _, shift in reads:
+            rotations.setdefault(shift, _rotation_indices(zc, shift))
+
+    stored = [None] * len(plan)
+    gathered = {}
+    differences = {}
+    at_close = None
+    for cycle, kind, iteration, position, edge in events:
+        if cycle > cut:
+            break
+        if cycle > close and at_close is None:
+            at_close = app.copy()
+        _, reads, _, _ = plan[position]
+        column, shift = reads[edge]
+        forward, inverse = rotations[shift]
+        key = (iteration, position)
+        if kind == 0:
+            value = app[column][forward][None, :]
+            old = _message(stored[position], edge)
+            gathered.setdefault(key, []).append((value - old, old))
+            if len(gathered[key]) == len(reads):
+                stored[position], differences[key] = _check_update(gathered.pop(key), offset)
+            continue
+        app[column] = np.clip(app[column] + differences[key][edge][0][inverse], -APP_MAX, APP_MAX)
+    if at_close is None:
+        at_close = app.copy()
+
+    image[:active, :] = app
+    before = image.copy()
+    before[:active, :] = at_close
+    source = _load_map(bg, zc, kp, f, ncb)
+    kept = source >= 0
+    order = np.argsort(source[kept])
+    soft = np.clip(image[kept][order], -SOFT_MAX, SOFT_MAX).astype(np.int8)
+    flipped = ((before[kept] < 0) != (image[kept] < 0))[order]
+    return SoftResult(soft, np.nonzero(flipped)[0])
 
 
 def _message(row, edge):

@@ -129,6 +129,10 @@ def parse(argv):
     dec.add_argument("--no-es-crc", action="store_true", help="clear the block-CRC early stop")
     dec.add_argument("--bypass", action="store_true", help="send LLRs already descrambled")
     dec.add_argument("--harq4", action="store_true", help="set HARQ4, 4-bit HARQ storage, on every job")
+    dec.add_argument("--soft", action="store_true",
+                     help="set SOFT, a soft packet per code block on m_axis_soft, on every job")
+    dec.add_argument("--soft-seq", type=int_list, metavar="LIST",
+                     help="1 sets SOFT on the transmission (default --soft)")
     dec.add_argument("--rnti", type=lambda v: int(v, 0), default="0x4601", help="RNTI of the scrambling")
     dec.add_argument("--nid", type=lambda v: int(v, 0), default="0x155", help="data scrambling identity")
     dec.add_argument("--records", action="store_true",
@@ -193,6 +197,9 @@ def parse(argv):
     rand.add_argument("--harq4-share", type=float, default=mix.HARQ4_SHARE, metavar="FRACTION",
                       help="with --random: share of TBs drawn with HARQ4 (default: 1/3); 0 gives runs "
                       "with release 1.0's options only, as the release trace comparison needs")
+    rand.add_argument("--soft-share", type=float, default=0.0, metavar="FRACTION",
+                      help="with --random: share of jobs drawn with SOFT, from a generator of their own, "
+                      "so the jobs are those of the seed without the option")
     rand.add_argument("--gov-mix", action="store_true",
                       help="with --random: also draw GOV, CBS, MIN_ITER and the deadline of every job from a "
                       "generator of their own, so the jobs are those of the seed without the option")
@@ -217,12 +224,13 @@ def main(argv=None):
         axi_errors=args.axi_error, betas=args.beta, alpha=args.alpha,
         gov=args.gov, block_status=args.block_status, min_iter=args.min_iter, deadline=args.deadline, build=args.build,
         time_base=args.time_base, time_write=args.time_write, load=args.load, no_gov_jobs=args.no_gov_jobs,
+        soft=args.soft, soft_seq=args.soft_seq,
     )
     try:
         if args.random:
             run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode,
                             axi_errors=args.axi_errors, chosen=args.axi_error, governed=args.gov_mix,
-                            harq4_share=args.harq4_share, build=args.build)
+                            harq4_share=args.harq4_share, build=args.build, soft_share=args.soft_share)
         else:
             run = session_module.build(settings)
     except ValueError as exc:

@@ -40,6 +40,7 @@ class Descriptor:
     harq4: bool = False
     gov: bool = False
     cbs: bool = False
+    soft: bool = False
     min_iter: int = 0
     deadline: int = 0
     magic: int = MAGIC
@@ -95,7 +96,7 @@ def pack(desc):
     words[3] = desc.harq_base & 0xFFFFFE00
     words[4] = (desc.harq_base >> 32) & 0xFF
     words[5] = desc.proc_stride & 0xFFFFFE00
-    words[6] = desc.nref & 0x7FFF | (desc.min_iter & 0x3F) << 16
+    words[6] = desc.nref & 0x7FFF | (desc.min_iter & 0x3F) << 16 | int(desc.soft) << 24
     words[7] = (desc.rnti & 0xFFFF) | (desc.nid & 0x3FF) << 16
     words[8] = desc.o_ack & 0x7FF
     words[9] = desc.g_ack & 0x1FFFFF
@@ -129,6 +130,7 @@ def unpack(words):
         gov=bool(_field(w[0], 22, 1)),
         cbs=bool(_field(w[0], 23, 1)),
         min_iter=_field(w[6], 16, 6),
+        soft=bool(_field(w[6], 24, 1)),
         deadline=w[15] & 0xFFFFFFFF,
         magic=_field(w[0], 24, 8),
         a=_field(w[1], 0, 21),

@@ -350,13 +350,14 @@ def _draw_governor(rng, run):
 
 
 def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), governed=False,
-          build="large", harq4_share=None):
+          build="large", harq4_share=None, soft_share=0.0):
     """A session of `count` jobs (part-1 passes included) drawn from `seed`.
     With `axi_errors`, AXI error responses are drawn as well, and `chosen`
     adds errors on chosen jobs (session.AxiError). With `governed`, GOV,
     CBS, MIN_ITER and the deadline are drawn for every job, with the
     deadlines estimated for `build`. `harq4_share` is the share of TBs
-    drawn with 4-bit storage, HARQ4_SHARE when None."""
+    drawn with 4-bit storage, HARQ4_SHARE when None, and `soft_share` the
+    share of jobs drawn with SOFT."""
     if harq4_share is None:
         harq4_share = HARQ4_SHARE
     if profile not in PROFILES:
@@ -429,6 +430,10 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
     notes += [e.text() for e in settings.axi_errors]
     if governed:
         _draw_governor(np.random.default_rng([seed, 0x60F]), run)
+    if soft_share > 0:
+        flags = np.random.default_rng([seed, 0x50F7])
+        for job in run.jobs:
+            job.desc.soft = bool(flags.random() < soft_share)
     run.notes = notes
 
     # A framing error that the two builds would see differently is dropped

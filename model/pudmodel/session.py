@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, governor, harq4, nrcore, plan, receiver, records, transmitter, vectors
+from . import channel, governor, harq4, nrcore, plan, receiver, records, soft, transmitter, vectors
 from .descriptor import Descriptor
 
 RING_BASE = 0x0000100000
@@ -94,6 +94,8 @@ class Settings:
     time_write: tuple = None
     load: float = 1.5
     no_gov_jobs: list = None
+    soft: bool = False
+    soft_seq: list = None
 
 
 @dataclass
@@ -162,7 +164,7 @@ class Session:
             text = (
                 f"# job {index} tag {d.tag:#06x}: A {d.a} BG{d.bg} Qm {d.qm} NL {d.nl} rv {d.rv}"
                 f" combine {int(d.combine)} part1 {int(d.part1)} process {d.process}"
-                + (" harq4 1" if d.harq4 else "") +
+                + (" harq4 1" if d.harq4 else "") + (" soft 1" if d.soft else "") +
                 f" O ack/csi1/csi2 {d.o_ack}/{d.o_csi1}/{d.o_csi2}"
                 f" G ack/csi1/csi2/ulsch {d.g_ack}/{d.g_csi1}/{d.g_csi2}/{d.g_ulsch}"
                 f" symbols {len(d.symbols)} PRB {self.n_prb if job.n_prb is None else job.n_prb}"
@@ -201,6 +203,9 @@ class Session:
         blocks = [block for job in self.jobs for block in job.result.decoded]
         governed = [job.result.gov for job in self.jobs if getattr(job.result, "gov", None) is not None]
         frame_jobs = sum(1 for f in flags if f & 1 << receiver.ERR_FRAME)
+        # STAT_SOFT is listed only in runs with SOFT, so other runs keep
+        # their vectors, and the testbench expects 0 without the line
+        extra = [("soft", soft.count(self))] if any(job.desc.soft for job in self.jobs) else []
         return [
             ("jobs", len(self.jobs)),
             ("blocks", len(blocks)),
@@ -215,7 +220,7 @@ class Session:
             ("late", sum(1 for g in governed if g.summary.late)),
             ("capped", sum(g.summary.capped for g in governed)),
             ("dl_stop", sum(1 for block in blocks if block.stop == governor.STOP_DEADLINE)),
-        ]
+        ] + extra
 
 
 class FramingMismatch(ValueError):
@@ -238,6 +243,7 @@ def build(settings):
     combines = _sequence(combines, 0, count)
     processes = _sequence(s.process_seq, 0, count)
     narrow = _sequence(s.harq4_seq, int(s.harq4), count)
+    softs = _sequence(s.soft_seq, int(s.soft), count)
 
     a = s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, s.cbs)
     o = (s.ack, s.csi1, s.csi2)
@@ -272,7 +278,7 @@ def build(settings):
         desc = Descriptor(
             tag=tag, a=a, bg=s.bg, qm=qms[index], nl=s.layers, rv=rvs[index],
             bypass=s.bypass, combine=bool(combines[index]), es_syn=s.es_syn, es_crc=s.es_crc,
-            harq4=bool(narrow[index]),
+            harq4=bool(narrow[index]), soft=bool(softs[index]),
             gov=s.gov and index not in (s.no_gov_jobs or []), cbs=s.block_status,
             min_iter=s.min_iter if s.gov else 0, iter_limit=s.iter_limit, offset=s.offset, process=processes[index],
             harq_base=HARQ_BASE, proc_stride=stride, nref=s.nref, rnti=s.rnti, nid=s.nid,
@@ -452,6 +458,8 @@ def finish(session, rng):
                                 s.time_base, s.time_write, s.load)
         session.governor = {"build": s.build, "time_base": s.time_base, "time_write": s.time_write,
                             "traces": traces}
+    if decode:
+        soft.apply(session)
 
     # Records as software reads them
     first_beat_lost = {e.job for e in errors if e.kind == "desc" and e.index == 0}

@@ -1,10 +1,11 @@
 """Vector files for the top-level testbench."""
 
+import json
 import os
 
 import numpy as np
 
-from . import governor
+from . import governor, soft
 from .descriptor import pack
 
 LLR_BUILDS = (16, 8)
@@ -153,5 +154,42 @@ def write_all(folder, session):
             path = os.path.join(folder, name)
             if os.path.exists(path):
                 os.remove(path)
+    write_soft(folder, session)
     with open(os.path.join(folder, "job.txt"), "w") as out:
         out.write(session.job_text())
+
+
+SOFT_FILES = ("soft.txt", "soft_mask.txt", "soft.json")
+
+
+def write_soft(folder, session):
+    """soft.txt and, for the post-check, soft.json in runs with SOFT;
+    soft_mask.txt when some packet's values are left to the post-check."""
+    for name in SOFT_FILES:
+        path = os.path.join(folder, name)
+        if os.path.exists(path):
+            os.remove(path)
+    if not session.decoded or not any(job.desc.soft for job in session.jobs):
+        return
+    beats, masks = soft.beats_and_masks(session)
+    write_beats(os.path.join(folder, "soft.txt"), beats, soft.USER_DIGITS, 8, 64)
+    if not all(masks):
+        with open(os.path.join(folder, "soft_mask.txt"), "w") as out:
+            for mask in masks:
+                out.write(f"{mask:064x}\n")
+    blocks = []
+    for index, job in enumerate(session.jobs):
+        result = getattr(job.result, "soft", None)
+        if result is None:
+            continue
+        p = job.result.setup.ulsch
+        for r, block in enumerate(result.blocks):
+            bits = np.asarray(job.result.decoded[r].bits, dtype=np.uint8)
+            blocks.append({
+                "job": index, "tag": job.desc.tag, "cb": r, "bg": p.bg, "zc": p.zc, "kp": p.kp,
+                "f": p.f, "ncb": p.ncb, "rows": p.rows[r], "stop": block.stop,
+                "iterations": block.iterations, "known": block.known,
+                "bits": np.packbits(bits).tobytes().hex(), "changed": [int(i) for i in block.changed],
+            })
+    with open(os.path.join(folder, "soft.json"), "w") as out:
+        json.dump({"blocks": blocks}, out, indent=1)
