@@ -223,8 +223,9 @@ holds the ``NF_LEN = Ncb - F`` soft values in non-filler order as int8, each
 the APP value saturated to [-127, 127]. The inactive columns keep their loaded
 values, since the load writes every column. ``changed`` holds the non-filler
 indices whose sign differs between the close of the stopping iteration's
-syndrome window (its last write) and the cut. For example, a BG1 block at
-Zc = 384 decided 30 cycles after its last write can take up to about 29
+syndrome window (its last write, ``w_last(i)``) and the cut. The cut takes
+every write up to ``w_last(i) + Kb + 6``, two cycles before the stop
+decision. For example, a BG1 block with every row active takes the first 28
 writes of the next iteration, and a lane that goes from +3 to -5 in them is
 listed. ``model/pudmodel/soft.py`` calls it for every block of a job with SOFT
 and a TB packet, at the iterations that the decoder or the governor's outcome

@@ -421,9 +421,10 @@ def decode_fixed(
 
 SOFT_MAX = 127
 
-# Cycles from the last write of the stopping iteration to the last write
-# that the soft values include
-SOFT_LAG = {1: SYSTEMATIC_COLUMNS[1] + 8, 2: 10 + 8}
+# The stop is decided Kb + 8 cycles after the stopping iteration's last
+# write, and a write lands two cycles after its own cycle, so the soft values
+# hold every write up to Kb + 6 cycles after that last write
+SOFT_LAG = {bg: kb + 6 for bg, kb in SYSTEMATIC_COLUMNS.items()}
 
 
 def soft_output(nf_values, bg, zc, kp, f, ncb, rows, iterations, iter_limit, offset):
