@@ -5,7 +5,7 @@ import os
 
 import numpy as np
 
-from . import governor, soft
+from . import governor, nrcore, soft
 from .descriptor import pack
 
 LLR_BUILDS = (16, 8)
@@ -159,7 +159,7 @@ def write_all(folder, session):
         out.write(session.job_text())
 
 
-SOFT_FILES = ("soft.txt", "soft_mask.txt", "soft.json")
+SOFT_FILES = ("soft.txt", "soft_mask.txt", "soft.json", "soft_info.txt")
 
 
 def write_soft(folder, session):
@@ -190,6 +190,16 @@ def write_soft(folder, session):
                 "f": p.f, "ncb": p.ncb, "rows": p.rows[r], "stop": block.stop,
                 "iterations": block.iterations, "known": block.known,
                 "bits": np.packbits(bits).tobytes().hex(), "changed": [int(i) for i in block.changed],
+                "iter_limit": job.desc.iter_limit, "offset": job.desc.offset, "c": p.c,
+                "crc_sel": p.crc_sel,
             })
+            # The post-check replays a block whose outcome the run decides
+            if not block.known:
+                values = np.asarray(job.result.engine_inputs[r], dtype=np.int8)
+                blocks[-1]["input"] = values.tobytes().hex()
     with open(os.path.join(folder, "soft.json"), "w") as out:
         json.dump({"blocks": blocks}, out, indent=1)
+    with open(os.path.join(folder, "soft_info.txt"), "w") as out:
+        for block in blocks:
+            stop = block["stop"] if block["known"] else 0xF
+            out.write(f"{block['tag']:04x} {block['cb']:02x} {stop:x} {nrcore.lifting_set(block['zc']):x}\n")
