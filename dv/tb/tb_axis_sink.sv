@@ -5,7 +5,11 @@ module tb_axis_sink #(
     parameter string NAME = "stream",
     parameter bit EXACT = 1'b0,
     parameter bit SEGMENTS = 1'b1,
-    parameter int SALT = 1
+    parameter int SALT = 1,
+    // Packets matched by tuser[KEY_BITS-1:0] under a quiesce, when not 0
+    parameter int KEY_W = 0,
+    parameter int ABORT_BIT = 17,
+    parameter bit READY_IN_RESET = 1'b0
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -24,6 +28,7 @@ module tb_axis_sink #(
 );
 
   localparam KEEP_W = DATA_W / 8;
+  localparam KEY_BITS = KEY_W > 0 ? KEY_W : 1;
 
   logic [USER_W-1:0] expect_user [$];
   logic              expect_last [$];
@@ -112,7 +117,8 @@ module tb_axis_sink #(
   function automatic int find_packet(input int from, input logic [USER_W-1:0] user);
     for (int i = from; i < expect_data.size(); i++) begin
       if (i > 0 && !expect_last[i-1]) continue;
-      if (expect_user[i][15:0] === user[15:0] && (!SEGMENTS || expect_user[i][16] === user[16]))
+      if (KEY_W > 0 ? expect_user[i][KEY_BITS-1:0] === user[KEY_BITS-1:0] :
+          expect_user[i][15:0] === user[15:0] && (!SEGMENTS || expect_user[i][16] === user[16]))
         return i;
     end
     return -1;
@@ -140,7 +146,7 @@ module tb_axis_sink #(
     if (!rst_n) begin
       index <= 0;
       packet_open <= 1'b0;
-      s_axis_tready <= 1'b0;
+      s_axis_tready <= READY_IN_RESET;
       if (seed != 0) state <= seed ^ (SALT * 32'h9E37_79B9);
     end else begin
       s_axis_tready <= (next_random() % 100) < ready_percent;
@@ -152,16 +158,17 @@ module tb_axis_sink #(
           error_count++;
           $error("%s: beat %0d opens a packet that no expected packet from beat %0d matches (tuser %h)",
                  NAME, index, index, s_axis_tuser);
-        end else if (s_axis_tlast && s_axis_tuser[17]) begin
+        end else if (s_axis_tlast && s_axis_tuser[ABORT_BIT]) begin
           // The closing beat of a cut packet is the only one not compared
           // with the model, since the packet ends there
           aborted++;
-          if (s_axis_tuser[15:0] !== expect_user[position][15:0] ||
+          if (KEY_W > 0 ? s_axis_tuser[KEY_BITS-1:0] !== expect_user[position][KEY_BITS-1:0] :
+              s_axis_tuser[15:0] !== expect_user[position][15:0] ||
               (!SEGMENTS && !(s_axis_tuser[16] && s_axis_tdata[1]))) begin
             error_count++;
             $error("%s: beat %0d closes a cut packet with tuser %h data %h, expected tag %h%s", NAME,
                    index, s_axis_tuser, s_axis_tdata, expect_user[position][15:0],
-                   SEGMENTS ? "" : " and a status word with ABORT");
+                   SEGMENTS || KEY_W > 0 ? "" : " and a status word with ABORT");
           end
           position = packet_end(position);
         end else if (!beat_matches(position)) begin
@@ -173,7 +180,7 @@ module tb_axis_sink #(
         end
         if (s_axis_tlast) begin
           closing_data[int'(s_axis_tuser[15:0])] = s_axis_tdata;
-          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[17];
+          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[ABORT_BIT];
           index <= position < 0 ? index + 1 : position + 1;
         end else begin
           packet_beat <= position < 0 ? position : position + 1;
@@ -211,7 +218,7 @@ module tb_axis_sink #(
         if (s_axis_tlast) begin
           last_cycle[int'(s_axis_tuser[15:0])] = cycle;
           closing_data[int'(s_axis_tuser[15:0])] = s_axis_tdata;
-          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[17];
+          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[ABORT_BIT];
         end
         packet_open <= !s_axis_tlast;
         packet_beat <= index + 1;
