@@ -12,6 +12,11 @@ module tb_top;
   localparam HARQ_MAX_OUTSTANDING = 32;
   localparam COMP_DEPTH = 16;
 
+  // Soft stream sideband of the interface chapter
+  localparam SOFT_USER_W = 26;
+  localparam SOFT_LAST_CB = 24;
+  localparam SOFT_ABORT = 25;
+
   // Register map
   localparam REG_ID = 12'h000;
   localparam REG_BUILD = 12'h004;
@@ -35,6 +40,7 @@ module tb_top;
   localparam REG_STAT_DESC_ERR = 12'h078;
   localparam REG_STAT_AXI_ERR = 12'h07C;
   localparam REG_STAT_STRAY = 12'h080;
+  localparam REG_STAT_SOFT = 12'h090;
   localparam ID_VALUE = 32'h5055_4401;
   localparam CTRL_ENABLE = 32'h1;
   localparam CTRL_QUIESCE = 32'h2;
@@ -87,6 +93,9 @@ module tb_top;
   bit reset_alone = 1'b0;
   bit no_ring_index = 1'b0;
   string stall_stream = "";
+  int soft_ready_percent = -1;
+  bit reset_on_soft = 1'b0;
+  int soft_fd = 0;
   int stall_after_beats = 0;
   longint stall_cycles = 0;
 
@@ -100,7 +109,8 @@ module tb_top;
   localparam STREAM_CSI1 = 1;
   localparam STREAM_CSI2 = 2;
   localparam STREAM_TB = 3;
-  bit [3:0] stream_stalled = '0;
+  localparam STREAM_SOFT = 4;
+  bit [4:0] stream_stalled = '0;
 
   int errors = 0;
   int reset_errors = 0;
@@ -211,6 +221,11 @@ module tb_top;
   logic [7:0] m_axis_tb_tkeep;
   logic [`PUD_TB_USER_W-1:0] m_axis_tb_tuser;
   logic m_axis_tb_tlast;
+  logic m_axis_soft_tvalid;
+  logic m_axis_soft_tready;
+  logic [255:0] m_axis_soft_tdata;
+  logic [SOFT_USER_W-1:0] m_axis_soft_tuser;
+  logic m_axis_soft_tlast;
   logic irq;
 
   pud_top u_dut (
@@ -307,6 +322,11 @@ module tb_top;
       .m_axis_tb_tkeep   (m_axis_tb_tkeep),
       .m_axis_tb_tuser   (m_axis_tb_tuser),
       .m_axis_tb_tlast   (m_axis_tb_tlast),
+      .m_axis_soft_tvalid(m_axis_soft_tvalid),
+      .m_axis_soft_tready(m_axis_soft_tready),
+      .m_axis_soft_tdata (m_axis_soft_tdata),
+      .m_axis_soft_tuser (m_axis_soft_tuser),
+      .m_axis_soft_tlast (m_axis_soft_tlast),
       .irq               (irq)
   );
 
@@ -479,6 +499,9 @@ module tb_top;
   logic csi1_done;
   logic csi2_done;
   logic tb_done;
+  logic soft_done;
+  int soft_errors;
+  int soft_beats;
   int ack_errors;
   int csi1_errors;
   int csi2_errors;
@@ -597,6 +620,149 @@ module tb_top;
       .beats        (tb_beats),
       .done         (tb_done)
   );
+
+  // The soft stream has no tkeep. Its sink keeps tready high through a
+  // reset, so the port is offered a transfer in the first cycle after it.
+  tb_axis_sink #(
+      .DATA_W        (256),
+      .USER_W        (SOFT_USER_W),
+      .NAME          ("m_axis_soft"),
+      .EXACT         (1'b1),
+      .SEGMENTS      (1'b0),
+      .SALT          (6),
+      .KEY_W         (SOFT_LAST_CB),
+      .ABORT_BIT     (SOFT_ABORT),
+      .READY_IN_RESET(1'b1)
+  ) u_soft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .seed         (seed),
+      .ready_percent(stream_stalled[STREAM_SOFT] ? 0 :
+                     soft_ready_percent >= 0 ? soft_ready_percent : ready_percent),
+      .s_axis_tvalid(m_axis_soft_tvalid),
+      .s_axis_tready(m_axis_soft_tready),
+      .s_axis_tdata (m_axis_soft_tdata),
+      .s_axis_tkeep ('1),
+      .s_axis_tuser (m_axis_soft_tuser),
+      .s_axis_tlast (m_axis_soft_tlast),
+      .errors       (soft_errors),
+      .beats        (soft_beats),
+      .done         (soft_done)
+  );
+
+  // Tags of the jobs with soft packets
+  bit soft_tags[int];
+
+  // Jobs whose last soft packet has closed whole, for the completion rule,
+  // and the soft beat log of the post-check
+  longint soft_job_closed[int];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_soft_tvalid && m_axis_soft_tready) begin
+      if (m_axis_soft_tlast && m_axis_soft_tuser[SOFT_LAST_CB] &&
+          !m_axis_soft_tuser[SOFT_ABORT])
+        soft_job_closed[int'(m_axis_soft_tuser[15:0])] = cycle;
+      if (soft_fd != 0)
+        $fdisplay(soft_fd, "soft %0d %h %0d %h", cycle, m_axis_soft_tuser, m_axis_soft_tlast,
+                  m_axis_soft_tdata);
+    end
+  end
+
+  // Cover points of whole soft packets by the block's stop reason and
+  // lifting-size set. soft_info.txt gives both per TAG and CB, with stop
+  // reason F where the run decides it, and then the block's status word in
+  // the TB packet gives it.
+  localparam STOP_UNKNOWN = 4'hF;
+  logic [3:0] soft_info_stop[int];
+  logic [3:0] soft_info_set[int];
+  logic [1:0] tb_block_stop[int];
+  int soft_pending[$];
+  bit [3:0] soft_stop_seen = '0;
+  bit [7:0] soft_set_seen = '0;
+  logic [63:0] tb_words[int][$];
+
+  task automatic read_soft_info();
+    int fd;
+    int tag, cb;
+    logic [3:0] stop, set;
+    soft_info_stop.delete();
+    soft_info_set.delete();
+    fd = $fopen(path("soft_info.txt"), "r");
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h %h %h %h", tag, cb, stop, set) == 4) begin
+      soft_info_stop[tag<<8|cb] = stop;
+      soft_info_set[tag<<8|cb] = set;
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void soft_cover(input int key);
+    logic [3:0] stop;
+    if (!soft_info_stop.exists(key)) return;
+    stop = soft_info_stop[key];
+    if (stop == STOP_UNKNOWN) begin
+      if (!tb_block_stop.exists(key)) begin
+        soft_pending.push_back(key);
+        return;
+      end
+      stop = 4'(tb_block_stop[key]);
+    end
+    soft_stop_seen[stop[1:0]] = 1'b1;
+    soft_set_seen[soft_info_set[key][2:0]] = 1'b1;
+  endfunction
+
+  // Block status words are the C beats ahead of the status beat of a job
+  // with CBS
+  always @(posedge clk) begin
+    if (rst_n && m_axis_tb_tvalid && m_axis_tb_tready) begin
+      int tag;
+      tag = int'(m_axis_tb_tuser[15:0]);
+      if (!m_axis_tb_tlast) begin
+        tb_words[tag].push_back(m_axis_tb_tdata);
+      end else begin
+        int c;
+        c = int'(m_axis_tb_tdata[23:16]);
+        if (m_axis_tb_tuser[16] && !m_axis_tb_tdata[1] && tb_words.exists(tag) &&
+            tb_words[tag].size() >= c)
+          for (int cb = 0; cb < c; cb++)
+            tb_block_stop[tag<<8|cb] = tb_words[tag][tb_words[tag].size()-c+cb][2:1];
+        tb_words.delete(tag);
+        for (int i = soft_pending.size() - 1; i >= 0; i--) begin
+          int key;
+          key = soft_pending[i];
+          if (tb_block_stop.exists(key)) begin
+            soft_pending.delete(i);
+            soft_cover(key);
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n && m_axis_soft_tvalid && m_axis_soft_tready && m_axis_soft_tlast &&
+        !m_axis_soft_tuser[SOFT_ABORT])
+      soft_cover(int'(m_axis_soft_tuser[23:0]));
+
+  for (genvar stop = 0; stop < 4; stop++) begin : g_soft_stop
+    c_soft_stop : cover property (@(posedge clk) soft_stop_seen[stop]);
+  end
+  for (genvar set = 0; set < 8; set++) begin : g_soft_set
+    c_soft_set : cover property (@(posedge clk) soft_set_seen[set]);
+  end
+
+  // A job with soft packets completes only after its last one
+  function automatic void check_soft_before_record(input int job);
+    int tag;
+    tag = int'(desc_word(job, 0) & 32'hFFFF);
+    if (!soft_tags.exists(tag)) return;
+    if (!soft_job_closed.exists(tag)) begin
+      errors++;
+      $error("completion %0d (tag %h) was read before the last beat of its last soft packet", job,
+             tag);
+    end
+  endfunction
 
   // Vectors
   longint ring_base;
@@ -827,6 +993,8 @@ module tb_top;
     s_axil_rready = 1'b0;
     repeat (8) @(negedge clk);
     load_memories();
+    soft_job_closed.delete();
+    if (soft_fd != 0) $fdisplay(soft_fd, "reset %0d", cycle);
     rst_n = 1'b1;
     expect_register(REG_ID, 32'hFFFF_FFFF, ID_VALUE);
   endtask
@@ -886,7 +1054,8 @@ module tb_top;
     if (comp_hold > 0) hold_full_fifo(records);
     while (taken < records) begin
       if (reset_beats > 0 && !reset_done && u_llr.transfer_cycle.size() >= reset_beats &&
-          (!reset_on_reads || harq_reads_outstanding > 0)) begin
+          (!reset_on_reads || harq_reads_outstanding > 0) &&
+          (!reset_on_soft || u_soft.packet_open)) begin
         interrupted = 1'b1;
         comp_taken  = taken;
         return;
@@ -904,6 +1073,7 @@ module tb_top;
       for (int w = 0; w < 4; w++) begin
         axil_read(REG_COMP_DATA0 + 12'(4 * w), record[w]);
         if (w == 3) check_record_index(taken, record[w]);
+        if (w == 0) check_soft_before_record(taken);
         if (!(w == 3 && no_ring_index) &&
             (record[w] & gov_record_mask(taken, w)) !== (expected_record(taken, w) & gov_record_mask(taken, w))) begin
           errors++;
@@ -962,13 +1132,14 @@ module tb_top;
                    s_axis_llr_tready || m_axi_harq_awvalid || m_axi_harq_wvalid ||
                    m_axi_harq_bready || m_axi_harq_arvalid || m_axi_harq_rready ||
                    m_axis_ack_tvalid || m_axis_csi1_tvalid || m_axis_csi2_tvalid ||
-                   m_axis_tb_tvalid)) begin
+                   m_axis_tb_tvalid || m_axis_soft_tvalid)) begin
       reset_errors++;
-      $error("cycle %0d: output asserted in reset (axil aw %b w %b b %b ar %b r %b, desc ar %b r %b, llr %b, harq aw %b w %b b %b ar %b r %b, ack %b csi1 %b csi2 %b tb %b)",
+      $error("cycle %0d: output asserted in reset (axil aw %b w %b b %b ar %b r %b, desc ar %b r %b, llr %b, harq aw %b w %b b %b ar %b r %b, ack %b csi1 %b csi2 %b tb %b soft %b)",
              cycle, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
              m_axi_desc_arvalid, m_axi_desc_rready, s_axis_llr_tready, m_axi_harq_awvalid,
              m_axi_harq_wvalid, m_axi_harq_bready, m_axi_harq_arvalid, m_axi_harq_rready,
-             m_axis_ack_tvalid, m_axis_csi1_tvalid, m_axis_csi2_tvalid, m_axis_tb_tvalid);
+             m_axis_ack_tvalid, m_axis_csi1_tvalid, m_axis_csi2_tvalid, m_axis_tb_tvalid,
+             m_axis_soft_tvalid);
     end
   end
 
@@ -1159,6 +1330,9 @@ module tb_top;
       if (m_axis_tb_tvalid && m_axis_tb_tready)
         $fwrite(trace_fd, "%0d tb %h %h %h %h\n", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
                 m_axis_tb_tuser, m_axis_tb_tlast);
+      if (m_axis_soft_tvalid && m_axis_soft_tready)
+        $fwrite(trace_fd, "%0d soft %h %h %h\n", cycle, m_axis_soft_tdata, m_axis_soft_tuser,
+                m_axis_soft_tlast);
       if (irq !== trace_irq) begin
         $fwrite(trace_fd, "%0d irq %b\n", cycle, irq);
         trace_irq <= irq;
@@ -1176,8 +1350,8 @@ module tb_top;
   // Watchdog
   always @(posedge clk) begin
     if (cycle == timeout) begin
-      $error("watchdog: %0d cycles; LLR beats sent %0d, beats ack %0d csi1 %0d csi2 %0d tb %0d",
-             cycle, u_llr.index, ack_beats, csi1_beats, csi2_beats, tb_beats);
+      $error("watchdog: %0d cycles; LLR beats sent %0d, beats ack %0d csi1 %0d csi2 %0d tb %0d soft %0d",
+             cycle, u_llr.index, ack_beats, csi1_beats, csi2_beats, tb_beats, soft_beats);
       report_and_finish(1'b1);
     end
   end
@@ -1422,12 +1596,15 @@ module tb_top;
     longint start;
     int aborted_jobs = 0;
     int aborted_packets;
+    bit aborted_tags[int];
     start = cycle;
     status = '0;
     u_ack.relaxed = 1'b1;
     u_csi1.relaxed = 1'b1;
     u_csi2.relaxed = 1'b1;
     u_tb.relaxed = 1'b1;
+    u_soft.relaxed = 1'b1;
+    quiesce_soft_open = u_soft.packet_open;
     axil_write(REG_CTRL, CTRL_ENABLE | CTRL_QUIESCE);
     // Before a reset of the block alone the LLR source pauses, so the quiesce
     // must finish without the rest of the stream, and part of the open job is
@@ -1449,6 +1626,7 @@ module tb_top;
                  comp_words.size() / 4);
         end else if (word[0] & COMP_ABORT) begin
           aborted_jobs++;
+          aborted_tags[int'(word[0][15:0])] = 1'b1;
           check_aborted_record(comp_taken, word);
         end else if (!gov_record_matches(comp_taken, word, no_ring_index)) begin
           errors++;
@@ -1479,7 +1657,8 @@ module tb_top;
       errors++;
       $error("HARQ memory traffic after STATUS.QUIESCED");
     end
-    if (u_ack.packet_open || u_csi1.packet_open || u_csi2.packet_open || u_tb.packet_open) begin
+    if (u_ack.packet_open || u_csi1.packet_open || u_csi2.packet_open || u_tb.packet_open ||
+        u_soft.packet_open) begin
       errors++;
       $error("an output packet is still open after STATUS.QUIESCED");
     end
@@ -1490,7 +1669,9 @@ module tb_top;
       errors++;
       $error("no job completed with ABORT");
     end
-    aborted_packets = u_ack.aborted + u_csi1.aborted + u_csi2.aborted + u_tb.aborted;
+    aborted_packets = u_ack.aborted + u_csi1.aborted + u_csi2.aborted + u_tb.aborted +
+        u_soft.aborted;
+    check_soft_aborts(aborted_tags);
     if (quiesce_stall > 0 && aborted_packets == 0) begin
       errors++;
       $error("the output stall of the quiesce held back no packet");
@@ -1501,6 +1682,27 @@ module tb_top;
     u_csi1.relaxed = 1'b0;
     u_csi2.relaxed = 1'b0;
     u_tb.relaxed = 1'b0;
+    u_soft.relaxed = 1'b0;
+  endtask
+
+  // A soft packet open at the quiesce request must close with ABORT, and
+  // every soft packet that closed with ABORT belongs to a job whose record
+  // carries ABORT
+  bit quiesce_soft_open = 1'b0;
+
+  task automatic check_soft_aborts(input bit aborted_tags[int]);
+    foreach (u_soft.closing_abort[tag]) begin
+      if (u_soft.closing_abort[tag] && !aborted_tags.exists(tag)) begin
+        errors++;
+        $error("the soft packet of tag %h closed with ABORT, but its job's record has no ABORT", tag);
+      end
+    end
+    if (reset_on_soft && quiesce_soft_open && u_soft.aborted == 0) begin
+      errors++;
+      $error("a soft packet was open at the quiesce, but none closed with ABORT");
+    end
+    $display("quiesce: soft packet %s at the request, %0d soft packets aborted",
+             quiesce_soft_open ? "open" : "not open", u_soft.aborted);
   endtask
 
   // With +quiesce_stall=N every output stream holds tready low for N cycles
@@ -1510,11 +1712,14 @@ module tb_top;
   task automatic stall_outputs_in_quiesce();
     int saved_ready;
     int saved_ack_ready;
+    int saved_soft_ready;
     logic [31:0] status;
     saved_ready = ready_percent;
     saved_ack_ready = ack_ready_percent;
+    saved_soft_ready = soft_ready_percent;
     ready_percent = 0;
     ack_ready_percent = 0;
+    soft_ready_percent = 0;
     for (longint waited = 0; waited < quiesce_stall; waited += 64) begin
       repeat (64) @(negedge clk);
       axil_read(REG_STATUS, status);
@@ -1526,6 +1731,7 @@ module tb_top;
     end
     ready_percent = saved_ready;
     ack_ready_percent = saved_ack_ready;
+    soft_ready_percent = saved_soft_ready;
     $display("output streams stalled %0d cycles after the quiesce request",
              quiesce_stall);
   endtask
@@ -1578,6 +1784,7 @@ module tb_top;
       STREAM_ACK: return u_ack.done ? -1 : int'(u_ack.expect_user[u_ack.index][15:0]);
       STREAM_CSI1: return u_csi1.done ? -1 : int'(u_csi1.expect_user[u_csi1.index][15:0]);
       STREAM_CSI2: return u_csi2.done ? -1 : int'(u_csi2.expect_user[u_csi2.index][15:0]);
+      STREAM_SOFT: return u_soft.done ? -1 : int'(u_soft.expect_user[u_soft.index][15:0]);
       default: return u_tb.done ? -1 : int'(u_tb.expect_user[u_tb.index][15:0]);
     endcase
   endfunction
@@ -1590,6 +1797,7 @@ module tb_top;
       STREAM_ACK: index = u_ack.index;
       STREAM_CSI1: index = u_csi1.index;
       STREAM_CSI2: index = u_csi2.index;
+      STREAM_SOFT: index = u_soft.index;
       default: index = u_tb.index;
     endcase
     left = 0;
@@ -1599,6 +1807,7 @@ module tb_top;
         STREAM_ACK: last = index + left < u_ack.expect_last.size() ? u_ack.expect_last[index+left] : 1'b1;
         STREAM_CSI1: last = index + left < u_csi1.expect_last.size() ? u_csi1.expect_last[index+left] : 1'b1;
         STREAM_CSI2: last = index + left < u_csi2.expect_last.size() ? u_csi2.expect_last[index+left] : 1'b1;
+        STREAM_SOFT: last = index + left < u_soft.expect_last.size() ? u_soft.expect_last[index+left] : 1'b1;
         default: last = index + left < u_tb.expect_last.size() ? u_tb.expect_last[index+left] : 1'b1;
       endcase
       left++;
@@ -1650,6 +1859,7 @@ module tb_top;
       "csi1": stream = STREAM_CSI1;
       "csi2": stream = STREAM_CSI2;
       "tb": stream = STREAM_TB;
+      "soft": stream = STREAM_SOFT;
       default: $fatal(1, "+stall_stream=%s names no output stream", stall_stream);
     endcase
     while (u_llr.transfer_cycle.size() < stall_after_beats) @(negedge clk);
@@ -1721,6 +1931,7 @@ module tb_top;
     string name;
     longint value;
     int checked = 0;
+    bit soft_listed = 1'b0;
     logic [11:0] addr;
     fd = $fopen(path("stats.txt"), "r");
     if (fd == 0) begin
@@ -1743,6 +1954,10 @@ module tb_top;
         "late": addr = REG_STAT_LATE;
         "capped": addr = REG_STAT_CAPPED;
         "dl_stop": addr = REG_STAT_DL_STOP;
+        "soft": begin
+          addr = REG_STAT_SOFT;
+          soft_listed = 1'b1;
+        end
         default: begin
           errors++;
           $error("stats.txt: unknown counter %s", name);
@@ -1771,9 +1986,11 @@ module tb_top;
       checked++;
     end
     $fclose(fd);
-    if (checked != 12) begin
+    // Runs without SOFT leave STAT_SOFT out of stats.txt, and it must read 0
+    if (!soft_listed) expect_register(REG_STAT_SOFT, 32'hFFFF_FFFF, 0);
+    if (checked != 12 + soft_listed) begin
       errors++;
-      $error("stats.txt gave %0d counters for this build, expected 12", checked);
+      $error("stats.txt gave %0d counters for this build, expected %0d", checked, 12 + soft_listed);
     end
   endtask
 
@@ -1781,9 +1998,14 @@ module tb_top;
     int total;
     if (!timed_out) report_measurements();
     total = errors + reset_errors + protocol_errors + ack_errors + csi1_errors + csi2_errors +
-        tb_errors;
-    $display("beats checked: ack %0d csi1 %0d csi2 %0d tb %0d, cycles %0d", ack_beats, csi1_beats,
-             csi2_beats, tb_beats, cycle);
+        tb_errors + soft_errors;
+    $display("beats checked: ack %0d csi1 %0d csi2 %0d tb %0d soft %0d, cycles %0d", ack_beats,
+             csi1_beats, csi2_beats, tb_beats, soft_beats, cycle);
+    if (soft_fd != 0) begin
+      if (!timed_out) $fdisplay(soft_fd, "end %0d", cycle);
+      $fclose(soft_fd);
+      soft_fd = 0;
+    end
     if (trace_fd != 0) begin
       $fwrite(trace_fd, "%0d end\n", cycle);
       $fclose(trace_fd);
@@ -1843,6 +2065,15 @@ module tb_top;
       end
     end
     void'($value$plusargs("stall_stream=%s", stall_stream));
+    void'($value$plusargs("soft_ready_pct=%d", soft_ready_percent));
+    reset_on_soft = $test$plusargs("reset_on_soft");
+    begin
+      string soft_log_path;
+      if ($value$plusargs("soft_log=%s", soft_log_path)) begin
+        soft_fd = $fopen(soft_log_path, "w");
+        if (soft_fd == 0) $fatal(1, "cannot write the soft log %s", soft_log_path);
+      end
+    end
     void'($value$plusargs("stall_after_beats=%d", stall_after_beats));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     begin
@@ -1887,6 +2118,10 @@ module tb_top;
     u_csi1.load(path("csi1.txt"));
     u_csi2.load(path("csi2.txt"));
     u_tb.load(path("tb.txt"));
+    u_soft.load(path("soft.txt"));
+    u_soft.load_mask(path("soft_mask.txt"));
+    read_soft_info();
+    foreach (u_soft.expect_user[i]) soft_tags[int'(u_soft.expect_user[i][15:0])] = 1'b1;
     gov_load_vectors();
     $display("%0d jobs from %s, seed %0d, %0d engines, %0d LLR lanes", jobs, vec_dir, seed, ENGINES,
              LLR_LANES);
@@ -1922,7 +2157,7 @@ module tb_top;
     end
 
     // Drain and final state
-    while (!(llr_done && ack_done && csi1_done && csi2_done && tb_done)) @(negedge clk);
+    while (!(llr_done && ack_done && csi1_done && csi2_done && tb_done && soft_done)) @(negedge clk);
     repeat (500) @(negedge clk);
     // IDLE, not QUIESCED, no job in flight
     expect_register(REG_STATUS, 32'h1F3, 32'h1);

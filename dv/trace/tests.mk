@@ -34,12 +34,14 @@ trace-release-build: $(addprefix trace-,$(TRACE_TESTS))
 
 # The release RTL comes out of the history into the build folder, with the
 # checkers and memory models that bind to it. The testbench itself is this
-# tree's, so both runs trace the same way.
+# tree's, so both runs trace the same way. The release top is renamed and
+# wrapped in a top with the present port list, whose soft stream stays idle.
 $(TRACE_TREE)/.done:
 	rm -rf $(TRACE_TREE)
 	mkdir -p $(TRACE_TREE)
 	top=$$(git rev-parse --show-toplevel) && git -C "$$top" archive -o $(abspath $(TRACE_DIR))/release.tar $(TRACE_RELEASE) rtl dv/checkers dv/models dv/tb/tb_top.f
 	tar -x -f $(TRACE_DIR)/release.tar -C $(TRACE_TREE)
+	sed -i 's/^module pud_top #(/module pud_top_release #(/' $(TRACE_TREE)/rtl/top/pud_top.v
 	touch $@
 
 $(TRACE_RELEASE_F): $(TRACE_TREE)/.done dv/tb/tb_top.f
@@ -47,6 +49,7 @@ $(TRACE_RELEASE_F): $(TRACE_TREE)/.done dv/tb/tb_top.f
 	  $(TRACE_TREE)/rtl/pud_$(BUILD).f > $@.tmp
 	grep -v -e '^+' -e '^dv/tb/' -e '^dv/common/' $(TRACE_TREE)/dv/tb/tb_top.f | sed 's#^#$(abspath $(TRACE_TREE))/#' >> $@.tmp
 	grep -e '^dv/tb/' -e '^dv/common/' dv/tb/tb_top.f | sed 's#^#$(CURDIR)/#' >> $@.tmp
+	echo $(CURDIR)/dv/trace/pud_top_release.sv >> $@.tmp
 	mv $@.tmp $@
 
 # $(1) test name
