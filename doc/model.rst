@@ -231,6 +231,12 @@ listed. ``model/pudmodel/soft.py`` calls it for every block of a job with SOFT
 and a TB packet, at the iterations that the decoder or the governor's outcome
 gives, and packs the values into 32-value lines as in the 8-bit HARQ image.
 
+A governed block whose outcome the vectors cannot foresee (deadlines
+``mid``, ``train`` and ``half``) gets its packet in ``soft.txt`` at the
+ungoverned iterations with a data mask of 0 in ``soft_mask.txt``, and
+``dv/tb/soft_check.py`` replays it at the ITERS that its block status word
+reports.
+
 Random mixes
 ~~~~~~~~~~~~
 
@@ -331,7 +337,9 @@ file                      line
 ``governor.json``         the jobs' governor fields, code parameters and model records for ``dv/tb/gov_check.py``
 ``governor.npz``          every block's engine input and every TB of those jobs, for the same
 ``soft.txt``              ``m_axis_soft`` beat: ``tuser tlast tkeep tdata`` (7, 1, 8, 64 digits), with SOFT
-``soft.json``             every soft block's code parameters, ITERS, stop reason, decoded bits and sign-changed positions
+``soft_mask.txt``         the soft beat compare mask in the order of ``soft.txt`` (64 digits), when a packet is left to the post-check
+``soft.json``             every soft block's code parameters, ITERS, stop reason, decoded bits and sign-changed positions, for ``dv/tb/soft_check.py``
+``soft_info.txt``         every soft block's TAG, CB, stop reason (F when the run decides it) and lifting-size set, for the cover points
 ========================  ===========================================================================
 
 The keys of ``job.txt`` come in this order:

@@ -391,3 +391,111 @@ test-top_governor: $(TB_TOP_F)
 	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor/vec --log $(BUILD_DIR)/tb/governor/governor.log --sim-log $(BUILD_DIR)/sim/top_governor/sim.log --expect-on-time --report $(BUILD_DIR)/tb/governor/figure.txt
 	@echo "without GOV:"
 	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/governor_off/vec --log $(BUILD_DIR)/tb/governor_off/governor.log --sim-log $(BUILD_DIR)/sim/top_governor_off/sim.log --expect-missed --report $(BUILD_DIR)/tb/governor/figure.txt
+
+# Soft outputs. Every beat of m_axis_soft is compared with the model and
+# STAT_SOFT with its count. soft_check.py then compares the signs of every
+# syndrome-stopped block with py3gpp's encoding of the decoded block, apart
+# from the positions that the model lists as changed after the syndrome
+# window, and replays the blocks whose iterations the run decided. The
+# directed tests spread over the eight lifting-size sets, so that each set
+# and each stop reason has its cover point.
+SOFT_CHECK = $(PYTHON) dv/tb/soft_check.py
+
+# $(1) test name, $(2) model options, $(3) testbench options, $(4) post-check options
+define soft_test
+TESTS += top_soft_$(1)
+.PHONY: test-top_soft_$(1)
+test-top_soft_$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/soft_$(1)
+	$(PYTHON) model/pusch.py --soft $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/soft_$(1)/vec > $(BUILD_DIR)/tb/soft_$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/soft_$(1)/model.log; exit 1; }
+	rm -f $(BUILD_DIR)/tb/soft_$(1)/soft.log
+	$$(call sim_test,top_soft_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/soft_$(1)/vec) +seed=$(SEED) +soft_log=$(abspath $(BUILD_DIR)/tb/soft_$(1)/soft.log) $(3) $(TB_OPTS))
+	$(SOFT_CHECK) --vec $(BUILD_DIR)/tb/soft_$(1)/vec --log $(BUILD_DIR)/tb/soft_$(1)/soft.log $(4)
+endef
+
+# The same for governed jobs, with the governor's post-check as well
+# $(1) test name, $(2) model options, $(3) testbench options, $(4) governor post-check options,
+# $(5) soft post-check options
+define soft_gov_test
+TESTS += top_soft_$(1)
+.PHONY: test-top_soft_$(1)
+test-top_soft_$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/soft_$(1)
+	$(PYTHON) model/pusch.py --soft $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/soft_$(1)/vec > $(BUILD_DIR)/tb/soft_$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/soft_$(1)/model.log; exit 1; }
+	rm -f $(BUILD_DIR)/tb/soft_$(1)/soft.log $(BUILD_DIR)/tb/soft_$(1)/governor.log
+	$$(call sim_test,top_soft_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/soft_$(1)/vec) +seed=$(SEED) +soft_log=$(abspath $(BUILD_DIR)/tb/soft_$(1)/soft.log) +gov_log=$(abspath $(BUILD_DIR)/tb/soft_$(1)/governor.log) $(GOV_TIMEOUT) $(3) $(TB_OPTS))
+	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/soft_$(1)/vec --log $(BUILD_DIR)/tb/soft_$(1)/governor.log --sim-log $(BUILD_DIR)/sim/top_soft_$(1)/sim.log $(4)
+	$(SOFT_CHECK) --vec $(BUILD_DIR)/tb/soft_$(1)/vec --log $(BUILD_DIR)/tb/soft_$(1)/soft.log --gov-log $(BUILD_DIR)/tb/soft_$(1)/governor.log $(5)
+endef
+
+# Both graphs at their smallest and largest lifting sizes (sets 0 and 1).
+# Where the CRC stop is cleared, the blocks stop on a clean syndrome, so the
+# sign check reaches these sizes, the fillers and the N_ref limit too.
+$(eval $(call soft_test,bg1_z2,--bg 1 --zc 2 --ack 3 --csi1 8 --no-es-crc,+check_stats,))
+$(eval $(call soft_test,bg2_z3,--bg 2 --zc 3 --ack 3 --no-es-crc,+check_stats,))
+$(eval $(call soft_test,bg1_z384,$(TB_BG1_Z384) --cbs 2 --snr 1 --no-es-crc,+check_stats,--expect-stops syndrome))
+$(eval $(call soft_test,bg2_z384,--bg 2 --zc 384 --qm 4 --layers 2 --csi1 30 --no-es-crc,+check_stats,))
+
+# Fillers (F = 376) with rv 3 wrapping through them on the combine, and an
+# N_ref limit of 1,500 bits with rv 2 (set 6 at Zc = 104)
+$(eval $(call soft_test,fillers,$(TB_RV3_FILLER) --no-es-crc,+check_stats,))
+TB_SOFT_NREF := --bg 2 --zc 104 --nref 1500 --jobs 2 --rv-seq 0,2 --snr 3 --no-es-crc
+$(eval $(call soft_test,nref,$(TB_SOFT_NREF),+check_stats,))
+
+# Each stop reason: syndrome (set 2), CRC (set 3), the iteration limit, where
+# no write of a next iteration lands (set 4), a governor cap of MIN_ITER below
+# ITER_LIMIT, whose next iteration's early writes do land (set 5), and the
+# deadline backstop after TIME moves on by 20,000 (set 1), whose blocks the
+# post-check replays at the iterations their status words report
+$(eval $(call soft_test,stop_syndrome,--bg 2 --zc 20 --snr 0 --jobs 3 --combine-seq 0 --no-es-crc,+check_stats,--expect-stops syndrome))
+$(eval $(call soft_test,stop_crc,--bg 1 --zc 28 --snr 0 --jobs 3 --combine-seq 0 --no-es-syn,+check_stats,--expect-syndrome 0 --expect-stops crc))
+$(eval $(call soft_test,stop_limit,--bg 2 --zc 36 --snr -1 --jobs 2 --combine-seq 0 --no-es-syn --no-es-crc --iter-limit 4,+check_stats,--expect-syndrome 0 --expect-stops limit))
+$(eval $(call soft_gov_test,gov_cap,--bg 1 --zc 44 --jobs 2 --combine-seq 0 --snr 0 --iter-limit 8 --min-iter 2 --gov --block-status --deadline past,+check_stats,,--expect-syndrome 0 --expect-stops limit))
+$(eval $(call soft_gov_test,gov_deadline,--bg 1 --zc 384 --cbs 4 --qm 4 --jobs 2 --combine-seq 0 --snr 4.5 --iter-limit 20 --min-iter 2 --gov --block-status --deadline mid,+check_stats +gov_jump_after_tb=1 +gov_jump=20000,--expect-deadline-stops 1 --expect-stops deadline,--expect-syndrome 0 --expect-stops deadline))
+
+# With COMBINE over four transmissions (set 6), HARQ4 (set 7) and CBS
+$(eval $(call soft_test,combine,$(TB_RV_SEQUENCE),+check_stats,--expect-syndrome 0))
+TB_SOFT_HARQ4 := --bg 2 --zc 60 --jobs 4 --rv-seq 0,2,3,1 --snr 1 --ack 6 --harq4
+$(eval $(call soft_test,harq4,$(TB_SOFT_HARQ4),+check_stats,--expect-syndrome 0))
+$(eval $(call soft_gov_test,cbs,--bg 1 --zc 288 --cbs 3 --snr 6 --qm 4 --block-status,+check_stats,,--expect-syndrome 0))
+
+# SOFT and non-SOFT jobs in turn, six new transmissions
+TB_SOFT_ALTERNATE := --bg 2 --zc 52 --jobs 6 --combine-seq 0 --soft-seq 1,0 --snr 2 --ack 4 --no-es-crc
+$(eval $(call soft_test,alternate,$(TB_SOFT_ALTERNATE),+check_stats,))
+
+# The soft stream held not ready for 20,000 cycles in the fourth job of 40.
+# The input must stop before the job-start beat of the job 16 places after
+# the oldest one held back, the HARQ-ACK must keep its 64 cycles, and every
+# soft value must then leave in order.
+TB_SOFT_STALL := $(TB_SMALL) --jobs 40 --combine-seq 0 --no-es-crc
+$(eval $(call soft_test,stall,$(TB_SOFT_STALL),+stall_stream=soft +stall_after_beats=500 +stall_cycles=20000 +ack_ready_pct=100 +max_ack_latency=64 +check_stats,))
+
+# Quiesce and reset while a soft packet is open, the soft stream taking 10%
+# of the cycles. The quiesce must close that packet with ABORT and give its
+# job an ABORT record. The reset must leave the soft port idle in reset and
+# take a transfer offer in the first cycle after it. Both runs then start
+# again and must match the model.
+TB_SOFT_RESET_OPTS := +reset_after_beats=200 +reset_on_soft +soft_ready_pct=10
+$(eval $(call soft_test,quiesce,$(TB_RESET),$(TB_SOFT_RESET_OPTS) +quiesce +quiesce_limit=200000,--expect-syndrome 0))
+$(eval $(call soft_test,reset,$(TB_RESET),$(TB_SOFT_RESET_OPTS),--expect-syndrome 0))
+
+# Random mixes with SOFT on half of the jobs, with and without AXI errors,
+# on the jobs, errors and rates of top_random_s1 and top_random_err_s1
+SOFT_SHARE := 0.5
+define top_random_soft_test
+TESTS += top_random_soft$(2)_s$(1)
+.PHONY: test-top_random_soft$(2)_s$(1)
+test-top_random_soft$(2)_s$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_soft$(2)_s$(1)
+	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --soft-share $(SOFT_SHARE) $(3) --seed $(1) --out $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec > $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/model.log; exit 1; }
+	rm -f $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log
+	$$(call sim_test,top_random_soft$(2)_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec) +seed=$(1) +soft_log=$(abspath $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log) $(TOP_RANDOM_OPTS) $(TB_OPTS))
+	$(SOFT_CHECK) --vec $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec --log $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log
+endef
+$(eval $(call top_random_soft_test,1,,))
+$(eval $(call top_random_soft_test,1,_err,--axi-errors))
+
+# Decoded throughput with SOFT on every job, as top_throughput measures it
+ifeq ($(BUILD),large)
+$(eval $(call top_test,throughput_soft,$(TB_THROUGHPUT) --iter-limit 8 --soft,+min_gbps=2.0 +llr_gap_pct=0 +ready_pct=100))
+endif
