@@ -52,11 +52,13 @@ module pud_top_known_chk #(
     input wire m_axis_tb_tvalid,
     input wire [7:0] m_axis_tb_tkeep,
     input wire m_axis_tb_tlast,
+    input wire m_axis_soft_tvalid,
+    input wire m_axis_soft_tlast,
 
     input wire irq
 );
 
-  wire [16:0] handshakes = {
+  wire [17:0] handshakes = {
     s_axil_awready,
     s_axil_wready,
     s_axil_bvalid,
@@ -73,7 +75,8 @@ module pud_top_known_chk #(
     m_axis_ack_tvalid,
     m_axis_csi1_tvalid,
     m_axis_csi2_tvalid,
-    m_axis_tb_tvalid
+    m_axis_tb_tvalid,
+    m_axis_soft_tvalid
   };
 
   // The first cycle of reset still shows the unknown start state, so the
@@ -135,6 +138,9 @@ module pud_top_known_chk #(
       !$isunknown({m_axis_tb_tkeep, m_axis_tb_tlast}))
   else $error("known-output check: unknown TB stream controls");
 
+  assert property (@(posedge clk) rst_n && m_axis_soft_tvalid |-> !$isunknown(m_axis_soft_tlast))
+  else $error("known-output check: unknown soft stream controls");
+
   // The run must show that the checks were reached
   final $display("known-output check: %0d cycles in reset, %0d cycles after reset", reset_cycles,
                  run_cycles);
@@ -185,5 +191,7 @@ bind pud_top pud_top_known_chk u_known_chk (
     .m_axis_tb_tvalid  (m_axis_tb_tvalid),
     .m_axis_tb_tkeep   (m_axis_tb_tkeep),
     .m_axis_tb_tlast   (m_axis_tb_tlast),
+    .m_axis_soft_tvalid(m_axis_soft_tvalid),
+    .m_axis_soft_tlast (m_axis_soft_tlast),
     .irq               (irq)
 );

@@ -116,6 +116,11 @@ module tb_top_reset;
   wire [7:0] m_axis_tb_tkeep;
   wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser;
   wire m_axis_tb_tlast;
+  wire m_axis_soft_tvalid;
+  logic m_axis_soft_tready = 1'b0;
+  wire [255:0] m_axis_soft_tdata;
+  wire [25:0] m_axis_soft_tuser;
+  wire m_axis_soft_tlast;
   wire irq;
 
   pud_top u_dut (
@@ -212,6 +217,11 @@ module tb_top_reset;
       .m_axis_tb_tkeep   (m_axis_tb_tkeep),
       .m_axis_tb_tuser   (m_axis_tb_tuser),
       .m_axis_tb_tlast   (m_axis_tb_tlast),
+      .m_axis_soft_tvalid(m_axis_soft_tvalid),
+      .m_axis_soft_tready(m_axis_soft_tready),
+      .m_axis_soft_tdata (m_axis_soft_tdata),
+      .m_axis_soft_tuser (m_axis_soft_tuser),
+      .m_axis_soft_tlast (m_axis_soft_tlast),
       .irq               (irq)
   );
 
@@ -245,6 +255,7 @@ module tb_top_reset;
       m_axis_csi1_tready <= $urandom_range(1);
       m_axis_csi2_tready <= $urandom_range(1);
       m_axis_tb_tready <= $urandom_range(1);
+      m_axis_soft_tready <= $urandom_range(1);
     end
   end
 
@@ -262,6 +273,7 @@ module tb_top_reset;
     m_axis_csi1_tready = 1'b1;
     m_axis_csi2_tready = 1'b1;
     m_axis_tb_tready = 1'b1;
+    m_axis_soft_tready = 1'b1;
   endtask
 
   task automatic apply_reset();

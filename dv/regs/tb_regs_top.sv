@@ -103,7 +103,8 @@ module tb_regs_top;
       .m_axis_csi2_tuser(uci_tuser[36+:18]), .m_axis_csi2_tlast(uci_tlast[2]),
       .m_axis_tb_tvalid(tb_tvalid), .m_axis_tb_tready(1'b1), .m_axis_tb_tdata(tb_tdata),
       .m_axis_tb_tkeep(tb_tkeep), .m_axis_tb_tuser(tb_tuser), .m_axis_tb_tlast(tb_tlast),
-      .irq(irq)
+      .m_axis_soft_tvalid(), .m_axis_soft_tready(1'b1), .m_axis_soft_tdata(), .m_axis_soft_tuser(),
+      .m_axis_soft_tlast(), .irq(irq)
   );
 
   // HARQ writes are taken at once and answered in order, b_delay cycles after

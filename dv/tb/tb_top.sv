@@ -95,6 +95,7 @@ module tb_top;
   string stall_stream = "";
   int soft_ready_percent = -1;
   bit reset_on_soft = 1'b0;
+  bit quiesce_soft_open = 1'b0;
   int soft_fd = 0;
   int stall_after_beats = 0;
   longint stall_cycles = 0;
@@ -1688,7 +1689,6 @@ module tb_top;
   // A soft packet open at the quiesce request must close with ABORT, and
   // every soft packet that closed with ABORT belongs to a job whose record
   // carries ABORT
-  bit quiesce_soft_open = 1'b0;
 
   task automatic check_soft_aborts(input bit aborted_tags[int]);
     foreach (u_soft.closing_abort[tag]) begin
