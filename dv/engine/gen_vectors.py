@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(__file__))
 import engine_ref  # noqa: E402
 from engine_ref import ldpc_schedule  # noqa: E402
+import ldpc_decoder  # noqa: E402
 
 # Command and header fields, as in rtl/include/pud_defs.vh
 ECMD = {"slot": (0, 4), "cb": (4, 8), "c": (12, 8), "bg": (20, 1), "ils": (21, 3),
@@ -116,7 +117,25 @@ def make_block(rng, bg, zc, snr_db, limit, es_syn, es_crc, c, full_rows, tag, va
            "cbs": cmd["cbs"], "deadline": cmd["deadline"]}
     errors = int((out != np.asarray(msg)).sum())
     soft = [engine_ref.soft_lines(cmd, image) for image in images] if cmd["soft"] else []
+    if soft and variant is None:
+        # The model's soft values must agree with this reference at every
+        # iteration that the block can stop at, and the vectors carry the model's
+        stops = range(1, len(iterations) + 1) if cmd["gov"] else [iters]
+        for count in stops:
+            model = ldpc_decoder.soft_output(values, bg, zc, kp, f, ncb, rows, count, limit,
+                                             cmd["offset"])
+            lines = model_lines(model.values)
+            assert lines == soft[count - 1], f"block {tag}: model and reference soft values differ"
+            soft[count - 1] = lines
     return cmd, values, out, hdr, errors, stats, iterations, t_dec, soft
+
+
+def model_lines(values):
+    """32-value lines of the model's soft values, value 32 L + i in bits 8 i + 7 to 8 i."""
+    lines = []
+    for start in range(0, len(values), 32):
+        lines.append(sum((int(v) & 0xFF) << (8 * i) for i, v in enumerate(values[start:start + 32])))
+    return lines
 
 
 def write_beats(fh, out):

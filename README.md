@@ -214,13 +214,14 @@ index. A job that leaves the new options off runs as in release 1.0, bit for
 bit and cycle for cycle at every port except record word 3, which
 `make trace-release` checks against the release 1.0 RTL outside CI.
 
-Soft outputs for iterative receivers are built in the engines only. An
-engine copies the APP memory of a block with SOFT into a soft buffer and packs
-it into lines of the HARQ image layout on its soft port, as the engine
-chapter specifies, and this is tested at the engine level. The top-level
-`m_axis_soft` port, the soft packets' retire order, the soft statistics and
-the model's soft values are not built, so no job gets soft packets yet. The
-other items of the requirements' later work are not built: preemption of long
+Soft outputs for iterative receivers (SOFT) are being built. Each engine
+copies the APP memory of a block with SOFT into a soft buffer and packs it
+into lines of the HARQ image layout on its soft port, as the engine chapter
+specifies, and this is tested at the engine level against the model's soft
+values. The scheduler's soft order, `m_axis_soft`, STAT_SOFT and the model's
+soft values are in the tree as their chapters describe. The feature's
+closure at the top (its throughput target, the whole top's synthesis and
+coverage) is not measured yet. The other items of the requirements' later work are not built: preemption of long
 jobs at code-block boundaries and a third engine on a shared shift network.
 
 `make test` runs 155 unit and top-level tests on the large build and 153 on
