@@ -739,12 +739,15 @@ checker of its own, ``pud_engine_stop_chk``. It is bound into every
 ``pud_ldpc_engine``, so it runs in the engine tests and in every top-level
 test. It watches the engine's ports and one signal of its top module, so it
 does not depend on how the engine is split into modules. Blocks are numbered in command order. A block starts at
-the last of three events:
+the last of four events:
 
 * its last ``ld`` line, plus the fill lag of the channel buffer,
 * the decision (``stat_valid``) of the block before it,
 * the last ``dec`` beat of the block two before it, because the block before
-  it keeps the engine until the output buffer is free.
+  it keeps the engine until the output buffer is free,
+* when the block before it has SOFT, the last soft line of the soft packet
+  before that block's own, because the block before it keeps the engine until
+  the soft buffer is free.
 
 Its decision must then come within
 
@@ -1273,6 +1276,20 @@ HARQ block table pointer and read ID to the combine    block fields at the combi
 =====================================================  ==================================================================
 
 Neither build runs in CI.
+
+The engine with its soft path was synthesized alone (``make synth
+SYNTH_TOP=pud_ldpc_engine SYNTH_F=rtl/engine/engine.f``): 566,820 cells, of
+them 109,902 registers, and 607 macros, with +146.3 ps before buffering and
++209 ps by the layout estimate. The soft buffer adds 48 ``fakeregfile_128x64``
+(13,209 um2). The first run of the soft path had +66 ps both ways. Before
+buffering its worst path ran through the packer's step, which subtracted the
+lane from Zc, compared, added the take and compared with Zc again, so the
+lanes left in the column became a register and the column end is now
+compared beside the take. By the estimate its latest path ran from the output
+buffer's load enable to the ``idle`` port, the end of that enable's fanout
+tree, so ``idle`` now takes a kept copy of it. The soft path's own idle is
+registered as well. With both, the latest path by the estimate is again in the
+backward shift network, in RTL that the soft path did not change.
 
 Gate-level runs
 ---------------
