@@ -1156,14 +1156,14 @@ row register at all.
      - proved
      - passed (``ulsch_rr_large``)
    * - ``pud_ldpc_engine``, 32 lanes
-     - 67,319
-     - 123,531
-     - 49
-     - +370.9 / +79.6
-     - +980.4 / +21.5
+     - 80,172
+     - 149,250
+     - 53
+     - +184.8 / +66.3
+     - +933.7 / +14.0
      - 0
      - proved
-     - passed (``tb_engine`` on the ``lanes32`` suite)
+     - passed (``tb_engine`` on the ``lanes32_soft`` suite)
 
 Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
@@ -1350,27 +1350,29 @@ pins. At 25 ps of margin the run after the shift networks' lifting size
 registers were kept ended at -0.0 ps at the fast corner. The netlist
 test runs ``tb_engine`` with ``PUD_NETLIST`` defined, which leaves out the
 read slot count and the forwarding counts that read the engine's registers by
-name, on the ``lanes32`` vectors of ``dv/engine/gen_vectors.py``: twelve
+name, on the ``lanes32_soft`` vectors of ``dv/engine/gen_vectors.py``: twelve
 blocks of both graphs at lifting sizes from 2 to 32, some with a row subset,
-with early stop by syndrome and by CRC, against the model bit for bit. One
+with early stop by syndrome and by CRC, every other one with SOFT, against
+the model bit for bit, soft lines included. One
 output buffer of release 1.0's routed netlist, changed to an inverter in a
 copy, failed it with 37 beat errors. The run at seed 7 of the engine with the
-governor and the kept lifting size registers (``make pnr-engine_lanes``) gave
-these figures, next to release 1.0's.
+soft path (``make pnr-engine_lanes``) gave these figures, next to those of
+the engine with the governor and the kept lifting size registers before it
+(``lanes32`` suite, without SOFT) and release 1.0's.
 
-===============================  ==========================  ==========================
-figure                           with the governor           release 1.0
-===============================  ==========================  ==========================
-synthesized cells                67,319                      62,200
-routed standard cells            123,531 (no fill or tap)    102,163 (no fill or tap)
-macros                           49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
-WC setup / hold                  +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
-BC setup / hold                  +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
-unrouted nets, router DRC        0, 0                        0, 0
-equivalence                      proved                      proved
-netlist test                     passed, 12 blocks           passed, 12 blocks
-layout time                      3.5 min on four threads     5.9 min on four threads
-===============================  ==========================  ==========================
+===============================  ==========================  ==========================  ==========================
+figure                           with the soft path          with the governor           release 1.0
+===============================  ==========================  ==========================  ==========================
+synthesized cells                80,172                      67,319                      62,200
+routed standard cells            149,250 (no fill or tap)    123,531 (no fill or tap)    102,163 (no fill or tap)
+macros                           53 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
+WC setup / hold                  +184.8 ps / +66.3 ps        +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
+BC setup / hold                  +933.7 ps / +14.0 ps        +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
+unrouted nets, router DRC        0, 0                        0, 0                        0, 0
+equivalence                      proved                      proved                      proved
+netlist test                     passed, 12 blocks, 6 soft   passed, 12 blocks           passed, 12 blocks
+layout time                      14.7 min on four threads    3.5 min on four threads     5.9 min on four threads
+===============================  ==========================  ==========================  ==========================
 
 The setup slack is lower than the release's because the engine alone takes
 ``time_now`` as a port with 500 ps of input delay. The longest path now starts
@@ -1381,6 +1383,14 @@ while synthesis took register bits of the governor as constants, some of them
 in registers without a reset. With every governor register reset and sized to
 the values it can hold, synthesis keeps only the five low bits of
 ``n T_LOAD`` as constants in the governor, and the check closes.
+
+With the soft path the slowest path at WC is still that one, from
+``time_now`` through the backstop compare to the queue address register, in
+RTL that the soft path did not change. It lost 186 ps against the run before,
+as the die grew from 53,113 to 60,659 um2 with the soft buffer's four
+macros, the output FIFO and the copy's data register, and its wires grew with
+it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
+macro, fed from the copy's data register.
 
 Known issues
 ------------

@@ -197,12 +197,13 @@ routed:
 | `pud_frontend` | 44,304 | 5 | +433.1 / +14.7 | +1082.2 / +7.5 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
-| `pud_ldpc_engine`, 32 lanes | 123,531 | 49 | +370.9 / +79.6 | +980.4 / +21.5 | 0 | proved |
+| `pud_ldpc_engine`, 32 lanes | 149,250 | 53 | +184.8 / +66.3 | +933.7 / +14.0 | 0 | proved |
 
 Every unit's netlist test passes. `doc/verification.rst` has the cells before
 layout, the netlist tests and the layout settings. The engine's row is its
-run with the slot-deadline governor and the kept lifting size registers of
-its shift networks, and that document also gives release 1.0's figures for it.
+run with the slot-deadline governor, the kept lifting size registers of
+its shift networks and the soft path, whose soft buffer is 4 of its macros at
+32 lanes, and that document also gives the earlier figures for it.
 
 ## Status
 
