@@ -1,15 +1,11 @@
 // Column-to-line packer of the soft buffer
 //
-// The inverse of the channel buffer's writer. We walk the code bits from
-// column 2 on in steps that each take the most values that can go into the
-// current line in one piece: up to the line's end, the filler gap, the end of
-// the non-filler buffer or, unless the next column follows on seamlessly, the
-// column's end. The soft buffer is banked by 32 lanes, so a step reads two
-// 32-lane words, which a 64-value rotation lines up with the line being
-// filled. When Zc is a multiple of 32 (and at least 64) the second word is the
-// first word of the next column, so a line crosses the column boundary in one
-// step, and only the filler gap costs extra steps. The walk runs ahead of the
-// data on credits from the output FIFO.
+// This is the channel buffer's writer run backwards. We walk the non-filler
+// code bits in steps that each take the longest piece that fits the current
+// line, reading two 32-lane banks and rotating them into place. When Zc is a
+// multiple of 32 from 64 up, the second bank is the next column's first, so
+// a line crosses a column in one step. The walk runs ahead of the data on
+// credits from the output FIFO.
 `include "pud_defs.vh"
 
 module pud_ldpc_pack #(
