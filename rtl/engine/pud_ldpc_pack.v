@@ -111,7 +111,7 @@ module pud_ldpc_pack #(
   wire do_jump = step && at_gap;
   wire do_take = step && !at_gap;
 
-  // A line is full exactly when the take is its room
+  // Position after the take
   wire [ZC_W-1:0] zc_plus_left = zc_reg + col_left_reg;
   wire [ZC_W-1:0] take_wide = {{(ZC_W - 6) {1'b0}}, take};
   wire [ZC_W-1:0] lane_sum = lane_reg + take_wide;
@@ -119,6 +119,7 @@ module pud_ldpc_pack #(
   wire [ZC_W-1:0] left_after = col_left_reg - take_wide;
   wire [ZC_W-1:0] left_wrapped = zc_plus_left - take_wide;
   wire [6:0] fill_sum = {1'b0, fill_reg} + {1'b0, take};
+  // A line is full exactly when the take is its room
   wire last = take_end;
   wire emit = take_room || take_end;
 
