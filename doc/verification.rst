@@ -139,6 +139,28 @@ engine and CRC tests before CI                 ``engine``, ``engine_random``, ``
 ``make lint``                                  both builds clean
 =============================================  ==========================================================================
 
+Runs of the engine's soft path
+------------------------------
+
+These runs were made at seed 7 on the tree with the engines' soft copy, soft
+buffer and packer, after the scheduler's soft order, the soft output and the
+model's soft values had been merged in. The synthesis, layout, mutant and
+trace runs came before two changes to the packer's comments, which moved
+lines but no logic.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+engine tests                                   ``engine``, ``engine_random``, ``engine_large``, ``engine_r2``, ``engine_rom``, ``engine_timing``, ``engine_gov``, ``shift``, ``engine_soft``, ``engine_soft_gov``, ``engine_soft_rate``, ``engine_pack``, ``engine_pack_rate`` and ``engine_pack_lanes32`` pass; every decision of a block without SOFT falls on the timing table as before
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,917 (``random_s1``, small)
+``make formal-engine_bound``                   ``prove`` passes its 236 steps in 7.6 minutes and ``weak`` fails at step 155 as it must
+``make synth SYNTH_TOP=pud_ldpc_engine``       566,820 cells, 607 macros, +146.3 ps before buffering and +209 ps by the estimate (under Synthesis)
+``make pnr-engine_lanes``                      closes at WC and BC, equivalence proved, netlist test passed with six SOFT blocks (table under Layout)
+``python3 dv/mutants/run.py --only M57 ..``    M57 to M62 killed by ``engine_soft`` (under Mutants)
+``dv/coverage/run.py --only engine_pack``      the packer and the soft copy reach 100% of their lines (135) and branches (42) in the packer's bench alone
+``make lint``                                  both builds clean
+=============================================  ==========================================================================
+
 Unit tests
 ----------
 
