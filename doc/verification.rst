@@ -215,6 +215,28 @@ Not run on this tree: ``make ci``, ``make coverage``, ``make mutants`` as a
 whole, the whole-top ``make synth`` and ``make gates``, and the top-level
 tests of SOFT jobs, which come with the model's soft output and its tests.
 
+Runs of the engine's soft path
+------------------------------
+
+These runs were made at seed 7 on the tree with the engines' soft copy, soft
+buffer and packer, after the scheduler's soft order, the soft output and the
+model's soft values had been merged in. The synthesis, layout, mutant and
+trace runs came before two changes to the packer's comments, which moved
+lines but no logic.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+engine tests                                   ``engine``, ``engine_random``, ``engine_large``, ``engine_r2``, ``engine_rom``, ``engine_timing``, ``engine_gov``, ``shift``, ``engine_soft``, ``engine_soft_gov``, ``engine_soft_rate``, ``engine_pack``, ``engine_pack_rate`` and ``engine_pack_lanes32`` pass; every decision of a block without SOFT falls on the timing table as before
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,917 (``random_s1``, small)
+``make formal-engine_bound``                   ``prove`` passes its 236 steps in 7.6 minutes and ``weak`` fails at step 155 as it must
+``make synth SYNTH_TOP=pud_ldpc_engine``       566,820 cells, 607 macros, +146.3 ps before buffering and +209 ps by the estimate (under Synthesis)
+``make pnr-engine_lanes``                      closes at WC and BC, equivalence proved, netlist test passed with six SOFT blocks (table under Layout)
+``python3 dv/mutants/run.py --only M57 ..``    M57 to M62 killed by ``engine_soft`` (under Mutants)
+``dv/coverage/run.py --only engine_pack``      the packer and the soft copy reach 100% of their lines (135) and branches (42) in the packer's bench alone
+``make lint``                                  both builds clean
+=============================================  ==========================================================================
+
 Unit tests
 ----------
 
@@ -855,12 +877,15 @@ checker of its own, ``pud_engine_stop_chk``. It is bound into every
 ``pud_ldpc_engine``, so it runs in the engine tests and in every top-level
 test. It watches the engine's ports and one signal of its top module, so it
 does not depend on how the engine is split into modules. Blocks are numbered in command order. A block starts at
-the last of three events:
+the last of four events:
 
 * its last ``ld`` line, plus the fill lag of the channel buffer,
 * the decision (``stat_valid``) of the block before it,
 * the last ``dec`` beat of the block two before it, because the block before
-  it keeps the engine until the output buffer is free.
+  it keeps the engine until the output buffer is free,
+* when the block before it has SOFT, the last soft line of the soft packet
+  before that block's own, because the block before it keeps the engine until
+  the soft buffer is free.
 
 Its decision must then come within
 
@@ -1099,6 +1124,20 @@ the first load. It is proved equal to the governor wherever the engine reads
 the backstop time by ``make formal-engine_equiv_M45`` (under Governor
 arithmetic), and its row is in ``dv/mutants/proved.tsv``.
 
+Soft outputs added rows M57 to M62 to the engine's share, drawn by
+``draw.py --unit engine --test engine_soft --control 3 --data 3 --since`` the
+revision before the soft path, so only its lines were candidates: three in
+the packer's control and data, two in the soft copy's saturation and one in
+the packer's filler gap. ``engine_soft`` kills all six (``python3
+dv/mutants/run.py --only M57 M58 M59 M60 M61 M62``). M57, a line pushed into
+the output FIFO out of reset, is caught by ``pud_engine_soft_chk`` as a push
+into a full FIFO. M58 and M59, the saturation bounds, and M62, the filler gap
+taken as pending when F is 0, give soft lines that differ from the reference.
+M60, the end taken in place of other steps, gives packets of the wrong
+length, and M61, a column step backwards, unknown data on the stream. M57,
+M61 and M62 follow their lines, which moved when the packer's step was
+re-timed, and M43 follows its line in the engine.
+
 ``make test-mutant_draw`` runs the pytest cases of ``dv/mutants/``. They give
 the draw a line for every operator of the list and compare the result with
 the expected text. Lines with non-blocking assignments, part selects and
@@ -1277,14 +1316,14 @@ row register at all.
      - proved
      - passed (``ulsch_rr_large``)
    * - ``pud_ldpc_engine``, 32 lanes
-     - 67,319
-     - 123,531
-     - 49
-     - +370.9 / +79.6
-     - +980.4 / +21.5
+     - 80,172
+     - 149,250
+     - 53
+     - +184.8 / +66.3
+     - +933.7 / +14.0
      - 0
      - proved
-     - passed (``tb_engine`` on the ``lanes32`` suite)
+     - passed (``tb_engine`` on the ``lanes32_soft`` suite)
 
 Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
@@ -1402,6 +1441,20 @@ HARQ block table pointer and read ID to the combine    block fields at the combi
 
 Neither build runs in CI.
 
+The engine with its soft path was synthesized alone (``make synth
+SYNTH_TOP=pud_ldpc_engine SYNTH_F=rtl/engine/engine.f``): 566,820 cells, of
+them 109,902 registers, and 607 macros, with +146.3 ps before buffering and
++209 ps by the layout estimate. The soft buffer adds 48 ``fakeregfile_128x64``
+(13,209 um2). The first run of the soft path had +66 ps both ways. Before
+buffering its worst path ran through the packer's step, which subtracted the
+lane from Zc, compared, added the take and compared with Zc again, so the
+lanes left in the column became a register and the column end is now
+compared beside the take. By the estimate its latest path ran from the output
+buffer's load enable to the ``idle`` port, the end of that enable's fanout
+tree, so ``idle`` now takes a kept copy of it. The soft path's own idle is
+registered as well. With both, the latest path by the estimate is again in the
+backward shift network, in RTL that the soft path did not change.
+
 Gate-level runs
 ---------------
 
@@ -1461,27 +1514,29 @@ pins. At 25 ps of margin the run after the shift networks' lifting size
 registers were kept ended at -0.0 ps at the fast corner. The netlist
 test runs ``tb_engine`` with ``PUD_NETLIST`` defined, which leaves out the
 read slot count and the forwarding counts that read the engine's registers by
-name, on the ``lanes32`` vectors of ``dv/engine/gen_vectors.py``: twelve
+name, on the ``lanes32_soft`` vectors of ``dv/engine/gen_vectors.py``: twelve
 blocks of both graphs at lifting sizes from 2 to 32, some with a row subset,
-with early stop by syndrome and by CRC, against the model bit for bit. One
+with early stop by syndrome and by CRC, every other one with SOFT, against
+the model bit for bit, soft lines included. One
 output buffer of release 1.0's routed netlist, changed to an inverter in a
 copy, failed it with 37 beat errors. The run at seed 7 of the engine with the
-governor and the kept lifting size registers (``make pnr-engine_lanes``) gave
-these figures, next to release 1.0's.
+soft path (``make pnr-engine_lanes``) gave these figures, next to those of
+the engine with the governor and the kept lifting size registers before it
+(``lanes32`` suite, without SOFT) and release 1.0's.
 
-===============================  ==========================  ==========================
-figure                           with the governor           release 1.0
-===============================  ==========================  ==========================
-synthesized cells                67,319                      62,200
-routed standard cells            123,531 (no fill or tap)    102,163 (no fill or tap)
-macros                           49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
-WC setup / hold                  +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
-BC setup / hold                  +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
-unrouted nets, router DRC        0, 0                        0, 0
-equivalence                      proved                      proved
-netlist test                     passed, 12 blocks           passed, 12 blocks
-layout time                      3.5 min on four threads     5.9 min on four threads
-===============================  ==========================  ==========================
+===============================  ==========================  ==========================  ==========================
+figure                           with the soft path          with the governor           release 1.0
+===============================  ==========================  ==========================  ==========================
+synthesized cells                80,172                      67,319                      62,200
+routed standard cells            149,250 (no fill or tap)    123,531 (no fill or tap)    102,163 (no fill or tap)
+macros                           53 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
+WC setup / hold                  +184.8 ps / +66.3 ps        +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
+BC setup / hold                  +933.7 ps / +14.0 ps        +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
+unrouted nets, router DRC        0, 0                        0, 0                        0, 0
+equivalence                      proved                      proved                      proved
+netlist test                     passed, 12 blocks, 6 soft   passed, 12 blocks           passed, 12 blocks
+layout time                      14.7 min on four threads    3.5 min on four threads     5.9 min on four threads
+===============================  ==========================  ==========================  ==========================
 
 The setup slack is lower than the release's because the engine alone takes
 ``time_now`` as a port with 500 ps of input delay. The longest path now starts
@@ -1492,6 +1547,14 @@ while synthesis took register bits of the governor as constants, some of them
 in registers without a reset. With every governor register reset and sized to
 the values it can hold, synthesis keeps only the five low bits of
 ``n T_LOAD`` as constants in the governor, and the check closes.
+
+With the soft path the slowest path at WC is still that one, from
+``time_now`` through the backstop compare to the queue address register, in
+RTL that the soft path did not change. It lost 186 ps against the run before,
+as the die grew from 53,113 to 60,659 um2 with the soft buffer's four
+macros, the output FIFO and the copy's data register, and its wires grew with
+it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
+macro, fed from the copy's data register.
 
 Known issues
 ------------
@@ -1510,6 +1573,8 @@ UCI rate recovery macro use                            Each instance places 128 
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (governor arithmetic proof, below), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
+soft path in the stop bound proof                      ``engine_bound`` reads the soft copy and packer but its commands never set SOFT and its soft stream is always ready, so the wait of a SOFT block for the soft buffer is not in the proved bound. ``pud_engine_stop_chk`` takes that wait as an event of its own in every simulation, and ``pud_engine_soft_chk`` checks the copy's order and the buffer's occupancy there.
+soft packer pace                                       The packer gives one line a cycle only when Zc is a multiple of 32 from 64 up (two cycles more at the filler gap). At other sizes a line that crosses a column boundary takes a second step, and below 32 a line takes one step per column piece, as the engine chapter's table gives. These blocks are short, so no rate target depends on them, but a soft stream of many small blocks runs below one line a cycle.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
