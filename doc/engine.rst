@@ -31,6 +31,10 @@ port                     dir  width                 meaning
 ``m_dec_data``           out  64                    decoded bits
 ``m_dec_last``           out  1                     last beat of the block
 ``m_dec_hdr``            out  ``PUD_DHDR_W``        block header, stable over the block's beats
+``m_soft_valid/ready``   o/i  1                     soft line handshake
+``m_soft_data``          out  256                   32 soft values
+``m_soft_last``          out  1                     last line of the block's soft packet
+``m_soft_hdr``           out  ``PUD_SHDR_W``        soft packet header, stable over the packet
 ``quiesce``              in   1                     take no new command
 ``idle``                 out  1                     no block held anywhere in the engine
 ``stat_valid``           out  1                     one-cycle pulse when a block's decode ends
@@ -51,8 +55,8 @@ already accepted finish and leave on ``dec``, after which ``idle`` is
 asserted.
 
 The engine uses these command fields: BG, ILS, ZC, KP (K'), F, NF_LEN, ROWS,
-ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C, and for the governor GOV,
-CB, MIN_ITER, DEADLINE and T_ITER. SLOT, CB, C, KP, CRC_SEL, A, TAG, GOV, CBS
+ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL and C, for the governor GOV,
+CB, MIN_ITER, DEADLINE and T_ITER, and SOFT. SLOT, CB, C, KP, CRC_SEL, A, TAG, GOV, CBS
 and DEADLINE are copied into the header. ROWS must be at least 4 and
 ITER_LIMIT at least 1, and a governed block needs MIN_ITER from 1 to
 ITER_LIMIT and the T_ITER of its graph and row count.
@@ -299,6 +303,144 @@ every block carries, governed or not. When the output buffer is still full at a 
 before it copies the result in. This is the one wait of the engine, and it
 comes after the decision, so it never changes a decode.
 
+Soft output
+-----------
+
+A block whose command has SOFT set also leaves as a soft packet on the
+``m_soft`` port, in the engine's own block order. Its values are what the APP
+memory holds when the engine stops the block, read out in the layout of the
+8-bit HARQ image. A block without SOFT has no soft packet, and the engine runs
+it exactly as it would without the soft path.
+
+**Which writes the values hold.** Let ``i`` be the iteration whose decision
+stops the block and ``D = w_last(i) + Kb + 8`` its decision cycle, on the
+count of the read slots (see `Timing`_). The soft values are the APP memory
+after every write of the decode at a cycle ``w <= D - 2``. The decode here
+holds the iterations below ITER_LIMIT of the command, even when GOV gives the
+block a lower cap, because the read stream runs on to ITER_LIMIT whatever the
+cap is. A write at cycle ``w`` reaches the memory at ``w + 2``, and the stop
+drops every write that has not reached it by ``D``.
+
+The writes of iteration ``i`` all come before ``w_last(i)``, so the values
+hold every write of iterations 0 to ``i``. When ``i + 1`` is below ITER_LIMIT
+they also hold the writes of iteration ``i + 1`` at cycles up to ``D - 2``.
+This is the same for every stop reason (syndrome, CRC, limit or cap,
+deadline). A block that stops in iteration ``ITER_LIMIT - 1`` has no writes of
+a next iteration, because reads of iteration ITER_LIMIT never start. The
+reads of iteration ``i + 1`` that come before ``D`` change nothing by
+themselves, but the writes that follow them take their values from them as
+usual, stale reads included.
+
+For example, a BG1 block with every row active that stops on its CRC at
+iteration 2 of an ITER_LIMIT of 5 carries the 28 writes of iteration 3 that
+land from ``w_last(2) + 1`` to ``D - 2``, which are the first writes of
+iteration 3's first layer. A BG2 block with every row active carries 12. The
+model can follow the rule directly: it applies the events of the timeline
+in cycle order as before, goes on past ``w_last(i)`` up to and including the
+writes at ``D - 2``, and takes the APP array then.
+
+**Values.** Non-filler index ``p`` of the packet is circular-buffer index
+``q`` and code bit ``n = q + 2 Zc`` as on ``ld`` (see `Channel buffer and
+load`_). Its soft value is the APP value of code bit ``n`` saturated to
+[-127, 127], positive for bit 0. The two punctured columns and the filler
+positions are not sent. Columns at and above ``Kb + ROWS`` are never written
+by the decode, so their values are the loaded channel values, with -128 sent
+as -127.
+
+**Signs against the hard output.** The hard output is snapshot ``i``, taken
+after the writes up to ``w_last(i)``, while the soft values carry the early
+writes of iteration ``i + 1`` as well, and any of these can move a value
+across zero. With a CRC stop the hard output is the snapshot that passed,
+which by the decision is one iteration older than the APP memory, and since
+the CRC says nothing of the parity rows such flips are not rare. With a
+syndrome stop the hard output is a code word of the active rows, and a
+write of iteration ``i + 1`` between the close of the syndrome window and
+``D - 2`` can still flip a sign (a lane at +3 that gets a difference of -8
+ends at -5). A sign check of soft values against the hard output or its
+re-encoding must therefore exempt the positions whose sign changed after
+``w_last(i)``.
+
+**Packet.** A packet has ``ceil(NF_LEN / 32)`` lines. Line ``L`` holds values
+``32 L`` to ``32 L + 31``, value ``32 L + j`` in bits ``8 j + 7`` to ``8 j``,
+and the bits past NF_LEN in the last line are 0. ``m_soft_last`` marks the
+last line, and ``m_soft_hdr`` holds SLOT, CB and TAG of the command, and
+LAST_CB set when ``CB = C - 1``, on every line of the packet.
+
+**Copy.** The values leave the APP memory through a copy into the engine's
+soft buffer. A block with SOFT leaves the output state (where its result goes
+into the output buffer) only when the soft buffer is free, and its copy
+starts in that cycle. The APP memory samples the copy's read of column ``c``
+(on the re-read port) at the end of cycle ``c + 2`` after the start, for all
+``N_col`` columns, and the saturated column is written into the soft buffer
+two cycles later. The next block's load writes column ``c`` at the end of
+cycle ``c + 4`` at the earliest, so the copy stays ahead of it and costs no
+decode cycle. Between a stop and the next
+decode no re-read is in flight, so the port is free. A copy runs whether or
+not another block is waiting.
+
+While the soft buffer holds a block that the packer has not read out, a
+second block with SOFT waits in the output state, and the blocks behind it
+wait with it. Like the wait for the output buffer, this comes after the
+decision and never changes a decode. A block without SOFT never waits for
+the soft buffer. ``start_eta`` leaves the wait out, as it leaves out the wait
+for the output buffer.
+
+**Soft buffer.** The buffer holds one block as ``ceil(Z_LANES / 32)`` banks of
+68 words by 256 bits. Bank ``b`` holds lanes ``32 b`` to ``32 b + 31`` of every
+column at the column's address. At 384 lanes that is 12 banks, each on four
+``fakeregfile_128x64`` macros, so 48 macros per engine. Lanes at and above
+Zc hold 0, as the APP memory does.
+
+**Packer.** The packer (``pud_ldpc_pack``) is the inverse of the channel
+buffer's writer. It walks the non-filler code bits from column 2 lane 0 and
+takes, in each step, the longest piece that fits the current line: up to the
+line's end, the filler gap, NF_LEN, or the column's end. At the filler gap
+(non-filler index ``K' - 2 Zc``) one step jumps to column ``Kb`` lane 0, the
+first code bit after the fillers, whatever F is. Each step reads the bank of
+its first lane and the bank after it, and a 64-value rotation puts the piece
+in place behind the values that the line already holds. When Zc is a
+multiple of 32 from 64 up, the bank after the last one of a column is bank 0
+of the next column, read at the next address in the same cycle, so a line
+crosses a column boundary in one step. A line is sent when it is full or
+when NF_LEN is reached, with zeros past NF_LEN. The walk depends on the
+command alone and runs ahead of the data on credits of an 8-line output
+FIFO, so the soft stream's backpressure stops it without a bubble.
+
+==========================================  ==================================
+lifting size                                steps of a packet
+==========================================  ==================================
+multiple of 32, from 64 up                  one per line, and at most two more
+                                            at the filler gap
+any other from 32 up                        one per line, and one more for
+                                            every line that crosses a column
+                                            boundary or the filler gap, and
+                                            the jump
+below 32                                    one per column piece and the jump
+==========================================  ==================================
+
+**Rate.** The first line of a packet is offered ``N_col + 9`` cycles after
+the copy starts, and with ``m_soft_ready`` high the packer takes one step a
+cycle, so a packet of BG1 at Zc = 384 (792 lines) takes at most 794 cycles
+from its first line to its last. The soft buffer is held from the copy's
+start until the packer's last step, ``N_col + 5`` cycles plus the steps (867
+cycles for that block), and the next copy may start in the following cycle.
+An engine that gets its channel lines at one a cycle needs about as long for
+the next block's lines and load (912 cycles in ``make
+test-engine_soft_rate``, where every block stops after one iteration), so
+the soft path holds up an engine only when the soft stream is held or the
+lines come faster than that. Per engine the SOFT rate with early stops is
+therefore one soft line a cycle while packing, and one BG1 Zc = 384 block
+per 867 cycles at best, 8,448 bits or 3.9 Gb/s at 400 MHz.
+
+On the large build the two engines together can fill a soft port of one
+line a cycle, so there a BG1 Zc = 384 block takes 792 cycles of the port
+(4.27 Gb/s). The small build's one engine gives one such block per 867
+cycles (3.9 Gb/s). Both are above the ingest's 2.13 Gb/s at rate 1/3, so SOFT
+jobs run at the ingest's rate unless a block's E is below 12,672 LLRs on the
+large build (792 beats of 16) or 6,936 on the small one (867 beats of 8).
+Such a block comes in faster than its soft packet leaves, and the job runs
+at the soft rate.
+
 Governor
 --------
 
@@ -404,6 +546,8 @@ module                 contents
                        estimate
 ``pud_ldpc_crc``       CRC of the snapshot, one column per cycle
 ``pud_ldpc_out``       output buffer and beat packer
+``pud_ldpc_soft``      soft copy, saturation and soft buffer
+``pud_ldpc_pack``      column-to-line packer of the soft buffer and its output FIFO
 ``pud_ldpc_rem``       shift remainder ``V mod Zc``
 ``pud_shift``          cyclic shift network, forward and inverse
 ``pud_bg_entry_rom``   generated entry table (column, position, write slot, shifts)
@@ -417,8 +561,9 @@ register or came out of an adder. The read addresses of both APP copies
 therefore come from copies of the column registers, and the channel buffer
 address from a copy of the load count, each driving the tiles alone. The two
 edge queue addresses are registers that follow the sums they stand for. The
-channel buffer's column clear is split into copies as well. The copies carry
-the ``keep`` attribute, because synthesis would otherwise join them with the
+channel buffer's column clear is split into copies as well, and the idle
+output takes a copy of the output buffer's load enable, whose own net reaches
+every flop of the buffer. The copies carry the ``keep`` attribute, because synthesis would otherwise join them with the
 registers they copy. The shift columns of the entry ROM are a second instance
 of the ROM with its own copies of the address and the graph bit, and the
 lifting set is decoded one-hot into a register, so the pick of V after the
@@ -506,3 +651,14 @@ load and holds its cap between MIN_ITER and ITER_LIMIT. The verification
 chapter describes them under "Engine stop bound". The governor's cap and
 backstop arithmetic has a proof harness of its own, described there under
 "Governor arithmetic", whose bounded runs do not finish yet.
+
+The soft path has a bound checker of its own (``pud_engine_soft_chk``). It
+checks the soft stream's handshake and a header that stays constant over a
+packet, that no APP write reaches a column of a stopped SOFT block before the
+copy has read it, that the copy's reads sit on the re-read port, that a copy
+starts only into a free soft buffer and packing only after the copy, that
+the buffer is never written while the packer reads it, that the output FIFO
+never overflows, and that every packet has ``ceil(NF_LEN / 32)`` lines. The
+engine bench compares every soft line with ``engine_ref.py``, which takes the
+APP image at ``D - 2`` of each iteration, and the soft buffer and packer have
+a bench of their own against the HARQ image layout.

@@ -184,6 +184,59 @@ top-level tests, large build                   ``top_smoke``, ``top_gov_cbs``, `
 Not run on this tree: ``make ci``, the whole coverage run, ``make synth`` of
 the whole top, ``make gates`` and the top-level tests not named above.
 
+Runs of the soft output
+-----------------------
+
+The soft output added the scheduler's soft order queue and ``pud_soft_out``,
+STAT_SOFT and the soft part of the completion record, and the front end's
+SOFT bit. These runs were made at seed 7 on that tree with the engine's soft
+copy, soft buffer and packer merged in, except the unit layouts, which ran
+on the same scheduler and register RTL before the merge.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean
+``make test-cb_sched_e1``, ``_e2``             pass; 13 and 12 blocks retired while the soft stream was held
+``make test-regs``, ``regs_top``, ``_ulsch``   pass
+``make test-frontend``, ``frontend_random``    pass, with SOFT drawn in 30% of the descriptors
+``make test-top_smoke``, both builds           pass in 1,367 (large) and 1,673 (small) cycles, as in release 1.0
+``make formal-cb_sched``                       all four runs as expected (two proofs pass, two weakened runs fail)
+``make formal-sched_equiv_M65``, ``_M64``      M65 proved on both builds; M64 proved with two engines, its one-engine run from reset stopped open after 30 minutes
+mutants M63, M66, M67 and M68                  all killed by ``cb_sched_e2`` (``python3 dv/mutants/run.py --only M63 M66 M67 M68 --jobs 2``)
+moved rows and M35                             M07, M10 to M13, M32, M34 to M36, M43 and M49 to M51 all killed on their new lines; ``make test-mutant_draw`` passes
+``make synth`` of the two units                ``pud_cb_sched`` +497 ps and ``pud_regs`` +188 ps before buffering, +448 ps and +68 ps by the estimate (README)
+coverage of three benches alone                ``python3 dv/coverage/run.py --only cb_sched_e1 cb_sched_e2 regs``: every line and branch of ``pud_cb_sched``, ``pud_soft_out``, ``pud_regs`` and ``pud_regs_comp`` hit, 9 of 9 cover points, under Verilator; a partial run, not the coverage figure
+``make pnr-cb_sched``, ``make pnr-regs``       both close at WC and BC, equivalence proved, netlist tests passed (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,915 (``random_s1``, small), with the engines' soft path merged in
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, ``make coverage``, ``make mutants`` as a
+whole, the whole-top ``make synth`` and ``make gates``, and the top-level
+tests of SOFT jobs, which come with the model's soft output and its tests.
+
+Runs of the engine's soft path
+------------------------------
+
+These runs were made at seed 7 on the tree with the engines' soft copy, soft
+buffer and packer, after the scheduler's soft order, the soft output and the
+model's soft values had been merged in. The synthesis, layout, mutant and
+trace runs came before two changes to the packer's comments, which moved
+lines but no logic.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+engine tests                                   ``engine``, ``engine_random``, ``engine_large``, ``engine_r2``, ``engine_rom``, ``engine_timing``, ``engine_gov``, ``shift``, ``engine_soft``, ``engine_soft_gov``, ``engine_soft_rate``, ``engine_pack``, ``engine_pack_rate`` and ``engine_pack_lanes32`` pass; every decision of a block without SOFT falls on the timing table as before
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,917 (``random_s1``, small)
+``make formal-engine_bound``                   ``prove`` passes its 236 steps in 7.6 minutes and ``weak`` fails at step 155 as it must
+``make synth SYNTH_TOP=pud_ldpc_engine``       566,820 cells, 607 macros, +146.3 ps before buffering and +209 ps by the estimate (under Synthesis)
+``make pnr-engine_lanes``                      closes at WC and BC, equivalence proved, netlist test passed with six SOFT blocks (table under Layout)
+``python3 dv/mutants/run.py --only M57 ..``    M57 to M62 killed by ``engine_soft`` (under Mutants)
+``dv/coverage/run.py --only engine_pack``      the packer and the soft copy reach 100% of their lines (135) and branches (42) in the packer's bench alone
+``make lint``                                  both builds clean
+=============================================  ==========================================================================
+
 Runs after the read issue spacing
 ---------------------------------
 
@@ -208,7 +261,7 @@ top-level tests, large build                   ``top_same_process``, ``top_reset
 ``make formal-harq_collision``                 fails at step 13 as it must, in 14 seconds
 ``python3 dv/mutants/run.py --only harq``      the eleven HARQ rows: ten killed, M37 proved equivalent as before
 ``make lint``                                  both builds clean
-after the merge, large build, seed 7           ``top_h4_retx_train_low_mem70`` (0, 266, 265), ``top_retx_train`` (0, 2, 42, a known issue) stall as before the merge, and ``top_smoke`` passes
+after each merge with main, large, seed 7      ``top_h4_retx_train_low_mem70`` (0, 266, 265), ``top_retx_train`` (0, 2, 42, a known issue) stall as before the merges, and ``top_smoke`` passes after the first
 =============================================  ==========================================================================
 
 Not run on this tree: ``make ci``, the coverage run, ``make model``, the HARQ
@@ -241,13 +294,18 @@ tests                            scope
 ``engine_rom``                   the three committed ROM modules equal a fresh generation
 ``engine_timing``                every row count of both graphs with two iterations, each decision at ``T_DEC + i T_ITER`` cycles from the block's time stamp as the interface chapter's table gives them, and the committed table equal to a fresh run of its generator
 ``engine_gov``                   governed blocks under the testbench's own TIME, which wraps and jumps ahead, with deadlines far ahead, already past and in between, MIN_ITER equal to ITER_LIMIT, and a backstop stop, checked against the reference, and ``start_eta`` in every cycle against the rule of the engine chapter
+``engine_soft``                  16 blocks of both graphs and every set index, 14 with SOFT, fillers, N_ref limits, syndrome, CRC and limit stops, every soft line against ``engine_ref.py`` with the soft stream held 60% of the time
+``engine_soft_gov``              the ``engine_gov`` blocks with SOFT, so cap and deadline stops, each packet against the image of the iteration the block reports
+``engine_soft_rate``             five BG1 Zc = 384 SOFT blocks that stop after one iteration, packets at most 867 cycles apart
+``engine_pack``, ``_rate``       the soft buffer and packer alone over every lifting size of both graphs, F from 0 to several columns, N_ref limits, against the HARQ image layout walked from the circular buffer, with a held and an always ready stream (a packet of Zc a multiple of 32 from 64 up within its lines and two cycles)
+``engine_pack_lanes32``          the same at 32 lanes, one bank
 ``shift``                        every shift for 12 lifting sizes at 384 lanes
 ``frontend``                     160 random and edge descriptors against a reference and py3gpp's segmentation, every rejection reason, HARQ4, GOV and CBS with the governor's floor check, T_ITER per block, the ring index over a wrapping ring, and an error response on a first beat
 ``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
-``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, and word 3 of every record
-``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1)
+``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, and STAT_SOFT with the record of a job with SOFT waiting for its soft report
+``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
 ``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
@@ -835,6 +893,9 @@ Proofs
    * - ``cb_sched``
      - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
      - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
+   * - ``sched_equiv_M64``, ``sched_equiv_M65``
+     - the scheduler with mutant M64 or M65 applied equals the scheduler, with one and with two engines: by induction over the signals that match by name, which holds from any state both share, and for M64 with one engine by a miter from reset, with every ready, valid and report compared in every cycle and every data output while its valid is set
+     - unbounded: induction, 20 s a run; M64 with one engine by PDR from reset, which was still open after 30 min and is not a formal job (known issues)
    * - ``engine_stop``
      - the engine's stop unit at 2 lanes, for ITER_LIMIT of 1 to 63 and any cap from 1 to ITER_LIMIT, with the read and write streams, MIN_ITER, the backstop time and TIME in every cycle free under the orders below: a block stops only Kb + 8 cycles after the last write of an iteration, always at the decision of iteration cap - 1, at every clean syndrome with ES_SYN, every passing CRC with ES_CRC and every governed decision after MIN_ITER iterations whose TIME is not before the backstop time, with the code of the first rule that holds and the iteration count of that decision, and the CRC has taken all Kb columns of the snapshot by then
      - k-induction, unbounded (depth 4), 46 s of solver time with its failing and cover runs
@@ -884,12 +945,15 @@ checker of its own, ``pud_engine_stop_chk``. It is bound into every
 ``pud_ldpc_engine``, so it runs in the engine tests and in every top-level
 test. It watches the engine's ports and one signal of its top module, so it
 does not depend on how the engine is split into modules. Blocks are numbered in command order. A block starts at
-the last of three events:
+the last of four events:
 
 * its last ``ld`` line, plus the fill lag of the channel buffer,
 * the decision (``stat_valid``) of the block before it,
 * the last ``dec`` beat of the block two before it, because the block before
-  it keeps the engine until the output buffer is free.
+  it keeps the engine until the output buffer is free,
+* when the block before it has SOFT, the last soft line of the soft packet
+  before that block's own, because the block before it keeps the engine until
+  the soft buffer is free.
 
 Its decision must then come within
 
@@ -1050,6 +1114,28 @@ longer proves.
 Mutants
 -------
 
+The soft output added rows M63 to M68, drawn over the scheduler's changed
+lines (``draw.py --unit sched --since`` the tree before it, first two
+control and two data lines, then one of each). ``cb_sched_e2`` kills M63,
+M66, M67 and M68 (``python3 dv/mutants/run.py --only M63 M66 M67 M68``). M68,
+which resets the soft output's open-packet flag to 1, shows only as the
+scheduler not being idle after a reset, which the bench now checks in the
+first cycle after each reset. M64 and M65 cannot be caught by a test. M65
+changes a wire that only gathers FIFO levels for lint. M64 sets the last
+flag of a padding engine that does not exist, which with two engines is not
+even built and with one engine is never selected, because every entry of
+the soft order queue is engine 0. Both are proved equal to the scheduler by
+``formal/cb_sched/sched_equiv.py`` (``make formal-sched_equiv_M64`` and
+``_M65``). Its induction run cannot prove M64 with one engine, because an
+entry that no reset clears could hold engine 1 before it is written, so that
+case runs as a miter from reset (``sched_miter.sv``) by PDR, which was still
+open after 30 minutes. M64 is therefore listed in ``dv/mutants/known.tsv``
+and its target is not among the formal jobs. A killable mutant (M66) fails
+the induction run on both builds, as it must. The rows on lines that the soft
+output moved (M07, M10 to M13, M32, M34, M36, M43 and M49 to M51) now give
+their new line numbers, and M35 follows its line, which now ends the
+statistics range at STAT_SOFT.
+
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. The list is matched against
 whole operators, outside part selects and comments, so a ``>`` is never taken
@@ -1105,6 +1191,20 @@ simulation, because it differs only in the first steps of a load and before
 the first load. It is proved equal to the governor wherever the engine reads
 the backstop time by ``make formal-engine_equiv_M45`` (under Governor
 arithmetic), and its row is in ``dv/mutants/proved.tsv``.
+
+Soft outputs added rows M57 to M62 to the engine's share, drawn by
+``draw.py --unit engine --test engine_soft --control 3 --data 3 --since`` the
+revision before the soft path, so only its lines were candidates: three in
+the packer's control and data, two in the soft copy's saturation and one in
+the packer's filler gap. ``engine_soft`` kills all six (``python3
+dv/mutants/run.py --only M57 M58 M59 M60 M61 M62``). M57, a line pushed into
+the output FIFO out of reset, is caught by ``pud_engine_soft_chk`` as a push
+into a full FIFO. M58 and M59, the saturation bounds, and M62, the filler gap
+taken as pending when F is 0, give soft lines that differ from the reference.
+M60, the end taken in place of other steps, gives packets of the wrong
+length, and M61, a column step backwards, unknown data on the stream. M57,
+M61 and M62 follow their lines, which moved when the packer's step was
+re-timed, and M43 follows its line in the engine.
 
 ``make test-mutant_draw`` runs the pytest cases of ``dv/mutants/``. They give
 the draw a line for every operator of the list and compare the result with
@@ -1203,20 +1303,20 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 2,481
-     - 6,496
+     - 4,701
+     - 13,372
      - 0
-     - +495.4 / +30.4
-     - +991.4 / +9.8
+     - +419.0 / +30.5
+     - +968.7 / +10.6
      - 0
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 14,380
-     - 24,705
+     - 14,744
+     - 25,156
      - 0
-     - +840.1 / +78.5
-     - +1156.0 / +9.5
+     - +802.7 / +57.5
+     - +1135.7 / +9.4
      - 0
      - proved
      - passed (``regs``)
@@ -1284,14 +1384,14 @@ row register at all.
      - proved
      - passed (``ulsch_rr_large``)
    * - ``pud_ldpc_engine``, 32 lanes
-     - 67,319
-     - 123,531
-     - 49
-     - +370.9 / +79.6
-     - +980.4 / +21.5
+     - 80,172
+     - 149,250
+     - 53
+     - +184.8 / +66.3
+     - +933.7 / +14.0
      - 0
      - proved
-     - passed (``tb_engine`` on the ``lanes32`` suite)
+     - passed (``tb_engine`` on the ``lanes32_soft`` suite)
 
 Routed cells leave out fill and tap cells, and every run used seed 7. Every
 row is a run on the RTL as it is now, and every unit passes. ``pud_uci_rr``
@@ -1301,7 +1401,11 @@ of the first two at 10 ps, and up to 25 ps off the engine's at 25 ps. ``pud_harq
 register file end hold repair at the fast corner with 5.5 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative. ``pud_harq``'s row is its run after the read
-issue spacing (HARQ chapter, Prefetch), with 5.5 ps at the fast corner.
+issue spacing (HARQ chapter, Prefetch), with 5.5 ps at the fast corner. The
+rows of ``pud_cb_sched`` and ``pud_regs`` are their runs with the soft output, the soft order queue,
+STAT_SOFT and the soft part of the completion record. The scheduler's 2,524
+ports need a die edge of about 250 um, so it is laid out at 14% utilization
+(``syn/config.mk``), where the 1,655 ports before the soft lines needed 20%.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
 out at 32 lanes, as the section below describes, and the top is laid out unit
 by unit.
@@ -1405,6 +1509,20 @@ HARQ block table pointer and read ID to the combine    block fields at the combi
 
 Neither build runs in CI.
 
+The engine with its soft path was synthesized alone (``make synth
+SYNTH_TOP=pud_ldpc_engine SYNTH_F=rtl/engine/engine.f``): 566,820 cells, of
+them 109,902 registers, and 607 macros, with +146.3 ps before buffering and
++209 ps by the layout estimate. The soft buffer adds 48 ``fakeregfile_128x64``
+(13,209 um2). The first run of the soft path had +66 ps both ways. Before
+buffering its worst path ran through the packer's step, which subtracted the
+lane from Zc, compared, added the take and compared with Zc again, so the
+lanes left in the column became a register and the column end is now
+compared beside the take. By the estimate its latest path ran from the output
+buffer's load enable to the ``idle`` port, the end of that enable's fanout
+tree, so ``idle`` now takes a kept copy of it. The soft path's own idle is
+registered as well. With both, the latest path by the estimate is again in the
+backward shift network, in RTL that the soft path did not change.
+
 Gate-level runs
 ---------------
 
@@ -1464,27 +1582,29 @@ pins. At 25 ps of margin the run after the shift networks' lifting size
 registers were kept ended at -0.0 ps at the fast corner. The netlist
 test runs ``tb_engine`` with ``PUD_NETLIST`` defined, which leaves out the
 read slot count and the forwarding counts that read the engine's registers by
-name, on the ``lanes32`` vectors of ``dv/engine/gen_vectors.py``: twelve
+name, on the ``lanes32_soft`` vectors of ``dv/engine/gen_vectors.py``: twelve
 blocks of both graphs at lifting sizes from 2 to 32, some with a row subset,
-with early stop by syndrome and by CRC, against the model bit for bit. One
+with early stop by syndrome and by CRC, every other one with SOFT, against
+the model bit for bit, soft lines included. One
 output buffer of release 1.0's routed netlist, changed to an inverter in a
 copy, failed it with 37 beat errors. The run at seed 7 of the engine with the
-governor and the kept lifting size registers (``make pnr-engine_lanes``) gave
-these figures, next to release 1.0's.
+soft path (``make pnr-engine_lanes``) gave these figures, next to those of
+the engine with the governor and the kept lifting size registers before it
+(``lanes32`` suite, without SOFT) and release 1.0's.
 
-===============================  ==========================  ==========================
-figure                           with the governor           release 1.0
-===============================  ==========================  ==========================
-synthesized cells                67,319                      62,200
-routed standard cells            123,531 (no fill or tap)    102,163 (no fill or tap)
-macros                           49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
-WC setup / hold                  +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
-BC setup / hold                  +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
-unrouted nets, router DRC        0, 0                        0, 0
-equivalence                      proved                      proved
-netlist test                     passed, 12 blocks           passed, 12 blocks
-layout time                      3.5 min on four threads     5.9 min on four threads
-===============================  ==========================  ==========================
+===============================  ==========================  ==========================  ==========================
+figure                           with the soft path          with the governor           release 1.0
+===============================  ==========================  ==========================  ==========================
+synthesized cells                80,172                      67,319                      62,200
+routed standard cells            149,250 (no fill or tap)    123,531 (no fill or tap)    102,163 (no fill or tap)
+macros                           53 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``   49 ``fakeregfile_128x64``
+WC setup / hold                  +184.8 ps / +66.3 ps        +370.9 ps / +79.6 ps        +659.0 ps / +51.5 ps
+BC setup / hold                  +933.7 ps / +14.0 ps        +980.4 ps / +21.5 ps        +1086.5 ps / +11.0 ps
+unrouted nets, router DRC        0, 0                        0, 0                        0, 0
+equivalence                      proved                      proved                      proved
+netlist test                     passed, 12 blocks, 6 soft   passed, 12 blocks           passed, 12 blocks
+layout time                      14.7 min on four threads    3.5 min on four threads     5.9 min on four threads
+===============================  ==========================  ==========================  ==========================
 
 The setup slack is lower than the release's because the engine alone takes
 ``time_now`` as a port with 500 ps of input delay. The longest path now starts
@@ -1496,6 +1616,14 @@ in registers without a reset. With every governor register reset and sized to
 the values it can hold, synthesis keeps only the five low bits of
 ``n T_LOAD`` as constants in the governor, and the check closes.
 
+With the soft path the slowest path at WC is still that one, from
+``time_now`` through the backstop compare to the queue address register, in
+RTL that the soft path did not change. It lost 186 ps against the run before,
+as the die grew from 53,113 to 60,659 um2 with the soft buffer's four
+macros, the output FIFO and the copy's data register, and its wires grew with
+it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
+macro, fed from the copy's data register.
+
 Known issues
 ------------
 
@@ -1503,7 +1631,7 @@ Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
 the large build (``top_retx_train`` and ``top_retx_train_mem70``),
 ``FORMAL_KNOWN_ISSUES`` names the one proof job that fails
-(``engine_gov``), and ``dv/mutants/known.tsv`` holds no survivor.
+(``engine_gov``), and ``dv/mutants/known.tsv`` holds one survivor (M64).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -1513,6 +1641,8 @@ UCI rate recovery macro use                            Each instance places 128 
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (governor arithmetic proof, below), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
+soft path in the stop bound proof                      ``engine_bound`` reads the soft copy and packer but its commands never set SOFT and its soft stream is always ready, so the wait of a SOFT block for the soft buffer is not in the proved bound. ``pud_engine_stop_chk`` takes that wait as an event of its own in every simulation, and ``pud_engine_soft_chk`` checks the copy's order and the buffer's occupancy there.
+soft packer pace                                       The packer gives one line a cycle only when Zc is a multiple of 32 from 64 up (two cycles more at the filler gap). At other sizes a line that crosses a column boundary takes a second step, and below 32 a line takes one step per column piece, as the engine chapter's table gives. These blocks are short, so no rate target depends on them, but a soft stream of many small blocks runs below one line a cycle.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
 front end job pace                                     At best one job per 64 cycles, the length of a descriptor burst, so jobs with fewer LLR beats still leave the input idle between jobs. The front end chapter gives that pace for the front end alone, once seven reads are outstanding, and the front end is the same in both builds. Neither that chapter nor the interface chapter states a job pace at the LLR input for either build, and the limit of 128 cycles a job in ``top_short_jobs`` is not a stated figure, so no small-build variant was added. At seed 7 the short-job run takes 85.0 cycles a job on the large build, with 2,856 of its 2,980 stall cycles on job-start beats, and 154.8 cycles a job on the small build (run by hand), with 841 of its 4,976 stall cycles on job-start beats. The small build's figure is therefore set mostly inside the jobs, and ``top_short_jobs`` runs on the large build only.
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
@@ -1523,6 +1653,8 @@ governor engine count                                  The engine forms ``ceil((
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``dv/tb/stall_bound.py`` bounds the input for a held TB stream and for a held UCI stream of every class, on runs without error flags. It writes no bound for an oldest job whose polar payload has two segments, because the testbench counts only the beats of the packet at the head of the stream and cannot tell segment 0 from segment 1. A stall with such a job oldest would fail for want of a bound, and no test holds one. The interface chapter adds up the places of a held TB stream and a held polar stream only. For payloads of 1 to 11 bits they come from the UCI rate recovery chapter, which does not say outright whether the job in the accumulators counts against the two result entries. The bound takes it that it does, and every run so far takes exactly that many beats. No test holds a stream that mixes polar and fold jobs or has jobs without a payload of the class, so those parts of the bound have not run.
+mutant M64 with one engine                             M64 sets the last flag of the scheduler's padding engine. With two engines that line is not built, and the induction run proves the mutant equal. With one engine it is equal only from reset, because the soft order queue's entries are not reset, and the miter from reset (``make formal-sched_equiv_M64``) was still open after 30 minutes of PDR. No test can tell it apart, so it is listed in ``dv/mutants/known.tsv`` until a proof from reset finishes.
+held soft stream bound                                 The interface chapter says which units stop behind a held ``m_axis_soft`` and that the HARQ-ACK bound holds, but gives no table of places and no LLR beat count for it, as it does for a held TB stream, and ``dv/tb/stall_bound.py`` does not cover it. The scheduler bench checks that blocks retire while the soft stream is held, and the soft output's own depth (2 beats) is fixed, but how many LLR beats the input takes before it stops has no figure and no test.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                ``.ci/run`` took about 48 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis and trace runs on the same machine for its first half. The tests of each build took 36 minutes and the proofs 32, with the longest proofs started first and three at a time. It has not been timed on an idle machine.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.

@@ -44,6 +44,7 @@ rtl/harq/pud_harq_rob.v
 rtl/harq/pud_harq_cmb.v
 rtl/harq/pud_harq_wr.v
 rtl/harq/pud_harq.v
+rtl/sched/pud_soft_out.v
 rtl/sched/pud_cb_sched.v
 rtl/engine/pud_bg_entry_rom.v
 rtl/engine/pud_bg_layer_rom.v
@@ -58,6 +59,8 @@ rtl/engine/pud_ldpc_cnu.v
 rtl/engine/pud_ldpc_write.v
 rtl/engine/pud_ldpc_gov.v
 rtl/engine/pud_ldpc_stop.v
+rtl/engine/pud_ldpc_pack.v
+rtl/engine/pud_ldpc_soft.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg_pack.v
