@@ -106,6 +106,7 @@ of these hold:
 
 * every older block with the same ADDR has left the table,
 * the reorder slot of the next ID is free,
+* as many cycles have passed since the AR before it as that burst has beats,
 * ``quiesce`` is low and no AR is waiting for ``arready``.
 
 IDs are used in rotation 0, 1, ..., 31, 0, and so on, and ID ``n`` always
@@ -119,6 +120,16 @@ in order, beats of different IDs in any order and interleaved. ``rready`` is
 high whenever the unit is out of reset. Each beat is registered and written
 into its slot in the next cycle, and whether it belongs to an open burst is
 decided from the state of its ID in the cycle it arrives.
+
+The spacing of the ARs matches the R channel, which carries one beat a cycle.
+Reads that start into an empty reorder buffer would otherwise raise 32 ARs in
+32 cycles. The memory then holds all of them at once and may return their
+beats interleaved, so the first burst that the combine needs can be among the
+last to complete. Before the spacing, the third job of
+``top_h4_retx_train_low_mem70`` waited 384 cycles at seed 7, 120 more than
+its wait for a code-block buffer, because the first block's combine waited
+that long for its first bursts. Once the combine runs, it frees a slot every
+16 lines, so the spacing costs nothing there.
 
 Combine
 ~~~~~~~
@@ -330,7 +341,22 @@ at least ``(Ncb - F) / 2``, as in 8-bit storage. For example, at BG1 and
 Zc = 384 (Ncb - F = 25344, 792 lines) the limit is E = 12672. At E = 8448 the
 ingest brings the block in over 528 cycles, the combine needs 792, and the
 input runs at two thirds of its rate. ``harq4_perf`` measures the combine
-rate of a 4-bit retransmission.
+rate of a 4-bit retransmission. The interface chapter gives the figure and
+how it scales with a memory that returns fewer beats.
+
+The reorder buffer is also what a burst's latency has to fit into. A burst
+reuses the slot of the burst 32 places before it, which is freed only when
+that burst has been combined, so with the combine at one line a cycle its AR
+is raised about 495 cycles before the combine needs its first line. At 400
+cycles of latency that leaves about 90 cycles for the 16 beats, which is
+plenty when bursts return in the order they were asked for. A memory that
+interleaves the beats of many bursts can take longer, and then the combine
+waits at the head of the buffer while R beats of younger bursts fill the
+slots behind it. No cycle of the R channel is wasted while a beat is due,
+but the combine cannot make up the wait, because it never runs faster than
+one line a cycle. A larger reorder buffer, with its
+slots no longer tied to the read IDs, would widen the margin by 16 cycles for
+every 512 bytes of RAM.
 
 Models and decisions
 --------------------
@@ -429,10 +455,12 @@ The checker compares every ``m_ld`` line with the sum of the accepted line and
 the R data of its address. It also follows every block from its record to its
 last B response and asserts that reads go out in block and burst order, that
 no read starts while an older block on its ADDR is incomplete, that no AR
-overlaps a written burst waiting for its B response, and that no AW meets an
-open read of its address. With the dependency check of the block table
-disabled, ``harq_r1`` fails on these assertions and on the data. With a
-different AWID for every burst, it fails on the final memory. For a 4-bit
+overlaps a written burst waiting for its B response, that no AW meets an
+open read of its address, and that each AR follows the one before by at least
+as many cycles as the earlier burst has beats (``a_ar_spacing``). With the
+dependency check of the block table disabled, ``harq_r1`` fails on these
+assertions and on the data. With a different AWID for every burst, it fails
+on the final memory. For a 4-bit
 block the checker expands the half of the R data that the line uses, and
 counts reads and bursts in memory lines.
 
@@ -469,32 +497,34 @@ Results
 run                                                 result
 ==================================================  ====================================================
 ``make model-harq``                                 both models pass (2,360 and 1,934 states)
-``make test-harq_*``, seed 7                        every 8-bit test passes, ``harq_random_init``
+``make test-harq_*``, seeds 7 and 1                 every 8-bit test passes, ``harq_random_init``
                                                     included
-``make test-harq4_*``, seeds 7, 1, 2 and 3          all thirteen 4-bit tests pass on each seed
+``make test-harq4_*``, seeds 7 and 1                all thirteen 4-bit tests pass on each seed
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
-``make test-harq4_perf``, seeds 7, 1, 2 and 3       792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``                                passed to depth 20 in 14 minutes
+``make test-harq4_perf``, seeds 7 and 1             792 lines in 792 cycles, 1.00 lines per cycle
+``make formal-harq``                                passed to depth 20 in 27 minutes on the shared
+                                                    machine
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,952 cells
-                                                    and 231 ps of setup
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,941 cells
+                                                    and 336 ps of setup
                                                     slack at 2.5 ns (slow corner, before buffering)
-``make pnr-harq``                                   48,342 routed cells, 21 macros, setup and hold
-                                                    met at WC (+384.7 / +32.1 ps) and BC
-                                                    (+1048.1 / +6.9 ps), no DRC violation,
+``make pnr-harq``                                   46,416 routed cells, 21 macros, setup and hold
+                                                    met at WC (+405.0 / +37.9 ps) and BC
+                                                    (+1084.5 / +5.5 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on
                                                     eight cases of both formats
-``make test-harq_*`` and ``test-harq4_*`` with      on seeds 7, 1, 2 and 3, every port trace of the
-``HARQ_PLUSARGS=+trace=FILE``                       27 tests that take it equals that of the RTL
-                                                    before the combine start re-timing
-coverage flow (``dv/coverage/run.py --only``) over  280 of 280 lines, 178 of 178 branches and 5 of 5
-the 26 HARQ benches of ``make coverage``            cover points of ``rtl/harq``
 ==================================================  ====================================================
 
-Blocks without HARQ4 behave as in release 1.0 cycle for cycle. We checked
-this by hand, not with a make target: every output port of the unit was
-traced in every cycle of the fourteen 8-bit tests, on seeds 7 and 1, and the
-traces of the release RTL and of this RTL were identical.
+The models, the proof of M37 and the coverage flow (280 of 280 lines and 178
+of 178 branches over the 26 HARQ benches) were last run before the read issue
+spacing and were not repeated for it.
+
+Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
+issue spacing, which we checked by tracing every output port of the unit in
+every cycle of the fourteen 8-bit tests, on seeds 7 and 1. The spacing moves
+the AR of a combining block whenever the AR before it was raised fewer cycles
+earlier than its burst has beats, and with it the R beats and everything
+that waits for them. The data at every port stays as it was.
 
 4-bit level table
 -----------------
