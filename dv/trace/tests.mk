@@ -36,12 +36,15 @@ trace-release-build: $(addprefix trace-,$(TRACE_TESTS))
 # checkers and memory models that bind to it. The testbench itself is this
 # tree's, so both runs trace the same way. The release top is renamed and
 # wrapped in a top with the present port list, whose soft stream stays idle.
+# The HARQ read pacing, which a later review added on purpose, is applied to
+# the release RTL as a patch, so that every other cycle is still compared.
 $(TRACE_TREE)/.done:
 	rm -rf $(TRACE_TREE)
 	mkdir -p $(TRACE_TREE)
 	top=$$(git rev-parse --show-toplevel) && git -C "$$top" archive -o $(abspath $(TRACE_DIR))/release.tar $(TRACE_RELEASE) rtl dv/checkers dv/models dv/tb/tb_top.f
 	tar -x -f $(TRACE_DIR)/release.tar -C $(TRACE_TREE)
 	sed -i 's/^module pud_top #(/module pud_top_release #(/' $(TRACE_TREE)/rtl/top/pud_top.v
+	patch -s -p1 -d $(TRACE_TREE) < dv/trace/harq_read_pacing.patch
 	touch $@
 
 $(TRACE_RELEASE_F): $(TRACE_TREE)/.done dv/tb/tb_top.f
