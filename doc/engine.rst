@@ -647,10 +647,11 @@ limit, cap and backstop time, and on the whole engine at 32 lanes for small
 blocks, and a bound checker on the stop unit (``pud_ldpc_stop_chk``) asserts
 the same rules in every simulation. A second checker
 (``pud_engine_gov_chk``) ties each block's ``t`` to the first cycle of its
-load and holds its cap between MIN_ITER and ITER_LIMIT. The verification
-chapter describes them under "Engine stop bound". The governor's cap and
-backstop arithmetic has a proof harness of its own, described there under
-"Governor arithmetic", whose bounded runs do not finish yet.
+load, holds its cap between MIN_ITER and ITER_LIMIT, and checks every step of
+the governor against the cap and backstop formulas. The verification chapter
+describes them under "Engine stop bound". The governor's cap and backstop
+arithmetic is proved unbounded on its own, as described there under
+"Governor arithmetic".
 
 The soft path has a bound checker of its own (``pud_engine_soft_chk``). It
 checks the soft stream's handshake and a header that stays constant over a

@@ -835,17 +835,15 @@ Proofs
      - the whole engine at 32 lanes, one block of one line at Zc = 2, with its syndrome, sign flips, CRC result and data memories free, and GOV, MIN_ITER (1 to ITER_LIMIT), DEADLINE, T_ITER and TIME in every cycle free: ``stat_valid`` comes within ITER_LIMIT x (E_rows + 12) + Kb + 54 cycles of the load end and at least ITERS x E_rows + Kb + 9 cycles after it, with ITERS from 1 to the block's cap, and the cap lies between MIN_ITER and ITER_LIMIT (ITER_LIMIT without GOV), for BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two
      - bounded, 236 steps, every block decided by step 234 (asserted), 5.7 min of process time, and 1.8 min for its failing run, which still fails at step 155 (23 min of wall time on a machine loaded about ten times over)
    * - ``engine_gov``
-     - the governor alone on each build, for one load from any state, with C, r, ITER_LIMIT, MIN_ITER (1 to ITER_LIMIT), T_ITER (1 to 511), DEADLINE and TIME free: the stamp is TIME of the load's first cycle, the cap is ITER_LIMIT until step 10 and from step 11 the interface chapter's cap, CAPPED agrees with it, and from step 5 the backstop time is the interface chapter's formula, with every register of the steps, the divider's after each of its six steps included, tied to the reference at its step; the results then hold from step 12 until the next load or reset
-     - bounded, 15 cycles from the load, which is the whole computation, and one cycle from any state for the hold, so unbounded; the bounded runs stop undecided at their 120 s limit (see the known issues), 4.6 min for the job
+     - the governor alone on each build, after any load from any state, with C, r, ITER_LIMIT, MIN_ITER (1 to ITER_LIMIT), T_ITER (1 to 511), DEADLINE and TIME free: the stamp is TIME of the load's first cycle, the cap is ITER_LIMIT until step 10 and from step 11 the interface chapter's cap, CAPPED agrees with it, and from step 5 the backstop time is the interface chapter's formula, each until the next load or reset, through 30 lemmas that tie every register of the steps and the divider's after each of its six steps to the formula
+     - k-induction, unbounded (depth 2), each lemma a run of its own on each build
    * - ``engine_equiv_M45``
      - the governor with mutant M45 applied equals the governor from reset on both builds, with loads, resets and TIME free and the command held as the engine holds it: every other register and output in every cycle, and the backstop time in every cycle from step 6 of a load until the next load
      - unbounded (PDR after signal correspondence, then k-induction at depth 4), 20 s for both builds
 
 Each property is also a concurrent assertion in the unit's bound checker and
-runs in every simulation. The governor's arithmetic is the exception: in
-simulation ``engine_gov`` checks each block's cap, and the backstop through
-the block's stop, against the reference after the run, and
-``pud_engine_gov_chk`` checks the cap's range only.
+runs in every simulation. The governor's lemmas are in ``pud_engine_gov_chk``
+(below).
 
 The HARQ harness returns, for every read, a tag of the line's address, so an
 output line shows which old line it was combined with. Read order is checked
@@ -958,7 +956,11 @@ A second checker, ``pud_engine_gov_chk``, is bound into every engine next to
 block's load (the engine's state going from idle to load) and asserts, when
 the block's header leaves, that its T is that TIME, that its cap lies between
 MIN_ITER and ITER_LIMIT (and is ITER_LIMIT without GOV), that ITERS is at
-most the cap, and that CAPPED and GOV agree with the command. It prints the
+most the cap, and that CAPPED and GOV agree with the command. It also holds
+the concurrent twin of every lemma of ``engine_gov`` (Governor arithmetic),
+with its own count of the steps from the load and its own partial product
+of the divider, so each step of every governed and ungoverned block in every
+simulation is checked against the formulas. It prints the
 number of blocks it checked, and every engine test fails when that line is
 missing or shows no block. The top-level tests bind it too, and the
 governor's post-check requires the counts of every engine in the run to
@@ -993,43 +995,87 @@ Governor arithmetic
 ``engine_gov`` drives ``pud_ldpc_gov`` alone (``formal/engine/gov_formal.sv``)
 and checks it against the interface chapter's cap and backstop formulas,
 written afresh in the harness with T_LOAD and T_TAIL typed in from that
-chapter's table. The run starts in a state that nobody chose, so it stands
-for every history before the load, a reset or a load part way through the
-steps of an earlier block included. The load starts in the first cycle and
-the harness holds the command from then on, as the engine's command register
-does. C, r (below C), ITER_LIMIT, MIN_ITER, T_ITER (any nonzero value, not
-only the table's), DEADLINE and TIME in every cycle are free, so numerators
-of either sign, time stamps on both sides of the wrap and backstop times
-that wrap below 0 are all in reach. The cover run reaches each of these.
+chapter's table. Loads and resets come freely, and the governor may start in
+any state, because nothing is claimed before the first load. The block's
+command and its time stamp ``t`` are free constants of the run, and TIME must
+show ``t`` in the first cycle of every load. That loses nothing, because each
+claim is about the last load and every state that earlier blocks can leave is
+among the free start states. A constant also lets the solver share every term
+of the formula between the cycles of an induction step, which is what made
+the earlier bounded form of this proof stall at the divider's last step.
+C, r (below C), ITER_LIMIT, MIN_ITER, T_ITER (any nonzero value, not only the
+table's), DEADLINE and TIME are free, so numerators of either sign, time
+stamps on both sides of the wrap and backstop times that wrap below 0 are all
+in reach. The cover run reaches each of these.
 
-The harness never divides. ``q = floor(N / d)`` is the one ``q`` with
-``q d <= N < q d + d``, so the run checks that the divider's quotient has
-that property and then clamps it as the formula says, with a negative
-numerator giving MIN_ITER and a numerator of 64 divisors or more giving
-ITER_LIMIT. Each register of the governor is tied to the reference from the
-step that writes it, and the divider's remainder, divisor and quotient after
-each of its six steps. Two facts keep the solver's work per cycle small. A
-product of n uses the governor's own block count, once the harness has
-checked that count against ``ceil((C - r) / ENGINES)``, because two
-multipliers whose operands are only equal in value are hard for it to match.
-The split of the backstop product into byte halves is proved on its own for
-every pair of operands (the ``split`` run, 21 s) and taken as given by the
-bounded runs. Every check that has held is also taken as given in the cycles
-after it, which leaves the first failing cycle failing.
+The proof is a chain of 30 lemmas, each one expression that holds in every
+cycle from a given step after the load until the next load or reset. Lemma N
+is proved by k-induction (depth 2, unbounded) with lemmas 1 to N - 1 taken as
+given, each in a run of its own on each build (``lemmaN`` and
+``lemmaN_small`` of ``formal/engine/gov.sby``). Each lemma is also a
+concurrent assertion in ``pud_engine_gov_chk``.
 
-The cap is settled at step 11 and the backstop time at step 5, both far
-ahead of the first decision at T_DEC (132 cycles at least). The bounded runs
-cover steps 0 to 13, and the ``hold`` run shows, from any state, that once
-the steps are done nothing moves until the next load or reset, so together
-they cover every cycle in which a decision can read the results. An ``early``
-check of the cap one cycle before step 11 and of the backstop time one cycle
-before step 5 must fail, and it fails at step 4.
+==========  ===========  ==================================================================
+lemmas      from step    claim
+==========  ===========  ==================================================================
+1           0            the step count, the first-cycle flag and the divider's run flag follow the load
+2 to 4      1            the stamp is ``t``, the block count is n, and MIN_ITER x T_ITER
+5 to 8      2            n x T_ITER, n x T_LOAD, n - 1 and T_LOAD + MIN_ITER x T_ITER
+9, 10       3            the numerator, and the backstop product's byte halves
+11, 12      4 and 5      the backstop product (with the split run's result), then the backstop time
+13          4            the numerator's sign and the flag of 64 divisors or more
+14 to 27    4 + j        after j restoring steps (j = 0 to 6), with N in range, ``R + (P << (6 - j)) = N``, ``R <= N``, ``R < d << (6 - j)``, the divisor register is ``d << (5 - j)`` and the quotient is below ``2^j`` (even lemmas), and for any N, ``P`` is the low j bits of the quotient times d by Horner's rule (odd lemmas)
+28          10           with N in range, ``q d <= N < q d + d``, so q is ``floor(N / d)``
+29, 30      1 and 11     the cap is ITER_LIMIT until step 10 and from step 11 the formula's cap, with CAPPED agreeing
+==========  ===========  ==================================================================
 
-The bounded runs do not finish yet. Each passes every cycle up to step 9
-in about a minute (55 s on the large build and 58 s on the small one), but
-the cycle of the divider's last step was still open after 400 s under ABC's
-BMC, so each run has a limit of 120 s and the job fails. The known issues
-list it.
+Here N is the formula's numerator, d is n x T_ITER, R the divider's remainder
+and q its quotient. ``P`` is a sum that the harness keeps as the divider
+decides each bit (twice the last sum, plus d when the bit is 1), so that the
+divider's own invariant holds no product, and the odd lemmas tie it to the
+quotient. The harness never divides: ``floor(N / d)`` is the one q with
+``q d <= N < q d + d``, and a negative numerator gives MIN_ITER and one of 64
+divisors or more ITER_LIMIT. The split of the backstop product into byte
+halves is proved on its own for every pair of operands (the ``split`` run)
+and taken as given by lemma 11.
+
+Lemmas 5, 10 and 27 run under Bitwuzla and the rest under Yices. Yices took
+113 s and 64 s for lemmas 5 and 10 and did not decide lemma 27 in 240 s,
+where Bitwuzla takes under a minute for each. Every run has a limit of 360 s,
+and a run that reaches it fails the job. ``make formal-engine_gov`` passed in
+221 s of wall time with the two builds' runs side by side, the longest run
+being lemma 27 (43 s of process time on the large build and 58 s on the small
+one). The cap is settled at step 11 and the backstop time at step 5, far ahead
+of the first decision at T_DEC (132 cycles at least). The ``early_backstop``
+and ``early_cap`` runs check the backstop time one cycle before step 5 and the
+cap one cycle before step 11, and must fail, and they fail at steps 5 and 11.
+
+Each lemma was run on a copy of the governor with one line changed, and each
+failed its run with the lemma named below. Lemma 28 composes lemmas that a
+fault of the governor breaks first, so it was shown to fail on a copy of the
+harness whose upper bound is 1 below ``q d + d``. The same numerator fault on
+a copy of the tree fails ``make test-engine_gov``, where ``pud_engine_gov_chk``
+reports the numerator from step 3 of the first block on.
+
+==================================================================  =====================
+line changed in the copy                                            failing lemma
+==================================================================  =====================
+the step-3 divider window runs to step 9                            1 (``a_steps``)
+the stamp is TIME + 1                                               2 (``a_stamp``)
+the two-engine block count drops its rounding                       3 (``a_blocks``)
+n x T_ITER taken from n - 1                                         5 (``a_block_iter``)
+the numerator takes T_TAIL - n x T_LOAD for T_TAIL + n x T_LOAD     9 (``a_numerator``)
+the high byte half taken from bits 13 to 7                          10 (``a_halves``)
+the backstop product added to the backstop time                     12 (``a_backstop``)
+the range flag compared with 32 divisors                            13 (``a_flags``)
+the remainder kept when the trial is positive                       16 (``a_divider_step1``)
+the divisor not halved                                              16 (``a_divider_step1``)
+the quotient bit inverted                                           17 (``a_partial_step1``)
+the harness's upper bound 1 below ``q d + d``                       28 (``a_quotient``)
+the floor compared the wrong way                                    29 (``a_cap``)
+the cap written at step 9                                           29 (``a_cap``)
+CAPPED set when the cap equals ITER_LIMIT                           30 (``a_capped``)
+==================================================================  =====================
 
 The mutant miter (``formal/engine/gov_equiv.py`` and ``gov_equiv.sv``) takes
 a row of ``dv/mutants/mutants.tsv`` on the governor, applies it to a copy
@@ -1562,8 +1608,7 @@ Known issues
 Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
 the large build (``top_retx_train`` and ``top_h4_retx_train_low``),
-``FORMAL_KNOWN_ISSUES`` names the one proof job that fails
-(``engine_gov``), and ``dv/mutants/known.tsv`` holds one survivor (M64).
+``FORMAL_KNOWN_ISSUES`` names no proof job, and ``dv/mutants/known.tsv`` holds one survivor (M64).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -1572,7 +1617,7 @@ fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
 hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, against clock trees of up to 370 ps, so hold repair more than doubles the cell count of ``pud_cb_sched`` and ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. ``pud_uci_rr`` now ends at 2.5 ps at the fast corner, on a staging read enable.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
-engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT. The governor's arithmetic now has a harness of its own, whose bounded runs do not finish (governor arithmetic proof, below), so the cap's formula and the backstop time are still checked in full only by the ``engine_gov`` test against the reference, and the cap's range by ``pud_engine_gov_chk`` in every simulation.
+engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, and the governor's own proof gives its value (governor arithmetic proof, below).
 soft path in the stop bound proof                      ``engine_bound`` reads the soft copy and packer but its commands never set SOFT and its soft stream is always ready, so the wait of a SOFT block for the soft buffer is not in the proved bound. ``pud_engine_stop_chk`` takes that wait as an event of its own in every simulation, and ``pud_engine_soft_chk`` checks the copy's order and the buffer's occupancy there.
 soft packer pace                                       The packer gives one line a cycle only when Zc is a multiple of 32 from 64 up (two cycles more at the filler gap). At other sizes a line that crosses a column boundary takes a second step, and below 32 a line takes one step per column piece, as the engine chapter's table gives. These blocks are short, so no rate target depends on them, but a soft stream of many small blocks runs below one line a cycle.
 HARQ region after a failed write                       A failed HARQ write is not retried and software must restart the process, as the interface chapter says. The testbench's memory writes SLVERR bursts and drops DECERR ones, which is one memory's behaviour, not a check of the block.
@@ -1580,7 +1625,7 @@ front end job pace                                     At best one job per 64 cy
 reset without quiesce                                  After a reset of the block alone, a late R beat is taken as data once its ID is reused, so the interconnect must be reset with the block, as the interface chapter requires.
 BG2 at Zc = 2                                          A PUSCH TB cannot segment to Zc = 2 at BG2, so that size is tested at unit level only.
 4-bit HARQ order proof                                 The HARQ proofs hold HARQ4 low, because the harness's memory tags are 8-bit values. The order and data of 4-bit combines are checked only in simulation, by ``a_ld_order`` in ``pud_harq_chk`` and the ``harq4_*`` tests.
-governor arithmetic proof (``engine_gov``)             ``make formal-engine_gov`` fails. Its two bounded runs, one per build, pass every cycle up to step 9 of the load (the stamp, the block count, the numerator, the backstop time from step 5 and the divider's first five steps) in about a minute each, but the cycle of the divider's last step, and with it the cap from step 11, is not decided within the 120 s that each run is given. With a 400 s limit the same cycle was still open when the run stopped, and earlier forms of the harness stalled sooner under yices and bitwuzla. Its ``split``, ``hold``, ``early`` and cover runs pass as they should. Until that step closes, no cycle of the cap is proved against the formula, and the backstop time is proved from step 5 to step 9 only.
+governor arithmetic proof (``engine_gov``)             Every lemma is proved unbounded on both builds, but for the governor alone and with the block count formed for one or two engines only. The engine proofs (``engine_stop``, ``engine_bound``) still take the cap and the backstop time as free values between MIN_ITER and ITER_LIMIT, so the chain from the formula to a decision is closed by composing the proofs on paper, and in simulation by ``pud_engine_gov_chk``. Yices did not decide lemma 27 (the last partial product) in 240 s, Bitwuzla did in 43 s, so that lemma depends on one solver.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).

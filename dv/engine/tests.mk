@@ -122,26 +122,35 @@ formal-engine_stop formal-engine_bound: formal-%:
 	done; exit $$fail
 
 # Governor arithmetic: the cap and the backstop time against the interface
-# chapter's formulas, for one load from any state on each build, bounded at
-# 15 cycles, and their hold from then until the next load, unbounded. The
-# split run proves the backstop product's byte halves, which the two bounded
-# runs take as given. The early run checks one cycle too soon and must fail,
-# and the cover run reaches each clamp of the cap and both wraps. The runs go
-# one after another, and each bounded run stops after 120 s.
+# chapter's formulas, as a chain of lemmas, each proved unbounded by
+# k-induction on each build with the lemmas before it taken as given. The
+# split run proves the backstop product's byte halves, which the lemmas take
+# as given. The early runs check the backstop and the cap one cycle too soon
+# and must fail, and the cover run reaches each clamp of the cap and both
+# wraps. The two builds' runs go side by side, lemma after lemma.
 FORMAL_JOBS += engine_gov
-# Its bounded runs do not reach the divider's last step (known issues)
-FORMAL_KNOWN_ISSUES += engine_gov
-ENGINE_GOV_TASKS := split prove prove_small hold early cover
+ENGINE_GOV_LEMMAS := $(shell seq 1 30)
+ENGINE_GOV_TASKS := split early_backstop early_cap cover
 
 .PHONY: formal-engine_gov
 formal-engine_gov:
 	@mkdir -p $(ENGINE_BUILD)/formal
-	@fail=0; for task in $(ENGINE_GOV_TASKS); do \
+	@for lemma in $(ENGINE_GOV_LEMMAS); do \
+	  for task in lemma$$lemma lemma$${lemma}_small; do \
+	    sby -f -d $(abspath $(ENGINE_BUILD))/formal/gov_$$task formal/engine/gov.sby $$task \
+	      > $(ENGINE_BUILD)/formal/gov_$$task.log 2>&1 & \
+	  done; wait; \
+	done
+	@for task in $(ENGINE_GOV_TASKS); do \
+	  sby -f -d $(abspath $(ENGINE_BUILD))/formal/gov_$$task formal/engine/gov.sby $$task \
+	    > $(ENGINE_BUILD)/formal/gov_$$task.log 2>&1; \
+	done
+	@fail=0; for task in $(foreach lemma,$(ENGINE_GOV_LEMMAS),lemma$(lemma) lemma$(lemma)_small) \
+	  $(ENGINE_GOV_TASKS); do \
 	  log=$(ENGINE_BUILD)/formal/gov_$$task.log; \
-	  sby -f -d $(abspath $(ENGINE_BUILD))/formal/gov_$$task formal/engine/gov.sby $$task > $$log 2>&1; \
-	  grep -E "failed assertion|reached cover|DONE" $$log; \
+	  echo "$$task: $$(grep -E "failed assertion|reached cover|DONE" $$log | tr '\n' ' ')"; \
 	  case $$task in \
-	    early) grep -qF "DONE (FAIL, rc=0)" $$log || fail=1 ;; \
+	    early_*) grep -qF "DONE (FAIL, rc=0)" $$log || fail=1 ;; \
 	    *) grep -qF "DONE (PASS, rc=0)" $$log || fail=1 ;; \
 	  esac; \
 	done; exit $$fail

@@ -228,7 +228,8 @@ coverage) is not measured yet. The other items of the requirements' later work a
 jobs at code-block boundaries and a third engine on a shared shift network.
 
 `make test` runs 155 unit and top-level tests on the large build and 153 on
-the small one, `make formal` eleven proof runs, and `make mutants` 61 one-line
+the small one, `make formal` eleven proof jobs (the governor's
+arithmetic as 30 lemmas on each build, all proved unbounded), and `make mutants` 61 one-line
 faults. Every unit closes `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
@@ -236,9 +237,8 @@ They list the thin BG2 margin, the UCI rate
 recovery's macro count above its aim, the keep-up figure for back-to-back
 retransmissions (`top_retx_train` and `top_h4_retx_train_low` fail on the
 large build), the engine's proof and netlist test at 32 lanes only, the
-governor's arithmetic proof, whose bounded runs do not finish (`make formal`
-lists `engine_gov` as a known failure), and weaknesses of some checks, each
-with its reason.
+governor's arithmetic proved for the governor alone, and weaknesses of some
+checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
