@@ -96,6 +96,8 @@ module tb_top;
   int soft_ready_percent = -1;
   bit reset_on_soft = 1'b0;
   bit quiesce_soft_open = 1'b0;
+  bit soft_quiesce_watch = 1'b0;
+  int soft_beats_in_quiesce = 0;
   int soft_fd = 0;
   int stall_after_beats = 0;
   longint stall_cycles = 0;
@@ -745,6 +747,13 @@ module tb_top;
     if (rst_n && m_axis_soft_tvalid && m_axis_soft_tready && m_axis_soft_tlast &&
         !m_axis_soft_tuser[SOFT_ABORT])
       soft_cover(int'(m_axis_soft_tuser[23:0]));
+
+  // Once a quiesce has been requested, only the beats already in the soft
+  // output register and its skid entry may leave before the closing beat
+  always @(posedge clk)
+    if (rst_n && soft_quiesce_watch && m_axis_soft_tvalid && m_axis_soft_tready &&
+        !m_axis_soft_tuser[SOFT_ABORT])
+      soft_beats_in_quiesce++;
 
   for (genvar stop = 0; stop < 4; stop++) begin : g_soft_stop
     c_soft_stop : cover property (@(posedge clk) soft_stop_seen[stop]);
@@ -1607,6 +1616,8 @@ module tb_top;
     u_soft.relaxed = 1'b1;
     quiesce_soft_open = u_soft.packet_open;
     axil_write(REG_CTRL, CTRL_ENABLE | CTRL_QUIESCE);
+    soft_beats_in_quiesce = 0;
+    soft_quiesce_watch = 1'b1;
     // Before a reset of the block alone the LLR source pauses, so the quiesce
     // must finish without the rest of the stream, and part of the open job is
     // still left when the reset ends
@@ -1684,6 +1695,7 @@ module tb_top;
     u_csi2.relaxed = 1'b0;
     u_tb.relaxed = 1'b0;
     u_soft.relaxed = 1'b0;
+    soft_quiesce_watch = 1'b0;
   endtask
 
   // A soft packet open at the quiesce request must close with ABORT, and
@@ -1701,8 +1713,13 @@ module tb_top;
       errors++;
       $error("a soft packet was open at the quiesce, but none closed with ABORT");
     end
-    $display("quiesce: soft packet %s at the request, %0d soft packets aborted",
-             quiesce_soft_open ? "open" : "not open", u_soft.aborted);
+    $display("quiesce: soft packet %s at the request, %0d soft packets aborted, %0d soft beats before the closing beat",
+             quiesce_soft_open ? "open" : "not open", u_soft.aborted, soft_beats_in_quiesce);
+    if (soft_beats_in_quiesce > 2) begin
+      errors++;
+      $error("%0d soft beats left after the quiesce request, but the soft output holds at most 2",
+             soft_beats_in_quiesce);
+    end
   endtask
 
   // With +quiesce_stall=N every output stream holds tready low for N cycles

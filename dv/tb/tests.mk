@@ -480,7 +480,9 @@ $(eval $(call soft_test,quiesce,$(TB_RESET),$(TB_SOFT_RESET_OPTS) +quiesce +quie
 $(eval $(call soft_test,reset,$(TB_RESET),$(TB_SOFT_RESET_OPTS),--expect-syndrome 0))
 
 # Random mixes with SOFT on half of the jobs, with and without AXI errors,
-# on the jobs, errors and rates of top_random_s1 and top_random_err_s1
+# on the jobs, errors and rates of top_random_s1 and top_random_err_s1. Most
+# of their blocks stop on CRC, so a mix may have no syndrome stop to check
+# against py3gpp.
 SOFT_SHARE := 0.5
 define top_random_soft_test
 TESTS += top_random_soft$(2)_s$(1)
@@ -490,7 +492,7 @@ test-top_random_soft$(2)_s$(1): $(TB_TOP_F)
 	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --soft-share $(SOFT_SHARE) $(3) --seed $(1) --out $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec > $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log
 	$$(call sim_test,top_random_soft$(2)_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec) +seed=$(1) +soft_log=$(abspath $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log) $(TOP_RANDOM_OPTS) $(TB_OPTS))
-	$(SOFT_CHECK) --vec $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec --log $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log
+	$(SOFT_CHECK) --vec $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/vec --log $(BUILD_DIR)/tb/random_soft$(2)_s$(1)/soft.log --expect-syndrome 0
 endef
 $(eval $(call top_random_soft_test,1,,))
 $(eval $(call top_random_soft_test,1,_err,--axi-errors))
@@ -498,4 +500,16 @@ $(eval $(call top_random_soft_test,1,_err,--axi-errors))
 # Decoded throughput with SOFT on every job, as top_throughput measures it
 ifeq ($(BUILD),large)
 $(eval $(call top_test,throughput_soft,$(TB_THROUGHPUT) --iter-limit 8 --soft,+min_gbps=2.0 +llr_gap_pct=0 +ready_pct=100))
+endif
+
+# The SOFT rate with early stops. At 9,828 LLRs a block (64QAM, rate 0.9)
+# the input brings a BG1 Zc = 384 block in faster than its soft packet of
+# 792 lines leaves, and every block stops on its CRC after two iterations,
+# so on the large build the engines fill the soft port. The engine chapter
+# gives 792 cycles of the port a block, which for the 8,412 TB bits of each
+# block is 4.248 Gb/s at 400 MHz. The small build's ingest is below its soft
+# rate for every E that decodes, so the test runs on the large build only.
+ifeq ($(BUILD),large)
+TB_SOFT_RATE := $(TB_BG1_Z384) --cbs 2 --jobs 9 --combine-seq 0 --qm 6 --rate 0.9 --snr 30 --soft
+$(eval $(call top_test,soft_rate,$(TB_SOFT_RATE),+min_gbps=4.24 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats))
 endif
