@@ -9,7 +9,8 @@ verification chapter lists which of these tests run today. A review of the
 RTL against the specification added cases Q1 to Q4, and a later review of
 the RTL for tape-out added Q5 to Q8. The review of the features after
 release 1.0 added the L cases, and a review of release 1.0 itself added V1
-to V4.
+to V4. The review of preemption and soft outputs added P1 to P5, and only
+P5, the soft outputs' case, is listed, since preemption is not built.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +339,23 @@ to V4.
        ties ``t`` to the first cycle of the load in every simulation, and
        the mutants M43 (the backstop fed the stamp instead of TIME) and M44
        (the stamp taken at the wrong event) are killed by ``engine_gov``.
+   * - P5
+     - A BG1 block is decided ``Kb + 8`` cycles after its last write of
+       iteration ``i``, while up to about 29 writes of iteration ``i + 1``
+       land. A lane at +3 gets a difference of -8 and ends at -5. The block
+       stops on its syndrome with hard bit 0, so a sign check of its soft
+       values against py3gpp's code word fails on a correct design.
+     - medium
+     - The engine chapter states which writes the soft values hold (every
+       write up to two cycles before the decision, 28 of the next iteration
+       for BG1 with every row active). The model records the positions
+       whose sign changed after the syndrome window closed, and the sign
+       check exempts exactly those and prints their count. The interface
+       chapter says that syndrome stops, not only CRC stops, can give soft
+       signs that differ from the hard output.
+     - ``dv/tb/soft_check.py`` on every syndrome-stopped block of the
+       ``top_soft_*`` tests and the random soft mixes, and ``make
+       test-model`` with the check on planted flips, listed and not.
    * - V1
      - Each UCI rate recovery places 192 register-file macros (64
        ``fakeregfile_64x64`` using 8 of 64 bits and 128

@@ -168,6 +168,33 @@ Not run on this tree: ``make ci``, ``make coverage``, ``make mutants`` as a
 whole, the whole-top ``make synth`` and ``make gates``, and the top-level
 tests of SOFT jobs, which come with the model's soft output and its tests.
 
+Runs of the soft verification
+-----------------------------
+
+The model's soft output, the soft checks of the top-level testbench and the
+``top_soft_*`` tests were run at seed 7 on the tree above with them merged
+in. The tests' cases and checks are under Top-level tests and Soft output
+checks.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make test-model``                            pass
+18 ``top_soft_*`` and 2 mixes, large build     all 20 pass. ``top_soft_stall`` first failed on the scheduler checker's retire bound, which did not yet leave out a block's wait for its engine's soft buffer, and passed once that fix was merged. ``top_random_soft_err_s1`` first failed in the post-check, which wrongly expected a syndrome stop in the mix, and passed once the test stopped expecting one. The other 16 ran before that merge, which also changed the scheduler and the soft output
+the same 20 tests, small build                 all 20 pass, after the merge
+``make test-top_throughput_soft``              pass, 2.115 Gb/s over the 8 TBs after the first, as ``top_throughput`` without SOFT
+``make test-top_soft_rate``                    4.243 Gb/s against the engine chapter's 4.248 (792 port cycles a block), above the test's limit of 4.24
+sign check against py3gpp                      56 syndrome-stopped blocks on each build, no sign outside the model's list differs, and every block's list of changed positions is empty
+``make trace-smoke`` and two more, small       ``smoke``, ``quiesce`` and ``random_s1`` traces equal (626, 4,027 and 24,917 transfers), with the release top wrapped in the present port list
+existing tests on the new testbench            ``top_smoke`` (both builds), ``top_quiesce`` (large) and ``regs_top`` (small) pass
+model vectors of existing tests                the vectors of ``top_smoke``, ``top_rv3_filler``, ``top_gov_past`` and ``top_part1``, the mix of seed 1, and the mix of seed 2 with ``--axi-errors --gov-mix`` are byte for byte those of the model before SOFT
+=============================================  ==========================================================================
+
+Not run for the soft verification: ``make ci``, ``make coverage`` (its
+``top_soft_*`` benches and the 12 soft cover points have not been counted),
+``make trace-release`` in full, and the model's ``make ber`` runs, which
+SOFT does not change.
+
 Unit tests
 ----------
 
@@ -300,6 +327,28 @@ test                         case
 ``top_gov_half``             28 governed one-block BG2 jobs at 4 rows, posted one at a time, each with DEADLINE set at posting half the TIME range behind the testbench's TIME and swept in 16-cycle steps, so the backstop stops blocks with no TIME write (at least one deadline stop and one block that a backstop fed with ``t`` would stop otherwise)
 ``top_random_gov_s*``        the mixes of ``top_random_s1`` and ``_s2`` with GOV, CBS, MIN_ITER and a deadline drawn for every job
 ``top_governor``             the overload figure (below), a governed and an ungoverned run of one train
+``top_soft_bg1_z2``          SOFT at the smallest BG1 lifting size, ES_CRC clear so the block stops on its syndrome and its signs are checked against py3gpp
+``top_soft_bg2_z3``          the same at the smallest BG2 lifting size that PUSCH reaches
+``top_soft_bg1_z384``        SOFT on a TB of two BG1 Zc = 384 blocks near the knee, stopping on the syndrome after several iterations
+``top_soft_bg2_z384``        SOFT at BG2 Zc = 384, 16QAM on two layers, stopping on the syndrome
+``top_soft_fillers``         the jobs of ``top_rv3_filler`` with SOFT (F = 376, rv 3 combining through the fillers), stopping on the syndrome
+``top_soft_nref``            an N_ref limit of 1,500 bits at BG2 Zc = 104 (Ncb = 1,500 of N = 5,200), rv 0 then rv 2 combining, stopping on the syndrome
+``top_soft_stop_syndrome``   three one-block TBs at BG2 Zc = 20 near the knee, ES_CRC clear, every block stopping on the syndrome after several iterations
+``top_soft_stop_crc``        three BG1 Zc = 28 TBs with ES_SYN clear, every block stopping on its CRC, so the soft values are an iteration younger than the TB
+``top_soft_stop_limit``      two BG2 Zc = 36 TBs at ITER_LIMIT 4 with both early stops clear, where no write of a next iteration may appear in the soft values
+``top_soft_gov_cap``         two governed BG1 Zc = 44 TBs with a deadline already past, every block capped at MIN_ITER = 2 of ITER_LIMIT 8, so the soft values carry the early writes of iteration 2
+``top_soft_gov_deadline``    the jobs of ``top_gov_time_jump`` with SOFT: TIME moves on by 20,000 after the first TB beat and later blocks stop on the backstop; their soft packets are replayed at the iterations their status words report
+``top_soft_combine``         the four transmissions of ``top_rv_sequence`` with SOFT on each
+``top_soft_harq4``           four transmissions at BG2 Zc = 60 in 4-bit storage with SOFT, so the soft values follow the expanded 4-bit combine
+``top_soft_cbs``             SOFT and CBS on a TB of three BG1 Zc = 288 blocks, with the governor's post-check
+``top_soft_alternate``       six new transmissions at BG2 Zc = 52 with SOFT on every second job, so the jobs without SOFT must leave the soft stream idle
+``top_soft_stall``           40 one-block jobs with SOFT, ``m_axis_soft`` held not ready for 20,000 cycles from the 500th LLR beat: the input must stop before the job-start beat 16 jobs after the oldest held job and stay stopped for the second half of the hold, HARQ-ACK within 64 cycles throughout, and every soft value must then leave in order
+``top_soft_quiesce``         the jobs of ``top_reset`` with SOFT, the soft stream ready 10% of the time, quiesced while a soft packet is open: the packet closes with ABORT and its job's record carries ABORT, then a reset and a bit-exact rerun
+``top_soft_reset``           the same with a reset instead of the quiesce, while a soft packet is open, with the memories reset too and the soft sink ready in the first cycle after it
+``top_random_soft_s1``       the mix of ``top_random_s1`` with SOFT on about half of the jobs (``--soft-share 0.5``), from a generator of its own, so the jobs, errors and rates are those of ``top_random_s1``
+``top_random_soft_err_s1``   the same on the mix of ``top_random_err_s1``
+``top_throughput_soft``      the run of ``top_throughput`` with SOFT on every job, limit 2.0 Gb/s (large build only)
+``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's 792 port cycles a block (4.248 Gb/s of TB bits, limit 4.24)
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -321,6 +370,38 @@ errors                                             ``top_random_s*`` (rejected d
 random initial state                               ``top_random_init``, ``ingest_random``, ``uci_demux_random``, ``harq_random_init``, ``engine_random``, ``frontend_random``
 assertions on                                      every simulation, unit and top level, binds the checkers of ``dv/checkers/``, and a failed assertion fails the run
 =================================================  ===============================================================================
+
+Soft output checks
+~~~~~~~~~~~~~~~~~~
+
+Every test that carries SOFT compares each beat of ``m_axis_soft`` with the
+model, the 256 data bits (zeros past ``Ncb - F`` included), ``tuser`` and
+``tlast``, in packet order, with the soft stream ready 70% of the time unless
+a test sets otherwise. ``+check_stats`` compares STAT_SOFT with the model's
+count of whole packets, and every run with ``+check_stats`` and no SOFT job
+must read STAT_SOFT as 0. When a record is read, every soft packet of its job
+must already have been taken whole. A soft transfer offered in reset fails
+the run, and the soft sink keeps ``tready`` high through a reset, so a
+transfer can be offered in the first cycle after it.
+
+``dv/tb/soft_check.py`` then works on the run's own soft beats. For every
+block that stopped on a clean syndrome it encodes the decoded block with
+py3gpp (``nrLDPCEncode``, or its encoder core with the right set index at
+BG2 up to Zc = 64, as the model's tests do) and requires every non-zero soft
+value to have the sign of the code bit at its circular-buffer position,
+except at the positions that the model lists as changed after the syndrome
+window closed. It prints the count of those positions and how many of them
+differ from the code word, and fails when no syndrome-stopped block was
+checked in a test that expects one. Blocks whose iterations the run decides
+(the deadline stops of ``top_soft_gov_deadline``) are replayed by the model
+at the ITERS of their status words and compared value by value.
+
+Each whole soft packet sets one cover point for its block's stop reason and
+one for the lifting-size set of its Zc, 12 in all, in the top-level
+testbench. The coverage benches ``top_soft_*`` reach the four stop reasons
+(syndrome in ``stop_syndrome``, CRC in ``stop_crc``, the limit or a cap in
+``stop_limit`` and ``gov_cap``, the deadline in ``gov_deadline``) and the
+eight sets (Zc = 2, 384, 20, 28, 36, 44, 104 and 60).
 
 Input stall limits
 ~~~~~~~~~~~~~~~~~~
@@ -1446,4 +1527,8 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
+SOFT with URGENT                                       Preemption (URGENT) is not built, so no test runs SOFT with URGENT, and the order of soft packets of overtaking jobs is untested.
+soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
+held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
+completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
 =====================================================  ==================================================================================

@@ -111,6 +111,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | figure | target | measured | make target |
 |---|---|---|---|
 | decoded throughput, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.115 Gb/s (5.286 bits per cycle over the 8 TBs after the first of 9 jobs) | `make test-top_throughput` |
+| decoded throughput with SOFT on every job, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.115 Gb/s, as without SOFT | `make test-top_throughput_soft` |
+| SOFT rate with early stops, BG1 Zc=384 blocks of 9,828 LLRs that stop after two iterations | 792 soft port cycles a block (4.248 Gb/s of TB bits), the engine chapter's figure | 4.243 Gb/s | `make test-top_soft_rate` |
 | slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 0 of 12 late with GOV (smallest slack 35 cycles), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
 | engine decision cycles against the interface chapter's iteration timing | every decision at T_DEC + i T_ITER from the time stamp | exact for every row count of both graphs (164 decisions of 82 blocks) | `make test-engine_timing` |
