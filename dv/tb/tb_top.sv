@@ -755,12 +755,19 @@ module tb_top;
         !m_axis_soft_tuser[SOFT_ABORT])
       soft_beats_in_quiesce++;
 
-  for (genvar stop = 0; stop < 4; stop++) begin : g_soft_stop
-    c_soft_stop : cover property (@(posedge clk) soft_stop_seen[stop]);
-  end
-  for (genvar set = 0; set < 8; set++) begin : g_soft_set
-    c_soft_set : cover property (@(posedge clk) soft_set_seen[set]);
-  end
+  // One line each, since coverage counts a cover point per source line
+  c_soft_stop_limit : cover property (@(posedge clk) soft_stop_seen[0]);
+  c_soft_stop_syndrome : cover property (@(posedge clk) soft_stop_seen[1]);
+  c_soft_stop_crc : cover property (@(posedge clk) soft_stop_seen[2]);
+  c_soft_stop_deadline : cover property (@(posedge clk) soft_stop_seen[3]);
+  c_soft_set_0 : cover property (@(posedge clk) soft_set_seen[0]);
+  c_soft_set_1 : cover property (@(posedge clk) soft_set_seen[1]);
+  c_soft_set_2 : cover property (@(posedge clk) soft_set_seen[2]);
+  c_soft_set_3 : cover property (@(posedge clk) soft_set_seen[3]);
+  c_soft_set_4 : cover property (@(posedge clk) soft_set_seen[4]);
+  c_soft_set_5 : cover property (@(posedge clk) soft_set_seen[5]);
+  c_soft_set_6 : cover property (@(posedge clk) soft_set_seen[6]);
+  c_soft_set_7 : cover property (@(posedge clk) soft_set_seen[7]);
 
   // A job with soft packets completes only after its last one
   function automatic void check_soft_before_record(input int job);
