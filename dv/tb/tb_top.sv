@@ -675,7 +675,7 @@ module tb_top;
   // Cover points of whole soft packets by the block's stop reason and
   // lifting-size set. soft_info.txt gives both per TAG and CB, with stop
   // reason F where the run decides it, and then the block's status word in
-  // the TB packet gives it.
+  // the TB packet gives it. Blocks are keyed as in tuser, CB above TAG.
   localparam STOP_UNKNOWN = 4'hF;
   logic [3:0] soft_info_stop[int];
   logic [3:0] soft_info_set[int];
@@ -694,8 +694,8 @@ module tb_top;
     fd = $fopen(path("soft_info.txt"), "r");
     if (fd == 0) return;
     while ($fscanf(fd, "%h %h %h %h", tag, cb, stop, set) == 4) begin
-      soft_info_stop[tag<<8|cb] = stop;
-      soft_info_set[tag<<8|cb] = set;
+      soft_info_stop[cb<<16|tag] = stop;
+      soft_info_set[cb<<16|tag] = set;
     end
     $fclose(fd);
   endtask
@@ -729,7 +729,7 @@ module tb_top;
         if (m_axis_tb_tuser[16] && !m_axis_tb_tdata[1] && tb_words.exists(tag) &&
             tb_words[tag].size() >= c)
           for (int cb = 0; cb < c; cb++)
-            tb_block_stop[tag<<8|cb] = tb_words[tag][tb_words[tag].size()-c+cb][2:1];
+            tb_block_stop[cb<<16|tag] = tb_words[tag][tb_words[tag].size()-c+cb][2:1];
         tb_words.delete(tag);
         for (int i = soft_pending.size() - 1; i >= 0; i--) begin
           int key;
