@@ -186,14 +186,15 @@ the same 20 tests, small build                 all 20 pass, after the merge
 ``make test-top_soft_rate``                    4.243 Gb/s against the engine chapter's 4.248 (792 port cycles a block), above the test's limit of 4.24
 sign check against py3gpp                      56 syndrome-stopped blocks on each build, no sign outside the model's list differs, and every block's list of changed positions is empty
 ``make trace-smoke`` and two more, small       ``smoke``, ``quiesce`` and ``random_s1`` traces equal (626, 4,027 and 24,917 transfers), with the release top wrapped in the present port list
+coverage of the 11 soft benches alone          ``python3 dv/coverage/run.py --only`` with the 11 ``top_soft_*`` rows of ``benches.tsv``: all 12 soft cover points hit. The 14 points missed are the unit checkers' that only other benches reach, so this partial run is no coverage figure
 existing tests on the new testbench            ``top_smoke`` (both builds), ``top_quiesce`` (large) and ``regs_top`` (small) pass
 model vectors of existing tests                the vectors of ``top_smoke``, ``top_rv3_filler``, ``top_gov_past`` and ``top_part1``, the mix of seed 1, and the mix of seed 2 with ``--axi-errors --gov-mix`` are byte for byte those of the model before SOFT
 =============================================  ==========================================================================
 
-Not run for the soft verification: ``make ci``, ``make coverage`` (its
-``top_soft_*`` benches and the 12 soft cover points have not been counted),
-``make trace-release`` in full, and the model's ``make ber`` runs, which
-SOFT does not change.
+Not run for the soft verification: ``make ci``, ``make coverage`` over every
+bench (so no line and branch figure with the soft path), ``make
+trace-release`` in full, ``make gates`` with the soft port in the reset
+bench, and the model's ``make ber`` runs, which SOFT does not change.
 
 Unit tests
 ----------
