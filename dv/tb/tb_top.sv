@@ -96,6 +96,8 @@ module tb_top;
   int soft_ready_percent = -1;
   bit reset_on_soft = 1'b0;
   bit quiesce_soft_open = 1'b0;
+  bit soft_quiesce_watch = 1'b0;
+  int soft_beats_in_quiesce = 0;
   int soft_fd = 0;
   int stall_after_beats = 0;
   longint stall_cycles = 0;
@@ -673,7 +675,7 @@ module tb_top;
   // Cover points of whole soft packets by the block's stop reason and
   // lifting-size set. soft_info.txt gives both per TAG and CB, with stop
   // reason F where the run decides it, and then the block's status word in
-  // the TB packet gives it.
+  // the TB packet gives it. Blocks are keyed as in tuser, CB above TAG.
   localparam STOP_UNKNOWN = 4'hF;
   logic [3:0] soft_info_stop[int];
   logic [3:0] soft_info_set[int];
@@ -692,8 +694,8 @@ module tb_top;
     fd = $fopen(path("soft_info.txt"), "r");
     if (fd == 0) return;
     while ($fscanf(fd, "%h %h %h %h", tag, cb, stop, set) == 4) begin
-      soft_info_stop[tag<<8|cb] = stop;
-      soft_info_set[tag<<8|cb] = set;
+      soft_info_stop[cb<<16|tag] = stop;
+      soft_info_set[cb<<16|tag] = set;
     end
     $fclose(fd);
   endtask
@@ -727,7 +729,7 @@ module tb_top;
         if (m_axis_tb_tuser[16] && !m_axis_tb_tdata[1] && tb_words.exists(tag) &&
             tb_words[tag].size() >= c)
           for (int cb = 0; cb < c; cb++)
-            tb_block_stop[tag<<8|cb] = tb_words[tag][tb_words[tag].size()-c+cb][2:1];
+            tb_block_stop[cb<<16|tag] = tb_words[tag][tb_words[tag].size()-c+cb][2:1];
         tb_words.delete(tag);
         for (int i = soft_pending.size() - 1; i >= 0; i--) begin
           int key;
@@ -746,12 +748,26 @@ module tb_top;
         !m_axis_soft_tuser[SOFT_ABORT])
       soft_cover(int'(m_axis_soft_tuser[23:0]));
 
-  for (genvar stop = 0; stop < 4; stop++) begin : g_soft_stop
-    c_soft_stop : cover property (@(posedge clk) soft_stop_seen[stop]);
-  end
-  for (genvar set = 0; set < 8; set++) begin : g_soft_set
-    c_soft_set : cover property (@(posedge clk) soft_set_seen[set]);
-  end
+  // Once a quiesce has been requested, only the beats already in the soft
+  // output register and its skid entry may leave before the closing beat
+  always @(posedge clk)
+    if (rst_n && soft_quiesce_watch && m_axis_soft_tvalid && m_axis_soft_tready &&
+        !m_axis_soft_tuser[SOFT_ABORT])
+      soft_beats_in_quiesce++;
+
+  // One line each, since coverage counts a cover point per source line
+  c_soft_stop_limit : cover property (@(posedge clk) soft_stop_seen[0]);
+  c_soft_stop_syndrome : cover property (@(posedge clk) soft_stop_seen[1]);
+  c_soft_stop_crc : cover property (@(posedge clk) soft_stop_seen[2]);
+  c_soft_stop_deadline : cover property (@(posedge clk) soft_stop_seen[3]);
+  c_soft_set_0 : cover property (@(posedge clk) soft_set_seen[0]);
+  c_soft_set_1 : cover property (@(posedge clk) soft_set_seen[1]);
+  c_soft_set_2 : cover property (@(posedge clk) soft_set_seen[2]);
+  c_soft_set_3 : cover property (@(posedge clk) soft_set_seen[3]);
+  c_soft_set_4 : cover property (@(posedge clk) soft_set_seen[4]);
+  c_soft_set_5 : cover property (@(posedge clk) soft_set_seen[5]);
+  c_soft_set_6 : cover property (@(posedge clk) soft_set_seen[6]);
+  c_soft_set_7 : cover property (@(posedge clk) soft_set_seen[7]);
 
   // A job with soft packets completes only after its last one
   function automatic void check_soft_before_record(input int job);
@@ -1607,6 +1623,8 @@ module tb_top;
     u_soft.relaxed = 1'b1;
     quiesce_soft_open = u_soft.packet_open;
     axil_write(REG_CTRL, CTRL_ENABLE | CTRL_QUIESCE);
+    soft_beats_in_quiesce = 0;
+    soft_quiesce_watch = 1'b1;
     // Before a reset of the block alone the LLR source pauses, so the quiesce
     // must finish without the rest of the stream, and part of the open job is
     // still left when the reset ends
@@ -1684,6 +1702,7 @@ module tb_top;
     u_csi2.relaxed = 1'b0;
     u_tb.relaxed = 1'b0;
     u_soft.relaxed = 1'b0;
+    soft_quiesce_watch = 1'b0;
   endtask
 
   // A soft packet open at the quiesce request must close with ABORT, and
@@ -1701,8 +1720,13 @@ module tb_top;
       errors++;
       $error("a soft packet was open at the quiesce, but none closed with ABORT");
     end
-    $display("quiesce: soft packet %s at the request, %0d soft packets aborted",
-             quiesce_soft_open ? "open" : "not open", u_soft.aborted);
+    $display("quiesce: soft packet %s at the request, %0d soft packets aborted, %0d soft beats before the closing beat",
+             quiesce_soft_open ? "open" : "not open", u_soft.aborted, soft_beats_in_quiesce);
+    if (soft_beats_in_quiesce > 2) begin
+      errors++;
+      $error("%0d soft beats left after the quiesce request, but the soft output holds at most 2",
+             soft_beats_in_quiesce);
+    end
   endtask
 
   // With +quiesce_stall=N every output stream holds tready low for N cycles
