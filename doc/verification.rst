@@ -283,7 +283,7 @@ run                                            result
 18 ``top_soft_*`` and 2 mixes, large build     all 20 pass. ``top_soft_stall`` first failed on the scheduler checker's retire bound, which did not yet leave out a block's wait for its engine's soft buffer, and passed once that fix was merged. ``top_random_soft_err_s1`` first failed in the post-check, which wrongly expected a syndrome stop in the mix, and passed once the test stopped expecting one. The other 16 ran before that merge, which also changed the scheduler and the soft output
 the same 20 tests, small build                 all 20 pass, after the merge
 ``make test-top_throughput_soft``              pass, 2.115 Gb/s over the 8 TBs after the first, as ``top_throughput`` without SOFT
-``make test-top_soft_rate``                    4.243 Gb/s against the engine chapter's 4.248 (792 port cycles a block), above the test's limit of 4.24
+``make test-top_soft_rate``                    4.243 Gb/s, between the engine chapter's 4.248 (792 port cycles a block) and the test's limit of 4.237 (at most 794 cycles a packet)
 sign check against py3gpp                      56 syndrome-stopped blocks on each build, no sign outside the model's list differs, and every block's list of changed positions is empty
 ``make trace-smoke`` and two more, small       ``smoke``, ``quiesce`` and ``random_s1`` traces equal (626, 4,027 and 24,917 transfers), with the release top wrapped in the present port list
 coverage of the 11 soft benches alone          ``python3 dv/coverage/run.py --only`` with the 11 ``top_soft_*`` rows of ``benches.tsv``: all 12 soft cover points hit. The 14 points missed are the unit checkers' that only other benches reach, so this partial run is no coverage figure
@@ -452,7 +452,7 @@ test                         case
 ``top_random_soft_s1``       the mix of ``top_random_s1`` with SOFT on about half of the jobs (``--soft-share 0.5``), from a generator of its own, so the jobs, errors and rates are those of ``top_random_s1``
 ``top_random_soft_err_s1``   the same on the mix of ``top_random_err_s1``
 ``top_throughput_soft``      the run of ``top_throughput`` with SOFT on every job, limit 2.0 Gb/s (large build only)
-``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's 792 port cycles a block (4.248 Gb/s of TB bits, limit 4.24)
+``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.

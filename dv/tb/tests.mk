@@ -530,10 +530,11 @@ endif
 # the input brings a BG1 Zc = 384 block in faster than its soft packet of
 # 792 lines leaves, and every block stops on its CRC after two iterations,
 # so on the large build the engines fill the soft port. The engine chapter
-# gives 792 cycles of the port a block, which for the 8,412 TB bits of each
-# block is 4.248 Gb/s at 400 MHz. The small build's ingest is below its soft
+# gives 792 cycles of the port a block, and at most 794 from a packet's first
+# line to its last, which for the 8,412 TB bits of each block is 4.248 and
+# 4.237 Gb/s at 400 MHz. The limit takes the latter. The small build's ingest is below its soft
 # rate for every E that decodes, so the test runs on the large build only.
 ifeq ($(BUILD),large)
 TB_SOFT_RATE := $(TB_BG1_Z384) --cbs 2 --jobs 9 --combine-seq 0 --qm 6 --rate 0.9 --snr 30 --soft
-$(eval $(call top_test,soft_rate,$(TB_SOFT_RATE),+min_gbps=4.24 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats))
+$(eval $(call top_test,soft_rate,$(TB_SOFT_RATE),+min_gbps=4.237 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats))
 endif
