@@ -46,7 +46,11 @@ and an 8-LLR ingest, for a small-cell SoC.
     iterations from a free-running TIME register, a DEADLINE and a floor
     MIN_ITER, with a deadline backstop;
   - CBS, a status word per code block in the TB packet (CRC result, stop
-    reason, iterations, cap, time stamp and decode time).
+    reason, iterations, cap, time stamp and decode time);
+  - SOFT, soft outputs for iterative receivers: the a-posteriori value of
+    every non-filler circular-buffer position of each code block, saturated
+    to 8 bits in the layout of the HARQ image, on a new 256-bit stream
+    `m_axis_soft` in retire order.
 - Every completion record carries the ring index of its descriptor.
 
 ## Using it
@@ -153,8 +157,13 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,458,175 | 1,594 | +90.9 ps before buffering (a UCI rate recovery staging address), +86 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
-| small | 886,204 | 1,035 | +72.9 ps before buffering (a UCI rate recovery triangle ingest path), +112 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
+| large | 1,521,544 | 1,690 | +90.9 ps before buffering (a UCI rate recovery staging address), +81 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
+| small | 907,679 | 1,083 | +68.0 ps before buffering, +139 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
+
+These are the runs with the soft path, the HARQ read pacing and the split
+files. Each engine's soft buffer adds 48 macros (96 on the large build).
+Before them the large build had 1,458,175 cells and 1,594 macros, and the
+small one 886,204 and 1,035.
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
@@ -220,15 +229,16 @@ index. A job that leaves the new options off runs as in release 1.0, bit for
 bit and cycle for cycle at every port except record word 3, which
 `make trace-release` checks against the release 1.0 RTL outside CI.
 
-Soft outputs for iterative receivers (SOFT) are being built. Each engine
-copies the APP memory of a block with SOFT into a soft buffer and packs it
-into lines of the HARQ image layout on its soft port, as the engine chapter
-specifies, and this is tested at the engine level against the model's soft
-values. The scheduler's soft order, `m_axis_soft`, STAT_SOFT and the model's
-soft values are in the tree as their chapters describe. The feature's
-closure at the top (its throughput target, the whole top's synthesis and
-coverage) is not measured yet. The other items of the requirements' later work are not built: preemption of long
-jobs at code-block boundaries and a third engine on a shared shift network.
+Soft outputs for iterative receivers (SOFT) are built in the same way: each
+engine copies the APP memory of a SOFT block into a soft buffer and packs it
+into lines of the HARQ image on its soft port, the scheduler sends the
+packets in retire order on `m_axis_soft`, STAT_SOFT counts them, and a
+job's completion record waits for its last packet. A job without SOFT runs
+cycle for cycle as before, which `make trace-release` checks against the
+release 1.0 RTL with the HARQ read pacing applied (the one port change of
+this tree, made on purpose to keep retransmissions ahead of a late read
+burst). Preemption of long jobs at code-block boundaries (URGENT) and a
+third engine on a shared shift network are not built.
 
 `make test` runs 183 unit and top-level tests on the large build and 180 on
 the small one, `make formal` eleven proof jobs (the governor's
