@@ -313,11 +313,12 @@ P5, the soft outputs' case, is listed, since preemption is not built.
      - ``top_h4_retx_stall`` at E = 12,672, half of Ncb - F, behind a new
        transmission (stall limit 80 cycles, as in ``top_retx_stall``);
        ``top_h4_retx_train`` and ``top_h4_retx_train_low``, four combining
-       retransmissions back to back at E = 12,672 and E = 8,448 (limits 80
-       and 344 cycles, the 264 cycles by which the combine outlasts the
-       ingest plus the same 80). On the large build the fourth jobs stall 1
-       and 265 cycles, and the 8-bit train at E = 12,672
-       (``top_retx_train``) stalls 495, as the known issues say.
+       retransmissions back to back at E = 12,672 and E = 8,448, each run
+       with the memory ready every cycle and, as ``_mem70``, 70% of the
+       time, against limits from the keep-up figure (Input stall limits in
+       the verification chapter). Both 4-bit trains pass on both builds. The
+       8-bit train at E = 12,672 (``top_retx_train``) misses on the large
+       build, as the known issues say.
    * - L5
      - With ``t``, the iterations and the stop reason all taken from the
        design, a backstop that compares DEADLINE with ``t`` instead of
