@@ -7,10 +7,17 @@ PNR_EXE := $(or $(shell command -v laypnr),laypnr)
 MACRO_MODELS := $(wildcard dv/models/*.v)
 SYN_OURS := $(foreach m,$(MACRO_MODELS),--ours $(m))
 
+# Every test of a bench loads that bench's build from the cache after the
+# first has compiled it. SIM_THREADS caps the simulator's threads, which
+# otherwise take every core, for runs that go side by side.
+SIM_THREADS ?=
+SIM_CACHE = $(abspath $(BUILD_DIR))/sim/cache
+SIM_RUN = $(SIM) --cache $(SIM_CACHE) $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS))
+
 # $(1) test name, $(2) file list, $(3) top module, $(4) extra options
 define sim_test
 	@mkdir -p $(BUILD_DIR)/sim/$(1)
-	cd $(BUILD_DIR)/sim/$(1) && $(SIM) -F $(CURDIR)/$(2) --top $(3) --timescale 1ns/1ps --seed $(SEED) $(4) +build=$(BUILD) > sim.log 2>&1; \
+	cd $(BUILD_DIR)/sim/$(1) && $(SIM_RUN) -F $(CURDIR)/$(2) --top $(3) --timescale 1ns/1ps --seed $(SEED) $(4) +build=$(BUILD) > sim.log 2>&1; \
 	  status=$$?; tail -n 5 sim.log; exit $$status
 endef
 
@@ -31,7 +38,7 @@ endef
 # The same run from a random register state in one module: $(5) module, $(6) seed of the state
 define sim_test_random
 	@mkdir -p $(BUILD_DIR)/sim/$(1)
-	cd $(BUILD_DIR)/sim/$(1) && $(SIM) -F $(CURDIR)/$(2) --top $(3) --timescale 1ns/1ps --seed $(SEED) \
+	cd $(BUILD_DIR)/sim/$(1) && $(SIM_RUN) -F $(CURDIR)/$(2) --top $(3) --timescale 1ns/1ps --seed $(SEED) \
 	  --two-state=random:$(6) --two-state-module $(5) $(4) +build=$(BUILD) > sim.log 2>&1; \
 	  status=$$?; tail -n 5 sim.log; exit $$status
 endef
