@@ -8,6 +8,8 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -155,6 +157,17 @@ def check_prerequisites(benches, build_dir):
                 print(f"  prerequisite {item} of {bench.name} did not pass in the test run")
                 failed = True
     return failed
+
+
+def wait_prerequisites(bench, build_dir, ended):
+    """Wait until the test run has given every prerequisite of a bench, or has ended."""
+    def ready(item):
+        if item.startswith("test-"):
+            return (build_dir / "test" / f"{item[5:]}.result").exists()
+        return "=" in item or Path(item).exists()
+
+    while not ended.exists() and not all(ready(item) for item in bench.prerequisite):
+        time.sleep(5)
 
 
 def build(bench, obj, args):
@@ -398,6 +411,8 @@ def main():
                         help="build the models only, or run, building only the models that are not current")
     parser.add_argument("--tests-done", action="store_true",
                         help="take the prerequisites from the test run in the build folder")
+    parser.add_argument("--wait-for", metavar="FILE",
+                        help="with --tests-done, wait for each prerequisite until FILE, written when the test run ends, exists")
     args = parser.parse_args()
 
     # Make gets the build folder as given, since some rules prefix it with the current folder
@@ -440,9 +455,22 @@ def main():
     # Vectors
     prerequisites_failed = False
     if args.tests_done:
-        prerequisites_failed = check_prerequisites(benches, build_dir)
+        if not args.wait_for:
+            prerequisites_failed = check_prerequisites(benches, build_dir)
     elif not (args.reuse or args.no_prerequisites):
         prerequisites_failed = make_prerequisites(benches, args, out)
+
+    # With --wait-for, a bench runs once its prerequisites are there, while
+    # the tests that write them still run
+    slots = threading.Semaphore(args.jobs)
+
+    def run_when_ready(bench, obj):
+        if args.wait_for:
+            wait_prerequisites(bench, build_dir, Path(args.wait_for))
+            if check_prerequisites([bench], build_dir):
+                return "fail", "prerequisite did not pass"
+        with slots:
+            return run(bench, obj, out, args)
 
     # Each bench runs as soon as its model is built
     def start_runs(key, ok, run_pool, runs):
@@ -452,14 +480,14 @@ def main():
             if bench.build_key() != key:
                 continue
             if ok:
-                runs[run_pool.submit(run, bench, obj, out, args)] = bench
+                runs[run_pool.submit(run_when_ready, bench, obj)] = bench
             else:
                 bench.status, bench.detail = "fail", f"build: {first_errors(obj / 'build.log')}"
 
     print(f"building {len(builds)} models for {len(benches)} benches, keeping those that are current"
           if args.stage == "run" else f"building {len(builds)} models for {len(benches)} benches")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
+            concurrent.futures.ThreadPoolExecutor(max_workers=len(benches) or 1) as run_pool:
         runs = {}
         pending = {}
         for key, (obj, bench) in builds.items():

@@ -1,4 +1,5 @@
 TESTS += regs regs_top regs_top_ulsch
+BUILD_DEPENDENT_TESTS += regs_top regs_top_ulsch
 
 test-regs:
 	$(call sim_test,regs,dv/regs/tb_regs.f,tb_regs,)

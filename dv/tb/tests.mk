@@ -10,6 +10,11 @@ $(TB_TOP_F): rtl/pud_$(BUILD).f dv/tb/tb_top.f
 	@mkdir -p $(dir $@)
 	sed -e 's#^+incdir+\([^/]\)#+incdir+$(CURDIR)/\1#' -e '/^[+-]/!s#^\([^/]\)#$(CURDIR)/\1#' $^ > $@
 
+# Tests with the same model options share one model run, also across the two
+# builds when they are given one MODEL_CACHE
+MODEL_CACHE ?= $(BUILD_DIR)/model-cache
+TB_MODEL = $(PYTHON) dv/tb/model_cache.py --cache $(MODEL_CACHE)
+
 # Model options, kept in variables because of their commas
 TB_BG1_Z384 := --bg 1 --zc 384
 TB_SMALL := --bg 2 --zc 52 --ack 4 --csi1 12 --csi2 20 --snr 10
@@ -30,7 +35,7 @@ TESTS += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/$(1)
-	$(PYTHON) model/pusch.py $(2) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
+	$(TB_MODEL) $(2) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
 	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) $(3) $(TB_OPTS))
 endef
 
@@ -80,7 +85,7 @@ TESTS += top_random_init
 .PHONY: test-top_random_init
 test-top_random_init: $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/random_init
-	$(PYTHON) model/pusch.py $(TB_SMALL) --jobs 2 --seed $(SEED) --out $(BUILD_DIR)/tb/random_init/vec > $(BUILD_DIR)/tb/random_init/model.log 2>&1
+	$(TB_MODEL) $(TB_SMALL) --jobs 2 --seed $(SEED) --out $(BUILD_DIR)/tb/random_init/vec > $(BUILD_DIR)/tb/random_init/model.log 2>&1
 	$(call sim_test_random,top_random_init,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_init/vec) +seed=$(SEED) $(TB_OPTS),pud_top,$(SEED))
 
 # Random job mixes, each a run of jobs drawn one by one from the seed, with
@@ -97,7 +102,7 @@ define top_random_test
 .PHONY: test-$(2)
 test-$(2): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/random_s$(1)
-	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --seed $(1) --out $(BUILD_DIR)/tb/random_s$(1)/vec > $(BUILD_DIR)/tb/random_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_s$(1)/model.log; exit 1; }
+	$(TB_MODEL) --random $(TOP_RANDOM_JOBS) --seed $(1) --out $(BUILD_DIR)/tb/random_s$(1)/vec > $(BUILD_DIR)/tb/random_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_s$(1)/model.log; exit 1; }
 	$$(call sim_test,$(2),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_s$(1)/vec) +seed=$(1) $(TOP_RANDOM_OPTS) $(TB_OPTS))
 endef
 
@@ -124,7 +129,7 @@ define top_random_err_test
 .PHONY: test-top_random_err_s$(1)
 test-top_random_err_s$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/random_err_s$(1)
-	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --axi-errors --seed $(1) --out $(BUILD_DIR)/tb/random_err_s$(1)/vec > $(BUILD_DIR)/tb/random_err_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_err_s$(1)/model.log; exit 1; }
+	$(TB_MODEL) --random $(TOP_RANDOM_JOBS) --axi-errors --seed $(1) --out $(BUILD_DIR)/tb/random_err_s$(1)/vec > $(BUILD_DIR)/tb/random_err_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_err_s$(1)/model.log; exit 1; }
 	$$(call sim_test,top_random_err_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_err_s$(1)/vec) +seed=$(1) $(TOP_RANDOM_OPTS) $(TB_OPTS))
 endef
 
@@ -201,7 +206,7 @@ TESTS += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/$(1)
-	$(PYTHON) model/pusch.py $(2) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
+	$(TB_MODEL) $(2) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
 	$(PYTHON) dv/tb/stall_bound.py --vec $(BUILD_DIR)/tb/$(1)/vec --build $(BUILD) --stream $(3) --out $(BUILD_DIR)/tb/$(1)/stall_bound.txt
 	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +stall_stream=$(3) +stall_bounds=$(abspath $(BUILD_DIR)/tb/$(1)/stall_bound.txt) $(4) $(TB_OPTS))
 endef
@@ -285,7 +290,7 @@ TESTS += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/$(1)
-	$(PYTHON) model/pusch.py $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
+	$(TB_MODEL) $(2) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/$(1)/vec > $(BUILD_DIR)/tb/$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/$(1)/governor.log
 	$$(call sim_test,top_$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/$(1)/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/$(1)/governor.log) $(GOV_TIMEOUT) $(3) $(TB_OPTS))
 	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/$(1)/vec --log $(BUILD_DIR)/tb/$(1)/governor.log --sim-log $(BUILD_DIR)/sim/top_$(1)/sim.log $(4)
@@ -363,7 +368,7 @@ TESTS += top_random_gov_s$(1)
 .PHONY: test-top_random_gov_s$(1)
 test-top_random_gov_s$(1): $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/random_gov_s$(1)
-	$(PYTHON) model/pusch.py --random $(TOP_RANDOM_JOBS) --gov-mix --build $(BUILD) --seed $(1) --out $(BUILD_DIR)/tb/random_gov_s$(1)/vec > $(BUILD_DIR)/tb/random_gov_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_gov_s$(1)/model.log; exit 1; }
+	$(TB_MODEL) --random $(TOP_RANDOM_JOBS) --gov-mix --build $(BUILD) --seed $(1) --out $(BUILD_DIR)/tb/random_gov_s$(1)/vec > $(BUILD_DIR)/tb/random_gov_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_gov_s$(1)/model.log; exit 1; }
 	rm -f $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log
 	$$(call sim_test,top_random_gov_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/vec) +seed=$(1) +gov_log=$(abspath $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log) $(TOP_RANDOM_GOV_OPTS) $(TB_OPTS))
 	$(GOV_CHECK) --vec $(BUILD_DIR)/tb/random_gov_s$(1)/vec --log $(BUILD_DIR)/tb/random_gov_s$(1)/governor.log --sim-log $(BUILD_DIR)/sim/top_random_gov_s$(1)/sim.log
@@ -382,8 +387,8 @@ TESTS += top_governor
 test-top_governor: $(TB_TOP_F)
 	@mkdir -p $(BUILD_DIR)/tb/governor $(BUILD_DIR)/tb/governor_off
 	rm -f $(BUILD_DIR)/tb/governor/governor.log $(BUILD_DIR)/tb/governor_off/governor.log $(BUILD_DIR)/tb/governor/figure.txt
-	$(PYTHON) model/pusch.py $(TB_TRAIN) --gov --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/governor/vec > $(BUILD_DIR)/tb/governor/model.log 2>&1 || { cat $(BUILD_DIR)/tb/governor/model.log; exit 1; }
-	$(PYTHON) model/pusch.py $(TB_TRAIN) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/governor_off/vec > $(BUILD_DIR)/tb/governor_off/model.log 2>&1 || { cat $(BUILD_DIR)/tb/governor_off/model.log; exit 1; }
+	$(TB_MODEL) $(TB_TRAIN) --gov --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/governor/vec > $(BUILD_DIR)/tb/governor/model.log 2>&1 || { cat $(BUILD_DIR)/tb/governor/model.log; exit 1; }
+	$(TB_MODEL) $(TB_TRAIN) --build $(BUILD) --seed $(SEED) --out $(BUILD_DIR)/tb/governor_off/vec > $(BUILD_DIR)/tb/governor_off/model.log 2>&1 || { cat $(BUILD_DIR)/tb/governor_off/model.log; exit 1; }
 	cat $(BUILD_DIR)/tb/governor/model.log
 	$(call sim_test,top_governor,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/governor/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/governor/governor.log) $(TB_TRAIN_OPTS) $(TB_OPTS))
 	$(call sim_test,top_governor_off,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/governor_off/vec) +seed=$(SEED) +gov_log=$(abspath $(BUILD_DIR)/tb/governor_off/governor.log) $(TB_TRAIN_OPTS) $(TB_OPTS))
