@@ -10,6 +10,7 @@ PYTHON ?= python3
 
 TESTS :=
 TEST_PREP :=
+BUILD_DEPENDENT_TESTS :=
 KNOWN_ISSUE_TESTS :=
 FORMAL_JOBS :=
 FORMAL_KNOWN_ISSUES :=
@@ -25,8 +26,18 @@ include tools/pnr.mk
 all: lint elab test
 
 # Each test area adds names to TESTS and a rule test-NAME that exits non-zero
-# on failure. Tests run side by side, each logging to its own file.
+# on failure. Tests run side by side, each logging to its own file, with one
+# simulator thread each unless SIM_THREADS says otherwise. The longest tests
+# start first, so that the last ones to finish are short.
 TEST_JOBS ?= $(shell nproc)
+TEST_LONGEST := model top_governor top_random_s1 top_random_s2 top_random_s3 top_random_s6 top_random_err_s1 \
+  top_random_err_s2 top_random_gov_s1 top_random_gov_s2 top_stall_tb top_stall_csi2 top_throughput top_same_process
+
+# Only the top-level tests and those in BUILD_DEPENDENT_TESTS depend on
+# BUILD. The other unit tests run the same RTL the same way on either build,
+# so with TEST_BUILD_ONLY=1 test runs only the first kind.
+TEST_LIST = $(if $(TEST_BUILD_ONLY),$(filter top_% $(BUILD_DEPENDENT_TESTS),$(TESTS)),$(TESTS))
+TEST_ORDER = $(foreach test,$(TEST_LONGEST),$(filter $(test),$(TEST_LIST))) $(filter-out $(TEST_LONGEST),$(TEST_LIST))
 
 # With VEC=DIR, test runs the top-level testbench on that vector folder alone
 test:
@@ -36,18 +47,21 @@ else
 	@mkdir -p $(BUILD_DIR)/test
 	@rm -f $(BUILD_DIR)/test/*.result
 	@$(MAKE) --no-print-directory $(TEST_PREP) > $(BUILD_DIR)/test/prep.out 2>&1 || { cat $(BUILD_DIR)/test/prep.out; exit 1; }
-	@echo $(TESTS) | tr ' ' '\n' | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory BUILD=$(BUILD) SEED=$(SEED) test-{} > $(BUILD_DIR)/test/{}.out 2>&1; \
-	   echo $$? > $(BUILD_DIR)/test/{}.result'
+	@echo $(TEST_ORDER) | tr ' ' '\n' | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  'start=$$(date +%s); \
+	   $(MAKE) --no-print-directory BUILD=$(BUILD) SEED=$(SEED) SIM_THREADS=$(or $(SIM_THREADS),1) test-{} \
+	     > $(BUILD_DIR)/test/{}.out 2>&1; \
+	   echo $$? > $(BUILD_DIR)/test/{}.result; echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/test/{}.seconds'
 	@pass=0; fail=0; known=0; \
-	for t in $(TESTS); do \
+	for t in $(TEST_LIST); do \
 	  status=$$(cat $(BUILD_DIR)/test/$$t.result 2>/dev/null || echo 1); \
+	  seconds="($$(cat $(BUILD_DIR)/test/$$t.seconds 2>/dev/null) s)"; \
 	  if [ "$$status" = 0 ]; then \
-	    pass=$$((pass + 1)); echo "PASS $$t"; \
+	    pass=$$((pass + 1)); echo "PASS $$t $$seconds"; \
 	  elif echo " $(KNOWN_ISSUE_TESTS) " | grep -q " $$t "; then \
-	    known=$$((known + 1)); echo "KNOWN $$t (listed in doc/verification.rst)"; \
+	    known=$$((known + 1)); echo "KNOWN $$t $$seconds (listed in doc/verification.rst)"; \
 	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$t"; tail -n 20 $(BUILD_DIR)/test/$$t.out; \
+	    fail=$$((fail + 1)); echo "FAIL $$t $$seconds"; tail -n 20 $(BUILD_DIR)/test/$$t.out; \
 	  fi; \
 	done; \
 	echo "known issues: $$known"; \
@@ -72,12 +86,15 @@ elab:
 
 # CI runs its checks side by side, each with a share of one job budget and a
 # log of its own under $(CI_DIR). Every test counts as a check of its own, and
-# the closing line totals all of them. Coverage compiles its models while the
-# large build's tests run, and then runs on the vectors that they wrote.
+# the closing line totals all of them. The small build runs only the tests
+# that depend on the build, and the two builds share their model runs.
+# Coverage compiles its models while the large build's tests run, and runs
+# each bench once the test that writes its vectors has passed.
 CI_CHECKS := lint elab formal mutants coverage
 CI_BUILDS := large small
 CI_JOBS ?= $(shell nproc)
 CI_SHARE := $(shell n=$$(( $(CI_JOBS) / 4 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+CI_SHARE_MORE := $(shell echo $$(( $(CI_SHARE) + 1 )))
 CI_DIR := $(BUILD_DIR)/ci
 
 ci:
@@ -114,40 +131,45 @@ ci-lint ci-elab:
 	@$(call ci_run,$(@:ci-%=%),$(MAKE) --no-print-directory $(@:ci-%=%))
 
 ci-formal:
-	@$(call ci_run,formal,$(MAKE) --no-print-directory formal FORMAL_AT_ONCE=$$(( $(CI_SHARE) + 1 )))
+	@$(call ci_run,formal,$(MAKE) --no-print-directory formal FORMAL_AT_ONCE=$(CI_SHARE_MORE))
 
 ci-mutants:
-	@$(call ci_run,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_SHARE))
+	@$(call ci_run,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_SHARE) SIM_THREADS=1)
+
+CI_TEST_OPTS_large := TEST_JOBS=$(CI_SHARE_MORE)
+CI_TEST_OPTS_small := TEST_JOBS=$(CI_SHARE) TEST_BUILD_ONLY=1
 
 $(addprefix ci-test-,$(CI_BUILDS)): ci-test-%:
 	@$(call ci_run,test-$*,$(MAKE) --no-print-directory test BUILD=$* BUILD_DIR=$(CI_DIR)/$* SEED=$(SEED) \
-	  TEST_JOBS=$(CI_SHARE))
+	  SIM_THREADS=1 MODEL_CACHE=$(CI_DIR)/model-cache $(CI_TEST_OPTS_$*))
 
 ci-coverage-build:
 	@$(call ci_run,coverage-build,$(PYTHON) dv/coverage/run.py --stage build --build-dir $(CI_DIR)/large \
 	  --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
 
-ci-coverage: ci-coverage-build ci-test-large
+ci-coverage: ci-coverage-build
 	@$(call ci_run,coverage,cat $(CI_DIR)/coverage-build.log $(CI_DIR)/coverage-build.seconds && \
-	  $(PYTHON) dv/coverage/run.py --stage run \
-	  --tests-done --build-dir $(CI_DIR)/large --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
+	  $(PYTHON) dv/coverage/run.py --stage run --tests-done --wait-for $(CI_DIR)/test-large.status \
+	  --build-dir $(CI_DIR)/large --seed $(SEED) --jobs $(CI_SHARE) --build-jobs $(CI_SHARE))
 
 # Each proof area adds a name to FORMAL_JOBS and a rule formal-NAME. The
 # longest runs start first, so that side by side they finish near one another.
 FORMAL_AT_ONCE ?= 1
-FORMAL_LONGEST := harq harq_quiesce engine_bound cb_sched uci_demux
+FORMAL_LONGEST := uci_demux harq_quiesce harq engine_bound cb_sched engine_gov
 FORMAL_ORDER = $(foreach job,$(FORMAL_LONGEST),$(filter $(job),$(FORMAL_JOBS))) $(filter-out $(FORMAL_LONGEST),$(FORMAL_JOBS))
 
 formal:
 	@if [ -z "$(strip $(FORMAL_JOBS))" ]; then echo "no proofs registered"; exit 1; fi
 	@mkdir -p $(BUILD_DIR)/formal
 	@echo $(FORMAL_ORDER) | tr ' ' '\n' | xargs -P $(FORMAL_AT_ONCE) -I{} sh -c \
-	  '$(MAKE) --no-print-directory formal-{} > $(BUILD_DIR)/formal/{}.out 2>&1; echo $$? > $(BUILD_DIR)/formal/{}.result'
+	  'start=$$(date +%s); $(MAKE) --no-print-directory formal-{} > $(BUILD_DIR)/formal/{}.out 2>&1; \
+	   echo $$? > $(BUILD_DIR)/formal/{}.result; echo $$(( $$(date +%s) - start )) > $(BUILD_DIR)/formal/{}.seconds'
 	@fail=0; for j in $(FORMAL_JOBS); do \
 	  cat $(BUILD_DIR)/formal/$$j.out; \
-	  if [ "$$(cat $(BUILD_DIR)/formal/$$j.result 2>/dev/null)" = 0 ]; then echo "PROVED $$j"; \
-	  elif echo " $(FORMAL_KNOWN_ISSUES) " | grep -q " $$j "; then echo "KNOWN $$j (listed in doc/verification.rst)"; \
-	  else echo "FAILED $$j"; fail=1; fi; \
+	  seconds="($$(cat $(BUILD_DIR)/formal/$$j.seconds 2>/dev/null) s)"; \
+	  if [ "$$(cat $(BUILD_DIR)/formal/$$j.result 2>/dev/null)" = 0 ]; then echo "PROVED $$j $$seconds"; \
+	  elif echo " $(FORMAL_KNOWN_ISSUES) " | grep -q " $$j "; then echo "KNOWN $$j $$seconds (listed in doc/verification.rst)"; \
+	  else echo "FAILED $$j $$seconds"; fail=1; fi; \
 	done; exit $$fail
 
 # One-line faults of the units whose own tests pass, each on a copy of the tree
