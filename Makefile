@@ -46,7 +46,7 @@ ifneq ($(VEC),)
 else
 	@mkdir -p $(BUILD_DIR)/test
 	@rm -f $(BUILD_DIR)/test/*.result
-	@$(MAKE) --no-print-directory $(TEST_PREP) > $(BUILD_DIR)/test/prep.out 2>&1 || { cat $(BUILD_DIR)/test/prep.out; exit 1; }
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) $(TEST_PREP) > $(BUILD_DIR)/test/prep.out 2>&1 || { cat $(BUILD_DIR)/test/prep.out; exit 1; }
 	@echo $(TEST_ORDER) | tr ' ' '\n' | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  'start=$$(date +%s); \
 	   $(MAKE) --no-print-directory BUILD=$(BUILD) SEED=$(SEED) SIM_THREADS=$(or $(SIM_THREADS),1) test-{} \
@@ -97,10 +97,14 @@ CI_SHARE := $(shell n=$$(( $(CI_JOBS) / 4 )); [ $$n -ge 1 ] && echo $$n || echo 
 CI_SHARE_MORE := $(shell echo $$(( $(CI_SHARE) + 1 )))
 CI_DIR := $(BUILD_DIR)/ci
 
+# Every check starts at once, also below eight jobs, since each keeps to its
+# own share of the budget (coverage has two targets)
+CI_TARGET_COUNT := $(words ci-coverage-build $(CI_CHECKS) $(CI_BUILDS))
+
 ci:
 	@rm -rf $(CI_DIR)
 	@mkdir -p $(CI_DIR)
-	@$(MAKE) --no-print-directory -j$(CI_JOBS) $(addprefix ci-,$(CI_CHECKS)) $(addprefix ci-test-,$(CI_BUILDS))
+	@$(MAKE) --no-print-directory -j$(CI_TARGET_COUNT) $(addprefix ci-,$(CI_CHECKS)) $(addprefix ci-test-,$(CI_BUILDS))
 	@pass=0; fail=0; \
 	for c in $(CI_CHECKS); do \
 	  if [ "$$(cat $(CI_DIR)/$$c.status 2>/dev/null)" = 0 ]; then \
