@@ -32,19 +32,75 @@ make target        what it runs
 ``gates``          two top-level tests on the synthesized netlist from unknown values (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
 ``trace-release``  port traces of six top-level tests on both builds against the release 1.0 RTL (outside CI, below)
-``ci``             lint, elab, formal, mutants, coverage, and test on both builds, side by side, with one closing count
+``ci``             lint, elab, formal, mutants, coverage, and test on the large build and its build-dependent part on the small one, side by side, with one closing count
 =================  ==========================================================================
 
 ``make ci`` starts every check at once and gives each a quarter of the job
-budget (``CI_JOBS``, the core count by default), and every check logs to its
-own file under ``build/ci/``. Each test counts as a check of its own. The
-coverage check compiles its models while the large build's tests run, and
-then runs on the vectors that those tests wrote, so a bench whose test failed
-fails coverage as well. Coverage needs 90% of the lines and 90% of the
+budget (``CI_JOBS``, the core count by default), with one job more for the
+large build's tests and for the proofs, and every check logs to its own file
+under ``build/ci/``. Each test counts as a check of its own and prints its
+time, and so does each proof. Every simulation in CI runs on one simulator
+thread, because the simulator otherwise starts a thread per core for every
+run, and side by side those threads only compete for the same cores. The
+longest tests (``TEST_LONGEST`` in the Makefile) and the longest proofs
+(``FORMAL_LONGEST``) start first.
+
+The large build runs every test. The small build runs only the tests whose
+result depends on the build, which are the top-level tests (``top_*``) and
+those that a test area adds to ``BUILD_DEPENDENT_TESTS`` (``regs_top`` and
+``regs_top_ulsch``, which read the build's file list). Every other unit test
+compiles the same bench from the same sources with the same options and seed
+on either build, so its second run would repeat the first exactly. A new unit
+test that reads the build's file list or options must be added to
+``BUILD_DEPENDENT_TESTS``. ``make test BUILD=small`` still runs every test.
+
+Top-level tests with the same model options share one model run, through
+``dv/tb/model_cache.py``, and in CI the two builds share it too. The tests of
+one bench with the same compile options share one simulator build, which the
+first test compiles into ``build/sim/cache`` and the others load.
+
+The coverage check compiles its models while the large build's tests run,
+and runs each bench as soon as the test that writes its vectors has passed,
+so a bench whose test failed fails coverage as well. Coverage needs 90% of the
 branches of ``rtl/`` and every cover point of the bound checkers.
 ``dv/coverage/exclusions.tsv`` holds every exclusion with its reason. A new
 bench is a row of ``dv/coverage/benches.tsv``: its file lists, top, options
 and plus arguments, and the test that writes its vectors.
+
+Check times
+-----------
+
+The closing ``.ci/run`` before the changes below took about 48 minutes on 8
+cores, with the tests of each build at 36 minutes and the proofs at 32. The
+figures here were taken on a shared 8-core machine at a load of 25 to 35,
+with at most four of our own jobs at once, so a wall time is about three
+times what an idle machine gives, and the CPU time is given beside it.
+
+=============================  ====================================================  ====================================================  ==========================================================
+change                         before                                                after                                                 measured by
+=============================  ====================================================  ====================================================  ==========================================================
+one simulator thread a run     53 s of CPU at the simulator's default, which ran     40 to 45 s at one thread, 43 to 47 s at two, with     the simulation of ``make test-top_customer``, run back to
+                               eight threads here                                    the same log                                          back at each thread count
+simulator build cache          2.4 s of CPU to compile and start the top-level       0.76 s to load it from the cache                      the top-level bench stopped at its first time step, run
+                               bench                                                                                                       back to back
+unit tests once                72 unit tests on both builds. On the large build,     on the large build only                               ``make test BUILD=large`` with two tests at once
+                               53 of them took 1,342 s of job time and 469 s of
+                               CPU, ``model`` alone 922 s and 238 s
+shared model runs              150 model runs (76 large, 74 small), 59 s for the     88, one for each set of options                       the model commands of the top-level tests of both builds
+                               mix of ``top_random_s1`` alone
+coverage beside the tests      every bench waited for the whole large build's        each bench starts once its own test has passed        ``make ci``
+                               test run
+prerequisites side by side     the shared test inputs were made one after another,   made ``TEST_JOBS`` at a time                          ``make ci``
+                               about 5 minutes before the first test started
+every check at once            with ``CI_JOBS`` below 8, make held the small          every check starts at once                            ``make ci CI_JOBS=4``
+                               build's tests back until another check ended
+=============================  ====================================================  ====================================================  ==========================================================
+
+Nothing was dropped: every test, proof, cover point and mutant row runs as
+before, and only the small build's second runs of the unit tests are gone.
+The random job mixes keep their 48 jobs, because no mutant row names a
+top-level test and the cover points that only they reach have not been
+counted.
 
 Release runs
 ------------
@@ -1374,7 +1430,7 @@ governed engine choice                                 The scheduler's choice by
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``top_stall_tb`` and ``top_stall_csi2`` hold the input to the bound of the units' buffers that the interface chapter adds up. ``dv/tb/stall_bound.py`` covers a held TB stream and a held polar UCI stream whose oldest job has one segment, on runs without error flags. It stops with an error for a small-payload or Reed-Muller class on the held stream, so a stall on such a stream has no test yet.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
-CI time                                                ``.ci/run`` took about 48 minutes on 8 cores in its closing run, against the aim of about half an hour, with synthesis and trace runs on the same machine for its first half. The tests of each build took 36 minutes and the proofs 32, with the longest proofs started first and three at a time. It has not been timed on an idle machine.
+CI time                                                The closing ``.ci/run`` before the cuts under Check times took about 48 minutes on 8 cores, against the aim of about half an hour. After them, a fresh-clone ``.ci/run`` with ``CI_JOBS=4`` on the shared 8-core machine, at a load of 7 to 50 from other work, had not ended after 75 minutes, because coverage was still running its benches one at a time (its share at four jobs). By then every other check had passed: the large build's tests in 68 minutes (147 passed, ``top_retx_train`` and ``top_h4_retx_train_low`` known), the small build's 75 tests in 72, the proofs in 70 (``harq_quiesce`` 54, ``uci_demux`` 34, ``harq`` 24), the mutants in 39 (55 passed) and the coverage models in 56. The run has not been repeated on an idle 8-core machine, so whether the aim is met is open.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 retransmission trains (``top_retx_train``)             Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes stall the input of the third and fourth job by 230 and 495 cycles on the large build (seed 7, ``make test-top_retx_train``), against the keep-up limit of 4 cycles, so the keep-up figure holds for one retransmission behind a new transmission (``top_retx_stall``, 0 cycles) but not for an 8-bit train, as the interface chapter says. The small build stalls the three jobs 0, 0 and 1 cycles. In 4-bit storage the train keeps up (0, 2 and 1 cycles on the large build).
 4-bit train below keep-up (``top_h4_retx_train_low``)  At E = 8448 on the large build the fourth job stalls 265 cycles against its limit of 268 (the 264-cycle wait for a code-block buffer and the allowance of 4), but the third stalls 384, 116 cycles above the same limit (seed 7, ``make test-top_h4_retx_train_low``). The second job does not stall. The small build stalls the three jobs 0, 0 and 1 cycles, within 1.

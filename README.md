@@ -85,15 +85,19 @@ are listed in `tools/README.rst`. `make synth`, `make pnr` and `make gates`
 take the ASAP7 platform from the OpenROAD flow scripts, so `FLOW_HOME` must
 name the flow scripts' `flow` folder.
 
-`make ci` runs lint, the design read, the proofs, the mutants, coverage and
-every test on both builds side by side, and ends with a line of passed and
-failed checks (299 checks in about 48 minutes on 8 cores, from a fresh clone
-while synthesis and trace runs shared the machine for its first half;
-the tests of each build took 36 minutes and the proofs 32). `.ci/run`
-installs make and the Python packages and calls `make ci`. It installs none
-of the tools, which must already be on the machine. `make pnr`, `make pnr-engine_lanes`,
-`make synth` and `make gates` run outside CI. The tools that run each step are
-listed in `tools/README.rst`.
+`make ci` runs lint, the design read, the proofs, the mutants, coverage, every
+test on the large build and the tests that depend on the build on the small
+one, side by side, and ends with a line of passed and failed checks.
+`doc/verification.rst` says how it shares the job budget and what each of its
+time cuts saved. A fresh-clone `.ci/run` with `CI_JOBS=4`, on an 8-core
+machine shared with other work, had not ended after 75 minutes, with coverage
+still running and every other check passed, and it has not been timed on an
+idle machine (known issues). `.ci/run` installs make, python3-venv and the
+shell tools that the rules call, puts numpy, py3gpp 0.6.0 and pytest into a
+virtual environment in `build/venv`, and calls `make ci` with `PYTHON`
+pointing at it. It installs none of the tools, which must already be on the
+machine. `make pnr`, `make pnr-engine_lanes`, `make synth` and `make gates`
+run outside CI. The tools that run each step are listed in `tools/README.rst`.
 
 ## Documents
 
