@@ -12,6 +12,7 @@ module tb_engine;
   int seed;
   int stall_pct;
   int soft_stall_pct;
+  bit expect_soft;
 
   reg quiesce = 1'b0;
   reg s_cmd_valid = 1'b0;
@@ -546,9 +547,11 @@ module tb_engine;
     fork
       send_blocks();
     join_none
+    // Read the plusarg once, since a plusarg test inside a wait fails to build in Verilator
+    expect_soft = $test$plusargs("expect_soft");
     fork
       begin
-        wait (done_blocks == blocks.size() && (idle || !$test$plusargs("expect_soft")));
+        wait (done_blocks == blocks.size() && (idle || !expect_soft));
         repeat (10) @(posedge clk);
       end
       begin
@@ -579,7 +582,7 @@ module tb_engine;
     end
 `endif
     check_soft();
-    if ($test$plusargs("expect_soft") && soft_checked == 0) begin
+    if (expect_soft && soft_checked == 0) begin
       $error("no soft packet was checked");
       errors++;
     end
