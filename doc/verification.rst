@@ -352,6 +352,30 @@ bench (so no line and branch figure with the soft path), ``make
 trace-release`` in full, ``make gates`` with the soft port in the reset
 bench, and the model's ``make ber`` runs, which SOFT does not change.
 
+Runs of the merged tree
+-----------------------
+
+These runs were made at seed 7 on the tree that joins the split files, the
+HARQ read pacing, the governor's lemma proof, the soft output and the CI
+changes, on 8 cores with no other work on the machine.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``.ci/run`` from a fresh clone, empty HOME     lint (139 s), the design read (15 s), the twelve proof jobs (2,074 s, ``harq_quiesce`` longest at 1,654 s), the mutants (819 s), the large build's 184 tests (2,058 s: 182 passed, ``top_retx_train`` and ``top_retx_train_mem70`` known) and the small build's 102 build-dependent tests (2,153 s, all passed). The coverage models then failed to build the engine bench, whose plusarg test inside a ``wait`` Verilator could not compile, and the run was stopped there
+coverage on the same build folder              after that bench was fixed, ``dv/coverage/run.py --stage run --tests-done`` at 6 jobs rebuilt the two engine models and ran all 95 benches in 495 s: 99.7% of lines (4,231 of 4,242), 99.6% of branches (1,678 of 1,684), 51 of 51 cover points
+``make test-engine``, ``engine_soft``          pass with the fixed bench under the simulator
+mutants                                        67 rows: 62 killed, M37 and M65 proved equivalent, M05 and M22 waived, M64 a listed survivor (known issues). M45, proved equivalent before, is now killed by ``engine_gov`` through the governor checker's new lemma twins
+``make synth BUILD=large``                     1,521,544 cells, 1,690 macros, +90.9 ps before buffering and +81 ps by the estimate
+``make synth BUILD=small``                     907,679 cells, 1,083 macros, +68.0 ps before buffering and +139 ps by the estimate
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL with the HARQ read pacing applied (``dv/trace/harq_read_pacing.patch``), run before the merge of the soft tests and the CI changes, which touch no RTL
+=============================================  ==========================================================================
+
+The whole ``make ci`` has therefore not run in one piece on this tree. Its
+checks took 36 minutes before coverage, so a whole run takes longer than
+that, above the aim of half an hour (known issues). Not run on this tree: ``make gates``,
+``make ber`` and ``make model``.
+
 Unit tests
 ----------
 
@@ -1839,7 +1863,7 @@ output backpressure bound                              ``dv/tb/stall_bound.py`` 
 mutant M64 with one engine                             M64 sets the last flag of the scheduler's padding engine. With two engines that line is not built, and the induction run proves the mutant equal. With one engine it is equal only from reset, because the soft order queue's entries are not reset, and the miter from reset (``make formal-sched_equiv_M64``) was still open after 30 minutes of PDR. No test can tell it apart, so it is listed in ``dv/mutants/known.tsv`` until a proof from reset finishes.
 held soft stream bound                                 The interface chapter says which units stop behind a held ``m_axis_soft`` and that the HARQ-ACK bound holds, but gives no table of places and no LLR beat count for it, as it does for a held TB stream, and ``dv/tb/stall_bound.py`` does not cover it. The scheduler bench checks that blocks retire while the soft stream is held, and the soft output's own depth (2 beats) is fixed, but how many LLR beats the input takes before it stops has no figure and no test.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
-CI time                                                The closing ``.ci/run`` before the cuts under Check times took about 48 minutes on 8 cores, against the aim of about half an hour. After them, a fresh-clone ``.ci/run`` with ``CI_JOBS=4`` on the shared 8-core machine, at a load of 7 to 50 from other work, had not ended after 75 minutes, because coverage was still running its benches one at a time (its share at four jobs). By then every other check had passed: the large build's tests in 68 minutes (147 passed, ``top_retx_train`` and ``top_h4_retx_train_low`` known), the small build's 75 tests in 72, the proofs in 70 (``harq_quiesce`` 54, ``uci_demux`` 34, ``harq`` 24), the mutants in 39 (55 passed) and the coverage models in 56. The run has not been repeated on an idle 8-core machine, so whether the aim is met is open.
+CI time                                                The closing ``.ci/run`` before the cuts under Check times took about 48 minutes on 8 cores. On the merged tree, with the cuts and the new tests of the soft output, the retransmission variants and the held UCI streams, a fresh-clone run took 36 minutes for every check but coverage (the small build's tests last, at 2,153 s), and coverage's run stage then needs up to about 8 minutes more at six jobs (Runs of the merged tree). That misses the aim of about half an hour. The proofs (2,074 s, ``harq_quiesce`` alone 1,654 s) and each build's tests are now of one length, so a further cut needs shorter proofs or fewer long random runs, and no mutant row or cover point has been checked against shorter random runs yet.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 8-bit retransmission trains (``top_retx_train``)       Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes meet the keep-up figure exactly, at full memory rate because input and combine both take 792 cycles a block, and at 70% (``top_retx_train_mem70``) because the combine then runs at the memory's rate. A read burst that the testbench memory returns later than the reorder buffer allows (HARQ chapter, Sizes and rates) therefore costs input stall cycles that nothing makes up. On the large build at seed 7 the jobs after the first stall 0, 2 and 42 cycles at full rate against 4 each, and 0, 245 and 401 at 70% against 4, 344 and 344. At seed 1 they stall 0, 2 and 31 at full rate, and 0, 207 and 295 at 70%, which passes. The read issue and the combine lose no cycle at block or job boundaries, so the cost depends on the memory's latency spread alone, for which the figure gives no bound. Keeping up at these rates needs a larger reorder buffer, whose slots are no longer tied to the read IDs, and that is an architecture change. The small build's input is twice as long and keeps up (0, 0 and 1 cycles). The 4-bit trains keep up in both cases.
 stall allowance                                        The limits of the retransmission tests add all the extra drain cycles that the UL-SCH rate recovery chapter lists (4 on the large build, 1 on the small one), which that chapter says can overlap, so a fault that costs fewer cycles than the overlap passes. The first job of each test is not checked, because its stall includes the first descriptor fetch (233 to 247 cycles at seed 7).
