@@ -224,24 +224,22 @@ its shift networks and the soft path, whose soft buffer is 4 of its macros at
 
 ## Status
 
-Release 1.0 with three additions. HARQ4, GOV and CBS are built in every unit
-they touch, specified in the interface chapter, followed by the model, and
-tested at the top level on both builds, in the random job mixes, by new
-mutant rows and by coverage. Every completion record now carries its ring
-index. A job that leaves the new options off runs as in release 1.0, bit for
-bit and cycle for cycle at every port except record word 3, which
-`make trace-release` checks against the release 1.0 RTL outside CI.
+Release 1.0 with four additions. HARQ4, GOV, CBS and SOFT are built in every
+unit they touch, specified in the interface chapter, followed by the model,
+and tested at the top level on both builds, in the random job mixes, by new
+mutant rows and by coverage. For SOFT each engine copies the APP memory of a
+SOFT block into a soft buffer and packs it into lines of the HARQ image, the
+scheduler sends the packets in retire order on `m_axis_soft`, STAT_SOFT
+counts them, and a job's completion record waits for its last packet. Every
+completion record carries its ring index.
 
-Soft outputs for iterative receivers (SOFT) are built in the same way: each
-engine copies the APP memory of a SOFT block into a soft buffer and packs it
-into lines of the HARQ image on its soft port, the scheduler sends the
-packets in retire order on `m_axis_soft`, STAT_SOFT counts them, and a
-job's completion record waits for its last packet. A job without SOFT runs
-cycle for cycle as before, which `make trace-release` checks against the
-release 1.0 RTL with the HARQ read pacing applied (the one port change of
-this tree, made on purpose to keep retransmissions ahead of a late read
-burst). Preemption of long jobs at code-block boundaries (URGENT) and a
-third engine on a shared shift network are not built.
+A job that leaves the new options off runs as in release 1.0, bit for bit
+and cycle for cycle at every port, except record word 3 and the HARQ read
+issue, which now paces its ARs by the beats of each burst so that
+retransmissions stay ahead of a late read burst. `make trace-release` checks
+this outside CI against the release 1.0 RTL with that pacing applied.
+Preemption of long jobs at code-block boundaries (URGENT) and a third engine
+on a shared shift network are not built.
 
 `make test` runs 184 unit and top-level tests on the large build and 180 on
 the small one, `make formal` twelve proof jobs (the governor's
@@ -254,7 +252,8 @@ recovery's macro count above its aim, the 8-bit retransmission train that
 meets the keep-up figure exactly and has no margin for a late read burst
 (`top_retx_train` and `top_retx_train_mem70` fail on the large build), the
 engine's proof and netlist test at 32 lanes only, the
-governor's arithmetic proved for the governor alone, and weaknesses of some
+governor's arithmetic proved for the governor alone, mutant M64 without a
+proof for one engine, CI's time above its aim, and weaknesses of some
 checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
