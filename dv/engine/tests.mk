@@ -195,10 +195,11 @@ test-engine_soft_gov:
 # lanes with a held stream and with an always ready one for the rate, and at
 # 32 lanes, where the buffer has a single bank
 TESTS += engine_pack engine_pack_rate engine_pack_lanes32
+# Each test writes its cases to a file of its own, since the two may run at once
 test-engine_pack test-engine_pack_rate: test-engine_pack%:
 	@mkdir -p $(ENGINE_BUILD)/pack
-	$(PYTHON) dv/engine/gen_soft.py --lanes 384 --seed $(SEED) --out $(ENGINE_BUILD)/pack/cases.txt
-	$(call sim_test,engine_pack$*,dv/engine/tb_soft.f,tb_soft,+cases=$(abspath $(ENGINE_BUILD)/pack/cases.txt) \
+	$(PYTHON) dv/engine/gen_soft.py --lanes 384 --seed $(SEED) --out $(ENGINE_BUILD)/pack/cases$*.txt
+	$(call sim_test,engine_pack$*,dv/engine/tb_soft.f,tb_soft,+cases=$(abspath $(ENGINE_BUILD)/pack/cases$*.txt) \
 	  $(if $*,+ready=100,+ready=60))
 
 test-engine_pack_lanes32:
