@@ -365,6 +365,7 @@ run                                            result
 ``.ci/run`` from a fresh clone, empty HOME     lint (139 s), the design read (15 s), the twelve proof jobs (2,074 s, ``harq_quiesce`` longest at 1,654 s), the mutants (819 s), the large build's 184 tests (2,058 s: 182 passed, ``top_retx_train`` and ``top_retx_train_mem70`` known) and the small build's 102 build-dependent tests (2,153 s, all passed). The coverage models then failed to build the engine bench, whose plusarg test inside a ``wait`` Verilator could not compile, and the run was stopped there
 coverage on the same build folder              after that bench was fixed, ``dv/coverage/run.py --stage run --tests-done`` at 6 jobs rebuilt the two engine models and ran all 95 benches in 495 s: 99.7% of lines (4,231 of 4,242), 99.6% of branches (1,678 of 1,684), 51 of 51 cover points
 ``make test-engine``, ``engine_soft``          pass with the fixed bench under the simulator
+second ``.ci/run``, fresh clone, empty HOME    on the tree with that fix: lint (137 s), the design read, the proofs (1,785 s), the mutants (706 s) and the coverage models (845 s) passed, the small build's 102 tests passed (1,937 s), and the large build's tests (1,949 s) passed but for the two known and ``engine_pack``, whose case file ``engine_pack_rate`` rewrote while both ran at once. The two tests now write files of their own and pass side by side. Coverage's run stage had not ended when this was written
 mutants                                        67 rows: 62 killed, M37 and M65 proved equivalent, M05 and M22 waived, M64 a listed survivor (known issues). M45, proved equivalent before, is now killed by ``engine_gov`` through the governor checker's new lemma twins
 ``make synth BUILD=large``                     1,521,544 cells, 1,690 macros, +90.9 ps before buffering and +81 ps by the estimate
 ``make synth BUILD=small``                     907,679 cells, 1,083 macros, +68.0 ps before buffering and +139 ps by the estimate
