@@ -44,7 +44,7 @@ port group                    dir    protocol
 ``m_axis_ack_*``              mstr   AXI4-Stream, 256 bits, tkeep, 18-bit tuser, tlast
 ``m_axis_csi1_*``             mstr   as ``m_axis_ack_*``
 ``m_axis_csi2_*``             mstr   as ``m_axis_ack_*``
-``m_axis_tb_*``               mstr   AXI4-Stream, 64 bits, tkeep, 18-bit tuser, tlast
+``m_axis_tb_*``               mstr   AXI4-Stream, 64 bits, tkeep, 18-bit tuser, 1-bit tid, tlast
 ``m_axis_soft_*``             mstr   AXI4-Stream, 256 bits, 26-bit tuser, tlast
 ``irq``                       out    level, high while an enabled interrupt is pending
 ============================  =====  ==========================================================
@@ -109,6 +109,12 @@ offset  name             access  fields
 0x088   STAT_CAPPED      RO      governed code blocks whose cap was below ITER_LIMIT
 0x08C   STAT_DL_STOP     RO      code blocks stopped by the governor's deadline backstop
 0x090   STAT_SOFT        RO      soft packets sent whole, without ABORT
+0x094   PARK_BASE_LO     RW      [31:9] park ring base address bits 31 to 9
+0x098   PARK_BASE_HI     RW      [7:0] park ring base address bits 39 to 32
+0x09C   PARK_BLOCKS      RW      [7:0] slots of 25,600 bytes in the park ring, 0 to 255
+0x0A0   STAT_PREEMPT     RO      jobs that had a code block parked
+0x0A4   STAT_PARKED      RO      code blocks parked
+0x0A8   STAT_RESUMED     RO      parked code blocks sent to an engine
 ======  ===============  ======  ===========================================================
 
 Statistics counters are 32 bits and saturate at their maximum.
@@ -196,6 +202,7 @@ word  bits      field
 6     14:0      NREF, circular-buffer limit N_ref in bits, 0 for none
 6     21:16     MIN_ITER, the governor's iteration floor, 1 to ITER_LIMIT (read only with GOV)
 6     24        SOFT, a soft packet per code block on ``m_axis_soft``
+6     25        URGENT, the job may overtake earlier jobs at the engines (see the preemption chapter)
 7     15:0      RNTI
 7     25:16     NID, data scrambling identity
 8     10:0      O_ACK, HARQ-ACK payload bits
@@ -208,7 +215,7 @@ word  bits      field
 15    31:0      DEADLINE, in TIME units (read only with GOV)
 ====  ========  ============================================================================
 
-A job that leaves HARQ4, GOV, CBS and SOFT clear behaves exactly as in release 1.0,
+A job that leaves HARQ4, GOV, CBS, SOFT and URGENT clear behaves exactly as in release 1.0,
 bit for bit and cycle for cycle at every port, except for word 3 of its
 completion record, which carries the ring index.
 
@@ -404,6 +411,12 @@ bits     per-block status word field
 
 ``tuser[15:0]`` carries the TAG on every beat and ``tuser[17]`` the ABORT
 flag on the beat that closes an aborted packet.
+
+``tid`` is 0 for the packet of a job without URGENT, or one served without
+preemption, and 1 for the packet of an URGENT job. The packets of the two
+TIDs may interleave beat by beat, and each TID's packets are whole and in
+ring order. Without URGENT jobs ``tid`` is always 0 and packets never
+interleave.
 
 Soft output stream
 ------------------
@@ -725,7 +738,9 @@ Completion records
 
 When every output of a job has left the block and, for a job with UL-SCH,
 the last write response of its HARQ write-back has arrived, a 4-word record
-is written to the completion FIFO, in ring order. A record therefore always
+is written to the completion FIFO. Records leave in ring order, except that
+a complete URGENT job is written ahead of older jobs that are not complete
+(see the preemption chapter), so software matches records by RING_INDEX. A record therefore always
 holds every HARQ_AXI error of its job. The FIFO holds 16 records. While it is
 full no further job completes, and the outputs of later jobs wait, so no
 record is lost. Software reads COMP_DATA0 to COMP_DATA3 and then writes
@@ -740,6 +755,8 @@ word   bits    field
 0      24      TB_CRC_OK
 0      25      TB_PRESENT, a TB packet was sent
 0      26      PART1, the job was a part-1 pass
+0      27      PREEMPTED, a code block of the job was parked
+0      28      NO_PREEMPT, an URGENT job was served without preemption
 1      7:0     C
 1      15:8    FAILED_CBS
 1      21:16   MAX_ITERS

@@ -116,6 +116,7 @@ module pud_top #(
     output wire [               7:0] m_axis_tb_tkeep,
     output wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser,
     output wire                      m_axis_tb_tlast,
+    output wire                      m_axis_tb_tid,
 
     // Soft output stream, which the release has not
     output wire                         m_axis_soft_tvalid,
@@ -131,6 +132,7 @@ module pud_top #(
   assign m_axis_soft_tdata  = '0;
   assign m_axis_soft_tuser  = '0;
   assign m_axis_soft_tlast  = 1'b0;
+  assign m_axis_tb_tid      = 1'b0;
 
   pud_top_release #(
       .ENGINES  (ENGINES),

@@ -21,6 +21,7 @@ module pud_crc_deseg (
     input  wire [ `PUD_DEC_W-1:0] s_dec_data,
     input  wire                   s_dec_last,
     input  wire [`PUD_DHDR_W-1:0] s_dec_hdr,
+    input  wire                   s_dec_tid,
 
     // Transport blocks
     output wire                      m_axis_tb_tvalid,
@@ -29,6 +30,7 @@ module pud_crc_deseg (
     output wire [               7:0] m_axis_tb_tkeep,
     output wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser,
     output wire                      m_axis_tb_tlast,
+    output wire                      m_axis_tb_tid,
 
     // Completion report
     output wire                    tb_done_valid,
@@ -350,6 +352,10 @@ module pud_crc_deseg (
   // The completion report trails the closing beat by a cycle, so we stay busy
   // until it has gone out. Otherwise a quiesce could force the record of the
   // job in the same cycle and the report would meet a freed slot.
+  // One context only: every block is taken in ring order
+  assign m_axis_tb_tid = 1'b0;
+  wire unused_tid = s_dec_tid;
+
   assign idle = pack_idle && !status_pending_reg && !out_valid && !done_valid_reg;
 
 endmodule

@@ -65,7 +65,7 @@ module pud_frontend (
     output wire [`PUD_HBLK_W-1:0] m_hblk_data,
     output wire                   m_ecmd_valid,
     input  wire                   m_ecmd_ready,
-    output wire [`PUD_ECMD_W-1:0] m_ecmd_data,
+    output wire [`PUD_XCMD_W-1:0] m_ecmd_data,
 
     // Job report and events to the register file
     output wire                   job_valid,
@@ -76,7 +76,22 @@ module pud_frontend (
     output wire [            15:0] job_ring_index,
     output wire [            4:0] job_expect,
     output wire                   desc_stray,
-    output wire                   desc_axi_err
+    output wire                   desc_axi_err,
+
+    // Preemption
+    input  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
+    output wire                          urgent_valid,
+    input  wire                          park_valid,
+    input  wire [       `PUD_SLOT_W-1:0] park_slot,
+    input  wire [          `PUD_C_W-1:0] park_cb,
+    output wire                          m_rblk_valid,
+    input  wire                          m_rblk_ready,
+    output wire [       `PUD_HBLK_W-1:0] m_rblk_data,
+    output wire                          m_rcmd_valid,
+    input  wire                          m_rcmd_ready,
+    output wire [       `PUD_XCMD_W-1:0] m_rcmd_data,
+    output wire                          job_urgent,
+    output wire                          job_no_preempt
 );
 
   localparam QUEUE_DEPTH = 4;
@@ -431,6 +446,8 @@ module pud_frontend (
       .idle        (hblk_idle)
   );
 
+  wire [`PUD_ECMD_W-1:0] ecmd_record;
+
   pud_fe_ecmd_out #(
       .DEPTH(QUEUE_DEPTH)
   ) u_ecmd_out (
@@ -444,7 +461,7 @@ module pud_frontend (
       .s_c_e0      (c_e0),
       .m_ecmd_valid(m_ecmd_valid),
       .m_ecmd_ready(m_ecmd_ready),
-      .m_ecmd_data (m_ecmd_data),
+      .m_ecmd_data (ecmd_record),
       .idle        (ecmd_idle)
   );
 
@@ -464,5 +481,16 @@ module pud_frontend (
   end
 
   assign job_ring_index = ring_index_reg[calc_slot];
+
+  // Preemption: URGENT is not served yet, so no job parks or resumes
+  assign m_ecmd_data = {2'b00, ecmd_record};
+  assign urgent_valid = 1'b0;
+  assign m_rblk_valid = 1'b0;
+  assign m_rblk_data = {`PUD_HBLK_W{1'b0}};
+  assign m_rcmd_valid = 1'b0;
+  assign m_rcmd_data = {`PUD_XCMD_W{1'b0}};
+  assign job_urgent = 1'b0;
+  assign job_no_preempt = 1'b0;
+  wire unused_preempt = ^{park_blocks, park_valid, park_slot, park_cb, m_rblk_ready, m_rcmd_ready};
 
 endmodule

@@ -83,7 +83,20 @@ module pud_harq #(
     output wire                   stray_valid,
     output wire [            1:0] axi_err,
     input  wire                   quiesce,
-    output wire                   idle
+    output wire                   idle,
+
+    // Preemption: park decisions, line order, resume records, park ring
+    input  wire                          s_pbit_valid,
+    output wire                          s_pbit_ready,
+    input  wire                          s_pbit_park,
+    input  wire                          s_lord_valid,
+    output wire                          s_lord_ready,
+    input  wire                          s_lord_resume,
+    input  wire                          s_rblk_valid,
+    output wire                          s_rblk_ready,
+    input  wire [       `PUD_HBLK_W-1:0] s_rblk_data,
+    input  wire [       `PUD_ADDR_W-1:0] park_base,
+    input  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks
 );
 
   localparam ID_COUNT = 1 << ID_W;
@@ -471,5 +484,12 @@ module pud_harq #(
   assign stray_valid = stray_valid_reg;
   assign axi_err = axi_err_reg;
   assign idle = idle_reg;
+
+  // Preemption: every block streams, so decisions are taken and ignored
+  assign s_pbit_ready = 1'b1;
+  assign s_lord_ready = 1'b1;
+  assign s_rblk_ready = 1'b0;
+  wire unused_preempt = ^{s_pbit_valid, s_pbit_park, s_lord_valid, s_lord_resume, s_rblk_valid,
+      s_rblk_data, park_base, park_blocks};
 
 endmodule

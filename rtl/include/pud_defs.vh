@@ -182,6 +182,12 @@
 `define PUD_ECMD_SOFT 182
 `define PUD_ECMD_W 183
 
+// Scheduler command: the engine command plus the bits that only the
+// scheduler uses. Engines get bits PUD_ECMD_W-1 to 0.
+`define PUD_XCMD_URGENT 183
+`define PUD_XCMD_HARQ4 184
+`define PUD_XCMD_W 185
+
 // Decoded block header: engine to scheduler to CRC and desegmentation
 `define PUD_DHDR_SLOT 3:0
 `define PUD_DHDR_CB 11:4
@@ -209,6 +215,11 @@
 `define PUD_SHDR_LAST_CB 12
 `define PUD_SHDR_TAG 28:13
 `define PUD_SHDR_W 29
+
+// Preemption: park ring slots, decision queue and pin list
+`define PUD_PARK_BLOCKS_W 8
+`define PUD_PARK_STRIDE_BYTES 25600
+`define PUD_DECIDE_DEPTH 4
 
 // Transport block status word: last beat of a TB packet and completion record
 `define PUD_TBST_CRC_OK 0
@@ -240,6 +251,10 @@
 `define PUD_COMP3_CAPPED 23:16
 `define PUD_COMP3_MIN_CAP 29:24
 `define PUD_COMP3_LATE 30
+
+// Completion record word 0, preemption flags
+`define PUD_COMP0_PREEMPTED 27
+`define PUD_COMP0_NO_PREEMPT 28
 
 // Slot-deadline governor
 `define PUD_TIME_W 32

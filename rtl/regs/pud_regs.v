@@ -87,6 +87,15 @@ module pud_regs #(
     // Every unit's idle level
     input wire [IDLE_W-1:0] unit_idle,
 
+    // Preemption
+    output wire [       `PUD_ADDR_W-1:0] park_base,
+    output wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
+    input  wire                          job_urgent,
+    input  wire                          job_no_preempt,
+    input  wire                          park_valid,
+    input  wire [       `PUD_SLOT_W-1:0] park_slot,
+    input  wire                          resume_valid,
+
     output wire irq
 );
 
@@ -442,5 +451,10 @@ module pud_regs #(
   assign ring_tail = tail_reg;
 
   assign time_now = time_reg;
+
+  // Preemption registers are not in the map yet
+  assign park_base = {`PUD_ADDR_W{1'b0}};
+  assign park_blocks = {`PUD_PARK_BLOCKS_W{1'b0}};
+  wire unused_preempt = ^{job_urgent, job_no_preempt, park_valid, park_slot, resume_valid};
 
 endmodule

@@ -22,7 +22,7 @@ module pud_cb_sched #(
     // Block commands from the front end
     input  wire                   s_ecmd_valid,
     output wire                   s_ecmd_ready,
-    input  wire [`PUD_ECMD_W-1:0] s_ecmd_data,
+    input  wire [`PUD_XCMD_W-1:0] s_ecmd_data,
 
     // Combined lines from the HARQ manager
     input  wire                   s_ld_valid,
@@ -79,6 +79,24 @@ module pud_cb_sched #(
 
     // Governor
     input wire [ENGINES*`PUD_ETA_W-1:0] eng_start_eta,
+
+    // Preemption
+    input  wire                          urgent_valid,
+    input  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
+    input  wire                          s_rcmd_valid,
+    output wire                          s_rcmd_ready,
+    input  wire [       `PUD_XCMD_W-1:0] s_rcmd_data,
+    output wire                          m_pbit_valid,
+    input  wire                          m_pbit_ready,
+    output wire                          m_pbit_park,
+    output wire                          m_lord_valid,
+    input  wire                          m_lord_ready,
+    output wire                          m_lord_resume,
+    output wire                          park_valid,
+    output wire [       `PUD_SLOT_W-1:0] park_slot,
+    output wire [          `PUD_C_W-1:0] park_cb,
+    output wire                          resume_valid,
+    output wire                          m_dec_tid,
 
     output wire idle
 );
@@ -218,7 +236,7 @@ module pud_cb_sched #(
   wire discard = s_ecmd_valid && route_ready && quiesce;
 
   assign s_ecmd_ready = dispatch || discard;
-  assign m_cmd_data   = s_ecmd_data;
+  assign m_cmd_data   = s_ecmd_data[`PUD_ECMD_W-1:0];
 
   genvar index;
   generate
@@ -418,5 +436,20 @@ module pud_cb_sched #(
       soft_out_idle;
 
   wire unused_levels = ^{retire_level, route_level, soft_level};
+
+  // Preemption: nothing parks yet, and the HARQ manager does not wait for
+  // decisions
+  assign s_rcmd_ready = 1'b0;
+  assign m_pbit_valid = 1'b0;
+  assign m_pbit_park = 1'b0;
+  assign m_lord_valid = 1'b0;
+  assign m_lord_resume = 1'b0;
+  assign park_valid = 1'b0;
+  assign park_slot = {`PUD_SLOT_W{1'b0}};
+  assign park_cb = {`PUD_C_W{1'b0}};
+  assign resume_valid = 1'b0;
+  assign m_dec_tid = 1'b0;
+  wire unused_preempt = ^{urgent_valid, park_blocks, s_rcmd_valid, s_rcmd_data, m_pbit_ready,
+      m_lord_ready, s_ecmd_data[`PUD_XCMD_W-1:`PUD_ECMD_W]};
 
 endmodule

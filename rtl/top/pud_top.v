@@ -120,6 +120,7 @@ module pud_top #(
     output wire [               7:0] m_axis_tb_tkeep,
     output wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser,
     output wire                      m_axis_tb_tlast,
+    output wire                      m_axis_tb_tid,
 
     // Soft values of code blocks
     output wire                        m_axis_soft_tvalid,
@@ -173,7 +174,30 @@ module pud_top #(
   wire [`PUD_HBLK_W-1:0] hblk_data;
   wire                   ecmd_valid;
   wire                   ecmd_ready;
-  wire [`PUD_ECMD_W-1:0] ecmd_data;
+  wire [`PUD_XCMD_W-1:0] ecmd_data;
+
+  // Preemption
+  wire [       `PUD_ADDR_W-1:0] park_base;
+  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks;
+  wire                          urgent_valid;
+  wire                          park_valid;
+  wire [       `PUD_SLOT_W-1:0] park_slot;
+  wire [          `PUD_C_W-1:0] park_cb;
+  wire                          resume_valid;
+  wire                          rblk_valid;
+  wire                          rblk_ready;
+  wire [       `PUD_HBLK_W-1:0] rblk_data;
+  wire                          rcmd_valid;
+  wire                          rcmd_ready;
+  wire [       `PUD_XCMD_W-1:0] rcmd_data;
+  wire                          pbit_valid;
+  wire                          pbit_ready;
+  wire                          pbit_park;
+  wire                          lord_valid;
+  wire                          lord_ready;
+  wire                          lord_resume;
+  wire                          job_urgent;
+  wire                          job_no_preempt;
 
   pud_frontend u_frontend (
       .clk               (clk),
@@ -232,7 +256,20 @@ module pud_top #(
       .job_ring_index    (job_ring_index),
       .job_expect        (job_expect),
       .desc_stray        (desc_stray),
-      .desc_axi_err      (desc_axi_err)
+      .desc_axi_err      (desc_axi_err),
+      .park_blocks       (park_blocks),
+      .urgent_valid      (urgent_valid),
+      .park_valid        (park_valid),
+      .park_slot         (park_slot),
+      .park_cb           (park_cb),
+      .m_rblk_valid      (rblk_valid),
+      .m_rblk_ready      (rblk_ready),
+      .m_rblk_data       (rblk_data),
+      .m_rcmd_valid      (rcmd_valid),
+      .m_rcmd_ready      (rcmd_ready),
+      .m_rcmd_data       (rcmd_data),
+      .job_urgent        (job_urgent),
+      .job_no_preempt    (job_no_preempt)
   );
 
   // Ingest and descrambler
@@ -552,7 +589,18 @@ module pud_top #(
       .stray_valid       (harq_stray),
       .axi_err           (harq_axi_err),
       .quiesce           (quiesce),
-      .idle              (unit_idle[7])
+      .idle              (unit_idle[7]),
+      .s_pbit_valid      (pbit_valid),
+      .s_pbit_ready      (pbit_ready),
+      .s_pbit_park       (pbit_park),
+      .s_lord_valid      (lord_valid),
+      .s_lord_ready      (lord_ready),
+      .s_lord_resume     (lord_resume),
+      .s_rblk_valid      (rblk_valid),
+      .s_rblk_ready      (rblk_ready),
+      .s_rblk_data       (rblk_data),
+      .park_base         (park_base),
+      .park_blocks       (park_blocks)
   );
 
   // Scheduler and engines
@@ -573,6 +621,7 @@ module pud_top #(
   wire [         `PUD_DEC_W-1:0] dec_data;
   wire                           dec_last;
   wire [        `PUD_DHDR_W-1:0] dec_hdr;
+  wire                           dec_tid;
   wire                           blk_valid;
   wire [        `PUD_ITER_W-1:0] blk_iters;
   wire                           blk_early;
@@ -637,6 +686,22 @@ module pud_top #(
       .soft_done_valid(soft_done_valid),
       .soft_done_slot(soft_done_slot),
       .soft_sent   (soft_sent),
+      .urgent_valid (urgent_valid),
+      .park_blocks  (park_blocks),
+      .s_rcmd_valid (rcmd_valid),
+      .s_rcmd_ready (rcmd_ready),
+      .s_rcmd_data  (rcmd_data),
+      .m_pbit_valid (pbit_valid),
+      .m_pbit_ready (pbit_ready),
+      .m_pbit_park  (pbit_park),
+      .m_lord_valid (lord_valid),
+      .m_lord_ready (lord_ready),
+      .m_lord_resume(lord_resume),
+      .park_valid   (park_valid),
+      .park_slot    (park_slot),
+      .park_cb      (park_cb),
+      .resume_valid (resume_valid),
+      .m_dec_tid    (dec_tid),
       .idle        (unit_idle[8])
   );
 
@@ -697,12 +762,14 @@ module pud_top #(
       .s_dec_data      (dec_data),
       .s_dec_last      (dec_last),
       .s_dec_hdr       (dec_hdr),
+      .s_dec_tid       (dec_tid),
       .m_axis_tb_tvalid(m_axis_tb_tvalid),
       .m_axis_tb_tready(m_axis_tb_tready),
       .m_axis_tb_tdata (m_axis_tb_tdata),
       .m_axis_tb_tkeep (m_axis_tb_tkeep),
       .m_axis_tb_tuser (m_axis_tb_tuser),
       .m_axis_tb_tlast (m_axis_tb_tlast),
+      .m_axis_tb_tid   (m_axis_tb_tid),
       .tb_done_valid   (tb_valid),
       .tb_done_slot    (tb_slot),
       .tb_done_status  (tb_status),
@@ -788,6 +855,13 @@ module pud_top #(
       .soft_sent       (soft_sent),
       .time_now        (time_now),
       .unit_idle       (unit_idle),
+      .park_base       (park_base),
+      .park_blocks     (park_blocks),
+      .job_urgent      (job_urgent),
+      .job_no_preempt  (job_no_preempt),
+      .park_valid      (park_valid),
+      .park_slot       (park_slot),
+      .resume_valid    (resume_valid),
       .irq             (irq)
   );
 
