@@ -52,7 +52,23 @@ module pud_harq_chk #(
     input wire [            1:0] rresp,
     input wire                   rlast,
     input wire                   r_stray,
-    input wire                   b_stray
+    input wire                   b_stray,
+
+    input wire                   pbit_valid,
+    input wire                   pbit_ready,
+    input wire                   pbit_park,
+    input wire                   lord_valid,
+    input wire                   lord_ready,
+    input wire                   lord_resume,
+    input wire                   rblk_valid,
+    input wire                   rblk_ready,
+    input wire [     ADDR_W-1:0] rblk_addr,
+    input wire [   NLINES_W-1:0] rblk_nlines,
+    input wire                   rblk_harq4,
+    input wire [     ADDR_W-1:0] park_base,
+    input wire [            7:0] park_blocks,
+    input wire                   alloc,
+    input wire                   alloc_resume
 );
 
   localparam LINE_W = LINE_LLRS * 8;
@@ -167,6 +183,7 @@ module pud_harq_chk #(
     logic              last;
     logic              harq4;
     logic              upper;
+    logic              stream;
   } pending_t;
 
   pending_t pending[$];
@@ -178,6 +195,25 @@ module pud_harq_chk #(
 
   cbl_t port_lines[$];
   pending_t returned[$];
+  pending_t returned_resume[$];
+
+  // Parking: decisions in block order, lord bits in m_ld order, and the
+  // resume records with their region or park ring slot
+  bit pbits[$];
+  bit lords[$];
+  bit block_park;
+  bit burst_resume[ID_COUNT];
+  bit alloc_kind[$];
+  typedef struct {
+    logic [ADDR_W-1:0] base;
+    int                nlines;
+    int                bursts_issued;
+  } resume_t;
+  resume_t resumes[$];
+  int resume_issue;
+  int resume_line;
+  int ring_tail;
+  int ring_stride = `PUD_PARK_STRIDE_BYTES;
   logic [ADDR_W-1:0] burst_addr[ID_COUNT];
   int burst_beat[ID_COUNT];
   int burst_len[ID_COUNT];
@@ -198,6 +234,7 @@ module pud_harq_chk #(
     bit                burst_written;
     int                writes_expected;
     int                writes_done;
+    bit                park;
   } track_t;
 
   track_t track[$];
@@ -273,6 +310,14 @@ module pud_harq_chk #(
       track_base = 0;
       writes_open.delete();
       writes_len.delete();
+      returned_resume.delete();
+      pbits.delete();
+      lords.delete();
+      alloc_kind.delete();
+      resumes.delete();
+      resume_issue = 0;
+      resume_line = 0;
+      ring_tail = 0;
       foreach (id_open[i]) id_open[i] = 1'b0;
       stray_expected <= 1'b0;
       line_pos = 0;
@@ -287,7 +332,18 @@ module pud_harq_chk #(
         b.combine = blk_combine;
         b.harq4 = blk_harq4;
         blocks.push_back(b);
-        track.push_back('{blk_addr, int'(blk_nlines), blk_combine, blk_harq4, 0, 0, 1'b0, 0, 0});
+        track.push_back('{blk_addr, int'(blk_nlines), blk_combine, blk_harq4, 0, 0, 1'b0, 0, 0, 1'b0});
+      end
+      if (pbit_valid && pbit_ready) pbits.push_back(pbit_park);
+      if (lord_valid && lord_ready) lords.push_back(lord_resume);
+      if (alloc) alloc_kind.push_back(alloc_resume);
+      if (rblk_valid && rblk_ready) begin
+        automatic logic [ADDR_W-1:0] base = rblk_addr;
+        if (rblk_harq4) begin
+          base = park_base + ADDR_W'(ring_tail * ring_stride);
+          ring_tail = (ring_tail + 1 == int'(park_blocks)) ? 0 : ring_tail + 1;
+        end
+        resumes.push_back('{base, int'(rblk_nlines), 0});
       end
 
       if (rvalid && rready && id_open[rid]) begin
@@ -295,7 +351,8 @@ module pud_harq_chk #(
         a_rlast_count :
         assert (rlast == (burst_beat[rid] == burst_len[rid] - 1))
         else $error("pud_harq: rlast on the wrong beat of ID %0d", rid);
-        returned.push_back('{a, rresp[1] ? '0 : rdata, 1'b1, 1'b0, 1'b0, 1'b0});
+        if (burst_resume[rid]) returned_resume.push_back('{a, rresp[1] ? '0 : rdata, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1});
+        else returned.push_back('{a, rresp[1] ? '0 : rdata, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1});
         burst_beat[rid]++;
         if (burst_beat[rid] == burst_len[rid]) id_open[rid] = 1'b0;
         if (reads_open.exists(burst_addr[rid]) && rlast) begin
@@ -308,7 +365,18 @@ module pud_harq_chk #(
         a_read_after_write :
         assert (!write_overlaps(araddr, int'(arlen) + 1))
         else $error("pud_harq: read of %h while a write of the region is open", araddr);
-        begin
+        burst_resume[arid] = (alloc_kind.size() > 0) ? alloc_kind.pop_front() : 1'b0;
+        if (burst_resume[arid]) begin
+          // Resume reads go in record and burst order, each from its base
+          automatic int r = -1;
+          foreach (resumes[i]) begin
+            if (r < 0 && resumes[i].bursts_issued * BURST_LINES < resumes[i].nlines) r = i;
+          end
+          a_resume_read_order :
+          assert (r >= 0 && araddr == resumes[r].base + ADDR_W'(resumes[r].bursts_issued * BURST_LINES * LINE_BYTES))
+          else $error("pud_harq: resume read of %h out of record and burst order", araddr);
+          if (r >= 0) resumes[r].bursts_issued++;
+        end else begin
           automatic int k = -1;
           foreach (track[i]) begin
             if (k < 0 && track[i].combine && track[i].reads_issued * BURST_LINES < memory_lines(i))
@@ -356,13 +424,14 @@ module pud_harq_chk #(
       // Lines may enter before their record; they are matched in order
       if (s_cbl_valid && s_cbl_ready)
         port_lines.push_back('{s_cbl_data, s_cbl_touched, s_cbl_last});
-      while (port_lines.size() > 0 && blocks.size() > 0) begin
+      while (port_lines.size() > 0 && blocks.size() > 0 && (line_pos > 0 || pbits.size() > 0)) begin
         automatic int memory_line = blocks[0].harq4 ? line_pos / 2 : line_pos;
         automatic logic [ADDR_W-1:0] a = blocks[0].addr + ADDR_W'(memory_line * LINE_BYTES);
         automatic logic last = (line_pos == int'(blocks[0].nlines) - 1);
         automatic logic upper = blocks[0].harq4 && line_pos % 2 == 1;
         automatic int k = -1;
         automatic cbl_t line = port_lines.pop_front();
+        if (line_pos == 0) block_park = pbits.pop_front();
 
         a_cbl_last :
         assert (line.last == last)
@@ -370,6 +439,13 @@ module pud_harq_chk #(
 
         foreach (track[i]) if (k < 0 && track[i].lines_in < track[i].nlines) k = i;
         if (k >= 0) begin
+          // A parked 4-bit block also writes every line to the park ring
+          if (line_pos == 0 && block_park && track[k].harq4) begin
+            track[k].writes_expected += (track[k].nlines + BURST_LINES - 1) / BURST_LINES;
+            for (int b = 0; b < (track[k].nlines + BURST_LINES - 1) / BURST_LINES; b++)
+              write_owner.push_back(track_base + k);
+          end
+          track[k].park = block_park;
           if (!track[k].combine || line.touched) track[k].burst_written = 1'b1;
           track[k].lines_in++;
           if (track[k].lines_in % burst_values(k) == 0 || track[k].lines_in == track[k].nlines) begin
@@ -380,7 +456,7 @@ module pud_harq_chk #(
             track[k].burst_written = 1'b0;
           end
         end
-        pending.push_back('{a, line.data, blocks[0].combine, last, blocks[0].harq4, upper});
+        pending.push_back('{a, line.data, blocks[0].combine, last, blocks[0].harq4, upper, !block_park});
         if (last) begin
           void'(blocks.pop_front());
           line_pos = 0;
@@ -413,14 +489,51 @@ module pud_harq_chk #(
             if (!pending[0].harq4 || pending[0].upper || pending[0].last) returned.delete(found);
           end
         end
-        expected.push_back(combine_line(old_line, pending[0].data));
-        expected_last.push_back(pending[0].last);
+        if (pending[0].stream) begin
+          expected.push_back(combine_line(old_line, pending[0].data));
+          expected_last.push_back(pending[0].last);
+        end
         void'(pending.pop_front());
       end
 
-      if (m_ld_valid && m_ld_ready && expected.size() > 0) begin
-        void'(expected.pop_front());
-        void'(expected_last.pop_front());
+      // m_ld follows the lord bits: a streamed block's combined lines, or a
+      // resumed block's lines as its resume reads returned them
+      if (m_ld_valid && m_ld_ready) begin
+        a_ld_lord :
+        assert (lords.size() > 0)
+        else $error("pud_harq: m_ld line without a lord bit");
+        if (lords.size() > 0 && lords[0]) begin
+          automatic logic [ADDR_W-1:0] a;
+          automatic int found = -1;
+          automatic logic [LINE_W-1:0] data = '0;
+          automatic bit last = 1'b0;
+          if (resumes.size() > 0) begin
+            a = resumes[0].base + ADDR_W'(resume_line * LINE_BYTES);
+            last = (resume_line == resumes[0].nlines - 1);
+            foreach (returned_resume[i]) if (found < 0 && returned_resume[i].addr == a) found = i;
+            if (found >= 0) begin
+              data = returned_resume[found].data;
+              returned_resume.delete(found);
+            end
+          end
+          // Under quiesce a burst that was never read streams zeros
+          a_ld_resume :
+          assert (resumes.size() > 0 && m_ld_last == last && (quiesce || (found >= 0 && m_ld_data === data)))
+          else $error("pud_harq: resumed m_ld line %0d differs from its resume read", resume_line);
+          if (last || resumes.size() == 0) begin
+            if (resumes.size() > 0) void'(resumes.pop_front());
+            void'(lords.pop_front());
+            resume_line = 0;
+          end else begin
+            resume_line++;
+          end
+        end else begin
+          if (m_ld_last && lords.size() > 0) void'(lords.pop_front());
+          if (expected.size() > 0) begin
+            void'(expected.pop_front());
+            void'(expected_last.pop_front());
+          end
+        end
       end
     end
   end
@@ -432,8 +545,9 @@ module pud_harq_chk #(
   end
 
   // No combine is lost, duplicated or reordered
+  wire ld_streamed = !(lords.size() > 0 && lords[0]);
   a_ld_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ld_valid && m_ld_ready |->
+  assert property (@(posedge clk) disable iff (!rst_n) m_ld_valid && m_ld_ready && ld_streamed |->
       ld_expected_valid && m_ld_data === ld_expected && m_ld_last == ld_expected_last)
   else $error("pud_harq: m_ld line differs from the combine of the accepted lines");
 
@@ -448,6 +562,12 @@ module pud_harq_chk #(
 
   c_quiesce_with_reads :
   cover property (@(posedge clk) disable iff (!rst_n) quiesce && arvalid);
+
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) pbit_valid && pbit_ready && pbit_park);
+
+  c_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) m_ld_valid && m_ld_ready && m_ld_last && !ld_streamed);
 
 endmodule
 
@@ -500,7 +620,22 @@ bind pud_harq pud_harq_chk #(
     .rresp        (m_axi_harq_rresp),
     .rlast        (m_axi_harq_rlast),
     .r_stray      (r_stray),
-    .b_stray      (b_stray)
+    .b_stray      (b_stray),
+    .pbit_valid   (s_pbit_valid),
+    .pbit_ready   (s_pbit_ready),
+    .pbit_park    (s_pbit_park),
+    .lord_valid   (s_lord_valid),
+    .lord_ready   (s_lord_ready),
+    .lord_resume  (s_lord_resume),
+    .rblk_valid   (s_rblk_valid),
+    .rblk_ready   (s_rblk_ready),
+    .rblk_addr    (rblk_record[`PUD_HBLK_ADDR]),
+    .rblk_nlines  (rblk_nlines_full[NLINES_W-1:0]),
+    .rblk_harq4   (rblk_record[`PUD_HBLK_HARQ4]),
+    .park_base    (park_base),
+    .park_blocks  (park_blocks),
+    .alloc        (alloc),
+    .alloc_resume (alloc_resume)
 );
 
 bind pud_harq_lineq pud_fifo_chk #(

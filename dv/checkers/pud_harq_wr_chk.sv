@@ -9,7 +9,8 @@
 module pud_harq_wr_chk #(
     parameter BURST_W   = 4,
     parameter WQ_DEPTH  = 40,
-    parameter CMD_DEPTH = 4
+    parameter CMD_DEPTH = 4,
+    parameter CP_DEPTH  = 32
 ) (
     input wire clk,
     input wire rst_n,
@@ -17,7 +18,11 @@ module pud_harq_wr_chk #(
     input wire wl_free,
     input wire cmd_push,
     input wire [BURST_W:0] cmd_beats,
+    input wire cmd_copy,
     input wire cmd_free,
+    input wire cp_push,
+    input wire cp_free,
+    input wire pinned,
     input wire busy,
     input wire pending,
     // Queue heads, for the cover points only
@@ -31,20 +36,39 @@ module pud_harq_wr_chk #(
   reg [COUNT_W-1:0] lines_held_reg;
   reg [COUNT_W-1:0] commands_held_reg;
   reg [COUNT_W-1:0] burst_lines_reg;
+  reg [COUNT_W-1:0] copies_held_reg;
+  reg [COUNT_W-1:0] copy_lines_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lines_held_reg    <= {COUNT_W{1'b0}};
       commands_held_reg <= {COUNT_W{1'b0}};
       burst_lines_reg   <= {COUNT_W{1'b0}};
+      copies_held_reg   <= {COUNT_W{1'b0}};
+      copy_lines_reg    <= {COUNT_W{1'b0}};
     end else begin
       lines_held_reg    <= lines_held_reg + wl_push - wl_free;
       commands_held_reg <= commands_held_reg + cmd_push - cmd_free;
-      burst_lines_reg   <= burst_lines_reg + (cmd_push ? cmd_beats : 0) - wl_free;
+      burst_lines_reg   <= burst_lines_reg + ((cmd_push && !cmd_copy) ? cmd_beats : 0) - wl_free;
+      copies_held_reg   <= copies_held_reg + cp_push - cp_free;
+      copy_lines_reg    <= copy_lines_reg + ((cmd_push && cmd_copy) ? cmd_beats : 0) - cp_free;
     end
   end
 
-  wire holds_work = (burst_lines_reg != {COUNT_W{1'b0}}) || (commands_held_reg != {COUNT_W{1'b0}});
+  wire holds_work = (burst_lines_reg != {COUNT_W{1'b0}}) || (commands_held_reg != {COUNT_W{1'b0}}) ||
+      (copy_lines_reg != {COUNT_W{1'b0}});
+
+  // Park ring copies have a queue and credits of their own
+  a_copy_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) copies_held_reg <= CP_DEPTH)
+  else $error("harq write: %0d copy lines held, queue depth %0d", copies_held_reg, CP_DEPTH);
+
+  a_copy_freed_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_free |-> copy_lines_reg != 0)
+  else $error("harq write: a copy line freed ahead of its burst command");
+
+  c_pin_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && pinned);
 
   a_line_credit :
   assert property (@(posedge clk) disable iff (!rst_n) lines_held_reg <= WQ_DEPTH)

@@ -9,6 +9,8 @@ LINE_LLRS = 32
 LINE_BYTES = 32
 CB_STRIDE = 25600
 CB_STRIDE4 = 12800
+PARK_STRIDE = 25600
+PARK_BASE = 0x20_0000_0000
 BURST_LINES = 16
 VALUE_MAX = 127
 # New value that the rate recovery sends past the block end
@@ -85,6 +87,11 @@ class Scenario:
         self.read_errors = set()
         self.write_errors = set()
         self.formats = []
+        self.parks = []
+        self.urgents = []
+        self.park_blocks = 0
+        self.any_order = 0
+        self.jobs = 0
 
     def random_line(self, full_range=True):
         lim = VALUE_MAX if full_range else 40
@@ -104,12 +111,14 @@ class Scenario:
                 self.mem_init[a] = pack(self.random_line())
 
     def add_block(self, addr, nlines, combine, slot, touch_prob=0.7, last=1, length=None,
-                  last_touched=None, harq4=0):
+                  last_touched=None, harq4=0, park=0, urgent=0):
         """Add a block of `length` values (all of its lines when None)."""
         length = LINE_LLRS * nlines if length is None else length
         assert LINE_LLRS * (nlines - 1) < length <= LINE_LLRS * nlines
         self.blocks.append((addr, nlines, combine, slot, last))
         self.formats.append(harq4)
+        self.parks.append(park)
+        self.urgents.append(urgent)
         self.lengths.append(length)
         for line in range(nlines):
             if line == nlines - 1 and last_touched is not None:
@@ -124,59 +133,91 @@ class Scenario:
         self.fill_region(addr, nlines, harq4)
 
     def run(self):
-        """Apply the blocks in ring order; returns expected outputs."""
+        """Apply the blocks in ring order; returns expected outputs.
+
+        A parked block is combined and written back like any other, its lines
+        are read back from its region (or from its park ring slot in 4-bit
+        mode) right after its write-back, and m_ld carries the streamed and
+        the resumed blocks in the order of the lord bits."""
         mem = dict(self.mem_init)
-        ld = []
+        streamed = []
+        resumed = []
         reports = []
         error_beats = 0
         job_failed = False
         cursor = 0
-        for (addr, nlines, combine, slot, last), length, harq4 in zip(self.blocks, self.lengths,
-                                                                      self.formats):
+        ring_slot = 0
+        for (addr, nlines, combine, slot, last), length, harq4, park in zip(
+                self.blocks, self.lengths, self.formats, self.parks):
+            ld = []
             if harq4:
                 failed, beats = self.run4(mem, ld, cursor, addr, nlines, combine, length)
-                error_beats += beats
-                job_failed = job_failed or failed
-                if last:
-                    reports.append((slot, int(job_failed)))
-                    job_failed = False
-                cursor += nlines
-                continue
-            failed = False
-            for burst in range(0, nlines, 16):
-                burst_lines = range(burst, min(burst + 16, nlines))
-                written = False
-                for line in burst_lines:
-                    a = addr + LINE_BYTES * line
-                    touched, new_word = self.lines[cursor + line]
-                    new = unpack(new_word)
-                    if combine:
-                        if a in self.read_errors:
-                            old = [0] * LINE_LLRS
-                            failed = True
-                            error_beats += 1
-                        else:
-                            old = unpack(mem.get(a, 0))
+            else:
+                failed, beats = self.run8(mem, ld, cursor, addr, nlines, combine, length)
+            error_beats += beats
+            if park:
+                if harq4:
+                    base = PARK_BASE + PARK_STRIDE * ring_slot
+                    ring_slot = (ring_slot + 1) % self.park_blocks
+                    for line, (_, word) in enumerate(ld):
+                        mem[base + LINE_BYTES * line] = word
+                else:
+                    base = addr
+                lines = []
+                for line in range(nlines):
+                    a = base + LINE_BYTES * line
+                    if a in self.read_errors:
+                        word = 0
+                        failed = True
+                        error_beats += 1
                     else:
-                        old = [0] * LINE_LLRS
-                    # values past the block end are written as 0
-                    out = [0 if LINE_LLRS * line + i >= length else sat(o + n)
-                           for i, (o, n) in enumerate(zip(old, new))]
-                    ld.append((1 if line == nlines - 1 else 0, pack(out)))
-                    if touched or not combine:
-                        mem[a] = pack(out)
-                        written = True
-                if written and any(addr + LINE_BYTES * l in self.write_errors
-                                   for l in burst_lines):
-                    failed = True
-                    error_beats += 1
-            # one report per job, when its last block retires
+                        word = mem.get(a, 0)
+                    lines.append((1 if line == nlines - 1 else 0, word))
+                resumed.append(lines)
+            else:
+                streamed.append(ld)
             job_failed = job_failed or failed
             if last:
                 reports.append((slot, int(job_failed)))
                 job_failed = False
             cursor += nlines
-        return ld, mem, reports, error_beats
+        # The testbench interleaves the two kinds by the lord bits it sends
+        ld = [line for block in streamed for line in block]
+        ld_resumed = [line for block in resumed for line in block]
+        return ld, ld_resumed, mem, reports, error_beats
+
+    def run8(self, mem, ld, cursor, addr, nlines, combine, length):
+        """One 8-bit block."""
+        error_beats = 0
+        failed = False
+        for burst in range(0, nlines, 16):
+            burst_lines = range(burst, min(burst + 16, nlines))
+            written = False
+            for line in burst_lines:
+                a = addr + LINE_BYTES * line
+                touched, new_word = self.lines[cursor + line]
+                new = unpack(new_word)
+                if combine:
+                    if a in self.read_errors:
+                        old = [0] * LINE_LLRS
+                        failed = True
+                        error_beats += 1
+                    else:
+                        old = unpack(mem.get(a, 0))
+                else:
+                    old = [0] * LINE_LLRS
+                # values past the block end are written as 0
+                out = [0 if LINE_LLRS * line + i >= length else sat(o + n)
+                       for i, (o, n) in enumerate(zip(old, new))]
+                ld.append((1 if line == nlines - 1 else 0, pack(out)))
+                if touched or not combine:
+                    mem[a] = pack(out)
+                    written = True
+            if written and any(addr + LINE_BYTES * l in self.write_errors
+                               for l in burst_lines):
+                failed = True
+                error_beats += 1
+        return failed, error_beats
 
     def run4(self, mem, ld, cursor, addr, nlines, combine, length):
         """One 4-bit block: memory line m holds lines 2m and 2m + 1 of values."""
@@ -233,9 +274,94 @@ def region(ue, process, block, harq4=0):
     return 0x10_0000_0000 + ue * 0x40_0000 + process * 0x4_0000 + block * stride
 
 
+class Job:
+    def __init__(self, ue, process, c, combine, harq4=0, urgent=0, nlines=None):
+        self.ue, self.process, self.c, self.combine = ue, process, c, combine
+        self.harq4, self.urgent = harq4, urgent
+        self.nlines = nlines
+
+
+def park_jobs(sc, rng, jobs, park_blocks=4, resume_pct=30, nlines=(1, 70), touch_prob=0.7,
+              fetch=(0, 6)):
+    """Add jobs whose blocks park the way the scheduler parks them.
+
+    A block of a job without URGENT parks while an URGENT job has been fetched
+    behind it (up to a few blocks ahead of the URGENT job's first block) or
+    any parked block waits, with resumes assumed at random points. The
+    testbench sends the resumes itself, so these only steer the choice."""
+    sc.park_blocks = park_blocks
+    sc.any_order = 1
+    first_job = sc.jobs
+    sc.jobs += len(jobs)
+    starts = []
+    total = 0
+    total = len(sc.blocks)
+    for job in jobs:
+        starts.append(total)
+        total += job.c
+    fetched = []
+    for j, job in enumerate(jobs):
+        if job.urgent:
+            fetched.append((max(0, starts[j] - rng.randint(*fetch)), starts[j] + job.c))
+    waiting = []
+    ring = 0
+    block = len(sc.blocks)
+
+    def resume_one():
+        nonlocal ring
+        _, harq4 = waiting.pop(0)
+        ring -= harq4
+
+    for j, job in enumerate(jobs):
+        slot = (first_job + j) % 16
+        while any(w[0] == (first_job + j - 8) % 16 or w[0] == slot for w in waiting):
+            resume_one()
+        for r in range(job.c):
+            urgent_ahead = any(f <= block < e for f, e in fetched)
+            park = int(not job.urgent and (urgent_ahead or bool(waiting)))
+            if park and job.harq4:
+                while ring == park_blocks:
+                    resume_one()
+            n = job.nlines if job.nlines else rng.randint(*nlines)
+            sc.add_block(region(job.ue, job.process, r, job.harq4), n, job.combine, slot,
+                         last=int(r == job.c - 1), harq4=job.harq4, park=park,
+                         touch_prob=touch_prob, urgent=job.urgent)
+            if park:
+                waiting.append((slot, job.harq4))
+                ring += job.harq4
+            block += 1
+            while waiting and rng.randrange(100) < resume_pct:
+                resume_one()
+    while waiting:
+        resume_one()
+
+
+def random_park_jobs(rng, njobs, harq4_ue=None, urgent_pct=25, window=10):
+    """Jobs without URGENT take the regions of UE 0 and 1 in turn, URGENT jobs
+    those of UE 2 at random. As the front end does, an URGENT job runs without
+    URGENT when a job of the last `window` shares its region or two of them
+    share one, because parking could then deadlock."""
+    jobs = []
+    for j in range(njobs):
+        urgent = rng.randrange(100) < urgent_pct
+        if urgent:
+            ue, process = 2, rng.randint(0, 7)
+        else:
+            ue, process = (j // 8) % 2, j % 8
+        harq4 = int(harq4_ue is not None and ue == harq4_ue)
+        ahead = [(job.ue, job.process) for job in jobs[-window:]]
+        if urgent and ((ue, process) in ahead or len(set(ahead)) < len(ahead)):
+            urgent = False
+        jobs.append(Job(ue, process, rng.randint(1, 3), int(rng.random() < 0.7),
+                        harq4=harq4, urgent=int(urgent)))
+    return jobs
+
+
 def build(test, rng):
     sc = Scenario(rng)
     pre = None
+    if test.startswith("park"):
+        return build_park(test[4:], rng)
     if test == "r1":
         # new then combine, combine then combine, C = 1 and C = 3 on one process
         for job, (combine, c) in enumerate([(0, 1), (1, 1), (1, 1), (0, 3), (1, 3), (1, 3),
@@ -303,6 +429,53 @@ def build(test, rng):
         sc, pre = build4(test[3:], rng)
     else:
         raise SystemExit(f"unknown test {test}")
+    return sc, pre
+
+
+def build_park(test, rng):
+    """Parked and resumed blocks; URGENT jobs keep to UE 2."""
+    sc = Scenario(rng)
+    pre = None
+    if test in ("", "_error"):
+        park_jobs(sc, rng, random_park_jobs(rng, 40))
+        if test == "_error":
+            addrs = sorted(sc.mem_init)
+            for a in rng.sample(addrs, 12):
+                sc.read_errors.add(a)
+            for a in rng.sample(addrs, 8):
+                sc.write_errors.add(a)
+    elif test == "_pin":
+        # Job A parks behind URGENT U, and job B writes A's lines while A is
+        # pinned, in both formats of B's transmission
+        for rounds in range(4):
+            jobs = [Job(0, 3, 2, 1, nlines=rng.randint(20, 60)), Job(2, rounds % 3, 1, 1, urgent=1),
+                    Job(0, 3, 2, rounds % 2, nlines=rng.randint(20, 60)),
+                    Job(1, rounds % 3, 2, 1)]
+            start = len(sc.blocks)
+            park_jobs(sc, rng, jobs, resume_pct=0, fetch=(2, 2))
+            # the URGENT job is fetched before A's first block decides
+            for i in range(start, start + 2):
+                assert sc.parks[i], "block of A did not park"
+    elif test == "_big":
+        # 792-line blocks, so a resume needs more lines than its share holds
+        jobs = [Job(0, 0, 3, 1, nlines=792), Job(2, 0, 1, 1, nlines=792, urgent=1),
+                Job(1, 1, 2, 0, nlines=792)]
+        park_jobs(sc, rng, jobs, resume_pct=0)
+    elif test == "_h4":
+        # 4-bit and 8-bit jobs with a park ring of two slots, so blocks wait
+        # for it, first five 4-bit blocks parked at once
+        park_jobs(sc, rng, [Job(1, 0, 3, 1, harq4=1), Job(1, 1, 2, 0, harq4=1),
+                            Job(2, 0, 1, 1, urgent=1)], park_blocks=2, resume_pct=0,
+                  nlines=(20, 140), fetch=(5, 5))
+        park_jobs(sc, rng, random_park_jobs(rng, 40, harq4_ue=1, urgent_pct=40), park_blocks=2,
+                  nlines=(1, 140), fetch=(2, 8))
+    elif test in ("_quiesce", "_reset"):
+        pre = Scenario(rng)
+        park_jobs(pre, rng, [Job(0, 0, 3, 1), Job(2, 0, 1, 1, urgent=1), Job(1, 1, 2, 1),
+                             Job(0, 2, 2, 0)], resume_pct=0, nlines=(20, 60))
+        park_jobs(sc, rng, random_park_jobs(rng, 12))
+    else:
+        raise SystemExit(f"unknown test park{test}")
     return sc, pre
 
 
@@ -382,10 +555,17 @@ def build4(test, rng):
 
 
 def write_scenario(sc, prefix):
-    ld, mem, reports, error_beats = sc.run()
+    ld, ld_resumed, mem, reports, error_beats = sc.run()
     with open(prefix + "blocks.txt", "w") as f:
-        for (addr, nlines, combine, slot, last), harq4 in zip(sc.blocks, sc.formats):
-            f.write(f"{addr:x} {nlines:x} {combine:x} {slot:x} {last:x} {harq4:x}\n")
+        for (addr, nlines, combine, slot, last), harq4, park, urgent in zip(
+                sc.blocks, sc.formats, sc.parks, sc.urgents):
+            f.write(f"{addr:x} {nlines:x} {combine:x} {slot:x} {last:x} {harq4:x} {park:x} "
+                    f"{urgent:x}\n")
+    with open(prefix + "ldr_exp.txt", "w") as f:
+        for last, word in ld_resumed:
+            f.write(f"{last:x} {word:064x}\n")
+    with open(prefix + "park.txt", "w") as f:
+        f.write(f"{PARK_BASE:x} {sc.park_blocks:x} {sc.any_order:x}\n")
     with open(prefix + "cbl.txt", "w") as f:
         for touched, word in sc.lines:
             f.write(f"{touched:x} {word:064x}\n")

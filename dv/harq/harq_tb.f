@@ -8,6 +8,9 @@
 ../../rtl/harq/pud_harq_rob.v
 ../../rtl/harq/pud_harq_cmb.v
 ../../rtl/harq/pud_harq_wr.v
+../../rtl/harq/pud_harq_resume.v
+../../rtl/harq/pud_harq_pin.v
+../../rtl/harq/pud_harq_jobs.v
 ../../rtl/harq/pud_harq.v
 ../models/fakeregfile_128x64.v
 ../common/pud_axi_mem.sv
@@ -18,4 +21,5 @@
 ../checkers/pud_harq_wr_chk.sv
 ../checkers/pud_harq_wr_bind.sv
 ../checkers/pud_harq_copy_chk.sv
+../checkers/pud_harq_park_chk.sv
 tb_harq.sv

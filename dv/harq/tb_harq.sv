@@ -35,6 +35,17 @@ module tb_harq;
   logic stray_valid;
   logic [1:0] axi_err;
   logic idle;
+  logic s_pbit_valid;
+  logic s_pbit_ready;
+  logic s_pbit_park;
+  logic s_lord_valid;
+  logic s_lord_ready;
+  logic s_lord_resume;
+  logic s_rblk_valid;
+  logic s_rblk_ready;
+  logic [`PUD_HBLK_W-1:0] s_rblk_data;
+  logic [ADDR_W-1:0] park_base;
+  logic [`PUD_PARK_BLOCKS_W-1:0] park_blocks;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
   logic arvalid, arready, rvalid, rready, rlast;
@@ -106,7 +117,18 @@ module tb_harq;
       .stray_valid       (stray_valid),
       .axi_err           (axi_err),
       .quiesce           (quiesce),
-      .idle              (idle)
+      .idle              (idle),
+      .s_pbit_valid      (s_pbit_valid),
+      .s_pbit_ready      (s_pbit_ready),
+      .s_pbit_park       (s_pbit_park),
+      .s_lord_valid      (s_lord_valid),
+      .s_lord_ready      (s_lord_ready),
+      .s_lord_resume     (s_lord_resume),
+      .s_rblk_valid      (s_rblk_valid),
+      .s_rblk_ready      (s_rblk_ready),
+      .s_rblk_data       (s_rblk_data),
+      .park_base         (park_base),
+      .park_blocks       (park_blocks)
   );
 
   // Memory behaviour
@@ -169,6 +191,15 @@ module tb_harq;
   int blk_slot[$];
   bit blk_last[$];
   bit blk_harq4[$];
+  bit blk_park[$];
+  bit blk_urgent[$];
+  bit ldr_last[$];
+  logic [LINE_W-1:0] ldr_data[$];
+  logic [ADDR_W-1:0] rblk_addr[$];
+  int rblk_nlines[$];
+  int rblk_slot[$];
+  bit rblk_harq4[$];
+  bit any_order;
   bit cbl_touched[$];
   logic [LINE_W-1:0] cbl_data[$];
   bit ld_last[$];
@@ -193,7 +224,7 @@ module tb_harq;
 
   task automatic load(string prefix, bit preload);
     int fd;
-    logic [63:0] a, n, c, s, l, h;
+    logic [63:0] a, n, c, s, l, h, k, u;
     logic [ADDR_W-1:0] addr;
     logic [LINE_W-1:0] word;
     blk_addr.delete();
@@ -202,6 +233,14 @@ module tb_harq;
     blk_slot.delete();
     blk_last.delete();
     blk_harq4.delete();
+    blk_park.delete();
+    blk_urgent.delete();
+    ldr_last.delete();
+    ldr_data.delete();
+    rblk_addr.delete();
+    rblk_nlines.delete();
+    rblk_slot.delete();
+    rblk_harq4.delete();
     cbl_touched.delete();
     cbl_data.delete();
     ld_last.delete();
@@ -213,16 +252,40 @@ module tb_harq;
     fd = $fopen({dir, "/", prefix, "blocks.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/%sblocks.txt", dir, prefix);
     while ($fscanf(
-        fd, "%h %h %h %h %h %h\n", a, n, c, s, l, h
-    ) == 6) begin
+        fd, "%h %h %h %h %h %h %h %h\n", a, n, c, s, l, h, k, u
+    ) == 8) begin
       blk_addr.push_back(a[ADDR_W-1:0]);
       blk_nlines.push_back(int'(n));
       blk_combine.push_back(c[0]);
       blk_slot.push_back(int'(s));
       blk_last.push_back(l[0]);
       blk_harq4.push_back(h[0]);
+      blk_park.push_back(k[0]);
+      blk_urgent.push_back(u[0]);
+      if (k[0]) begin
+        rblk_addr.push_back(a[ADDR_W-1:0]);
+        rblk_nlines.push_back(int'(n));
+        rblk_slot.push_back(int'(s));
+        rblk_harq4.push_back(h[0]);
+      end
     end
     if (!$feof(fd) || blk_addr.size() == 0) $fatal(1, "unparsed block record in %s/%sblocks.txt", dir, prefix);
+    $fclose(fd);
+
+    // Resumed lines in park order
+    fd = $fopen({dir, "/", prefix, "ldr_exp.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/%sldr_exp.txt", dir, prefix);
+    while ($fscanf(fd, "%h %h\n", c, word) == 2) begin
+      ldr_last.push_back(c[0]);
+      ldr_data.push_back(word);
+    end
+    if (!$feof(fd)) $fatal(1, "unparsed line in %s/%sldr_exp.txt", dir, prefix);
+    $fclose(fd);
+    fd = $fopen({dir, "/", prefix, "park.txt"}, "r");
+    if (fd == 0 || $fscanf(fd, "%h %h %h\n", a, n, c) != 3) $fatal(1, "cannot read %s/%spark.txt", dir, prefix);
+    park_base = a[ADDR_W-1:0];
+    park_blocks = n[`PUD_PARK_BLOCKS_W-1:0];
+    any_order = c[0];
     $fclose(fd);
     fd = $fopen({dir, "/", prefix, "cbl.txt"}, "r");
     while ($fscanf(
@@ -320,6 +383,97 @@ module tb_harq;
     end
   end
 
+  // Scheduler side. Park decisions go in block order, a stream decision with
+  // its lord bit in the same cycle. A resume takes the oldest parked block at
+  // random, and at once when the decisions are held up, the park ring is full
+  // as the scheduler counts it, or the backlog is long. A block without
+  // URGENT streams only once every parked block has been resumed. Resume
+  // records follow once their block has parked.
+  int pbit_index;
+  int parks_sent;
+  int resumes_sent;
+  int ring_used;
+  int pbit_stalled;
+  bit pbit_show;
+  bit resume_show;
+  int event_pct = 50;
+  int resume_pct = 20;
+  int rblk_index;
+  bit rblk_show;
+  int rblk_pct = 50;
+  bit lord_sent[$];
+
+  bit next_park;
+  bit next_harq4;
+  bit next_waits;
+  bit pbit_want;
+  bit resume_force;
+  bit resume_want;
+  bit do_stream;
+  bit do_resume;
+
+  always_comb begin
+    next_park = (pbit_index < blk_park.size()) && blk_park[pbit_index];
+    next_harq4 = (pbit_index < blk_harq4.size()) && blk_harq4[pbit_index];
+    next_waits = (next_park && next_harq4 && ring_used >= int'(park_blocks)) ||
+        (!next_park && pbit_index < blk_urgent.size() && !blk_urgent[pbit_index] && resumes_sent < parks_sent);
+    pbit_want = blk_enable && pbit_show && (pbit_index < blk_park.size()) && !next_waits;
+    resume_force = (pbit_index >= blk_park.size()) || (pbit_stalled > 40) || next_waits ||
+        (parks_sent - resumes_sent > 12);
+    resume_want = blk_enable && (resumes_sent < parks_sent) && (resume_show || resume_force);
+    do_stream = pbit_want && !next_park && s_pbit_ready && s_lord_ready;
+    do_resume = resume_want && !do_stream;
+    s_pbit_valid = do_stream || (pbit_want && next_park);
+    s_pbit_park = next_park;
+    s_lord_valid = do_stream || do_resume;
+    s_lord_resume = !do_stream;
+  end
+
+  assign s_rblk_valid = blk_enable && rblk_show && rblk_index < rblk_addr.size() && rblk_index < parks_sent;
+  always_comb begin
+    s_rblk_data = '0;
+    if (rblk_index < rblk_addr.size()) begin
+      s_rblk_data[`PUD_HBLK_ADDR] = rblk_addr[rblk_index];
+      s_rblk_data[`PUD_HBLK_NLINES] = `PUD_NLINES_W'(rblk_nlines[rblk_index]);
+      s_rblk_data[`PUD_HBLK_SLOT] = `PUD_SLOT_W'(rblk_slot[rblk_index]);
+      s_rblk_data[`PUD_HBLK_HARQ4] = rblk_harq4[rblk_index];
+      s_rblk_data[`PUD_HBLK_LAST_CB] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (restart) begin
+      pbit_index   <= 0;
+      parks_sent   <= 0;
+      resumes_sent <= 0;
+      ring_used    <= 0;
+      pbit_stalled <= 0;
+      pbit_show    <= 1'b1;
+      resume_show  <= 1'b0;
+      rblk_index   <= 0;
+      rblk_show    <= 1'b1;
+    end else begin
+      automatic bit pbit_taken = s_pbit_valid && s_pbit_ready;
+      automatic bit resume_taken = do_resume && s_lord_ready;
+      automatic int ring_next = ring_used;
+      if (pbit_taken) begin
+        pbit_index <= pbit_index + 1;
+        if (next_park) parks_sent <= parks_sent + 1;
+        if (next_park && next_harq4) ring_next++;
+      end
+      if (resume_taken) begin
+        resumes_sent <= resumes_sent + 1;
+        if (rblk_harq4[resumes_sent]) ring_next--;
+      end
+      ring_used <= ring_next;
+      pbit_stalled <= (s_pbit_valid && !s_pbit_ready) ? pbit_stalled + 1 : 0;
+      if (!s_pbit_valid || pbit_taken) pbit_show <= chance(event_pct);
+      resume_show <= chance(resume_pct);
+      if (s_rblk_valid && s_rblk_ready) rblk_index <= rblk_index + 1;
+      if (!s_rblk_valid || s_rblk_ready) rblk_show <= chance(rblk_pct);
+    end
+  end
+
   // Line driver
   int cbl_index;
   bit cbl_show;
@@ -356,8 +510,10 @@ module tb_harq;
     if (!s_cbl_valid || s_cbl_ready) cbl_show <= chance(cbl_pct);
   end
 
-  // Engine stream monitor
+  // Engine stream monitor; the lord bits sent pick the expected queue
   int ld_index;
+  int ldr_index;
+  int ld_stream_index;
   longint cycle;
   longint first_fire;
   longint last_fire;
@@ -369,19 +525,43 @@ module tb_harq;
       if (first_fire < 0) first_fire <= cycle;
       last_fire <= cycle;
     end
-    if (restart) ld_index <= 0;
+    if (restart) begin
+      ld_index <= 0;
+      ldr_index <= 0;
+      ld_stream_index <= 0;
+      lord_sent.delete();
+    end
     if (rst_n && m_ld_valid && m_ld_ready) begin
-      if (ld_index >= ld_data.size()) begin
-        $error("extra line on m_ld");
+      if (lord_sent.size() == 0) begin
+        $error("m_ld line %0d with no lord bit sent", ld_index);
         errors++;
-      end else if (m_ld_last !== ld_last[ld_index] ||
-                   (!quiesce && m_ld_data !== ld_data[ld_index])) begin
-        $error("m_ld line %0d: got %h last %b, expected %h last %b", ld_index, m_ld_data,
-               m_ld_last, ld_data[ld_index], ld_last[ld_index]);
-        errors++;
+      end else if (lord_sent[0]) begin
+        if (ldr_index >= ldr_data.size()) begin
+          $error("extra resumed line on m_ld");
+          errors++;
+        end else if (m_ld_last !== ldr_last[ldr_index] ||
+                     (!quiesce && m_ld_data !== ldr_data[ldr_index])) begin
+          $error("m_ld resumed line %0d: got %h last %b, expected %h last %b", ldr_index, m_ld_data,
+                 m_ld_last, ldr_data[ldr_index], ldr_last[ldr_index]);
+          errors++;
+        end
+        ldr_index <= ldr_index + 1;
+      end else begin
+        if (ld_stream_index >= ld_data.size()) begin
+          $error("extra line on m_ld");
+          errors++;
+        end else if (m_ld_last !== ld_last[ld_stream_index] ||
+                     (!quiesce && m_ld_data !== ld_data[ld_stream_index])) begin
+          $error("m_ld line %0d: got %h last %b, expected %h last %b", ld_stream_index, m_ld_data,
+                 m_ld_last, ld_data[ld_stream_index], ld_last[ld_stream_index]);
+          errors++;
+        end
+        ld_stream_index <= ld_stream_index + 1;
       end
+      if (m_ld_last && lord_sent.size() > 0) void'(lord_sent.pop_front());
       ld_index <= ld_index + 1;
     end
+    if (!restart && s_lord_valid && s_lord_ready) lord_sent.push_back(s_lord_resume);
   end
 
   // Job reports, error beats and strays; a job that retires once quiesce was
@@ -390,6 +570,7 @@ module tb_harq;
   int axi_err_seen;
   int strays_seen;
   bit quiesce_seen;
+  bit reported[int];
   logic [`PUD_ERR_W-1:0] report_flags;
 
   always_comb begin
@@ -409,8 +590,24 @@ module tb_harq;
       err_index    <= 0;
       axi_err_seen <= 0;
       strays_seen  <= 0;
+      reported.delete();
     end else if (rst_n) begin
-      if (err_valid) begin
+      if (err_valid && any_order) begin
+        // Jobs with parked blocks report when their last resume read completes,
+        // so each report is matched to the oldest unreported job of its slot
+        automatic int found = -1;
+        foreach (done_exp_slot[i]) begin
+          if (found < 0 && !reported[i] && done_exp_slot[i] == int'(err_slot)) found = i;
+        end
+        if (found < 0 || err_flags[`PUD_ERR_HARQ_AXI] != done_exp_error[found] ||
+            err_flags[`PUD_ERR_ABORT] != quiesce_seen) begin
+          $error("job report %0d: slot %0d flags %h", err_index, err_slot, err_flags);
+          errors++;
+        end else begin
+          reported[found] = 1'b1;
+        end
+        err_index <= err_index + 1;
+      end else if (err_valid) begin
         if (err_index >= done_exp_slot.size() || int'(err_slot) != done_exp_slot[err_index] ||
             err_flags != report_flags) begin
           $error("job report %0d: slot %0d flags %h", err_index, err_slot, err_flags);
@@ -467,14 +664,20 @@ module tb_harq;
     foreach (bursts_open[id]) if (bursts_open[id] != 0) port_reads_open = 1'b1;
   end
 
-  // Write commands that wait with the line queue and completions empty; the
-  // queue state is internal, so a netlist does not count them
+  // Write commands that wait with the line queue and completions empty, and
+  // the waits of parking; the state is internal, so a netlist does not count
+  // them
   int command_waits;
+  int pin_waits;
+  int ring_waits;
 
 `ifndef PUD_NETLIST
   always @(posedge clk) begin
     if (rst_n && u_dut.u_wr.cmd_valid && !u_dut.u_wr.wq_valid && !u_dut.u_wr.comp_valid)
       command_waits <= command_waits + 1;
+    if (rst_n && u_dut.u_wr.cmd_valid && u_dut.u_wr.pinned) pin_waits <= pin_waits + 1;
+    if (rst_n && u_dut.u_cmb.cmb_valid && u_dut.u_cmb.decided && !u_dut.u_cmb.ring_ok)
+      ring_waits <= ring_waits + 1;
   end
 `endif
 
@@ -501,12 +704,12 @@ module tb_harq;
 
   task automatic check_main(bit count_strays);
     int waited = 0;
-    while ((ld_index < ld_data.size() || !idle) && waited < TIMEOUT) begin
+    while ((ld_index < ld_data.size() + ldr_data.size() || !idle) && waited < TIMEOUT) begin
       @(posedge clk);
       waited++;
     end
     if (waited >= TIMEOUT) begin
-      $error("timeout: %0d of %0d lines, idle %b", ld_index, ld_data.size(), idle);
+      $error("timeout: %0d of %0d lines, idle %b", ld_index, ld_data.size() + ldr_data.size(), idle);
       errors++;
     end
     wait_cycles(20);
@@ -549,6 +752,9 @@ module tb_harq;
     void'($value$plusargs("stray_r=%d", stray_r));
     void'($value$plusargs("stray_b=%d", stray_b));
     void'($value$plusargs("cbl_delay=%d", cbl_delay));
+    void'($value$plusargs("event_valid=%d", event_pct));
+    void'($value$plusargs("resume=%d", resume_pct));
+    void'($value$plusargs("rblk_valid=%d", rblk_pct));
     cycle = 0;
     first_fire = -1;
     last_fire = 0;
@@ -735,6 +941,20 @@ module tb_harq;
       $display("write commands waiting for their line: %0d cycles", command_waits);
       if (command_waits == 0) begin
         $error("no write command waited with an empty line queue");
+        errors++;
+      end
+    end
+    if (blk_park.size() > 0) begin
+      automatic int parked = 0;
+      foreach (blk_park[i]) parked += int'(blk_park[i]);
+      $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
+               ldr_index, pin_waits, ring_waits);
+      if ($test$plusargs("expect_pin_wait") && pin_waits == 0) begin
+        $error("no write waited for a pin");
+        errors++;
+      end
+      if ($test$plusargs("expect_ring_wait") && ring_waits == 0) begin
+        $error("no parked block waited for the park ring");
         errors++;
       end
     end

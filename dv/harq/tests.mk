@@ -47,6 +47,23 @@ harq4_write_stall_ARGS := h4_write_stall normal +lat_min=1 +lat_max=100 +ready=8
 harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 \
 	+cbl_valid=100 +cbl_delay=1200
 
+# Parking and resuming, with a behavioural scheduler side
+HARQ_PARK_TESTS := harq_park harq_park_ooo harq_park_error harq_park_pin harq_park_big harq4_park \
+	harq_park_backpressure harq_park_quiesce harq_park_reset
+HARQ_TESTS += $(HARQ_PARK_TESTS)
+TESTS += $(HARQ_PARK_TESTS)
+
+harq_park_ARGS := park normal +lat_min=1 +lat_max=400
+harq_park_ooo_ARGS := park normal +lat_min=1 +lat_max=40 +ready=100 +ld_ready=100 +cbl_valid=100 \
+	+event_valid=100 +rblk_valid=100
+harq_park_error_ARGS := park_error normal +lat_min=1 +lat_max=200
+harq_park_pin_ARGS := park_pin normal +lat_min=1 +lat_max=400 +resume=0 +expect_pin_wait
+harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 +cbl_valid=100
+harq4_park_ARGS := park_h4 normal +lat_min=1 +lat_max=400 +resume=5 +expect_ring_wait
+harq_park_backpressure_ARGS := park normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
+harq_park_quiesce_ARGS := park_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq_park_reset_ARGS := park_reset reset_keep +lat_min=100 +lat_max=400
+
 # Extra options for every unit test, such as +trace=trace.txt for a port trace
 HARQ_PLUSARGS ?=
 

@@ -31,6 +31,7 @@ dv/checkers/pud_engine_soft_bind.sv
 dv/checkers/pud_engine_stop_bind.sv
 dv/checkers/pud_harq_wr_bind.sv
 dv/checkers/pud_harq_copy_chk.sv
+dv/checkers/pud_harq_park_chk.sv
 dv/checkers/pud_ingest_bind.sv
 dv/checkers/pud_uci_rr_bind.sv
 dv/common/pud_axi_mem.sv

@@ -18,9 +18,9 @@ quiesce: abc bmc3
 collision: abc bmc3
 
 [script]
-prove: read_slang -D PUD_FORMAL -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
-collision: read_slang -D PUD_FORMAL -D HARQ_COLLISION -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
-quiesce: read_slang -D PUD_FORMAL -D HARQ_QUIESCE_FREE -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq.v harq_formal.sv
+prove: read_slang -D PUD_FORMAL -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq_resume.v pud_harq_pin.v pud_harq_jobs.v pud_harq.v harq_formal.sv
+collision: read_slang -D PUD_FORMAL -D HARQ_COLLISION -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq_resume.v pud_harq_pin.v pud_harq_jobs.v pud_harq.v harq_formal.sv
+quiesce: read_slang -D PUD_FORMAL -D HARQ_QUIESCE_FREE -I rtl/include --top harq_formal pud_ram_1r1w.v pud_fifo.v pud_skid.v pud_harq_lineq.v pud_harq_hazard.v pud_harq_rd.v pud_harq_rob.v pud_harq_cmb.v pud_harq_wr.v pud_harq_resume.v pud_harq_pin.v pud_harq_jobs.v pud_harq.v harq_formal.sv
 prep -top harq_formal
 
 [files]
@@ -34,5 +34,8 @@ rtl/harq/pud_harq_rd.v
 rtl/harq/pud_harq_rob.v
 rtl/harq/pud_harq_cmb.v
 rtl/harq/pud_harq_wr.v
+rtl/harq/pud_harq_resume.v
+rtl/harq/pud_harq_pin.v
+rtl/harq/pud_harq_jobs.v
 rtl/harq/pud_harq.v
 formal/harq/harq_formal.sv

@@ -1,5 +1,8 @@
 // Combine order proof for pud_harq: two IDs, two-line bursts, blocks of one to three lines
 //
+// Every block streams: the park decisions and lord bits are always there and
+// always 0, so no block parks and no resume read is made.
+//
 // Every read returns the tag of its line address, so each output line shows
 // which line it was combined with. Read order is checked where it is decided:
 // the AR of a combining block must wait until every older block on its
@@ -232,7 +235,18 @@ module harq_formal (
       .stray_valid       (),
       .axi_err           (),
       .quiesce           (quiesce),
-      .idle              ()
+      .idle              (),
+      .s_pbit_valid      (1'b1),
+      .s_pbit_ready      (),
+      .s_pbit_park       (1'b0),
+      .s_lord_valid      (1'b1),
+      .s_lord_ready      (),
+      .s_lord_resume     (1'b0),
+      .s_rblk_valid      (1'b0),
+      .s_rblk_ready      (),
+      .s_rblk_data       ({`PUD_HBLK_W{1'b0}}),
+      .park_base         ({`PUD_ADDR_W{1'b0}}),
+      .park_blocks       (8'd0)
   );
 
   // Expected source of every output line

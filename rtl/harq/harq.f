@@ -8,4 +8,7 @@ rtl/harq/pud_harq_rd.v
 rtl/harq/pud_harq_rob.v
 rtl/harq/pud_harq_cmb.v
 rtl/harq/pud_harq_wr.v
+rtl/harq/pud_harq_resume.v
+rtl/harq/pud_harq_pin.v
+rtl/harq/pud_harq_jobs.v
 rtl/harq/pud_harq.v

@@ -8,7 +8,9 @@
 // issue, whose last B response of a block retires it from the table. The
 // retirement of a job's LAST_CB block reports the job, with HARQ_AXI when any
 // of its blocks saw an error response. A block with HARQ4 keeps 4-bit codes,
-// so its region has half as many memory lines as lines of values.
+// so its region has half as many memory lines as lines of values. A block
+// that the scheduler parks is combined and written back without going to the
+// engines, pinned until it is read back, and resumed later in lord order.
 `include "pud_defs.vh"
 
 module pud_harq #(
@@ -22,7 +24,10 @@ module pud_harq #(
     parameter LD_DEPTH = 4,
     parameter WQ_DEPTH = 40,
     parameter CMD_DEPTH = 4,
-    parameter COMP_DEPTH = 32
+    parameter COMP_DEPTH = 32,
+    parameter CP_DEPTH = 32,
+    parameter DECIDE_DEPTH = 8,
+    parameter RESUME_DEPTH = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -95,7 +100,7 @@ module pud_harq #(
     input  wire                          s_rblk_valid,
     output wire                          s_rblk_ready,
     input  wire [       `PUD_HBLK_W-1:0] s_rblk_data,
-    input  wire [       `PUD_ADDR_W-1:0] park_base,
+    input  wire [            ADDR_W-1:0] park_base,
     input  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks
 );
 
@@ -104,12 +109,13 @@ module pud_harq #(
   localparam LINE_BYTES_W = $clog2(LINE_LLRS);
   localparam CBL_DEPTH = 2;
   localparam CBL_LEVEL_W = $clog2(CBL_DEPTH + 1);
-  localparam [`PUD_ERR_W-1:0] AXI_ERROR = 1 << `PUD_ERR_HARQ_AXI;
-  localparam [`PUD_ERR_W-1:0] ABORT = 1 << `PUD_ERR_ABORT;
+  localparam DECIDE_LEVEL_W = $clog2(DECIDE_DEPTH + 1);
+  localparam SLOTS = `PUD_SLOTS;
 
   // Block record fields; the block index is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`PUD_HBLK_W-1:0] blk_record = s_blk_data;
+  wire [`PUD_HBLK_W-1:0] rblk_record = s_rblk_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ADDR_W-1:0] blk_addr = blk_record[`PUD_HBLK_ADDR];
   wire [`PUD_NLINES_W-1:0] blk_nlines_full = blk_record[`PUD_HBLK_NLINES];
@@ -118,6 +124,7 @@ module pud_harq #(
   wire blk_harq4 = blk_record[`PUD_HBLK_HARQ4];
   wire blk_last = blk_record[`PUD_HBLK_LAST_CB];
   wire [`PUD_SLOT_W-1:0] blk_slot = blk_record[`PUD_HBLK_SLOT];
+  wire [`PUD_NLINES_W-1:0] rblk_nlines_full = rblk_record[`PUD_HBLK_NLINES];
 
   wire rd_valid;
   wire [ADDR_W-1:0] rd_addr;
@@ -131,6 +138,7 @@ module pud_harq #(
   wire [NLINES_W-1:0] cmb_nlines;
   wire cmb_combine;
   wire cmb_harq4;
+  wire [`PUD_SLOT_W-1:0] cmb_slot;
   wire cmb_advance;
   wire retire;
   wire retire_error;
@@ -165,19 +173,74 @@ module pud_harq #(
       .cmb_nlines   (cmb_nlines),
       .cmb_combine  (cmb_combine),
       .cmb_harq4    (cmb_harq4),
+      .cmb_slot     (cmb_slot),
       .cmb_advance  (cmb_advance),
       .retire       (retire),
       .head_slot    (head_slot),
       .empty        (table_empty)
   );
 
+  // Park decisions, one per block in job order, and the order of the blocks
+  // on m_ld
+  wire pbit_valid;
+  wire pbit_park;
+  wire pbit_pop;
+  wire lord_valid;
+  wire lord_resume;
+  wire lord_pop_cmb;
+  wire lord_pop_res;
+  wire [DECIDE_LEVEL_W-1:0] pbit_level_unused;
+  wire [DECIDE_LEVEL_W-1:0] lord_level_unused;
+
+  pud_fifo #(
+      .WIDTH(1),
+      .DEPTH(DECIDE_DEPTH)
+  ) u_pbit_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_pbit_valid),
+      .s_ready(s_pbit_ready),
+      .s_data (s_pbit_park),
+      .m_valid(pbit_valid),
+      .m_ready(pbit_pop),
+      .m_data (pbit_park),
+      .level  (pbit_level_unused)
+  );
+
+  pud_fifo #(
+      .WIDTH(1),
+      .DEPTH(DECIDE_DEPTH)
+  ) u_lord_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_lord_valid),
+      .s_ready(s_lord_ready),
+      .s_data (s_lord_resume),
+      .m_valid(lord_valid),
+      .m_ready(lord_pop_cmb || lord_pop_res),
+      .m_data (lord_resume),
+      .level  (lord_level_unused)
+  );
+
+  wire park_decided = s_pbit_valid && s_pbit_ready && s_pbit_park;
+
   wire [ID_COUNT-1:0] slot_busy;
+  wire [ID_COUNT-1:0] slot_resume;
   wire alloc;
   wire [ID_W-1:0] alloc_id;
   wire [BURST_W:0] alloc_beats;
+  wire alloc_resume;
+  wire cmb_restart;
+  wire cmb_wrap;
   wire ar_busy;
   wire accept;
   wire [ID_W-1:0] accept_id;
+  wire share;
+  wire res_req;
+  wire [ADDR_W-1:0] res_addr;
+  wire [BURST_W-1:0] res_beats_minus_one;
+  wire [ID_W-1:0] res_id;
+  wire res_grant;
 
   pud_harq_rd #(
       .ADDR_W      (ADDR_W),
@@ -187,30 +250,40 @@ module pud_harq #(
       .BURST_W     (BURST_W),
       .LINE_BYTES_W(LINE_BYTES_W)
   ) u_rd (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .quiesce      (quiesce),
-      .rd_valid     (rd_valid),
-      .rd_addr      (rd_addr),
-      .rd_nlines    (rd_nlines),
-      .rd_combine   (rd_combine),
-      .rd_harq4     (rd_harq4),
-      .rd_blocked   (rd_blocked),
-      .rd_advance   (rd_advance),
-      .slot_busy    (slot_busy),
-      .alloc        (alloc),
-      .alloc_id     (alloc_id),
-      .alloc_beats  (alloc_beats),
-      .m_axi_arvalid(m_axi_harq_arvalid),
-      .m_axi_arready(m_axi_harq_arready),
-      .m_axi_arid   (m_axi_harq_arid),
-      .m_axi_araddr (m_axi_harq_araddr),
-      .m_axi_arlen  (m_axi_harq_arlen),
-      .m_axi_arsize (m_axi_harq_arsize),
-      .m_axi_arburst(m_axi_harq_arburst),
-      .ar_busy      (ar_busy),
-      .accept       (accept),
-      .accept_id    (accept_id)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .quiesce            (quiesce),
+      .rd_valid           (rd_valid),
+      .rd_addr            (rd_addr),
+      .rd_nlines          (rd_nlines),
+      .rd_combine         (rd_combine),
+      .rd_harq4           (rd_harq4),
+      .rd_blocked         (rd_blocked),
+      .rd_advance         (rd_advance),
+      .share              (share),
+      .res_req            (res_req),
+      .res_addr           (res_addr),
+      .res_beats_minus_one(res_beats_minus_one),
+      .res_id             (res_id),
+      .res_grant          (res_grant),
+      .slot_busy          (slot_busy),
+      .slot_resume        (slot_resume),
+      .alloc              (alloc),
+      .alloc_id           (alloc_id),
+      .alloc_beats        (alloc_beats),
+      .alloc_resume       (alloc_resume),
+      .cmb_restart        (cmb_restart),
+      .cmb_wrap           (cmb_wrap),
+      .m_axi_arvalid      (m_axi_harq_arvalid),
+      .m_axi_arready      (m_axi_harq_arready),
+      .m_axi_arid         (m_axi_harq_arid),
+      .m_axi_araddr       (m_axi_harq_araddr),
+      .m_axi_arlen        (m_axi_harq_arlen),
+      .m_axi_arsize       (m_axi_harq_arsize),
+      .m_axi_arburst      (m_axi_harq_arburst),
+      .ar_busy            (ar_busy),
+      .accept             (accept),
+      .accept_id          (accept_id)
   );
 
   wire [ID_W-1:0] line_id;
@@ -218,12 +291,24 @@ module pud_harq #(
   wire [ID_W-1:0] ram_id;
   wire [BURST_W-1:0] ram_beat;
   wire line_ready;
+  wire line_busy;
   wire line_error;
   wire line_read;
   wire [LINE_W-1:0] line_data;
   wire free;
   wire reads_open;
   wire r_stray;
+  wire r_close;
+  wire r_error_take;
+  wire [ID_W-1:0] r_id;
+  wire [ID_W-1:0] str_id;
+  wire [BURST_W-1:0] str_beat;
+  wire str_busy;
+  wire str_ready;
+  wire str_free;
+  wire res_step;
+  wire res_read;
+  wire res_last;
 
   pud_harq_rob #(
       .ID_COUNT(ID_COUNT),
@@ -236,6 +321,7 @@ module pud_harq #(
       .alloc       (alloc),
       .alloc_id    (alloc_id),
       .alloc_beats (alloc_beats),
+      .alloc_resume(alloc_resume),
       .accept      (accept),
       .accept_id   (accept_id),
       .m_axi_rvalid(m_axi_harq_rvalid),
@@ -253,9 +339,20 @@ module pud_harq #(
       .line_read   (line_read),
       .line_data   (line_data),
       .free        (free),
+      .res_id      (str_id),
+      .res_beat    (str_beat),
+      .res_read    (res_read),
+      .res_ready   (str_ready),
+      .res_busy    (str_busy),
+      .res_free    (str_free),
       .slot_busy   (slot_busy),
+      .slot_resume (slot_resume),
+      .line_busy   (line_busy),
       .outstanding (reads_open),
-      .r_stray     (r_stray)
+      .r_stray     (r_stray),
+      .r_close     (r_close),
+      .r_error     (r_error_take),
+      .r_id        (r_id)
   );
 
   // New lines pass a two-entry buffer so that s_cbl_ready does not wait on the
@@ -294,8 +391,27 @@ module pud_harq #(
   wire cmd_drop;
   wire cmd_block_last;
   wire cmd_error;
+  wire cmd_copy;
+  wire [SLOTS-1:0] cmd_pins;
   wire cmd_free;
+  wire cp_push;
+  wire [LINE_W-1:0] cp_data;
+  wire cp_free;
   wire cmb_busy;
+  wire start;
+  wire start_park;
+  wire park_copy_start;
+  wire ring_full;
+  wire [ADDR_W-1:0] ring_addr;
+  wire pin_valid;
+  wire [`PUD_SLOT_W-1:0] pin_slot;
+  wire [ADDR_W-1:0] pin_addr;
+  wire [NLINES_W-1:0] pin_nlines;
+  wire [ADDR_W-1:0] pin_query_addr;
+  wire [`PUD_SLOT_W-1:0] pin_query_slot;
+  wire [SLOTS-1:0] pin_mask;
+  wire [SLOTS-1:0] pin_active;
+  wire ld_room;
 
   pud_harq_cmb #(
       .ADDR_W      (ADDR_W),
@@ -306,48 +422,81 @@ module pud_harq #(
       .LINE_BYTES_W(LINE_BYTES_W),
       .LD_DEPTH    (LD_DEPTH),
       .WQ_DEPTH    (WQ_DEPTH),
-      .CMD_DEPTH   (CMD_DEPTH)
+      .CMD_DEPTH   (CMD_DEPTH),
+      .CP_DEPTH    (CP_DEPTH),
+      .SLOT_W      (`PUD_SLOT_W),
+      .SLOTS       (SLOTS)
   ) u_cmb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .quiesce       (quiesce),
-      .cmb_valid     (cmb_valid),
-      .cmb_addr      (cmb_addr),
-      .cmb_nlines    (cmb_nlines),
-      .cmb_combine   (cmb_combine),
-      .cmb_harq4     (cmb_harq4),
-      .cmb_advance   (cmb_advance),
-      .s_cbl_valid   (cbl_valid),
-      .s_cbl_ready   (cbl_ready),
-      .s_cbl_data    (cbl_data),
-      .s_cbl_touched (cbl_touched),
-      .s_cbl_last    (cbl_last),
-      .line_id       (line_id),
-      .line_beat     (line_beat),
-      .ram_id        (ram_id),
-      .ram_beat      (ram_beat),
-      .line_ready    (line_ready),
-      .line_slot_busy(slot_busy[line_id]),
-      .line_error    (line_error),
-      .line_read     (line_read),
-      .line_data     (line_data),
-      .free          (free),
-      .m_ld_valid    (m_ld_valid),
-      .m_ld_ready    (m_ld_ready),
-      .m_ld_data     (m_ld_data),
-      .m_ld_last     (m_ld_last),
-      .wl_push       (wl_push),
-      .wl_data       (wl_data),
-      .wl_strobe     (wl_strobe),
-      .wl_free       (wl_free),
-      .cmd_push      (cmd_push),
-      .cmd_addr      (cmd_addr),
-      .cmd_beats     (cmd_beats),
-      .cmd_drop      (cmd_drop),
-      .cmd_block_last(cmd_block_last),
-      .cmd_error     (cmd_error),
-      .cmd_free      (cmd_free),
-      .busy          (cmb_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .quiesce        (quiesce),
+      .cmb_valid      (cmb_valid),
+      .cmb_addr       (cmb_addr),
+      .cmb_nlines     (cmb_nlines),
+      .cmb_combine    (cmb_combine),
+      .cmb_harq4      (cmb_harq4),
+      .cmb_slot       (cmb_slot),
+      .cmb_advance    (cmb_advance),
+      .pbit_valid     (pbit_valid),
+      .pbit_park      (pbit_park),
+      .pbit_pop       (pbit_pop),
+      .lord_valid     (lord_valid),
+      .lord_resume    (lord_resume),
+      .lord_pop       (lord_pop_cmb),
+      .start          (start),
+      .start_park     (start_park),
+      .park_copy_start(park_copy_start),
+      .ring_full      (ring_full),
+      .ring_addr      (ring_addr),
+      .pin_valid      (pin_valid),
+      .pin_slot       (pin_slot),
+      .pin_addr       (pin_addr),
+      .pin_nlines     (pin_nlines),
+      .pin_query_addr (pin_query_addr),
+      .pin_query_slot (pin_query_slot),
+      .pin_mask       (pin_mask),
+      .s_cbl_valid    (cbl_valid),
+      .s_cbl_ready    (cbl_ready),
+      .s_cbl_data     (cbl_data),
+      .s_cbl_touched  (cbl_touched),
+      .s_cbl_last     (cbl_last),
+      .line_id        (line_id),
+      .line_beat      (line_beat),
+      .ram_id         (ram_id),
+      .ram_beat       (ram_beat),
+      .line_ready     (line_ready),
+      .line_slot_busy (line_busy),
+      .line_error     (line_error),
+      .line_read      (line_read),
+      .line_data      (line_data),
+      .free           (free),
+      .id_restart     (cmb_restart),
+      .id_wrap        (cmb_wrap),
+      .res_step       (res_step),
+      .res_read       (res_read),
+      .res_last       (res_last),
+      .ld_room        (ld_room),
+      .m_ld_valid     (m_ld_valid),
+      .m_ld_ready     (m_ld_ready),
+      .m_ld_data      (m_ld_data),
+      .m_ld_last      (m_ld_last),
+      .wl_push        (wl_push),
+      .wl_data        (wl_data),
+      .wl_strobe      (wl_strobe),
+      .wl_free        (wl_free),
+      .cmd_push       (cmd_push),
+      .cmd_addr       (cmd_addr),
+      .cmd_beats      (cmd_beats),
+      .cmd_drop       (cmd_drop),
+      .cmd_block_last (cmd_block_last),
+      .cmd_error      (cmd_error),
+      .cmd_copy       (cmd_copy),
+      .cmd_pins       (cmd_pins),
+      .cmd_free       (cmd_free),
+      .cp_push        (cp_push),
+      .cp_data        (cp_data),
+      .cp_free        (cp_free),
+      .busy           (cmb_busy)
   );
 
   wire b_stray;
@@ -362,7 +511,9 @@ module pud_harq #(
       .LINE_BYTES_W(LINE_BYTES_W),
       .WQ_DEPTH    (WQ_DEPTH),
       .CMD_DEPTH   (CMD_DEPTH),
-      .COMP_DEPTH  (COMP_DEPTH)
+      .COMP_DEPTH  (COMP_DEPTH),
+      .CP_DEPTH    (CP_DEPTH),
+      .SLOTS       (SLOTS)
   ) u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -377,7 +528,13 @@ module pud_harq #(
       .cmd_drop      (cmd_drop),
       .cmd_block_last(cmd_block_last),
       .cmd_error     (cmd_error),
+      .cmd_copy      (cmd_copy),
+      .cmd_pins      (cmd_pins),
       .cmd_free      (cmd_free),
+      .cp_push       (cp_push),
+      .cp_data       (cp_data),
+      .cp_free       (cp_free),
+      .pin_active    (pin_active),
       .m_axi_awvalid (m_axi_harq_awvalid),
       .m_axi_awready (m_axi_harq_awready),
       .m_axi_awid    (m_axi_harq_awid),
@@ -402,11 +559,16 @@ module pud_harq #(
       .pending       (wr_pending)
   );
 
-  // Last-block flags, in table order
+  // Last-block and park flags, in table order; the park flag is known from
+  // the block's first combined line
   wire last_ready_unused;
   wire last_valid_unused;
   wire [BLOCK_W:0] last_level_unused;
   wire head_last;
+  wire park_ready_unused;
+  wire park_valid_unused;
+  wire [BLOCK_W:0] park_level_unused;
+  wire head_parked;
 
   pud_fifo #(
       .WIDTH(1),
@@ -423,6 +585,110 @@ module pud_harq #(
       .level  (last_level_unused)
   );
 
+  pud_fifo #(
+      .WIDTH(1),
+      .DEPTH(BLOCKS)
+  ) u_park_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(start),
+      .s_ready(park_ready_unused),
+      .s_data (start_park),
+      .m_valid(park_valid_unused),
+      .m_ready(retire),
+      .m_data (head_parked),
+      .level  (park_level_unused)
+  );
+
+  // Resume reads and the park ring
+  wire done_valid;
+  wire [`PUD_SLOT_W-1:0] done_slot;
+  wire done_harq4;
+  wire res_error_valid;
+  wire [`PUD_SLOT_W-1:0] res_error_slot;
+  wire res_busy;
+
+  pud_harq_resume #(
+      .ADDR_W      (ADDR_W),
+      .NLINES_W    (NLINES_W),
+      .ID_COUNT    (ID_COUNT),
+      .ID_W        (ID_W),
+      .BURST_W     (BURST_W),
+      .LINE_BYTES_W(LINE_BYTES_W),
+      .SLOT_W      (`PUD_SLOT_W),
+      .DEPTH       (RESUME_DEPTH),
+      .TAG_W       ($clog2(RESUME_DEPTH)),
+      .RING_W      (`PUD_PARK_BLOCKS_W),
+      .RING_STRIDE (`PUD_PARK_STRIDE_BYTES)
+  ) u_resume (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .quiesce            (quiesce),
+      .s_rblk_valid       (s_rblk_valid),
+      .s_rblk_ready       (s_rblk_ready),
+      .s_rblk_addr        (rblk_record[`PUD_HBLK_ADDR]),
+      .s_rblk_nlines      (rblk_nlines_full[NLINES_W-1:0]),
+      .s_rblk_harq4       (rblk_record[`PUD_HBLK_HARQ4]),
+      .s_rblk_slot        (rblk_record[`PUD_HBLK_SLOT]),
+      .park_decided       (park_decided),
+      .park_done          (retire && head_parked),
+      .park_copy_start    (park_copy_start),
+      .park_base          (park_base),
+      .park_blocks        (park_blocks),
+      .ring_full          (ring_full),
+      .ring_addr          (ring_addr),
+      .share              (share),
+      .res_req            (res_req),
+      .res_addr           (res_addr),
+      .res_beats_minus_one(res_beats_minus_one),
+      .res_id             (res_id),
+      .res_grant          (res_grant),
+      .slot_busy          (slot_busy),
+      .slot_resume        (slot_resume),
+      .r_close            (r_close),
+      .r_error            (r_error_take),
+      .r_id               (r_id),
+      .str_id             (str_id),
+      .str_beat           (str_beat),
+      .str_busy           (str_busy),
+      .str_ready          (str_ready),
+      .str_free           (str_free),
+      .lord_valid         (lord_valid),
+      .lord_resume        (lord_resume),
+      .lord_pop           (lord_pop_res),
+      .ld_room            (ld_room),
+      .res_step           (res_step),
+      .res_read           (res_read),
+      .res_last           (res_last),
+      .done_valid         (done_valid),
+      .done_slot          (done_slot),
+      .done_harq4         (done_harq4),
+      .error_valid        (res_error_valid),
+      .error_slot         (res_error_slot),
+      .busy               (res_busy)
+  );
+
+  pud_harq_pin #(
+      .ADDR_W      (ADDR_W),
+      .NLINES_W    (NLINES_W),
+      .SLOT_W      (`PUD_SLOT_W),
+      .SLOTS       (SLOTS),
+      .LINE_BYTES_W(LINE_BYTES_W)
+  ) u_pin (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pin_valid    (pin_valid),
+      .pin_slot     (pin_slot),
+      .pin_addr     (pin_addr),
+      .pin_nlines   (pin_nlines),
+      .release_valid(done_valid && !done_harq4),
+      .release_slot (done_slot),
+      .query_addr   (pin_query_addr),
+      .query_slot   (pin_query_slot),
+      .query_mask   (pin_mask),
+      .active       (pin_active)
+  );
+
   // Error beats
   reg  r_error_reg;
   wire r_error = r_error_reg && !r_stray;
@@ -433,36 +699,50 @@ module pud_harq #(
     else r_error_reg <= m_axi_harq_rvalid && m_axi_harq_rready && m_axi_harq_rresp[1];
   end
 
-  // Events and idle
-  reg err_valid_reg;
-  reg [`PUD_SLOT_W-1:0] err_slot_reg;
-  reg [`PUD_ERR_W-1:0] err_flags_reg;
-  reg job_error_reg;
+  // Job reports, strays and idle
   reg quiesced_reg;
   reg stray_valid_reg;
   reg [1:0] axi_err_reg;
   reg idle_reg;
 
-  wire job_error = job_error_reg || retire_error;
-
   // A block that retires once quiesce has been seen may have lost writes, and
   // only a reset makes the buffer usable again, so its job report has ABORT.
   wire job_abort = quiesced_reg || quiesce;
 
+  pud_harq_jobs #(
+      .SLOT_W   (`PUD_SLOT_W),
+      .SLOTS    (SLOTS),
+      .ERR_W    (`PUD_ERR_W),
+      .AXI_BIT  (`PUD_ERR_HARQ_AXI),
+      .ABORT_BIT(`PUD_ERR_ABORT)
+  ) u_jobs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .retire       (retire),
+      .retire_parked(head_parked),
+      .retire_last  (head_last),
+      .retire_error (retire_error),
+      .retire_slot  (head_slot),
+      .done_valid   (done_valid),
+      .done_slot    (done_slot),
+      .error_valid  (res_error_valid),
+      .error_slot   (res_error_slot),
+      .abort        (job_abort),
+      .err_valid    (err_valid),
+      .err_slot     (err_slot),
+      .err_flags    (err_flags)
+  );
+
   wire axi_quiet = !ar_busy && !reads_open && !wr_busy;
-  wire drained = table_empty && !cmb_busy && !wr_pending && !m_ld_valid;
+  wire drained = table_empty && !cmb_busy && !wr_pending && !m_ld_valid && !res_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_reg   <= 1'b0;
-      job_error_reg   <= 1'b0;
       quiesced_reg    <= 1'b0;
       stray_valid_reg <= 1'b0;
       axi_err_reg     <= 2'd0;
       idle_reg        <= 1'b0;
     end else begin
-      err_valid_reg <= retire && head_last;
-      if (retire) job_error_reg <= job_error && !head_last;
       quiesced_reg    <= job_abort;
       stray_valid_reg <= r_stray || b_stray;
       axi_err_reg     <= {1'b0, r_error} + {1'b0, b_error};
@@ -470,26 +750,10 @@ module pud_harq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (retire) begin
-      err_slot_reg <= head_slot;
-      err_flags_reg <= (job_error ? AXI_ERROR : {`PUD_ERR_W{1'b0}}) |
-          (job_abort ? ABORT : {`PUD_ERR_W{1'b0}});
-    end
-  end
-
-  assign err_valid = err_valid_reg;
-  assign err_slot = err_slot_reg;
-  assign err_flags = err_flags_reg;
   assign stray_valid = stray_valid_reg;
   assign axi_err = axi_err_reg;
   assign idle = idle_reg;
 
-  // Preemption: every block streams, so decisions are taken and ignored
-  assign s_pbit_ready = 1'b1;
-  assign s_lord_ready = 1'b1;
-  assign s_rblk_ready = 1'b0;
-  wire unused_preempt = ^{s_pbit_valid, s_pbit_park, s_lord_valid, s_lord_resume, s_rblk_valid,
-      s_rblk_data, park_base, park_blocks};
+  wire unused_ready = ^{last_ready_unused, last_valid_unused, park_ready_unused, park_valid_unused};
 
 endmodule

@@ -6,7 +6,10 @@
 // which also gets one command per 16-line burst. A line only starts when
 // every queue behind the pipeline has room for it. A 4-bit block reads each
 // memory line twice, once per half, and its sums are compressed and packed
-// two lines to one memory line before they go to the write issue.
+// two lines to one memory line before they go to the write issue. A parked
+// block is combined and written back but not streamed, and a parked 4-bit
+// block also writes its 8-bit sums to the park ring. Resumed lines from the
+// reorder buffer join the engine stream in the order of the lord bits.
 `include "pud_defs.vh"
 
 module pud_harq_cmb #(
@@ -18,7 +21,10 @@ module pud_harq_cmb #(
     parameter LINE_BYTES_W = 5,
     parameter LD_DEPTH = 4,
     parameter WQ_DEPTH = 40,
-    parameter CMD_DEPTH = 4
+    parameter CMD_DEPTH = 4,
+    parameter CP_DEPTH = 32,
+    parameter SLOT_W = 4,
+    parameter SLOTS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,7 +36,30 @@ module pud_harq_cmb #(
     input  wire [NLINES_W-1:0] cmb_nlines,
     input  wire                cmb_combine,
     input  wire                cmb_harq4,
+    input  wire [  SLOT_W-1:0] cmb_slot,
     output wire                cmb_advance,
+
+    // park decisions and line order
+    input  wire pbit_valid,
+    input  wire pbit_park,
+    output wire pbit_pop,
+    input  wire lord_valid,
+    input  wire lord_resume,
+    output wire lord_pop,
+
+    // block starts, pins and the park ring
+    output wire                start,
+    output wire                start_park,
+    output wire                park_copy_start,
+    input  wire                ring_full,
+    input  wire [  ADDR_W-1:0] ring_addr,
+    output wire                pin_valid,
+    output wire [  SLOT_W-1:0] pin_slot,
+    output wire [  ADDR_W-1:0] pin_addr,
+    output wire [NLINES_W-1:0] pin_nlines,
+    output wire [  ADDR_W-1:0] pin_query_addr,
+    output wire [  SLOT_W-1:0] pin_query_slot,
+    input  wire [   SLOTS-1:0] pin_mask,
 
     // new values
     input  wire                   s_cbl_valid,
@@ -53,6 +82,14 @@ module pud_harq_cmb #(
     output wire                   line_read,
     input  wire [LINE_LLRS*8-1:0] line_data,
     output wire                   free,
+    input  wire                   id_restart,
+    input  wire                   id_wrap,
+
+    // resumed lines
+    input  wire                   res_step,
+    input  wire                   res_read,
+    input  wire                   res_last,
+    output wire                   ld_room,
 
     // combined lines to the engines
     output wire                   m_ld_valid,
@@ -71,7 +108,12 @@ module pud_harq_cmb #(
     output wire                   cmd_drop,
     output wire                   cmd_block_last,
     output wire                   cmd_error,
+    output wire                   cmd_copy,
+    output wire [        SLOTS-1:0] cmd_pins,
     input  wire                   cmd_free,
+    output wire                   cp_push,
+    output wire [LINE_LLRS*8-1:0] cp_data,
+    input  wire                   cp_free,
 
     output wire busy
 );
@@ -81,6 +123,9 @@ module pud_harq_cmb #(
   localparam LD_LEVEL_W = $clog2(LD_DEPTH + 1);
   localparam WQ_LEVEL_W = $clog2(WQ_DEPTH + 1);
   localparam CMD_LEVEL_W = $clog2(CMD_DEPTH + 1);
+  localparam CP_LEVEL_W = $clog2(CP_DEPTH + 1);
+  localparam [CP_LEVEL_W-1:0] CP_FULL = CP_DEPTH;
+  localparam [ID_W-1:0] HALF_LAST = {1'b0, {(ID_W - 1) {1'b1}}};
   localparam [LD_LEVEL_W-1:0] LD_FULL = LD_DEPTH;
   localparam [WQ_LEVEL_W-1:0] WQ_FULL = WQ_DEPTH;
   localparam [CMD_LEVEL_W-1:0] CMD_FULL = CMD_DEPTH;
@@ -108,6 +153,8 @@ module pud_harq_cmb #(
 
   reg [NLINES_W-1:0] line_reg;
   reg [ID_W-1:0] id_reg;
+  reg park_reg;
+  reg [ADDR_W-1:0] copy_base_reg;
 
   // The reorder buffer's RAM is addressed from copies of the ID and position,
   // so its macro pins do not load the registers that the line start waits on
@@ -126,6 +173,12 @@ module pud_harq_cmb #(
   reg c1_error_reg;
   reg [ADDR_W-1:0] c1_addr_reg;
   reg [BURST_W:0] c1_beats_reg;
+  reg c1_stream_reg;
+  reg c1_copy_reg;
+  reg c1_copy_end_reg;
+  reg [ADDR_W-1:0] c1_copy_addr_reg;
+  reg [BURST_W:0] c1_copy_beats_reg;
+  reg [SLOT_W-1:0] c1_slot_reg;
 
   reg c2_valid_reg;
   reg c2_harq4_reg;
@@ -137,14 +190,38 @@ module pud_harq_cmb #(
   reg c2_error_reg;
   reg [ADDR_W-1:0] c2_addr_reg;
   reg [BURST_W:0] c2_beats_reg;
+  reg c2_stream_reg;
+  reg c2_copy_reg;
+  reg c2_copy_end_reg;
+  reg [ADDR_W-1:0] c2_copy_addr_reg;
+  reg [BURST_W:0] c2_copy_beats_reg;
+  reg [SLOT_W-1:0] c2_slot_reg;
   reg burst_any_reg;
   reg [CODES_W-1:0] lower_codes_reg;
   reg lower_strobe_reg;
+
+  reg copy_cmd_valid_reg;
+  reg [ADDR_W-1:0] copy_cmd_addr_reg;
+  reg [BURST_W:0] copy_cmd_beats_reg;
+  reg copy_cmd_last_reg;
+
+  reg r1_valid_reg;
+  reg r1_zero_reg;
+  reg r1_last_reg;
+  reg r2_valid_reg;
+  reg r2_last_reg;
+  reg [LINE_W-1:0] r2_data_reg;
+
+  reg pin_valid_reg;
+  reg [SLOT_W-1:0] pin_slot_reg;
+  reg [ADDR_W-1:0] pin_addr_reg;
+  reg [NLINES_W-1:0] pin_nlines_reg;
 
   wire [LD_LEVEL_W-1:0] ld_level_unused;
   reg [LD_LEVEL_W-1:0] ld_credit_reg;
   reg [WQ_LEVEL_W-1:0] wl_credit_reg;
   reg [CMD_LEVEL_W-1:0] cmd_credit_reg;
+  reg [CP_LEVEL_W-1:0] cp_credit_reg;
 
   // Position in the block; a 4-bit block's memory line holds two lines
   wire upper = cmb_harq4 && line_reg[0];
@@ -153,17 +230,41 @@ module pud_harq_cmb #(
   wire block_last = (line_reg == cmb_nlines - 1'b1);
   wire burst_end = ((beat == BEAT_LAST) && (upper || !cmb_harq4)) || block_last;
 
+  // Park decision of the block. Its first line waits for the pbit, and the
+  // decision is kept for the rest of the block.
+  wire first = (line_reg == {NLINES_W{1'b0}});
+  wire park = first ? pbit_park : park_reg;
+  wire decided = !first || pbit_valid;
+  wire copy = park && cmb_harq4;
+  wire copy_end = copy && ((line_reg[BURST_W-1:0] == BEAT_LAST) || block_last);
+
   // Room behind the pipeline, as credits taken when a line starts
-  wire ld_room = (ld_credit_reg != {LD_LEVEL_W{1'b0}});
+  wire ld_free_credit = (ld_credit_reg != {LD_LEVEL_W{1'b0}});
   wire wl_room = (wl_credit_reg != {WQ_LEVEL_W{1'b0}});
-  wire cmd_room = (cmd_credit_reg != {CMD_LEVEL_W{1'b0}});
+  wire cmd_room = copy ? (cmd_credit_reg > {{(CMD_LEVEL_W - 1) {1'b0}}, 1'b1}) :
+      (cmd_credit_reg != {CMD_LEVEL_W{1'b0}});
+  wire cp_room = !copy || (cp_credit_reg != {CP_LEVEL_W{1'b0}});
+
+  // A streamed block goes to m_ld only in its turn of the lord bits
+  wire ld_ok = park || (ld_free_credit && lord_valid && !lord_resume);
+
+  // A parked 4-bit block waits at its first line for a free park ring slot
+  wire ring_ok = !(first && copy && ring_full);
+
+  // A copy burst command goes out one cycle after its stage, so the line after
+  // it waits a cycle to keep the command port free
+  wire copy_gap = c1_valid_reg && c1_copy_end_reg;
 
   // A quiesce stops the prefetch, so a burst whose AR was never raised has no
   // slot and is combined with old = 0. Issued bursts are exactly the busy
   // slots from id_reg on, because slots are allocated and used in rotation.
   wire burst_read = cmb_combine && (line_slot_busy || !quiesce);
   wire old_ready = !burst_read || line_ready;
-  wire fire = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_room && wl_room && cmd_room;
+
+  // The resume stream has the reorder buffer's read port first
+  wire port_ok = !(burst_read && res_read);
+  wire fire = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
+      decided && cp_room && ring_ok && !copy_gap && port_ok;
 
   assign s_cbl_ready = fire;
   assign cmb_advance = fire && block_last;
@@ -173,10 +274,21 @@ module pud_harq_cmb #(
   assign ram_beat = cmb_harq4 ? ram_line_reg[BURST_W:1] : ram_line_reg[BURST_W-1:0];
   assign line_read = fire && burst_read;
   assign free = fire && burst_read && burst_end;
-  assign busy = c1_valid_reg || c2_valid_reg || (line_reg != {NLINES_W{1'b0}});
+  assign busy = c1_valid_reg || c2_valid_reg || (line_reg != {NLINES_W{1'b0}}) || copy_cmd_valid_reg ||
+      r1_valid_reg || r2_valid_reg;
+
+  assign pbit_pop = fire && first;
+  assign lord_pop = fire && !park && block_last;
+  assign start = fire && first;
+  assign start_park = pbit_park;
+  assign park_copy_start = fire && first && copy;
+  assign ld_room = ld_free_credit;
 
   wire ld_free = m_ld_valid && m_ld_ready;
+  wire ld_take = (fire && !park) || res_step;
   wire cmd_take = fire && burst_end;
+  wire cmd_take_copy = fire && copy_end;
+  wire cp_take = fire && copy;
 
   // Every line takes a line queue credit when it starts, so the late block end
   // stays off the credit path. A 4-bit lower half that is not pushed gives its
@@ -187,7 +299,8 @@ module pud_harq_cmb #(
   // picks one at the register. The sums and the start are kept, or synthesis
   // folds the start back into the adder as a carry behind the late fire net.
   (* keep *)
-  wire fire_credit = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_room && wl_room && cmd_room;
+  wire fire_credit = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
+      decided && cp_room && ring_ok && !copy_gap && port_ok;
   (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_back = wl_credit_reg + {{(WQ_LEVEL_W - 1) {1'b0}}, wl_free} +
       {{(WQ_LEVEL_W - 1) {1'b0}}, wl_spare};
   (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_taken = wl_credit_back - 1'b1;
@@ -197,31 +310,65 @@ module pud_harq_cmb #(
       ld_credit_reg  <= LD_FULL;
       wl_credit_reg  <= WQ_FULL;
       cmd_credit_reg <= CMD_FULL;
+      cp_credit_reg  <= CP_FULL;
     end else begin
-      if (fire && !ld_free) ld_credit_reg <= ld_credit_reg - 1'b1;
-      else if (ld_free && !fire) ld_credit_reg <= ld_credit_reg + 1'b1;
+      if (ld_take && !ld_free) ld_credit_reg <= ld_credit_reg - 1'b1;
+      else if (ld_free && !ld_take) ld_credit_reg <= ld_credit_reg + 1'b1;
       wl_credit_reg <= fire_credit ? wl_credit_taken : wl_credit_back;
-      if (cmd_take && !cmd_free) cmd_credit_reg <= cmd_credit_reg - 1'b1;
-      else if (cmd_free && !cmd_take) cmd_credit_reg <= cmd_credit_reg + 1'b1;
+      cmd_credit_reg <= cmd_credit_reg + {{(CMD_LEVEL_W - 1) {1'b0}}, cmd_free} -
+          {{(CMD_LEVEL_W - 1) {1'b0}}, cmd_take} - {{(CMD_LEVEL_W - 1) {1'b0}}, cmd_take_copy};
+      if (cp_take && !cp_free) cp_credit_reg <= cp_credit_reg - 1'b1;
+      else if (cp_free && !cp_take) cp_credit_reg <= cp_credit_reg + 1'b1;
     end
   end
 
-  // Position counters
+  // Position counters; after the last lower ID the rotation may wrap early
+  wire [ID_W-1:0] id_next = (id_wrap && (id_reg == HALF_LAST)) ? {ID_W{1'b0}} : id_reg + 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       line_reg     <= {NLINES_W{1'b0}};
       id_reg       <= {ID_W{1'b0}};
       ram_line_reg <= {(BURST_W + 1) {1'b0}};
       ram_id_reg   <= {ID_W{1'b0}};
-    end else if (fire) begin
-      line_reg     <= block_last ? {NLINES_W{1'b0}} : line_reg + 1'b1;
-      ram_line_reg <= block_last ? {(BURST_W + 1) {1'b0}} : ram_line_reg + 1'b1;
-      if (free) begin
-        id_reg     <= id_reg + 1'b1;
-        ram_id_reg <= ram_id_reg + 1'b1;
+      park_reg     <= 1'b0;
+    end else begin
+      if (fire) begin
+        line_reg     <= block_last ? {NLINES_W{1'b0}} : line_reg + 1'b1;
+        ram_line_reg <= block_last ? {(BURST_W + 1) {1'b0}} : ram_line_reg + 1'b1;
+        if (first) park_reg <= pbit_park;
+      end
+      if (id_restart) begin
+        id_reg     <= {ID_W{1'b0}};
+        ram_id_reg <= {ID_W{1'b0}};
+      end else if (free) begin
+        id_reg     <= id_next;
+        ram_id_reg <= id_next;
       end
     end
   end
+
+  // Park ring slot of a parked 4-bit block
+  always @(posedge clk) begin
+    if (park_copy_start) copy_base_reg <= ring_addr;
+  end
+
+  // Pin of a parked 8-bit block, from its first line
+  always @(posedge clk) begin
+    if (!rst_n) pin_valid_reg <= 1'b0;
+    else pin_valid_reg <= fire && first && pbit_park && !cmb_harq4;
+  end
+
+  always @(posedge clk) begin
+    pin_slot_reg   <= cmb_slot;
+    pin_addr_reg   <= cmb_addr;
+    pin_nlines_reg <= cmb_nlines;
+  end
+
+  assign pin_valid  = pin_valid_reg;
+  assign pin_slot   = pin_slot_reg;
+  assign pin_addr   = pin_addr_reg;
+  assign pin_nlines = pin_nlines_reg;
 
   // Stage 1: the old line comes out of the reorder buffer
   wire [ADDR_W-1:0] burst_offset = {
@@ -229,6 +376,12 @@ module pud_harq_cmb #(
     memory_line[NLINES_W-1:BURST_W],
     {(BURST_W + LINE_BYTES_W) {1'b0}}
   };
+  wire [ADDR_W-1:0] copy_offset = {
+    {(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}},
+    line_reg[NLINES_W-1:BURST_W],
+    {(BURST_W + LINE_BYTES_W) {1'b0}}
+  };
+  wire [ADDR_W-1:0] copy_base = first ? ring_addr : copy_base_reg;
 
   always @(posedge clk) begin
     if (!rst_n) c1_valid_reg <= 1'b0;
@@ -261,6 +414,12 @@ module pud_harq_cmb #(
       c1_error_reg      <= burst_read && line_error;
       c1_addr_reg       <= cmb_addr + burst_offset;
       c1_beats_reg      <= {1'b0, beat} + 1'b1;
+      c1_stream_reg     <= !park;
+      c1_copy_reg       <= copy;
+      c1_copy_addr_reg  <= copy_base + copy_offset;
+      c1_copy_beats_reg <= {1'b0, line_reg[BURST_W-1:0]} + 1'b1;
+      c1_slot_reg       <= cmb_slot;
+      c1_copy_end_reg   <= copy_end;
     end
   end
 
@@ -360,21 +519,75 @@ module pud_harq_cmb #(
       c2_error_reg      <= c1_error_reg;
       c2_addr_reg       <= c1_addr_reg;
       c2_beats_reg      <= c1_beats_reg;
+      c2_stream_reg     <= c1_stream_reg;
+      c2_copy_reg       <= c1_copy_reg;
+      c2_copy_end_reg   <= c1_copy_end_reg;
+      c2_copy_addr_reg  <= c1_copy_addr_reg;
+      c2_copy_beats_reg <= c1_copy_beats_reg;
+      c2_slot_reg       <= c1_slot_reg;
     end
   end
 
+  // Park ring copy: every 8-bit sum of a parked 4-bit block, in bursts of 16
+  // lines whose commands follow their stage by one cycle
+  always @(posedge clk) begin
+    if (!rst_n) copy_cmd_valid_reg <= 1'b0;
+    else copy_cmd_valid_reg <= c2_valid_reg && c2_copy_end_reg;
+  end
+
+  always @(posedge clk) begin
+    if (c2_valid_reg) begin
+      copy_cmd_addr_reg  <= c2_copy_addr_reg;
+      copy_cmd_beats_reg <= c2_copy_beats_reg;
+      copy_cmd_last_reg  <= c2_block_last_reg;
+    end
+  end
+
+  assign cp_push = c2_valid_reg && c2_copy_reg;
+  assign cp_data = c2_data_reg;
+
+  // Younger writes wait for the pins that their burst overlaps
+  assign pin_query_addr = c2_addr_reg;
+  assign pin_query_slot = c2_slot_reg;
+
+  wire region_cmd = c2_valid_reg && c2_burst_end_reg;
   assign wl_push = c2_valid_reg && (!c2_harq4_reg || c2_upper_reg || c2_block_last_reg);
   assign wl_data = c2_harq4_reg ? packed_line : c2_data_reg;
   assign wl_strobe = c2_harq4_reg ? packed_strobe : {2{c2_strobe_reg}};
-  assign cmd_push = c2_valid_reg && c2_burst_end_reg;
-  assign cmd_addr = c2_addr_reg;
-  assign cmd_beats = c2_beats_reg;
-  assign cmd_drop = !(burst_any_reg || c2_strobe_reg);
-  assign cmd_block_last = c2_block_last_reg;
-  assign cmd_error = c2_error_reg;
+  assign cmd_push = region_cmd || copy_cmd_valid_reg;
+  assign cmd_addr = copy_cmd_valid_reg ? copy_cmd_addr_reg : c2_addr_reg;
+  assign cmd_beats = copy_cmd_valid_reg ? copy_cmd_beats_reg : c2_beats_reg;
+  assign cmd_drop = !copy_cmd_valid_reg && !(burst_any_reg || c2_strobe_reg);
+  assign cmd_block_last = copy_cmd_valid_reg ? copy_cmd_last_reg : (c2_block_last_reg && !c2_copy_reg);
+  assign cmd_error = !copy_cmd_valid_reg && c2_error_reg;
+  assign cmd_copy = copy_cmd_valid_reg;
+  assign cmd_pins = copy_cmd_valid_reg ? {SLOTS{1'b0}} : pin_mask;
+
+  // Resumed lines take the same two stages as combined ones, so the two kinds
+  // meet the engine queue in the order they started
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg <= 1'b0;
+      r2_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= res_step;
+      r2_valid_reg <= r1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    r1_zero_reg <= !res_read;
+    r1_last_reg <= res_last;
+    if (r1_valid_reg) begin
+      r2_data_reg <= r1_zero_reg ? {LINE_W{1'b0}} : line_data;
+      r2_last_reg <= r1_last_reg;
+    end
+  end
 
   // Engine stream
   wire ld_ready_unused;
+  wire ld_push = (c2_valid_reg && c2_stream_reg) || r2_valid_reg;
+  wire [LINE_W:0] ld_line = r2_valid_reg ? {r2_last_reg, r2_data_reg} : {c2_block_last_reg, c2_data_reg};
 
   pud_fifo #(
       .WIDTH(LINE_W + 1),
@@ -382,9 +595,9 @@ module pud_harq_cmb #(
   ) u_ld_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(c2_valid_reg),
+      .s_valid(ld_push),
       .s_ready(ld_ready_unused),
-      .s_data ({c2_block_last_reg, c2_data_reg}),
+      .s_data (ld_line),
       .m_valid(m_ld_valid),
       .m_ready(m_ld_ready),
       .m_data ({m_ld_last, m_ld_data}),

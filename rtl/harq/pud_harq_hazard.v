@@ -38,6 +38,7 @@ module pud_harq_hazard #(
     output wire [NLINES_W-1:0] cmb_nlines,
     output wire                cmb_combine,
     output wire                cmb_harq4,
+    output wire [  SLOT_W-1:0] cmb_slot,
     input  wire                cmb_advance,
 
     // retirement
@@ -65,6 +66,7 @@ module pud_harq_hazard #(
   reg [NLINES_W-1:0] cmb_nlines_reg;
   reg cmb_combine_reg;
   reg cmb_harq4_reg;
+  reg [SLOT_W-1:0] cmb_slot_reg;
 
   wire [BLOCK_W-1:0] tail_index = tail_reg[BLOCK_W-1:0];
   wire [BLOCK_W-1:0] rd_index = rd_reg[BLOCK_W-1:0];
@@ -90,6 +92,7 @@ module pud_harq_hazard #(
   assign cmb_nlines = cmb_nlines_reg;
   assign cmb_combine = cmb_combine_reg;
   assign cmb_harq4 = cmb_harq4_reg;
+  assign cmb_slot = cmb_slot_reg;
 
   assign head_slot = slot_reg[head_index];
 
@@ -129,10 +132,13 @@ module pud_harq_hazard #(
   wire [NLINES_W-1:0] step_nlines = step_push ? s_blk_nlines : nlines_reg[cmb_step_index];
   wire step_combine = step_push ? s_blk_combine : combine_reg[cmb_step_index];
   wire step_harq4 = step_push ? s_blk_harq4 : harq4_reg[cmb_step_index];
+  wire [SLOT_W-1:0] stay_slot = stay_push ? s_blk_slot : slot_reg[cmb_index];
+  wire [SLOT_W-1:0] step_slot = step_push ? s_blk_slot : slot_reg[cmb_step_index];
 
   always @(posedge clk) begin
     cmb_addr_reg   <= cmb_advance ? step_addr : stay_addr;
     cmb_nlines_reg <= cmb_advance ? step_nlines : stay_nlines;
+    cmb_slot_reg   <= cmb_advance ? step_slot : stay_slot;
   end
 
   always @(posedge clk) begin

@@ -3,8 +3,9 @@
 // R beats land in the slot of their ID in beat order, so bursts may return in
 // any order across IDs. A burst opens when its AR is accepted, and a beat whose
 // ID has no open burst is accepted and dropped as a stray. A slot stays busy
-// until the combine has used its last line, because the read issue hands the
-// ID out again as soon as it is free.
+// until its consumer has used its last line, because the read issue hands the
+// ID out again as soon as it is free. Slots of resume reads are marked, and
+// the resume stream looks them up through a port of its own.
 module pud_harq_rob #(
     parameter ID_COUNT = 32,
     parameter ID_W = 5,
@@ -18,6 +19,7 @@ module pud_harq_rob #(
     input wire             alloc,
     input wire [ ID_W-1:0] alloc_id,
     input wire [BURST_W:0] alloc_beats,
+    input wire             alloc_resume,
     input wire             accept,
     input wire [ ID_W-1:0] accept_id,
 
@@ -44,9 +46,22 @@ module pud_harq_rob #(
     output wire [ LINE_W-1:0] line_data,
     input  wire               free,
 
+    // resume stream side; the RAM read port is shared with the combine
+    input  wire [   ID_W-1:0] res_id,
+    input  wire [BURST_W-1:0] res_beat,
+    input  wire               res_read,
+    output wire               res_ready,
+    output wire               res_busy,
+    input  wire               res_free,
+
     output wire [ID_COUNT-1:0] slot_busy,
+    output wire [ID_COUNT-1:0] slot_resume,
+    output wire                line_busy,
     output wire                outstanding,
-    output wire                r_stray
+    output wire                r_stray,
+    output wire                r_close,
+    output wire                r_error,
+    output wire [   ID_W-1:0]  r_id
 );
 
   localparam ROB_W = ID_W + BURST_W;
@@ -57,6 +72,7 @@ module pud_harq_rob #(
   reg [BURST_W:0] count_reg[0:ID_COUNT-1];
   reg [BURST_W:0] beats_reg[0:ID_COUNT-1];
   reg [ID_COUNT-1:0] final_reg;
+  reg [ID_COUNT-1:0] resume_reg;
 
   // R beats are registered first, with the open state of their ID as it was
   // when they arrived. A burst closed by the beat in the stage counts as
@@ -70,8 +86,8 @@ module pud_harq_rob #(
   wire r_beat = m_axi_rvalid && m_axi_rready;
   wire r_take = beat_valid_reg && beat_open_reg;
   wire [BURST_W-1:0] r_index = count_reg[beat_id_reg][BURST_W-1:0];
-  wire r_close = r_take && final_reg[beat_id_reg];
-  wire arrive_open = open_reg[m_axi_rid] && !(r_close && (beat_id_reg == m_axi_rid));
+  wire r_final = r_take && final_reg[beat_id_reg];
+  wire arrive_open = open_reg[m_axi_rid] && !(r_final && (beat_id_reg == m_axi_rid));
 
   assign m_axi_rready = rst_n;
   assign r_stray = beat_valid_reg && !beat_open_reg;
@@ -102,15 +118,23 @@ module pud_harq_rob #(
       .wr_en  (r_take),
       .wr_addr(write_addr),
       .wr_data(write_data),
-      .rd_en  (line_read),
-      .rd_addr({ram_id, ram_beat}),
+      .rd_en  (line_read || res_read),
+      .rd_addr(res_read ? {res_id, res_beat} : {ram_id, ram_beat}),
       .rd_data(line_data)
   );
 
-  assign line_ready  = busy_reg[line_id] && (count_reg[line_id] > {1'b0, line_beat});
+  // A slot counts for a consumer only while it holds that consumer's burst
+  assign line_busy   = busy_reg[line_id] && !resume_reg[line_id];
+  assign line_ready  = line_busy && (count_reg[line_id] > {1'b0, line_beat});
   assign line_error  = error_reg[line_id];
+  assign res_busy    = busy_reg[res_id] && resume_reg[res_id];
+  assign res_ready   = res_busy && (count_reg[res_id] > {1'b0, res_beat});
   assign slot_busy   = busy_reg;
+  assign slot_resume = resume_reg;
   assign outstanding = (|open_reg) || beat_valid_reg;
+  assign r_close     = r_final;
+  assign r_error     = r_take && beat_error_reg;
+  assign r_id        = beat_id_reg;
 
   // Slot state; each slot works out its own next count and whether its next
   // beat is the last, so the R path only selects one bit per slot
@@ -123,9 +147,10 @@ module pud_harq_rob #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          busy_reg[slot]  <= 1'b0;
-          open_reg[slot]  <= 1'b0;
-          error_reg[slot] <= 1'b0;
+          busy_reg[slot]   <= 1'b0;
+          resume_reg[slot] <= 1'b0;
+          open_reg[slot]   <= 1'b0;
+          error_reg[slot]  <= 1'b0;
           final_reg[slot] <= 1'b0;
           count_reg[slot] <= {(BURST_W + 1) {1'b0}};
           beats_reg[slot] <= {(BURST_W + 1) {1'b0}};
@@ -137,10 +162,12 @@ module pud_harq_rob #(
             if (final_reg[slot]) open_reg[slot] <= 1'b0;
           end
           if (free && (line_id == slot)) busy_reg[slot] <= 1'b0;
+          if (res_free && (res_id == slot)) busy_reg[slot] <= 1'b0;
           if (accept && (accept_id == slot)) open_reg[slot] <= 1'b1;
           if (alloc && (alloc_id == slot)) begin
-            busy_reg[slot]  <= 1'b1;
-            error_reg[slot] <= 1'b0;
+            busy_reg[slot]   <= 1'b1;
+            resume_reg[slot] <= alloc_resume;
+            error_reg[slot]  <= 1'b0;
             final_reg[slot] <= (alloc_beats == 1);
             count_reg[slot] <= {(BURST_W + 1) {1'b0}};
             beats_reg[slot] <= alloc_beats;

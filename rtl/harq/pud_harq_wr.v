@@ -4,6 +4,8 @@
 // never waits on the rate recovery. Every write uses the same ID, which keeps
 // writes to one region in job order and lets B responses retire blocks in
 // order. A burst whose lines are all untouched is dropped without an AW.
+// Park ring copies have a line queue of their own, and a burst that overlaps
+// a pinned region waits at the AW stage until the pin is released.
 module pud_harq_wr #(
     parameter ADDR_W = 40,
     parameter ID_W = 5,
@@ -12,7 +14,9 @@ module pud_harq_wr #(
     parameter LINE_BYTES_W = 5,
     parameter WQ_DEPTH = 40,
     parameter CMD_DEPTH = 4,
-    parameter COMP_DEPTH = 32
+    parameter COMP_DEPTH = 32,
+    parameter CP_DEPTH = 32,
+    parameter SLOTS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -29,7 +33,13 @@ module pud_harq_wr #(
     input  wire              cmd_drop,
     input  wire              cmd_block_last,
     input  wire              cmd_error,
+    input  wire              cmd_copy,
+    input  wire [ SLOTS-1:0] cmd_pins,
     output wire              cmd_free,
+    input  wire              cp_push,
+    input  wire [LINE_W-1:0] cp_data,
+    output wire              cp_free,
+    input  wire [ SLOTS-1:0] pin_active,
 
     // AW, W and B channels
     output wire                m_axi_awvalid,
@@ -65,8 +75,9 @@ module pud_harq_wr #(
   localparam [ID_W-1:0] WRITE_ID = {ID_W{1'b0}};
   localparam [2:0] BEAT_SIZE = LINE_BYTES_W;
   localparam [1:0] BURST_INCR = 2'b01;
-  localparam CMD_W = ADDR_W + BURST_W + 4;
-  localparam WCMD_W = BURST_W + 2;
+  localparam CMD_W = ADDR_W + BURST_W + 5 + SLOTS;
+  localparam WCMD_W = BURST_W + 3;
+  localparam CP_LEVEL_W = $clog2(CP_DEPTH + 1);
   localparam COMP_W = 3;
   localparam COMP_LEVEL_W = $clog2(COMP_DEPTH + 1);
   localparam WQ_LEVEL_W = $clog2(WQ_DEPTH + 1);
@@ -98,6 +109,28 @@ module pud_harq_wr #(
       .level  (wl_level_unused)
   );
 
+  // Park ring copy queue
+  wire cq_valid;
+  wire cq_pop;
+  wire [LINE_W-1:0] cq_data;
+  wire cq_ready_unused;
+  wire [CP_LEVEL_W-1:0] cq_level_unused;
+
+  pud_harq_lineq #(
+      .WIDTH(LINE_W),
+      .DEPTH(CP_DEPTH)
+  ) u_copy_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cp_push),
+      .s_ready(cq_ready_unused),
+      .s_data (cp_data),
+      .m_valid(cq_valid),
+      .m_ready(cq_pop),
+      .m_data (cq_data),
+      .level  (cq_level_unused)
+  );
+
   // Burst commands
   wire cmd_valid;
   wire cmd_pop;
@@ -106,6 +139,8 @@ module pud_harq_wr #(
   wire head_drop;
   wire head_block_last;
   wire head_error;
+  wire head_copy;
+  wire [SLOTS-1:0] head_pins;
   wire cmd_ready_unused;
 
   pud_fifo #(
@@ -116,10 +151,10 @@ module pud_harq_wr #(
       .rst_n  (rst_n),
       .s_valid(cmd_push),
       .s_ready(cmd_ready_unused),
-      .s_data ({cmd_addr, cmd_beats, cmd_drop, cmd_block_last, cmd_error}),
+      .s_data ({cmd_pins, cmd_copy, cmd_addr, cmd_beats, cmd_drop, cmd_block_last, cmd_error}),
       .m_valid(cmd_valid),
       .m_ready(cmd_pop),
-      .m_data ({head_addr, head_beats, head_drop, head_block_last, head_error}),
+      .m_data ({head_pins, head_copy, head_addr, head_beats, head_drop, head_block_last, head_error}),
       .level  (cmd_level_unused)
   );
 
@@ -133,6 +168,7 @@ module pud_harq_wr #(
   wire wcmd_pop;
   wire [BURST_W:0] wcmd_beats;
   wire wcmd_drop;
+  wire wcmd_copy;
 
   pud_fifo #(
       .WIDTH(WCMD_W),
@@ -142,10 +178,10 @@ module pud_harq_wr #(
       .rst_n  (rst_n),
       .s_valid(cmd_pop),
       .s_ready(wcmd_ready),
-      .s_data ({head_beats, burst_drop}),
+      .s_data ({head_copy, head_beats, burst_drop}),
       .m_valid(wcmd_valid),
       .m_ready(wcmd_pop),
-      .m_data ({wcmd_beats, wcmd_drop}),
+      .m_data ({wcmd_copy, wcmd_beats, wcmd_drop}),
       .level  (wcmd_level_unused)
   );
 
@@ -179,7 +215,8 @@ module pud_harq_wr #(
   reg [BURST_W-1:0] awlen_reg;
 
   wire aw_free = !awvalid_reg || m_axi_awready;
-  wire aw_load = cmd_valid && !burst_drop && aw_free && wcmd_ready && comp_ready;
+  wire pinned = |(head_pins & pin_active);
+  wire aw_load = cmd_valid && !burst_drop && !pinned && aw_free && wcmd_ready && comp_ready;
   wire drop_pass = cmd_valid && burst_drop && wcmd_ready && comp_ready;
   assign cmd_pop = aw_load || drop_pass;
   assign cmd_free = cmd_pop;
@@ -211,15 +248,20 @@ module pud_harq_wr #(
   reg [BURST_W:0] beat_reg;
   wire out_ready;
   wire beat_last = ((beat_reg + 1'b1) == wcmd_beats);
-  wire out_push = wcmd_valid && !wcmd_drop && wq_valid && out_ready;
-  wire line_drop = wcmd_valid && wcmd_drop && wq_valid;
+  wire source_valid = wcmd_copy ? cq_valid : wq_valid;
+  wire out_push = wcmd_valid && !wcmd_drop && source_valid && out_ready;
+  wire line_drop = wcmd_valid && wcmd_drop && source_valid;
   wire line_done = out_push || line_drop;
-  wire [LINE_W/16-1:0] strobe_lower = (wq_strobe[0] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
-  wire [LINE_W/16-1:0] strobe_upper = (wq_strobe[1] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
+  wire [1:0] source_strobe = wcmd_copy ? 2'b11 : wq_strobe;
+  wire [LINE_W-1:0] source_data = wcmd_copy ? cq_data : wq_data;
+  wire [LINE_W/16-1:0] strobe_lower = (source_strobe[0] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
+  wire [LINE_W/16-1:0] strobe_upper = (source_strobe[1] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
   wire [LINE_W/8-1:0] strobe = {strobe_upper, strobe_lower};
 
-  assign wq_pop   = line_done;
-  assign wl_free  = line_done;
+  assign wq_pop   = line_done && !wcmd_copy;
+  assign wl_free  = line_done && !wcmd_copy;
+  assign cq_pop   = line_done && wcmd_copy;
+  assign cp_free  = line_done && wcmd_copy;
   assign wcmd_pop = line_done && beat_last;
 
   always @(posedge clk) begin
@@ -237,7 +279,7 @@ module pud_harq_wr #(
       .rst_n  (rst_n),
       .s_valid(out_push),
       .s_ready(out_ready),
-      .s_data ({beat_last, strobe, wq_data}),
+      .s_data ({beat_last, strobe, source_data}),
       .m_valid(m_axi_wvalid),
       .m_ready(m_axi_wready),
       .m_data ({m_axi_wlast, m_axi_wstrb, m_axi_wdata})
@@ -274,6 +316,6 @@ module pud_harq_wr #(
   end
 
   assign busy = awvalid_reg || wcmd_valid || m_axi_wvalid || (b_open_reg != {COMP_LEVEL_W{1'b0}});
-  assign pending = cmd_valid || wq_valid || comp_valid;
+  assign pending = cmd_valid || wq_valid || cq_valid || comp_valid;
 
 endmodule
