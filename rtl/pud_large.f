@@ -44,6 +44,7 @@ rtl/harq/pud_harq_cmb.v
 rtl/harq/pud_harq_wr.v
 rtl/harq/pud_harq.v
 rtl/sched/pud_soft_out.v
+rtl/sched/pud_cb_decide.v
 rtl/sched/pud_cb_sched.v
 rtl/engine/pud_bg_entry_rom.v
 rtl/engine/pud_bg_layer_rom.v

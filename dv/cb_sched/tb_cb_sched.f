@@ -2,6 +2,7 @@
 ../../rtl/common/pud_fifo.v
 ../../rtl/common/pud_skid.v
 ../../rtl/sched/pud_soft_out.v
+../../rtl/sched/pud_cb_decide.v
 ../../rtl/sched/pud_cb_sched.v
 ../checkers/pud_stream_chk.sv
 ../checkers/pud_fifo_chk.sv

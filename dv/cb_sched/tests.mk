@@ -1,4 +1,4 @@
-TESTS += cb_sched_e1 cb_sched_e2
+TESTS += cb_sched_e1 cb_sched_e2 cb_sched_preempt_e1 cb_sched_preempt_e2
 FORMAL_JOBS += cb_sched
 
 test-cb_sched_e1:
@@ -6,6 +6,12 @@ test-cb_sched_e1:
 
 test-cb_sched_e2:
 	$(call sim_test,cb_sched_e2,dv/cb_sched/tb_cb_sched.f,tb_cb_sched_e2,)
+
+test-cb_sched_preempt_e1:
+	$(call sim_test,cb_sched_preempt_e1,dv/cb_sched/tb_cb_sched.f,tb_cb_sched_e1,+preempt)
+
+test-cb_sched_preempt_e2:
+	$(call sim_test,cb_sched_preempt_e2,dv/cb_sched/tb_cb_sched.f,tb_cb_sched_e2,+preempt)
 
 # The proof is unbounded (property-directed reachability). A second run with the
 # bound cut to 2 must find a counterexample within 20 steps, to show the

@@ -1,4 +1,4 @@
-// Scheduler retirement order and decode-time bound per block
+// Scheduler retirement order, decode-time bound per block, and park decisions
 `include "pud_defs.vh"
 
 module pud_cb_sched_chk #(
@@ -10,9 +10,8 @@ module pud_cb_sched_chk #(
     input wire                   clk,
     input wire                   rst_n,
     input wire                   quiesce,
-    input wire                   s_ecmd_valid,
-    input wire                   s_ecmd_ready,
-    input wire [`PUD_ECMD_W-1:0] s_ecmd_data,
+    input wire                   dispatch,
+    input wire [`PUD_ECMD_W-1:0] m_cmd_data,
     input wire                   s_ld_valid,
     input wire                   s_ld_ready,
     input wire                   s_ld_last,
@@ -58,7 +57,6 @@ module pud_cb_sched_chk #(
   logic [11:0] soft_id[$];
   logic soft_wait;
 
-  wire dispatch = s_ecmd_valid && s_ecmd_ready && !quiesce;
   wire load_done = s_ld_valid && s_ld_ready && s_ld_last && !route_drop;
   wire retire = m_dec_valid && m_dec_ready && m_dec_last;
   wire stalled = m_dec_valid && !m_dec_ready;
@@ -95,12 +93,12 @@ module pud_cb_sched_chk #(
         loaded = loaded - 1;
       end
       if (dispatch) begin
-        order_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
-        order_limit.push_back(s_ecmd_data[`PUD_ECMD_ITER_LIMIT]);
-        order_beats.push_back((s_ecmd_data[`PUD_ECMD_KP] + 63) / 64);
-        order_soft.push_back(s_ecmd_data[`PUD_ECMD_SOFT]);
-        if (s_ecmd_data[`PUD_ECMD_SOFT])
-          soft_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
+        order_id.push_back({m_cmd_data[`PUD_ECMD_CB], m_cmd_data[`PUD_ECMD_SLOT]});
+        order_limit.push_back(m_cmd_data[`PUD_ECMD_ITER_LIMIT]);
+        order_beats.push_back((m_cmd_data[`PUD_ECMD_KP] + 63) / 64);
+        order_soft.push_back(m_cmd_data[`PUD_ECMD_SOFT]);
+        if (m_cmd_data[`PUD_ECMD_SOFT])
+          soft_id.push_back({m_cmd_data[`PUD_ECMD_CB], m_cmd_data[`PUD_ECMD_SLOT]});
       end
     end
     head_known = order_id.size() > 0;
@@ -135,7 +133,7 @@ module pud_cb_sched_chk #(
     governed_late_pick = 1'b0;
     for (taken = 0; taken < ENGINES; taken = taken + 1) begin
       for (other = 0; other < ENGINES; other = other + 1) begin
-        if (m_cmd_valid[taken] && s_ecmd_data[`PUD_ECMD_GOV] && m_cmd_ready[other] &&
+        if (m_cmd_valid[taken] && m_cmd_data[`PUD_ECMD_GOV] && m_cmd_ready[other] &&
             eng_start_eta[other*`PUD_ETA_W+:`PUD_ETA_W] < eng_start_eta[taken*`PUD_ETA_W+:`PUD_ETA_W])
           governed_late_pick = 1'b1;
       end
@@ -151,7 +149,7 @@ module pud_cb_sched_chk #(
   else $error("cb_sched: deadline or capped flag without a retired block");
 
   c_governed_choice :
-  cover property (@(posedge clk) disable iff (!rst_n) |m_cmd_valid && s_ecmd_data[`PUD_ECMD_GOV]);
+  cover property (@(posedge clk) disable iff (!rst_n) |m_cmd_valid && m_cmd_data[`PUD_ECMD_GOV]);
 
   c_two_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) order_id.size() >= 2);
@@ -164,9 +162,8 @@ bind pud_cb_sched pud_cb_sched_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .quiesce      (quiesce),
-    .s_ecmd_valid (s_ecmd_valid),
-    .s_ecmd_ready (s_ecmd_ready),
-    .s_ecmd_data  (s_ecmd_data),
+    .dispatch     (dispatch),
+    .m_cmd_data   (m_cmd_data),
     .s_ld_valid   (s_ld_valid),
     .s_ld_ready   (s_ld_ready),
     .s_ld_last    (s_ld_last),
@@ -183,4 +180,128 @@ bind pud_cb_sched pud_cb_sched_chk #(
     .blk_valid    (blk_valid),
     .blk_deadline (blk_deadline),
     .blk_capped   (blk_capped)
+);
+
+// Park decisions, resumed blocks and the decision streams
+module pud_cb_decide_chk #(
+    parameter URGENT_W = 5,
+    parameter PARKED_W = 12
+) (
+    input wire                          clk,
+    input wire                          rst_n,
+    input wire                          quiesce,
+    input wire                          m_pbit_valid,
+    input wire                          m_pbit_ready,
+    input wire                          m_pbit_park,
+    input wire                          m_lord_valid,
+    input wire                          m_lord_ready,
+    input wire                          m_lord_resume,
+    input wire                          s_ecmd_valid,
+    input wire                          head_urgent,
+    input wire                          head_streams,
+    input wire                          decided_reg,
+    input wire                          ring_wait,
+    input wire                          park_take,
+    input wire                          resume_go,
+    input wire                          ring_take,
+    input wire                          urgent_valid,
+    input wire                          urgent_done,
+    input wire [          URGENT_W-1:0] urgent_count_reg,
+    input wire [          PARKED_W-1:0] parked_count_reg,
+    input wire [`PUD_PARK_BLOCKS_W-1:0] ring_count_reg,
+    input wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
+    input wire                          park_valid,
+    input wire                          resume_valid
+);
+
+  pud_stream_chk #(
+      .WIDTH(1),
+      .NAME ("cb_sched pbit")
+  ) u_pbit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_pbit_valid),
+      .ready(m_pbit_ready),
+      .data (m_pbit_park)
+  );
+
+  pud_stream_chk #(
+      .WIDTH(1),
+      .NAME ("cb_sched lord")
+  ) u_lord (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_lord_valid),
+      .ready(m_lord_ready),
+      .data (m_lord_resume)
+  );
+
+  a_urgent_never_parks :
+  assert property (@(posedge clk) disable iff (!rst_n) park_take |-> !head_urgent && !quiesce)
+  else $error("cb_sched: an URGENT block or a block under quiesce parked");
+
+  a_resume_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_go |-> !head_streams)
+  else $error("cb_sched: resumed block sent ahead of a streaming head");
+
+  a_urgent_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (urgent_done |-> urgent_count_reg != 0 || urgent_valid) and
+      (urgent_valid |-> urgent_count_reg != {URGENT_W{1'b1}}))
+  else $error("cb_sched: URGENT job count out of range");
+
+  a_parked_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (resume_go |-> parked_count_reg != 0) and (park_take |-> parked_count_reg != {PARKED_W{1'b1}}))
+  else $error("cb_sched: parked block count out of range");
+
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_take |-> ring_count_reg < park_blocks)
+  else $error("cb_sched: HARQ4 block parked with the park ring full");
+
+  a_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (park_valid == $past(park_take)) && (resume_valid == $past(resume_go)))
+  else $error("cb_sched: park or resume event without its decision");
+
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) park_take);
+
+  c_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) resume_go);
+
+  c_ring_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) s_ecmd_valid && !decided_reg && ring_wait);
+
+endmodule
+
+bind pud_cb_decide pud_cb_decide_chk #(
+    .URGENT_W(URGENT_W),
+    .PARKED_W(PARKED_W)
+) u_cb_decide_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .quiesce         (quiesce),
+    .m_pbit_valid    (m_pbit_valid),
+    .m_pbit_ready    (m_pbit_ready),
+    .m_pbit_park     (m_pbit_park),
+    .m_lord_valid    (m_lord_valid),
+    .m_lord_ready    (m_lord_ready),
+    .m_lord_resume   (m_lord_resume),
+    .s_ecmd_valid    (s_ecmd_valid),
+    .head_urgent     (head_urgent),
+    .head_streams    (head_streams),
+    .decided_reg     (decided_reg),
+    .ring_wait       (ring_wait),
+    .park_take       (park_take),
+    .resume_go       (resume_go),
+    .ring_take       (ring_take),
+    .urgent_valid    (urgent_valid),
+    .urgent_done     (urgent_done),
+    .urgent_count_reg(urgent_count_reg),
+    .parked_count_reg(parked_count_reg),
+    .ring_count_reg  (ring_count_reg),
+    .park_blocks     (park_blocks),
+    .park_valid      (park_valid),
+    .resume_valid    (resume_valid)
 );

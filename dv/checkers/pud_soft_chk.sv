@@ -5,9 +5,8 @@ module pud_soft_order_chk (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   quiesce,
-    input wire                   s_ecmd_valid,
-    input wire                   s_ecmd_ready,
-    input wire [`PUD_ECMD_W-1:0] s_ecmd_data,
+    input wire                   dispatch,
+    input wire [`PUD_ECMD_W-1:0] m_cmd_data,
     input wire                   soft_valid,
     input wire                   soft_ready,
     input wire                   soft_last,
@@ -19,7 +18,7 @@ module pud_soft_order_chk (
   logic [11:0] head_id;
   logic head_known;
 
-  wire dispatch = s_ecmd_valid && s_ecmd_ready && !quiesce && s_ecmd_data[`PUD_ECMD_SOFT];
+  wire soft_dispatch = dispatch && m_cmd_data[`PUD_ECMD_SOFT];
   wire packet_end = soft_valid && soft_ready && soft_last;
 
   always @(posedge clk) begin
@@ -27,7 +26,7 @@ module pud_soft_order_chk (
       order_id.delete();
     end else begin
       if (packet_end && order_id.size() > 0) void'(order_id.pop_front());
-      if (dispatch) order_id.push_back({s_ecmd_data[`PUD_ECMD_CB], s_ecmd_data[`PUD_ECMD_SLOT]});
+      if (soft_dispatch) order_id.push_back({m_cmd_data[`PUD_ECMD_CB], m_cmd_data[`PUD_ECMD_SLOT]});
     end
     head_known = order_id.size() > 0;
     head_id = head_known ? order_id[0] : 12'd0;
@@ -115,9 +114,8 @@ bind pud_cb_sched pud_soft_order_chk u_soft_order_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .quiesce     (quiesce),
-    .s_ecmd_valid(s_ecmd_valid),
-    .s_ecmd_ready(s_ecmd_ready),
-    .s_ecmd_data (s_ecmd_data),
+    .dispatch    (dispatch),
+    .m_cmd_data  (m_cmd_data),
     .soft_valid  (soft_head_valid),
     .soft_ready  (soft_out_ready),
     .soft_last   (soft_head_last),

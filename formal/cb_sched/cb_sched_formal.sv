@@ -13,7 +13,17 @@ module cb_sched_formal (
     input wire                   in_dec_ready,
     input wire [            1:0] in_ld_stall,
     input wire [            1:0] in_decide,
-    input wire [            1:0] in_cmd_stall
+    input wire [            1:0] in_cmd_stall,
+    input wire                   in_urgent,
+    input wire                   in_harq4,
+    input wire                   in_last,
+    input wire                   in_urgent_pulse,
+    input wire [            1:0] in_park_blocks,
+    input wire                   in_rcmd_valid,
+    input wire [            1:0] in_rlimit,
+    input wire                   in_rharq4,
+    input wire                   in_pbit_ready,
+    input wire                   in_lord_ready
 );
 
   localparam ENGINES = 2;
@@ -37,10 +47,35 @@ module cb_sched_formal (
 
   // Each block has its own iteration limit of 1 to 3
   always @(*) assume (in_limit != 2'd0);
+  always @(*) assume (in_rlimit != 2'd0);
+
+  // In the preemption run, URGENT and HARQ4 jobs, urgent pulses, resumed
+  // commands, park ring sizes and decision stalls are all free. Otherwise
+  // nothing parks and the decision streams never stall.
+`ifdef CB_SCHED_PREEMPT
+  wire urgent = in_urgent;
+  wire harq4 = in_harq4;
+  wire urgent_pulse = in_urgent_pulse;
+  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks = {{(`PUD_PARK_BLOCKS_W - 2) {1'b0}}, in_park_blocks};
+  wire rcmd_valid = in_rcmd_valid;
+  wire pbit_ready = in_pbit_ready;
+  wire lord_ready = in_lord_ready;
+`else
+  wire urgent = 1'b0;
+  wire harq4 = 1'b0;
+  wire urgent_pulse = 1'b0;
+  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks = {`PUD_PARK_BLOCKS_W{1'b0}};
+  wire rcmd_valid = 1'b0;
+  wire pbit_ready = 1'b1;
+  wire lord_ready = 1'b1;
+  wire unused_preempt = ^{in_urgent, in_harq4, in_urgent_pulse, in_park_blocks, in_rcmd_valid,
+      in_pbit_ready, in_lord_ready};
+`endif
 
   // Commands carry a sequence number in CB and are held until taken. In the
   // governed run any command may be governed, and the engines' start
-  // estimates are free.
+  // estimates are free. Blocks are named by the order in which engines take
+  // them, which is the order they must retire in.
 `ifdef CB_SCHED_GOVERNED
   wire governed = in_gov;
   wire [2*`PUD_ETA_W-1:0] start_eta = in_eta;
@@ -53,30 +88,42 @@ module cb_sched_formal (
   reg  [SEQ_W-1:0] cmd_seq_reg;
   reg              cmd_wait_reg;
   wire             ecmd_ready;
-  wire [`PUD_ECMD_W-1:0] ecmd_data;
-  assign ecmd_data = ({`PUD_ECMD_W{1'b0}} | ({{(`PUD_ECMD_W - SEQ_W) {1'b0}}, cmd_seq_reg} << 4)) |
-      ({{(`PUD_ECMD_W - 2) {1'b0}}, in_limit} << 82) |
-      ({{(`PUD_ECMD_W - 1) {1'b0}}, governed} << `PUD_ECMD_GOV);
+  wire [`PUD_XCMD_W-1:0] ecmd_data;
+  assign ecmd_data = ({`PUD_XCMD_W{1'b0}} | ({{(`PUD_XCMD_W - SEQ_W) {1'b0}}, cmd_seq_reg} << 4)) |
+      ({{(`PUD_XCMD_W - SEQ_W) {1'b0}}, in_last ? cmd_seq_reg + 1'b1 : cmd_seq_reg} << 12) |
+      ({{(`PUD_XCMD_W - 2) {1'b0}}, in_limit} << 82) |
+      ({{(`PUD_XCMD_W - 1) {1'b0}}, governed} << `PUD_ECMD_GOV) |
+      ({{(`PUD_XCMD_W - 1) {1'b0}}, urgent} << `PUD_XCMD_URGENT) |
+      ({{(`PUD_XCMD_W - 1) {1'b0}}, harq4} << `PUD_XCMD_HARQ4);
+  wire [`PUD_XCMD_W-1:0] rcmd_data = ({{(`PUD_XCMD_W - 2) {1'b0}}, in_rlimit} << 82) |
+      ({{(`PUD_XCMD_W - 1) {1'b0}}, in_rharq4} << `PUD_XCMD_HARQ4);
 
   reg [1:0] held_limit_reg;
   always @(posedge clk) held_limit_reg <= in_limit;
   always @(*) assume (!cmd_wait_reg || (in_ecmd_valid && in_limit == held_limit_reg));
+  reg [2:0] held_flags_reg;
+  always @(posedge clk) held_flags_reg <= {in_urgent, in_harq4, in_last};
+  always @(*) assume (!cmd_wait_reg || {in_urgent, in_harq4, in_last} == held_flags_reg);
+
+  // Resumed commands, held until taken
+  reg       rcmd_wait_reg;
+  reg [2:0] held_rcmd_reg;
+  wire      rcmd_ready;
+  always @(posedge clk) held_rcmd_reg <= {in_rlimit, in_rharq4};
+  always @(*) assume (!rcmd_wait_reg || (in_rcmd_valid && {in_rlimit, in_rharq4} == held_rcmd_reg));
 `ifdef CB_SCHED_GOVERNED
   reg held_gov_reg;
   always @(posedge clk) held_gov_reg <= in_gov;
   always @(*) assume (!cmd_wait_reg || in_gov == held_gov_reg);
 `endif
-  reg [1:0] limit_of[0:(1<<SEQ_W)-1];
-  always @(posedge clk) begin
-    if (in_ecmd_valid && ecmd_ready) limit_of[cmd_seq_reg] <= in_limit;
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmd_seq_reg  <= {SEQ_W{1'b0}};
-      cmd_wait_reg <= 1'b0;
+      cmd_seq_reg   <= {SEQ_W{1'b0}};
+      cmd_wait_reg  <= 1'b0;
+      rcmd_wait_reg <= 1'b0;
     end else begin
-      cmd_wait_reg <= in_ecmd_valid && !ecmd_ready;
+      cmd_wait_reg  <= in_ecmd_valid && !ecmd_ready;
+      rcmd_wait_reg <= rcmd_valid && !rcmd_ready;
       if (in_ecmd_valid && ecmd_ready) cmd_seq_reg <= cmd_seq_reg + 1'b1;
     end
   end
@@ -118,6 +165,9 @@ module cb_sched_formal (
   wire [`PUD_ITER_W-1:0] blk_iters;
   wire blk_early;
   wire idle;
+
+  wire pbit_valid;
+  wire lord_valid;
 
   pud_cb_sched #(
       .ENGINES     (ENGINES),
@@ -169,8 +219,36 @@ module cb_sched_formal (
       .soft_done_valid(),
       .soft_done_slot(),
       .soft_sent   (),
+      .urgent_valid(urgent_pulse),
+      .park_blocks (park_blocks),
+      .s_rcmd_valid(rcmd_valid),
+      .s_rcmd_ready(rcmd_ready),
+      .s_rcmd_data (rcmd_data),
+      .m_pbit_valid(pbit_valid),
+      .m_pbit_ready(pbit_ready),
+      .m_pbit_park (),
+      .m_lord_valid(lord_valid),
+      .m_lord_ready(lord_ready),
+      .m_lord_resume(),
+      .park_valid  (),
+      .park_slot   (),
+      .park_cb     (),
+      .resume_valid(),
+      .m_dec_tid   (),
       .idle        (idle)
   );
+
+  // Dispatch order and each dispatched block's limit
+  reg [SEQ_W-1:0] sent_seq_reg;
+  reg [1:0] limit_of[0:(1<<SEQ_W)-1];
+  wire sent = |(cmd_valid & cmd_ready);
+  always @(posedge clk) begin
+    if (!rst_n) sent_seq_reg <= {SEQ_W{1'b0}};
+    else if (sent) sent_seq_reg <= sent_seq_reg + 1'b1;
+  end
+  always @(posedge clk) begin
+    if (sent) limit_of[sent_seq_reg] <= cmd_data[83:82];
+  end
 
   // Abstract engines: one block at a time, decided at any cycle up to the budget
   localparam [1:0] E_IDLE = 2'd0;
@@ -203,7 +281,7 @@ module cb_sched_formal (
             E_IDLE: begin
               if (cmd_valid[e] && cmd_ready[e]) begin
                 state_reg  <= E_LOAD;
-                seq_reg    <= cmd_data[4+:SEQ_W];
+                seq_reg    <= sent_seq_reg;
                 budget_reg <= {3'd0, cmd_data[83:82]} * ITER_LEN;
               end
             end

@@ -4,10 +4,12 @@
 // line of its earlier blocks, preferring the engine with fewer blocks in
 // flight, or for a governed block the engine that reports the earliest start,
 // and steer the block's lines from the HARQ manager to it. A retire
-// queue in block order then pulls each decoded block from the engine that
+// queue in the order sent then pulls each decoded block from the engine that
 // holds it, so blocks leave in order even when engines finish out of order.
 // Soft packets have an order queue of their own, so the soft stream follows
-// retire order without ever holding the retirement of a block.
+// retire order without ever holding the retirement of a block. Commands come
+// through pud_cb_decide, which parks blocks for URGENT jobs and interleaves
+// resumed blocks.
 `include "pud_defs.vh"
 
 module pud_cb_sched #(
@@ -103,8 +105,9 @@ module pud_cb_sched #(
 
   localparam ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   localparam ROUTE_W = ENGINE_W + 1;
+  localparam RETIRE_W = ENGINE_W + 1;
   localparam COUNT_W = $clog2(RETIRE_DEPTH + 1);
-  localparam OUT_W = `PUD_DEC_W + 1 + `PUD_DHDR_W;
+  localparam OUT_W = `PUD_DEC_W + 1 + `PUD_DHDR_W + 1;
   localparam PAD = 1 << ENGINE_W;
 
   // Engine-indexed inputs padded to a power of two, so no select runs past the end
@@ -158,6 +161,7 @@ module pud_cb_sched #(
   wire                              retire_ready;
   wire                              retire_valid;
   wire [              ENGINE_W-1:0] retire_head;
+  wire                              retire_tid;
   wire [$clog2(RETIRE_DEPTH+1)-1:0] retire_level;
   wire [                       2:0] route_level;
   wire [                   PAD-1:0] lines_owed_pad;
@@ -223,20 +227,57 @@ module pud_cb_sched #(
     end
   end
 
+  // Park decisions, and the command offered for dispatch: the head of ecmd
+  // or a resumed block
+  wire                   cmd_valid;
+  wire                   cmd_ready;
+  wire [`PUD_XCMD_W-1:0] cmd_data;
+  wire                   cmd_drop;
+  wire                   decide_idle;
+
+  pud_cb_decide u_decide (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .quiesce      (quiesce),
+      .s_ecmd_valid (s_ecmd_valid),
+      .s_ecmd_ready (s_ecmd_ready),
+      .s_ecmd_data  (s_ecmd_data),
+      .s_rcmd_valid (s_rcmd_valid),
+      .s_rcmd_ready (s_rcmd_ready),
+      .s_rcmd_data  (s_rcmd_data),
+      .urgent_valid (urgent_valid),
+      .park_blocks  (park_blocks),
+      .m_cmd_valid  (cmd_valid),
+      .m_cmd_ready  (cmd_ready),
+      .m_cmd_data   (cmd_data),
+      .m_cmd_drop   (cmd_drop),
+      .m_pbit_valid (m_pbit_valid),
+      .m_pbit_ready (m_pbit_ready),
+      .m_pbit_park  (m_pbit_park),
+      .m_lord_valid (m_lord_valid),
+      .m_lord_ready (m_lord_ready),
+      .m_lord_resume(m_lord_resume),
+      .park_valid   (park_valid),
+      .park_slot    (park_slot),
+      .park_cb      (park_cb),
+      .resume_valid (resume_valid),
+      .idle         (decide_idle)
+  );
+
   // A governed block waits while its engine still owes lines of an earlier block
-  wire governed = s_ecmd_data[`PUD_ECMD_GOV];
+  wire governed = cmd_data[`PUD_ECMD_GOV];
   wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
   wire choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
 
   // While quiescing, commands are taken and their lines dropped. A block
   // with SOFT also needs room in the soft order queue.
-  wire soft_block = s_ecmd_data[`PUD_ECMD_SOFT];
-  wire dispatch = s_ecmd_valid && route_ready && retire_ready && (soft_order_ready || !soft_block) &&
+  wire soft_block = cmd_data[`PUD_ECMD_SOFT];
+  wire dispatch = cmd_valid && route_ready && retire_ready && (soft_order_ready || !soft_block) &&
       !quiesce && choice_ok;
-  wire discard = s_ecmd_valid && route_ready && quiesce;
+  wire discard = cmd_valid && route_ready && cmd_drop;
 
-  assign s_ecmd_ready = dispatch || discard;
-  assign m_cmd_data   = s_ecmd_data[`PUD_ECMD_W-1:0];
+  assign cmd_ready  = dispatch || discard;
+  assign m_cmd_data = cmd_data[`PUD_ECMD_W-1:0];
 
   genvar index;
   generate
@@ -261,17 +302,17 @@ module pud_cb_sched #(
   );
 
   pud_fifo #(
-      .WIDTH(ENGINE_W),
+      .WIDTH(RETIRE_W),
       .DEPTH(RETIRE_DEPTH)
   ) u_retire (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(dispatch),
       .s_ready(retire_ready),
-      .s_data (choice),
+      .s_data ({cmd_data[`PUD_XCMD_URGENT], choice}),
       .m_valid(retire_valid),
       .m_ready(retire_pop),
-      .m_data (retire_head),
+      .m_data ({retire_tid, retire_head}),
       .level  (retire_level)
   );
 
@@ -330,13 +371,14 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(head_valid),
       .s_ready(out_ready),
-      .s_data ({dec_last_pad[retire_head], head_hdr, head_data}),
+      .s_data ({retire_tid, dec_last_pad[retire_head], head_hdr, head_data}),
       .m_valid(m_dec_valid),
       .m_ready(m_dec_ready),
       .m_data (out_data)
   );
 
-  assign m_dec_last = out_data[OUT_W-1];
+  assign m_dec_tid  = out_data[OUT_W-1];
+  assign m_dec_last = out_data[OUT_W-2];
   assign m_dec_hdr  = out_data[`PUD_DEC_W+:`PUD_DHDR_W];
   assign m_dec_data = out_data[`PUD_DEC_W-1:0];
 
@@ -433,23 +475,9 @@ module pud_cb_sched #(
   end
 
   assign idle = !route_valid && !retire_valid && !m_dec_valid && !s_ecmd_valid && !soft_order_valid &&
-      soft_out_idle;
+      soft_out_idle && decide_idle;
 
   wire unused_levels = ^{retire_level, route_level, soft_level};
-
-  // Preemption: nothing parks yet, and the HARQ manager does not wait for
-  // decisions
-  assign s_rcmd_ready = 1'b0;
-  assign m_pbit_valid = 1'b0;
-  assign m_pbit_park = 1'b0;
-  assign m_lord_valid = 1'b0;
-  assign m_lord_resume = 1'b0;
-  assign park_valid = 1'b0;
-  assign park_slot = {`PUD_SLOT_W{1'b0}};
-  assign park_cb = {`PUD_C_W{1'b0}};
-  assign resume_valid = 1'b0;
-  assign m_dec_tid = 1'b0;
-  wire unused_preempt = ^{urgent_valid, park_blocks, s_rcmd_valid, s_rcmd_data, m_pbit_ready,
-      m_lord_ready, s_ecmd_data[`PUD_XCMD_W-1:`PUD_ECMD_W]};
+  wire unused_harq4 = cmd_data[`PUD_XCMD_HARQ4];
 
 endmodule
