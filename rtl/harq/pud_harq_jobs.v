@@ -54,6 +54,8 @@ module pud_harq_jobs #(
 
   wire [SLOTS-1:0] clear;
   wire [SLOTS-1:0] parked_zero;
+  wire [SLOTS-1:0] parked_none;
+  wire [SLOTS-1:0] parked_one;
   wire [SLOTS-1:0] resumed;
 
   genvar slot;
@@ -65,6 +67,8 @@ module pud_harq_jobs #(
           {{(COUNT_W - 1) {1'b0}}, down};
 
       assign parked_zero[slot] = (parked_next == {COUNT_W{1'b0}});
+      assign parked_none[slot] = (parked_reg[slot] == {COUNT_W{1'b0}});
+      assign parked_one[slot] = (parked_reg[slot] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
       assign resumed[slot] = waiting_reg[slot] && down && parked_zero[slot];
 
       always @(posedge clk) begin
@@ -74,7 +78,11 @@ module pud_harq_jobs #(
     end
   endgenerate
 
-  wire direct = job_retire && parked_zero[retire_slot];
+  // The retire comes late in the cycle from the B channel, so the count test
+  // is formed from the registered counts: a streamed LAST_CB block finds none
+  // parked, or the last one read back in the same cycle
+  wire last_read_now = done_valid && (done_slot == retire_slot) && parked_one[retire_slot];
+  wire direct = job_retire && !retire_parked && (parked_none[retire_slot] || last_read_now);
   wire [SLOTS-1:0] retire_bit = ONE << retire_slot;
   wire [SLOTS-1:0] error_bit = error_valid ? (ONE << error_slot) : {SLOTS{1'b0}};
 

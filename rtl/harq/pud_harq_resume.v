@@ -270,15 +270,22 @@ module pud_harq_resume #(
   wire [RING_W-1:0] ring_tail_next = (ring_tail_reg + 1'b1 == park_blocks) ? {RING_W{1'b0}} : ring_tail_reg + 1'b1;
   wire ring_free = done_ready && harq4_reg[done_tag];
 
+  // The slot count takes a park start a cycle late, off the combine's start
+  // path. The combine holds its next start for that cycle anyway, because a
+  // parked 4-bit block's last line ends a copy burst.
+  reg ring_taken_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ring_head_reg  <= {RING_W{1'b0}};
       ring_tail_reg  <= {RING_W{1'b0}};
       ring_count_reg <= {(RING_W + 1) {1'b0}};
+      ring_taken_reg <= 1'b0;
     end else begin
       if (park_copy_start) ring_head_reg <= ring_head_next;
       if (start_harq4) ring_tail_reg <= ring_tail_next;
-      ring_count_reg <= ring_count_reg + {{RING_W{1'b0}}, park_copy_start} - {{RING_W{1'b0}}, ring_free};
+      ring_taken_reg <= park_copy_start;
+      ring_count_reg <= ring_count_reg + {{RING_W{1'b0}}, ring_taken_reg} - {{RING_W{1'b0}}, ring_free};
     end
   end
 

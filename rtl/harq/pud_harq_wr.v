@@ -76,7 +76,7 @@ module pud_harq_wr #(
   localparam [2:0] BEAT_SIZE = LINE_BYTES_W;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam CMD_W = ADDR_W + BURST_W + 5 + SLOTS;
-  localparam WCMD_W = BURST_W + 3;
+  localparam WCMD_W = BURST_W + 2;
   localparam CP_LEVEL_W = $clog2(CP_DEPTH + 1);
   localparam COMP_W = 3;
   localparam COMP_LEVEL_W = $clog2(COMP_DEPTH + 1);
@@ -163,12 +163,11 @@ module pud_harq_wr #(
 
   // Per-burst W bookkeeping
   wire wcmd_ready;
-  wire [CMD_LEVEL_W-1:0] wcmd_level_unused;
+  wire [CMD_LEVEL_W-1:0] wcmd_level;
   wire wcmd_valid;
   wire wcmd_pop;
   wire [BURST_W:0] wcmd_beats;
   wire wcmd_drop;
-  wire wcmd_copy;
 
   pud_fifo #(
       .WIDTH(WCMD_W),
@@ -178,12 +177,26 @@ module pud_harq_wr #(
       .rst_n  (rst_n),
       .s_valid(cmd_pop),
       .s_ready(wcmd_ready),
-      .s_data ({head_copy, head_beats, burst_drop}),
+      .s_data ({head_beats, burst_drop}),
       .m_valid(wcmd_valid),
       .m_ready(wcmd_pop),
-      .m_data ({wcmd_copy, wcmd_beats, wcmd_drop}),
-      .level  (wcmd_level_unused)
+      .m_data ({wcmd_beats, wcmd_drop}),
+      .level  (wcmd_level)
   );
+
+  // The W stage picks its line queue by the head's copy flag, which is kept
+  // in a shift register beside the queue, so the pick starts from a flop and
+  // not from the queue's read mux, ahead of the line queues' late pop
+  reg [CMD_DEPTH-1:0] wcopy_reg;
+  wire wcmd_copy = wcopy_reg[0];
+  wire [CMD_DEPTH-1:0] wcopy_shifted = wcmd_pop ? (wcopy_reg >> 1) : wcopy_reg;
+  wire [CMD_LEVEL_W-1:0] wcopy_slot = wcmd_level - {{(CMD_LEVEL_W - 1) {1'b0}}, wcmd_pop};
+  wire [CMD_DEPTH-1:0] wcopy_bit = {{(CMD_DEPTH - 1) {1'b0}}, head_copy} << wcopy_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) wcopy_reg <= {CMD_DEPTH{1'b0}};
+    else wcopy_reg <= (cmd_pop && wcmd_ready) ? (wcopy_shifted | wcopy_bit) : wcopy_shifted;
+  end
 
   // Completions in burst order
   wire comp_ready;
