@@ -389,6 +389,7 @@ module tb_harq;
   // as the scheduler counts it, or the backlog is long. A block without
   // URGENT streams only once every parked block has been resumed. Resume
   // records follow once their block has parked.
+  int cbl_index;
   int pbit_index;
   int parks_sent;
   int resumes_sent;
@@ -398,6 +399,7 @@ module tb_harq;
   bit resume_show;
   int event_pct = 50;
   int resume_pct = 20;
+  bit resume_late;
   int rblk_index;
   bit rblk_show;
   int rblk_pct = 50;
@@ -420,7 +422,8 @@ module tb_harq;
     pbit_want = blk_enable && pbit_show && (pbit_index < blk_park.size()) && !next_waits;
     resume_force = (pbit_index >= blk_park.size()) || (pbit_stalled > 40) || next_waits ||
         (parks_sent - resumes_sent > 12);
-    resume_want = blk_enable && (resumes_sent < parks_sent) && (resume_show || resume_force);
+    resume_want = blk_enable && (resumes_sent < parks_sent) && (resume_show || resume_force) &&
+        !(resume_late && cbl_index < cbl_data.size());
     do_stream = pbit_want && !next_park && s_pbit_ready && s_lord_ready;
     do_resume = resume_want && !do_stream;
     s_pbit_valid = do_stream || (pbit_want && next_park);
@@ -475,7 +478,6 @@ module tb_harq;
   end
 
   // Line driver
-  int cbl_index;
   bit cbl_show;
   bit cbl_enable;
   int cbl_line;
@@ -517,6 +519,8 @@ module tb_harq;
   longint cycle;
   longint first_fire;
   longint last_fire;
+  longint first_resumed;
+  longint last_resumed;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -546,6 +550,8 @@ module tb_harq;
           errors++;
         end
         ldr_index <= ldr_index + 1;
+        if (first_resumed < 0) first_resumed <= cycle;
+        last_resumed <= cycle;
       end else begin
         if (ld_stream_index >= ld_data.size()) begin
           $error("extra line on m_ld");
@@ -754,10 +760,13 @@ module tb_harq;
     void'($value$plusargs("cbl_delay=%d", cbl_delay));
     void'($value$plusargs("event_valid=%d", event_pct));
     void'($value$plusargs("resume=%d", resume_pct));
+    resume_late = $test$plusargs("resume_late");
     void'($value$plusargs("rblk_valid=%d", rblk_pct));
     cycle = 0;
     first_fire = -1;
     last_fire = 0;
+    first_resumed = -1;
+    last_resumed = 0;
     blk_enable <= 1'b1;
     cbl_enable <= 1'b1;
     wait_cycles(4);
@@ -946,9 +955,19 @@ module tb_harq;
     end
     if (blk_park.size() > 0) begin
       automatic int parked = 0;
+      automatic int min_rate;
       foreach (blk_park[i]) parked += int'(blk_park[i]);
       $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
                ldr_index, pin_waits, ring_waits);
+      if ($value$plusargs("min_resume_rate=%d", min_rate) && ldr_index > 0) begin
+        automatic real rate = real'(ldr_index) / real'(last_resumed - first_resumed + 1);
+        $display("resume rate: %0d lines in %0d cycles, %0.3f lines per cycle", ldr_index,
+                 last_resumed - first_resumed + 1, rate);
+        if (rate * 100.0 < real'(min_rate)) begin
+          $error("resume rate below 0.%0d lines per cycle", min_rate);
+          errors++;
+        end
+      end
       if ($test$plusargs("expect_pin_wait") && pin_waits == 0) begin
         $error("no write waited for a pin");
         errors++;

@@ -58,7 +58,8 @@ harq_park_ooo_ARGS := park normal +lat_min=1 +lat_max=40 +ready=100 +ld_ready=10
 	+event_valid=100 +rblk_valid=100
 harq_park_error_ARGS := park_error normal +lat_min=1 +lat_max=200
 harq_park_pin_ARGS := park_pin normal +lat_min=1 +lat_max=400 +resume=0 +expect_pin_wait
-harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 +cbl_valid=100
+harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 +cbl_valid=100 \
+	+resume_late +min_resume_rate=55
 harq4_park_ARGS := park_h4 normal +lat_min=1 +lat_max=400 +resume=5 +expect_ring_wait
 harq_park_backpressure_ARGS := park normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
 harq_park_quiesce_ARGS := park_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
@@ -112,17 +113,20 @@ model-harq:
 	done
 
 # Bounded proofs of combine order, with quiesce held low and with quiesce
-# free, and the smallest collision, which must show up within the same depth
-FORMAL_JOBS += harq harq_quiesce harq_collision
+# free, the smallest collision, which must show up within the same depth,
+# and combine and resume order with free parking
+FORMAL_JOBS += harq harq_quiesce harq_collision harq_park
 HARQ_FORMAL_TASK_harq := prove
 HARQ_FORMAL_TASK_harq_quiesce := quiesce
 HARQ_FORMAL_TASK_harq_collision := collision
+HARQ_FORMAL_TASK_harq_park := park
 HARQ_FORMAL_DONE_harq := DONE (PASS, rc=0)
 HARQ_FORMAL_DONE_harq_quiesce := DONE (PASS, rc=0)
 HARQ_FORMAL_DONE_harq_collision := DONE (FAIL, rc=0)
+HARQ_FORMAL_DONE_harq_park := DONE (PASS, rc=0)
 
-.PHONY: formal-harq_quiesce formal-harq_collision
-formal-harq formal-harq_quiesce formal-harq_collision:
+.PHONY: formal-harq_quiesce formal-harq_collision formal-harq_park
+formal-harq formal-harq_quiesce formal-harq_collision formal-harq_park:
 	@mkdir -p $(HARQ_BUILD)/formal
 	@task=$(HARQ_FORMAL_TASK_$(@:formal-%=%)); \
 	  sby -f -d $(HARQ_BUILD)/formal/$$task formal/harq/harq.sby $$task > $(HARQ_BUILD)/formal/$$task.log 2>&1; \
