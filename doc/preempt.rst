@@ -110,6 +110,7 @@ signal                                       from, to              meaning
 ``job_urgent``, ``job_no_preempt``           frontend, regs        with ``job_valid``: URGENT served, URGENT
                                                                    served without preemption
 ``m_dec_tid``                                cb_sched, crc_deseg   with ``m_dec_*``: the block's job is URGENT
+``urgent_pending``                           cb_sched, harq        level: the URGENT count is above 0
 ===========================================  ====================  ===============================================
 
 ``urgent_valid`` comes for every job that the front end serves as URGENT and
@@ -136,7 +137,8 @@ of it:
 #. one of them has the same HARQ process base (HARQ_BASE + PROCESS x
    PROC_STRIDE) as the URGENT job,
 #. two of them share a process base,
-#. PARK_BLOCKS is 0 and one of them has HARQ4.
+#. the code blocks of the HARQ4 jobs among them add up to more than
+   PARK_BLOCKS (which includes PARK_BLOCKS 0 with any HARQ4 job).
 
 Such a job is handled exactly like a job without URGENT in every unit, its
 TB packet goes out on TID 0 in ring order, and its completion record has
@@ -146,7 +148,11 @@ behind the URGENT job. In the second case a job X between a parked job L and
 the URGENT job U shares L's region. X parks, its write-back waits on L's pin,
 so the input stops before U's lines, while U's commands already hold the
 engines and L's resume waits behind U's lines on the ld stream. In the third
-case a HARQ4 block that must park can never get a slot. The front end keeps
+case a HARQ4 block that must park waits for a slot that only the resume
+read of an earlier parked block frees, while that resume read waits for a
+read ID held by the waiting block's own combine read, issued before the
+URGENT job was fetched. When every HARQ4 block ahead fits in the ring, no
+such block ever waits for a slot. The front end keeps
 a conflict bit per slot, set when a job's process base matches a job in
 flight at its own calculation, so the second rule costs no pairwise compare.
 The comparison runs one slot per cycle during the calculation.
@@ -174,13 +180,16 @@ waits for its park slot if the slot's resume read has not completed.
 
 Pins. A parked 8-bit block must not hold the block table, or an URGENT job's
 HARQ report, its record and its slot would wait behind every parked block,
-and the 8-entry table would fill. At the last B response of its write-back a
-parked block leaves the table as any block does and is pinned instead. The
-pin list has one entry per job slot, holding the address range from the
-job's first pinned block to the end of its last one and a count of its
-pinned blocks. A write of a younger block whose lines overlap a pinned range
-waits until the pin is released. A block's pin is released when its resume
-read completes. Reads never wait for a pin, because a pinned region already
+and the 8-entry table would fill. A parked block is pinned when the combine takes its
+first line, and it leaves the table at the last B response of its write-back
+as any block does. The pin must start at the combine and not at the last B,
+because a younger block's write on the same write ID could otherwise follow
+the park write-back before the pin exists and land ahead of the resume read.
+The pin list has one entry per job slot, holding the address range from the
+job's oldest pinned block to the end of its newest one. A write of a younger
+block whose lines overlap a pinned range waits. Resume reads complete in
+block order within a job, so each completion releases one block and moves
+the start of the range on by one block. Reads never wait for a pin, because a pinned region already
 holds its final values. A parked HARQ4 block pins only its park slot, which
 the ring's own pointers protect.
 
@@ -194,10 +203,15 @@ memory latency for each resumed block. An error response gives a line of
 zeros and marks the job with HARQ_AXI, as for combine reads.
 
 Read IDs. While any block is parked (a pbit of 1 taken whose resume read has
-not completed), combine reads use IDs and reorder slots 0 to 15 and resume
+not completed) or ``urgent_pending`` is high, combine reads use IDs and reorder slots 0 to 15 and resume
 reads 16 to 31, each share freed by its own consumer. Otherwise a resumed
 block on the ld stream could wait for slots that an URGENT combine holds,
-while the URGENT block waits for the ld stream. With nothing parked,
+while the URGENT block waits for the ld stream. The split starts with
+``urgent_pending`` and not with the first park, because a combine read issued
+before the first park on an ID of the resume share would otherwise hold it
+while its block waits on the ld stream behind a resume. Reads already
+outstanding on the other share when the split starts keep their IDs until
+their combine frees them. With nothing parked and nothing pending,
 combines use all 32 IDs as before. Each share has 256 lines against 400
 cycles of latency, so while parking lasts each runs at about 0.64 lines a
 cycle.
