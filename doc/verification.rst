@@ -31,7 +31,7 @@ make target        what it runs
 ``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
 ``gates``          two top-level tests on the synthesized netlist from unknown values (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
-``trace-release``  port traces of six top-level tests on both builds against the release 1.0 RTL (outside CI, below)
+``trace-release``  port traces of eight top-level tests on both builds against the release 1.0 RTL (outside CI, below)
 ``ci``             lint, elab, formal, mutants, coverage, and test on the large build and its build-dependent part on the small one, side by side, with one closing count
 =================  ==========================================================================
 
@@ -1859,11 +1859,11 @@ BG2 at Zc = 2                                          A PUSCH TB cannot segment
 governor arithmetic proof (``engine_gov``)             Every lemma is proved unbounded on both builds, but for the governor alone and with the block count formed for one or two engines only. The engine proofs (``engine_stop``, ``engine_bound``) still take the cap and the backstop time as free values between MIN_ITER and ITER_LIMIT, so the chain from the formula to a decision is closed by composing the proofs on paper, and in simulation by ``pud_engine_gov_chk``. Yices did not decide lemma 27 (the last partial product) in 240 s, Bitwuzla did in 43 s, so that lemma depends on one solver.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
-release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
+release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of eight top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``dv/tb/stall_bound.py`` bounds the input for a held TB stream and for a held UCI stream of every class, on runs without error flags. It writes no bound for an oldest job whose polar payload has two segments, because the testbench counts only the beats of the packet at the head of the stream and cannot tell segment 0 from segment 1. A stall with such a job oldest would fail for want of a bound, and no test holds one. The interface chapter adds up the places of a held TB stream and a held polar stream only. For payloads of 1 to 11 bits they come from the UCI rate recovery chapter, which does not say outright whether the job in the accumulators counts against the two result entries. The bound takes it that it does, and every run so far takes exactly that many beats. No test holds a stream that mixes polar and fold jobs or has jobs without a payload of the class, so those parts of the bound have not run.
 mutant M64 with one engine                             M64 sets the last flag of the scheduler's padding engine. With two engines that line is not built, and the induction run proves the mutant equal. With one engine it is equal only from reset, because the soft order queue's entries are not reset, and the miter from reset (``make formal-sched_equiv_M64``) was still open after 30 minutes of PDR. No test can tell it apart, so it is listed in ``dv/mutants/known.tsv`` until a proof from reset finishes.
 held soft stream bound                                 The interface chapter says which units stop behind a held ``m_axis_soft`` and that the HARQ-ACK bound holds, but gives no table of places and no LLR beat count for it, as it does for a held TB stream, and ``dv/tb/stall_bound.py`` does not cover it. The scheduler bench checks that blocks retire while the soft stream is held, and the soft output's own depth (2 beats) is fixed, but how many LLR beats the input takes before it stops has no figure and no test.
-release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
+release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the eight listed tests reach (the two smallest lifting sizes among them, added with preemption because the scheduler's park decision meets the HARQ combine soonest on blocks of one or two lines), and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                The closing ``.ci/run`` before the cuts under Check times took about 48 minutes on 8 cores. On the merged tree, with the cuts and the new tests of the soft output, the retransmission variants and the held UCI streams, a fresh-clone run took 36 minutes for every check but coverage (the small build's tests last, at 2,153 s), and coverage's run stage then needs up to about 8 minutes more at six jobs (Runs of the merged tree). That misses the aim of about half an hour. The proofs (2,074 s, ``harq_quiesce`` alone 1,654 s) and each build's tests are now of one length, so a further cut needs shorter proofs or fewer long random runs, and no mutant row or cover point has been checked against shorter random runs yet.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 8-bit retransmission trains (``top_retx_train``)       Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes meet the keep-up figure exactly, at full memory rate because input and combine both take 792 cycles a block, and at 70% (``top_retx_train_mem70``) because the combine then runs at the memory's rate. A read burst that the testbench memory returns later than the reorder buffer allows (HARQ chapter, Sizes and rates) therefore costs input stall cycles that nothing makes up. On the large build at seed 7 the jobs after the first stall 0, 2 and 42 cycles at full rate against 4 each, and 0, 245 and 401 at 70% against 4, 344 and 344. At seed 1 they stall 0, 2 and 31 at full rate, and 0, 207 and 295 at 70%, which passes. The read issue and the combine lose no cycle at block or job boundaries, so the cost depends on the memory's latency spread alone, for which the figure gives no bound. Keeping up at these rates needs a larger reorder buffer, whose slots are no longer tied to the read IDs, and that is an architecture change. The small build's input is twice as long and keeps up (0, 0 and 1 cycles). The 4-bit trains keep up in both cases.

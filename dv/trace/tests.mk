@@ -5,7 +5,7 @@
 # pud_top must be equal apart from completion record word 3. This adds
 # nothing to TESTS.
 TRACE_RELEASE ?= f264e90
-TRACE_TESTS ?= smoke customer rv_sequence ack_latency random_s1 quiesce
+TRACE_TESTS ?= smoke customer rv_sequence ack_latency random_s1 quiesce bg1_z2 bg2_z3
 TRACE_BUILDS := large small
 TRACE_DIR := $(BUILD_DIR)/trace
 TRACE_TREE := $(TRACE_DIR)/release
@@ -20,6 +20,8 @@ TRACE_TB_ack_latency := +max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100
 TRACE_MODEL_random_s1 := --random $(TOP_RANDOM_JOBS) --harq4-share 0
 TRACE_TB_random_s1 := $(TOP_RANDOM_OPTS)
 TRACE_SEED_random_s1 := 1
+TRACE_MODEL_bg1_z2 := --bg 1 --zc 2 --ack 3 --csi1 8
+TRACE_MODEL_bg2_z3 := --bg 2 --zc 3 --ack 3
 TRACE_MODEL_quiesce := $(TB_RESET)
 TRACE_TB_quiesce := +reset_after_beats=200 +reset_on_harq_reads +quiesce +quiesce_limit=200000
 
