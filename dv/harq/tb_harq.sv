@@ -46,6 +46,7 @@ module tb_harq;
   logic [`PUD_HBLK_W-1:0] s_rblk_data;
   logic [ADDR_W-1:0] park_base;
   logic [`PUD_PARK_BLOCKS_W-1:0] park_blocks;
+  logic urgent_pending;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
   logic arvalid, arready, rvalid, rready, rlast;
@@ -128,7 +129,8 @@ module tb_harq;
       .s_rblk_ready      (s_rblk_ready),
       .s_rblk_data       (s_rblk_data),
       .park_base         (park_base),
-      .park_blocks       (park_blocks)
+      .park_blocks       (park_blocks),
+      .urgent_pending    (urgent_pending)
   );
 
   // Memory behaviour
@@ -430,6 +432,13 @@ module tb_harq;
     s_pbit_park = next_park;
     s_lord_valid = do_stream || do_resume;
     s_lord_resume = !do_stream;
+
+    // An URGENT job counts from its fetch, taken here as eight blocks ahead
+    // of its first undecided block, until its last block is decided
+    urgent_pending = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (pbit_index + i < blk_urgent.size() && blk_urgent[pbit_index+i]) urgent_pending = 1'b1;
+    end
   end
 
   assign s_rblk_valid = blk_enable && rblk_show && rblk_index < rblk_addr.size() && rblk_index < parks_sent;

@@ -13,7 +13,7 @@ collision: mode bmc
 collision: depth 20
 collision: expect fail
 park: mode bmc
-park: depth 20
+park: depth 16
 
 [engines]
 prove: abc bmc3

@@ -1,7 +1,7 @@
 // Combine and resume order proof for pud_harq with parking: two IDs, two-line bursts, blocks of one to three lines
 //
-// The park decisions, the resumes and the resume records are free, in the
-// order the scheduler and front end keep. Every read returns the tag of its
+// The park decisions, the resumes, the resume records and the URGENT level
+// are free, in the order the scheduler and front end keep. Every read returns the tag of its
 // line address, so each output line shows where it came from. A streamed
 // line carries its input sequence number and the old line of its own
 // address, a resumed line the tag of its own region line, and m_ld follows
@@ -27,7 +27,8 @@ module harq_park_formal (
     input wire       pbit_in,
     input wire       park_in,
     input wire       resume_in,
-    input wire       rblk_in
+    input wire       rblk_in,
+    input wire       urgent_in
 );
 
   localparam ADDR_W = 12;
@@ -268,7 +269,8 @@ module harq_park_formal (
       .s_rblk_ready      (s_rblk_ready),
       .s_rblk_data       (s_rblk_data),
       .park_base         ({ADDR_W{1'b0}}),
-      .park_blocks       (8'd0)
+      .park_blocks       (8'd0),
+      .urgent_pending    (urgent_in)
   );
 
   // The block of every m_ld line, by the lord bit at the head

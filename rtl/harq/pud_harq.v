@@ -101,7 +101,8 @@ module pud_harq #(
     output wire                          s_rblk_ready,
     input  wire [       `PUD_HBLK_W-1:0] s_rblk_data,
     input  wire [            ADDR_W-1:0] park_base,
-    input  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks
+    input  wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
+    input  wire                          urgent_pending
 );
 
   localparam ID_COUNT = 1 << ID_W;
@@ -631,6 +632,7 @@ module pud_harq #(
       .s_rblk_harq4       (rblk_record[`PUD_HBLK_HARQ4]),
       .s_rblk_slot        (rblk_record[`PUD_HBLK_SLOT]),
       .park_decided       (park_decided),
+      .urgent_pending     (urgent_pending),
       .park_done          (retire && head_parked),
       .park_copy_start    (park_copy_start),
       .park_base          (park_base),
@@ -673,7 +675,8 @@ module pud_harq #(
       .NLINES_W    (NLINES_W),
       .SLOT_W      (`PUD_SLOT_W),
       .SLOTS       (SLOTS),
-      .LINE_BYTES_W(LINE_BYTES_W)
+      .LINE_BYTES_W(LINE_BYTES_W),
+      .BLOCK_UNITS (`PUD_CB_STRIDE_BYTES / 512)
   ) u_pin (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,9 +1,11 @@
 // HARQ pin list: the regions of parked 8-bit blocks, one entry per job slot
 //
-// An entry covers the job's parked blocks from the first to the end of the
-// last, counted in 512-byte units, and holds while any of them waits for its
-// resume read. A write burst of another job that falls inside an active entry
-// waits at the write issue until the entry is released.
+// An entry covers the job's parked blocks from the oldest to the end of the
+// newest, counted in 512-byte units, and holds while any of them waits for
+// its resume read. Resume reads complete in block order within a job, so
+// each completion moves the start of the entry on by one block. A write
+// burst of another job that falls inside an active entry waits at the write
+// issue until that part is released.
 module pud_harq_pin #(
     parameter ADDR_W = 40,
     parameter NLINES_W = 10,
@@ -11,7 +13,8 @@ module pud_harq_pin #(
     parameter SLOTS = 16,
     parameter COUNT_W = 8,
     parameter UNIT_W = 9,
-    parameter LINE_BYTES_W = 5
+    parameter LINE_BYTES_W = 5,
+    parameter BLOCK_UNITS = 50
 ) (
     input wire clk,
     input wire rst_n,
@@ -66,10 +69,9 @@ module pud_harq_pin #(
       end
 
       always @(posedge clk) begin
-        if (set) begin
-          low_reg[slot]  <= (!held || pin_low < low_reg[slot]) ? pin_low : low_reg[slot];
-          high_reg[slot] <= (!held || pin_high > high_reg[slot]) ? pin_high : high_reg[slot];
-        end
+        if (set && !held) low_reg[slot] <= pin_low;
+        else if (clear) low_reg[slot] <= low_reg[slot] + BLOCK_UNITS[RANGE_W-1:0];
+        if (set) high_reg[slot] <= pin_high;
       end
 
       assign active[slot] = held;

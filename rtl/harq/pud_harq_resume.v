@@ -35,6 +35,7 @@ module pud_harq_resume #(
 
     // parking
     input  wire              park_decided,
+    input  wire              urgent_pending,
     input  wire              park_done,
     input  wire              park_copy_start,
     input  wire [ADDR_W-1:0] park_base,
@@ -261,7 +262,9 @@ module pud_harq_resume #(
     end
   end
 
-  assign share = (parked_reg != {PARKS_W{1'b0}});
+  // The read IDs are split from the first URGENT count on, so that no combine
+  // read of a block behind an URGENT job sits on a resume ID
+  assign share = urgent_pending || (parked_reg != {PARKS_W{1'b0}});
 
   // Park ring: slots in rotation, taken at a parked 4-bit block's first line
   // and freed when its resume read completes. The slot addresses are formed
