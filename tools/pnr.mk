@@ -117,12 +117,12 @@ $(call pnr_dir,uci_demux)/gates/uci_demux.stim: dv/uci_demux/gen_uci_demux.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --lanes 16 --seed $(SEED) --stim $@ --exp $(basename $@).exp
 
-# The HARQ netlist runs the main case and every reset and quiesce case, and a main and a quiesce case of
-# 4-bit storage, with the settings of the unit's own tests
+# The HARQ netlist runs the main case and every reset and quiesce case, a main and a quiesce case of
+# 4-bit storage, and a parking case with and without quiesce, with the settings of the unit's own tests
 pnr_gate_tb_harq := tb_harq
 pnr_gate_files_harq := dv/models/fakeregfile_128x64.v dv/common/pud_axi_mem.sv dv/harq/tb_harq.sv
 pnr_gate_cases_harq := harq_r1 harq_reset_keep harq_reset_mem harq_quiesce harq_quiesce_write harq_quiesce_read \
-  harq4_r1 harq4_quiesce
+  harq4_r1 harq4_quiesce harq_park harq_park_quiesce
 pnr_gate_args_harq = +dir=$(call pnr_dir,harq)/gates/$(word 1,$($(1)_ARGS)) +mode=$(word 2,$($(1)_ARGS)) \
   $(wordlist 3,20,$($(1)_ARGS))
 pnr_gate_vec_harq = $(foreach c,$(pnr_gate_cases_harq),$(call pnr_dir,harq)/gates/$(word 1,$($(c)_ARGS))/blocks.txt)
