@@ -20,6 +20,9 @@ module               job
 ``pud_harq_cmb``     combine pipeline, 4-bit codes, engine stream and burst commands
 ``pud_harq_wr``      write issue (AW, W, B), block retirement and stray B beats
 ``pud_harq_lineq``   write line queue in RAM, used by the write issue
+``pud_harq_resume``  resume records, resume reads and stream, park ring pointers
+``pud_harq_pin``     pin list of parked 8-bit blocks, one entry per job slot
+``pud_harq_jobs``    job reports, in table order or when a job's last resume read completes
 ===================  =====================================================================
 
 Ports
@@ -32,9 +35,15 @@ port                    dir   meaning
 ``s_cbl_*``             in    NLINES lines per block in line order, ``touched`` and ``last``
 ``m_ld_*``              out   NLINES combined lines per block in line order, ``last``
 ``m_axi_harq_*``        mstr  AXI4, 40-bit address, 256-bit data, 5-bit ID
-``err_valid``           out   one-cycle pulse per job, when its LAST_CB block retires
+``s_pbit_*``            in    one park decision per block record, in job order (1 parks)
+``s_lord_*``            in    one lord bit per block on ``m_ld``, in ``m_ld`` order (1 resumes)
+``s_rblk_*``            in    one ``PUD_HBLK`` record per parked block, in park order
+``park_base``           in    PARK_BASE, byte address of the park ring
+``park_blocks``         in    PARK_BLOCKS, slots in the park ring
+``urgent_pending``      in    level, an URGENT job is fetched and not all its blocks decided
+``err_valid``           out   one-cycle pulse per job, see `Job reports`_
 ``err_slot``            out   job slot, valid with ``err_valid``
-``err_flags``           out   HARQ_AXI if any block of the job saw an error, ABORT after a quiesce
+``err_flags``           out   HARQ_AXI if any read or write of the job saw an error, ABORT after a quiesce
 ``stray_valid``         out   one-cycle pulse per dropped stray R or B beat
 ``axi_err``             out   count (0 to 2) of R beats and B responses with an error this cycle
 ``quiesce``             in    level, stops new requests
@@ -153,8 +162,9 @@ of NF_LEN = 1250 has NLINES = 40, and values 2 to 31 of line 39 come out as
 0. Other new values are never -128, so a new transmission is written as it
 arrives.
 
-Every combined line goes to ``m_ld`` in order, with ``last`` on line NLINES - 1.
-``m_ld`` has a 4-line output queue.
+Every combined line of a streamed block goes to ``m_ld`` in order, with
+``last`` on line NLINES - 1. ``m_ld`` has a 4-line output queue. The
+preemption chapter and `Parking and resuming`_ below say which blocks stream.
 
 The start of a line is decided late in the cycle, so two things are kept off
 its path. The block table holds the fields of the block at the combine
@@ -241,6 +251,147 @@ different processes. The second block's reads start only after the first
 block's last write response, so its first line waits about two memory
 latencies after the first block's last line.
 
+Parking and resuming
+--------------------
+
+The scheduler decides for every block whether it streams to an engine or
+parks, and it tells us with one pbit per block record, in job order. It
+also sends one lord bit per block that will appear on ``m_ld``, in the order
+they appear there: 0 for the next streamed block of the combine, 1 for the
+next resumed block. The preemption chapter gives the rules the scheduler
+follows. Here we describe what the HARQ manager does with the bits.
+
+Decisions and line order
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both bit streams enter 8-entry queues. The combine takes a block's first line
+only when the block's pbit is at the head of its queue, pops the pbit with
+that line and keeps the decision for the rest of the block. A streamed line
+starts only while a lord bit of 0 is at the head, and the block's last line
+pops it. A resumed line leaves only while a lord bit of 1 is at the head, and
+the resumed block's last line pops it. So ``m_ld`` carries whole blocks in
+exactly the lord order, and the combine of a streamed block waits while a
+resumed block is ahead of it on ``m_ld``.
+
+Without URGENT jobs every pbit and lord bit is 0 and they come with the
+scheduler's decision, ahead of the block's first line in every run we traced,
+so the unit then behaves cycle for cycle as before (``make trace-release``).
+
+Parking
+~~~~~~~
+
+A parked block is combined and written back exactly as a streamed one, but
+its lines do not go to ``m_ld`` and it takes no ``m_ld`` credit. After its
+write-back an 8-bit region holds the block's decoder input, except that the
+values past NF_LEN in the last line keep their old contents when that line
+was not touched. The engine ignores those values, so a resumed block decodes
+exactly like a streamed one.
+
+A parked 4-bit block also writes every combined 8-bit line to a slot of the
+park ring, line ``L`` at ``PARK_BASE + 25600 x slot + 32 L`` with all strobes
+on, in bursts of 16 lines as for an 8-bit region. Slots are taken in rotation
+modulo PARK_BLOCKS at the block's first line, and a slot is free again once
+its resume read has completed. While every slot is taken, the block's first
+line waits, and the input with it. The ring copy has its own 32-line queue
+in front of the W channel. Its burst commands follow the region's burst
+commands by one cycle, and the line after a copy burst's last line waits one
+cycle so that the two never meet. The W channel then carries 1.5 beats per
+line, so a parked 4-bit block combines at about two lines in three cycles.
+The block counts as written back, and leaves the table, at the last B
+response of its region and ring bursts together.
+
+Pins
+~~~~
+
+A resume read must see the parked block's own write-back, so no younger job
+may write the region in between. Each job slot has one pin entry, holding the
+range of 512-byte units from the job's oldest parked 8-bit block to the end
+of its newest one, and a count of those blocks. A block joins the entry at
+its first combined line, so the pin is in place before any younger block can
+have a burst behind the parked block's write-back. A pin taken at the last B
+response would miss a younger job without COMBINE, whose writes follow at
+once on the same write ID. Resume reads complete in block order within a
+job, so each completion takes one block off the start of the range (50
+units, one 25,600-byte block), and the entry is free once its count is 0.
+
+When a burst command is formed we compare its unit with every active pin of
+another slot and keep the result as a 16-bit mask with the command. The
+write issue raises the burst's AW only while no pin of the mask is still
+active, and every later burst waits behind it, as writes keep their order.
+A pin set after the command was formed belongs to a younger block and is
+not waited for. Writes of the parked job itself never wait for its own pin,
+and reads never wait for a pin, because a pinned region already holds its
+final values. A 4-bit block pins only its ring slot, which the ring pointers
+protect.
+
+For example, job A parks two 8-bit blocks on process 3 of UE 0, an URGENT
+job runs, and job B, a new transmission on the same process, parks behind
+them. B's first burst waits at the AW stage until A's block 0 has been read
+back, and B's bursts over A's block 1 wait for that read too. ``harq_park_pin``
+runs this case four times.
+
+Resume reads
+~~~~~~~~~~~~
+
+Resume records arrive in park order and are kept in a table of four. The
+read of a block starts once its park write-back is complete, counted as
+parked blocks that have left the block table against resume reads started,
+both in park order, and once it is no more than one block ahead of the
+resume stream. It reads NLINES lines from ADDR, or from the block's ring
+slot for a 4-bit block, in bursts of 16 lines. The stream hands the lines to
+``m_ld`` in line order when the block's lord bit comes up, with no combine and
+no write. A block's read is complete when the last beat of its last burst
+has arrived. That releases its pin or ring slot, and counts it off for its
+job report.
+
+The reorder buffer has one read port. A resumed line that is ready takes it
+first, and the combine waits that cycle if it needs an old line.
+
+Read IDs while parking
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``urgent_pending`` is high, and from the cycle a pbit of 1 is taken
+until every parked block's resume read has completed, combine reads keep to
+IDs and reorder slots 0 to 15 and resume reads to 16 to 31, each half in
+rotation and freed by its own consumer. The scheduler raises
+``urgent_pending`` from an URGENT job's fetch until its last block is
+decided, so the blocks behind an URGENT job mostly prefetch in the lower
+half already. After
+ID 15 the combine then goes on at 0, and its consumer follows a flag set with
+that choice. If parking begins while the combine is in the upper half, its
+read issue stops until it holds no slot and then both restart at 0. Resume
+reads wait for any upper slot that the combine still holds. With nothing
+parked, combines use all 32 IDs as before.
+
+Each half holds 256 lines, so against 400 cycles of read latency the combine
+and the resume reads each run at about 0.64 lines per cycle while parking
+lasts. A retransmission on the large build then keeps up with the ingest
+only while E is at least about 0.78 x (Ncb - F), against (Ncb - F) / 2 with
+nothing parked. A slot is held for the latency, its 16 beats and its 16
+lines on ``m_ld``, about 432 cycles at 400 cycles of latency, so the resume
+stream alone gives about 256 / 432 = 0.59 lines per cycle. When combine
+reads run at the same time, the two take turns at the AR channel and share
+the R channel's one line per cycle. ``harq_park_big`` resumes five parked
+792-line blocks once the input has ended, with a read latency of 380 to 400
+cycles, and fails below 0.55 lines per cycle. It measured 0.609 at seed 7
+and 0.616 at seed 1 (``make test-harq_park_big``). With the resumes
+overlapping the combine of a 792-line retransmission it gave 0.463.
+
+Job reports
+~~~~~~~~~~~
+
+Blocks leave the table in job order, parked ones included, at the last B
+response of their write-back. A job whose LAST_CB block leaves is reported in
+the next cycle, as before, unless some of its blocks are parked and not yet
+read back. Each job slot counts its parked blocks from their write-back to
+the completion of their resume read. A job that still has such blocks waits,
+and the completion of the last of them reports it in the next cycle that has
+no report from the table. So a job without parked blocks is reported exactly
+as before, and jobs with parked blocks can be reported after younger jobs.
+``err_flags`` has HARQ_AXI when any combine read, write or resume read of the
+job had an error response.
+
+
 Errors and strays
 -----------------
 
@@ -249,7 +400,9 @@ zeros and marks its block. A B response with an error marks the block whose
 burst it completes. Every such R beat and B response also counts once on
 ``axi_err``, one cycle after it arrives for a B response and two for an R
 beat. A stray beat counts only as a stray. In a 4-bit block the line of
-zeros holds codes 0, so both of its halves combine with old values of 0.
+zeros holds codes 0, so both of its halves combine with old values of 0. An
+R beat of a resume read with an error response also goes to ``m_ld`` as a
+line of zeros and marks the job.
 
 We report every job once, when its LAST_CB block leaves the table:
 ``err_valid`` is high for one cycle with the job's SLOT in ``err_slot``, and
@@ -284,7 +437,13 @@ While ``quiesce`` is high:
 * bursts whose AW was raised finish their W beats, and every beat that enters
   the W output register while ``quiesce`` is high has all strobes off (up to
   two beats registered before it keep theirs),
-* R and B responses are taken until nothing is open.
+* R and B responses are taken until nothing is open,
+* no resume read is started, resume records are still taken (and dropped
+  once the table is full), and a resumed block whose lord bit comes up
+  streams its lines, with zeros for every burst whose read was never issued.
+
+Parked blocks are not resumed after a quiesce, so their jobs are never
+reported. The register file gives them ABORT records.
 
 We tell the two kinds of burst apart by the reorder slot at the combine's
 read ID. Slots are allocated and used in rotation, so the bursts whose AR
@@ -303,7 +462,8 @@ issue stops while the combine goes on, so after a quiesce the unit must be
 reset before it takes new block records. Clearing ``quiesce`` without a
 reset is not supported.
 
-A reset clears every table, queue and counter. During reset every ``valid``
+A reset clears every table, queue and counter, the park decisions, pins,
+resume records and park ring pointers included. During reset every ``valid``
 and ``ready`` output of the unit is low. After reset the read IDs start again
 at 0. An R beat from before the reset is dropped as a stray only while its ID
 has no open burst. Once the unit reads again on that ID, the old beat would be
@@ -324,6 +484,10 @@ write line queue                40 x 258    ``pud_ram_1r1w`` and a two-entry out
 burst commands, W bookkeeping   4 each      ``pud_fifo``
 completion queue                32 bursts   ``pud_fifo``
 engine output queue             4 x 257     ``pud_fifo``
+pbit and lord queues            8 x 1 each  ``pud_fifo``
+resume records                  4           flops
+pin list                        16 entries  flops, two 31-bit compares per entry
+park ring copy queue            32 x 256    ``pud_ram_1r1w`` and a two-entry output buffer
 ==============================  ==========  ===============================================
 
 The combine runs at one line per cycle while the old lines keep up.
@@ -439,7 +603,37 @@ test                    case
 ``harq4_write_stall``   mostly new transmissions of 100 to 300 lines against 8 % ready on
                         AXI, so the write line queue fills in both formats
 ``harq4_perf``          ``harq_perf`` with a 4-bit block
+``harq_park``           40 jobs, a quarter URGENT, blocks parked as the scheduler parks them
+``harq_park_ooo``       the same with short latency, no backpressure and no gaps in the bits
+``harq_park_error``     the same with error responses on 12 lines and 8 write bursts, which
+                        resume reads of those lines meet too
+``harq_park_pin``       four rounds of a parked job A, an URGENT job, and job B writing A's
+                        region, combining or new, so B's writes wait for A's pins
+``harq_park_big``       five parked 792-line blocks, resumed back to back, with the resume
+                        rate
+``harq4_park``          five 4-bit blocks parked at once into a ring of two slots, then 40
+                        jobs of both formats
+``harq_park_backpressure`` ``harq_park`` with ready at 30 % on AXI and 25 % on ``m_ld``
+``harq_park_quiesce``   quiesce with parked blocks, resume reads and a write burst open
+``harq_park_reset``     reset with parked blocks and reads open, memory not reset
 ======================  ===================================================================
+
+The parking tests drive a behavioural scheduler side. It sends the pbits in
+block order, a 0 with its lord bit in the same cycle, and a resume (a lord
+bit of 1) for the oldest parked block at random, or at once while the pbits
+are held up, the park ring is full as the scheduler counts it, or more than
+12 blocks wait. A block of a job without URGENT streams only once every
+parked block has been resumed, as the scheduler's second park rule gives,
+and ``urgent_pending`` is high while an URGENT block lies among the next
+eight blocks to be decided.
+Resume records follow their park at random gaps. Which blocks park comes
+from the reference script, which follows the scheduler's rules with an
+URGENT job fetched up to six blocks ahead of its first block, and gives an
+URGENT job no URGENT when it would share a region with the ten jobs before
+it or two of those share one, as the front end does. The testbench checks
+streamed and resumed lines against two lists from the reference, in the
+order of the lord bits it sent, and matches each job report to the oldest
+unreported job of its slot.
 
 The reference script reads the companding table from the interface chapter,
 so a change of the table reaches the tests without an edit here. Its random
@@ -451,8 +645,16 @@ lines in 792 cycles (1.00 lines per cycle) and fails below 0.95. With the
 first line after 600 cycles, the first 512 lines are still arriving and the
 rate is 0.80, because the R channel itself carries one line per cycle.
 
-The checker compares every ``m_ld`` line with the sum of the accepted line and
-the R data of its address. It also follows every block from its record to its
+The checker compares every streamed ``m_ld`` line with the sum of the accepted
+line and the R data of its address, and every resumed line with the R data
+of its resume read, in lord order (``a_ld_resume``). Resume reads must go in
+record and burst order from their region or ring slot
+(``a_resume_read_order``). ``pud_harq_park_chk`` asserts one reorder buffer
+read a cycle, the lord turn of every streamed and resumed line and the
+single command port, and covers a full park ring (``c_ring_full``).
+``pud_harq_chk`` covers a park (``c_park``) and a resumed block
+(``c_resume``), and ``pud_harq_wr_chk`` a write that waits for a pin
+(``c_pin_wait``). It also follows every block from its record to its
 last B response and asserts that reads go out in block and burst order, that
 no read starts while an older block on its ADDR is incomplete, that no AR
 overlaps a written burst waiting for its B response, that no AW meets an
@@ -466,7 +668,20 @@ counts reads and bursts in memory lines.
 
 The SymbiYosys proof (``formal/harq``) runs the unit with two IDs, two-line
 bursts, a two-block table and blocks of one to three lines against a memory
-that returns a tag of each line's address. Records, lines, every AXI ready and
+that returns a tag of each line's address. Every pbit and lord bit is 0, so
+this proof covers streamed blocks only. ``formal-harq_park`` runs the same
+unit and memory with free park decisions, resumes, resume records and
+``urgent_pending``, in the order the scheduler and the front end keep, and
+asserts that every streamed line carries its own sequence number and old
+line, every resumed line the tag of its own region line, that ``m_ld``
+follows the lord bits sent and that no AR reuses an open ID. It is a bounded
+proof of depth 16, which covers parked blocks skipped on ``m_ld`` and the
+split of the read IDs with its restart. No resumed line reaches ``m_ld``
+within that depth: a run that asserted none would ever come found no
+counterexample up to step 16, since a resumed line needs the park
+write-back, the resume read, its return and the stream, and step 17 alone
+took 10 minutes. Resumed lines are therefore left to the tests and
+``a_ld_resume``. Records, lines, every AXI ready and
 response, ``m_ld_ready`` and ``quiesce`` are free inputs. The proof asserts
 that every ``m_ld`` line carries the next input sequence number and the tag of
 its own block's line, so no combine is lost, duplicated, reordered or given

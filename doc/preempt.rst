@@ -223,6 +223,27 @@ completes. A job is reported (``err_valid`` with its slot) when its LAST_CB
 record has been taken and its count reaches 0. Without parking this is the
 same cycle as the in-order report of release 1.0.
 
+As built, the HARQ manager differs from the text above in two places, each
+described in the HARQ chapter under Parking and resuming:
+
+* Jobs are still reported as their LAST_CB block leaves the block table, and
+  each slot counts only its parked blocks, from write-back to resume read.
+  This gives the same reports as a count of every outstanding block, and it
+  keeps the order of reports of jobs without parked blocks even where a test
+  reuses a slot before the report.
+* When the split starts while the combine's read issue is in the upper half
+  of the IDs, the issue stops until the combine holds no slot and then
+  restarts at ID 0, so that the combine's consumer can follow.
+
+The split leaves one case open. A block whose prefetch took upper IDs before
+``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit
+then comes after a resumed block's, holds those IDs while it waits for
+``m_ld``, and the resume reads wait for them. The scheduler decides a block
+as soon as its command is at the head of ecmd, so this needs the block's
+ecmd record to arrive after the front end has re-issued a resume record,
+while its block record already sits in the HARQ block table. The
+verification chapter lists it.
+
 CRC and desegmentation
 ----------------------
 

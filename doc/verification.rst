@@ -1877,4 +1877,6 @@ SOFT with URGENT                                       Preemption (URGENT) is no
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
+HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
+HARQ parking proof                                     ``formal-harq_park`` proves the order and source of streamed lines with free park decisions, resumes, resume records and ``urgent_pending``, to depth 16, with 8-bit blocks only, quiesce held low and a memory that returns address tags. No resumed line reaches ``m_ld`` within 16 steps (the write-back, resume read and stream come first), so the order and source of resumed lines, which write-back a resume read sees, the pins and the park ring are checked only in simulation (``harq_park_*``, ``harq4_park``, ``a_ld_resume`` and the other checkers). ``formal-harq`` and ``formal-harq_quiesce`` keep every block streamed.
 =====================================================  ==================================================================================
