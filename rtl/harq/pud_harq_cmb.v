@@ -86,10 +86,10 @@ module pud_harq_cmb #(
     input  wire                   id_wrap,
 
     // resumed lines
-    input  wire                   res_step,
-    input  wire                   res_read,
-    input  wire                   res_last,
-    output wire                   ld_room,
+    input  wire res_step,
+    input  wire res_read,
+    input  wire res_last,
+    output wire ld_room,
 
     // combined lines to the engines
     output wire                   m_ld_valid,
@@ -109,7 +109,7 @@ module pud_harq_cmb #(
     output wire                   cmd_block_last,
     output wire                   cmd_error,
     output wire                   cmd_copy,
-    output wire [        SLOTS-1:0] cmd_pins,
+    output wire [      SLOTS-1:0] cmd_pins,
     input  wire                   cmd_free,
     output wire                   cp_push,
     output wire [LINE_LLRS*8-1:0] cp_data,

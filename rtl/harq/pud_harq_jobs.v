@@ -122,17 +122,17 @@ module pud_harq_jobs #(
 
   always @(posedge clk) begin
     if (direct) begin
-      err_slot_reg  <= retire_slot;
+      err_slot_reg <= retire_slot;
       err_flags_reg <= ((job_error || error_reg[retire_slot]) ? AXI_ERROR : {ERR_W{1'b0}}) |
           (abort ? ABORT : {ERR_W{1'b0}});
     end else if (pending_out) begin
-      err_slot_reg  <= pick;
+      err_slot_reg <= pick;
       err_flags_reg <= (error_reg[pick] ? AXI_ERROR : {ERR_W{1'b0}}) | (abort ? ABORT : {ERR_W{1'b0}});
     end
   end
 
   assign err_valid = err_valid_reg;
-  assign err_slot = err_slot_reg;
+  assign err_slot  = err_slot_reg;
   assign err_flags = err_flags_reg;
 
 endmodule

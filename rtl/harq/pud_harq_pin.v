@@ -44,7 +44,9 @@ module pud_harq_pin #(
   reg [RANGE_W-1:0] high_reg[0:SLOTS-1];
 
   // Region of the new pin, rounded out to whole units
-  wire [ADDR_W-1:0] pin_bytes = {{(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}}, pin_nlines, {LINE_BYTES_W{1'b0}}};
+  wire [ADDR_W-1:0] pin_bytes = {
+    {(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}}, pin_nlines, {LINE_BYTES_W{1'b0}}
+  };
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] pin_end = pin_addr + pin_bytes + {{(ADDR_W - UNIT_W) {1'b0}}, {UNIT_W{1'b1}}};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -26,12 +26,12 @@ module pud_harq_rd #(
     output wire                rd_advance,
 
     // resume reads, in the upper half of the IDs
-    input  wire                share,
-    input  wire                res_req,
-    input  wire [  ADDR_W-1:0] res_addr,
-    input  wire [ BURST_W-1:0] res_beats_minus_one,
-    input  wire [    ID_W-1:0] res_id,
-    output wire                res_grant,
+    input  wire               share,
+    input  wire               res_req,
+    input  wire [ ADDR_W-1:0] res_addr,
+    input  wire [BURST_W-1:0] res_beats_minus_one,
+    input  wire [   ID_W-1:0] res_id,
+    output wire               res_grant,
 
     // reorder slot allocation
     input  wire [ID_COUNT-1:0] slot_busy,
@@ -125,9 +125,9 @@ module pud_harq_rd #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      burst_reg   <= {BURSTS_W{1'b0}};
-      next_id_reg <= {ID_W{1'b0}};
-      arvalid_reg <= 1'b0;
+      burst_reg    <= {BURSTS_W{1'b0}};
+      next_id_reg  <= {ID_W{1'b0}};
+      arvalid_reg  <= 1'b0;
       pace_reg     <= {BURST_W{1'b0}};
       wrap_reg     <= 1'b0;
       res_turn_reg <= 1'b0;

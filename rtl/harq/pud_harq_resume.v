@@ -173,7 +173,7 @@ module pud_harq_resume #(
   assign res_read = res_step && burst_read;
   assign res_last = last_line;
   assign lord_pop = res_step && last_line;
-  assign str_id = stream_id_reg;
+  assign str_id   = stream_id_reg;
   assign str_beat = stream_line_reg[BURST_W-1:0];
   assign str_free = res_read && burst_end;
 
@@ -182,11 +182,11 @@ module pud_harq_resume #(
   wire [TAG_W-1:0] close_tag = tag_reg[r_id];
   wire done_ready = (done_reg != take_reg) && issued_reg[done_tag] && (open_reg[done_tag] == {OPEN_W{1'b0}});
 
-  assign done_valid = done_ready;
-  assign done_slot = slot_reg[done_tag];
-  assign done_harq4 = harq4_reg[done_tag];
+  assign done_valid  = done_ready;
+  assign done_slot   = slot_reg[done_tag];
+  assign done_harq4  = harq4_reg[done_tag];
   assign error_valid = r_error && slot_resume[r_id];
-  assign error_slot = slot_reg[close_tag];
+  assign error_slot  = slot_reg[close_tag];
 
   // Entries leave once streamed and complete
   wire retire_entry = (head_reg != stream_reg) && (head_reg != done_reg);
@@ -244,7 +244,8 @@ module pud_harq_resume #(
   end
 
   always @(posedge clk) begin
-    if (issue_start) issue_base_reg <= harq4_reg[issue_tag] ? ring_tail_addr_reg : addr_reg[issue_tag];
+    if (issue_start)
+      issue_base_reg <= harq4_reg[issue_tag] ? ring_tail_addr_reg : addr_reg[issue_tag];
     if (res_grant) tag_reg[issue_id_reg] <= issue_tag;
   end
 

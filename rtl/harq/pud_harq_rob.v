@@ -61,7 +61,7 @@ module pud_harq_rob #(
     output wire                r_stray,
     output wire                r_close,
     output wire                r_error,
-    output wire [   ID_W-1:0]  r_id
+    output wire [    ID_W-1:0] r_id
 );
 
   localparam ROB_W = ID_W + BURST_W;
@@ -151,9 +151,9 @@ module pud_harq_rob #(
           resume_reg[slot] <= 1'b0;
           open_reg[slot]   <= 1'b0;
           error_reg[slot]  <= 1'b0;
-          final_reg[slot] <= 1'b0;
-          count_reg[slot] <= {(BURST_W + 1) {1'b0}};
-          beats_reg[slot] <= {(BURST_W + 1) {1'b0}};
+          final_reg[slot]  <= 1'b0;
+          count_reg[slot]  <= {(BURST_W + 1) {1'b0}};
+          beats_reg[slot]  <= {(BURST_W + 1) {1'b0}};
         end else begin
           if (take) begin
             count_reg[slot] <= count_next;
@@ -168,9 +168,9 @@ module pud_harq_rob #(
             busy_reg[slot]   <= 1'b1;
             resume_reg[slot] <= alloc_resume;
             error_reg[slot]  <= 1'b0;
-            final_reg[slot] <= (alloc_beats == 1);
-            count_reg[slot] <= {(BURST_W + 1) {1'b0}};
-            beats_reg[slot] <= alloc_beats;
+            final_reg[slot]  <= (alloc_beats == 1);
+            count_reg[slot]  <= {(BURST_W + 1) {1'b0}};
+            beats_reg[slot]  <= alloc_beats;
           end
         end
       end

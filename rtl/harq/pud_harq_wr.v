@@ -147,15 +147,17 @@ module pud_harq_wr #(
       .WIDTH(CMD_W),
       .DEPTH(CMD_DEPTH)
   ) u_cmd_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(cmd_push),
       .s_ready(cmd_ready_unused),
-      .s_data ({cmd_pins, cmd_copy, cmd_addr, cmd_beats, cmd_drop, cmd_block_last, cmd_error}),
+      .s_data({cmd_pins, cmd_copy, cmd_addr, cmd_beats, cmd_drop, cmd_block_last, cmd_error}),
       .m_valid(cmd_valid),
       .m_ready(cmd_pop),
-      .m_data ({head_pins, head_copy, head_addr, head_beats, head_drop, head_block_last, head_error}),
-      .level  (cmd_level_unused)
+      .m_data({
+        head_pins, head_copy, head_addr, head_beats, head_drop, head_block_last, head_error
+      }),
+      .level(cmd_level_unused)
   );
 
   // Under quiesce every burst without an AW is dropped like an untouched one
