@@ -324,6 +324,10 @@ and reads never wait for a pin, because a pinned region already holds its
 final values. A 4-bit block pins only its ring slot, which the ring pointers
 protect.
 
+A job's entry can also cover a block of it that streamed between two parked
+ones, so a younger write of that block waits for the later resume read too.
+That costs time but cannot deadlock, as the Murphi parking model shows.
+
 For example, job A parks two 8-bit blocks on process 3 of UE 0, an URGENT
 job runs, and job B, a new transmission on the same process, parks behind
 them. B's first burst waits at the AW stage until A's block 0 has been read
@@ -712,31 +716,40 @@ Results
 run                                                 result
 ==================================================  ====================================================
 ``make model-harq``                                 both models pass (2,360 and 1,934 states)
-``make test-harq_*``, seeds 7 and 1                 every 8-bit test passes, ``harq_random_init``
-                                                    included
-``make test-harq4_*``, seeds 7 and 1                all thirteen 4-bit tests pass on each seed
+``make test-harq_*``, seeds 7 and 1                 all 37 tests pass on each seed (27 from before
+                                                    parking, ``harq_random_init`` and the nine
+                                                    parking tests)
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seeds 7 and 1             792 lines in 792 cycles, 1.00 lines per cycle
-``make formal-harq``                                passed to depth 20 in 27 minutes on the shared
-                                                    machine
+``make test-harq_park_big``, seeds 7 and 1          resume stream 0.609 and 0.616 lines per cycle
+``make trace-release``                              with the scheduler's park decisions merged, all 16
+                                                    traces (8 tests, both builds) equal to the
+                                                    release RTL
+``make formal-harq``                                passed to depth 20 in 33 minutes on the shared
+                                                    machine (14 minutes of CPU), every pbit 0
+``make formal-harq_park``                           passed to depth 16 in 95 s
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 23,941 cells
-                                                    and 336 ps of setup
-                                                    slack at 2.5 ns (slow corner, before buffering)
-``make pnr-harq``                                   46,416 routed cells, 21 macros, setup and hold
-                                                    met at WC (+405.0 / +37.9 ps) and BC
-                                                    (+1084.5 / +5.5 ps), no DRC violation,
-                                                    equivalence proved, netlist test passed on
-                                                    eight cases of both formats
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,963 cells,
+                                                    72 ps of setup slack at 2.5 ns before buffering
+                                                    and 124 ps by the layout estimate
+``make pnr-harq``                                   71,556 routed cells, 25 macros, setup and hold
+                                                    met at WC (+173.0 / +16.7 ps) and BC
+                                                    (+1065.4 / +7.6 ps), no DRC violation,
+                                                    equivalence proved, netlist test passed on ten
+                                                    cases, two of them with parking
 ==================================================  ====================================================
 
 The models, the proof of M37 and the coverage flow (280 of 280 lines and 178
 of 178 branches over the 26 HARQ benches) were last run before the read issue
-spacing and were not repeated for it.
+spacing and were not repeated for it or for parking. The layout grew from
+46,416 to 71,556 routed cells with parking, and its setup slack at WC fell
+from +405 to +173 ps. The worst path now runs from the write issue's copy
+flag to the copy queue's read pointer.
 
 Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
 issue spacing, which we checked by tracing every output port of the unit in
-every cycle of the fourteen 8-bit tests, on seeds 7 and 1. The spacing moves
+every cycle of the fourteen 8-bit tests, on seeds 7 and 1. Parking changes
+no port of a run without URGENT jobs, as ``make trace-release`` shows. The spacing moves
 the AR of a combining block whenever the AR before it was raised fewer cycles
 earlier than its burst has beats, and with it the R beats and everything
 that waits for them. The data at every port stays as it was.

@@ -966,8 +966,9 @@ module tb_harq;
       automatic int parked = 0;
       automatic int min_rate;
       foreach (blk_park[i]) parked += int'(blk_park[i]);
-      $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
-               ldr_index, pin_waits, ring_waits);
+      if (parked > 0)
+        $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
+                 ldr_index, pin_waits, ring_waits);
       if ($value$plusargs("min_resume_rate=%d", min_rate) && ldr_index > 0) begin
         automatic real rate = real'(ldr_index) / real'(last_resumed - first_resumed + 1);
         $display("resume rate: %0d lines in %0d cycles, %0.3f lines per cycle", ldr_index,
