@@ -620,6 +620,8 @@ test                    case
 ``harq_park_backpressure`` ``harq_park`` with ready at 30 % on AXI and 25 % on ``m_ld``
 ``harq_park_quiesce``   quiesce with parked blocks, resume reads and a write burst open
 ``harq_park_reset``     reset with parked blocks and reads open, memory not reset
+``harq_park_restart``   a 20-burst retransmission, 16 new transmissions and an URGENT job, so
+                        the split of the read IDs starts with the combine in the upper half
 ======================  ===================================================================
 
 The parking tests drive a behavioural scheduler side. It sends the pbits in
@@ -655,7 +657,8 @@ of its resume read, in lord order (``a_ld_resume``). Resume reads must go in
 record and burst order from their region or ring slot
 (``a_resume_read_order``). ``pud_harq_park_chk`` asserts one reorder buffer
 read a cycle, the lord turn of every streamed and resumed line and the
-single command port, and covers a full park ring (``c_ring_full``).
+single command port, and covers a full park ring (``c_ring_full``) and the
+restart of the combine's read IDs at the split (``c_id_restart``).
 ``pud_harq_chk`` covers a park (``c_park``) and a resumed block
 (``c_resume``), and ``pud_harq_wr_chk`` a write that waits for a pin
 (``c_pin_wait``). It also follows every block from its record to its
@@ -716,8 +719,8 @@ Results
 run                                                 result
 ==================================================  ====================================================
 ``make model-harq``                                 both models pass (2,360 and 1,934 states)
-``make test-harq_*``, seeds 7 and 1                 all 37 tests pass on each seed (27 from before
-                                                    parking, ``harq_random_init`` and the nine
+``make test-harq_*``, seeds 7 and 1                 all 38 tests pass on each seed (27 from before
+                                                    parking, ``harq_random_init`` and the ten
                                                     parking tests)
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seeds 7 and 1             792 lines in 792 cycles, 1.00 lines per cycle
@@ -732,6 +735,10 @@ run                                                 result
 ``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,963 cells,
                                                     72 ps of setup slack at 2.5 ns before buffering
                                                     and 124 ps by the layout estimate
+``dv/coverage/run.py --only`` (HARQ benches)        478 of 478 lines and 314 of 314 branches of
+                                                    ``rtl/harq``, 10 of 10 cover points, over the 36
+                                                    HARQ benches (a partial run, not the coverage
+                                                    figure)
 ``make pnr-harq``                                   71,556 routed cells, 25 macros, setup and hold
                                                     met at WC (+173.0 / +16.7 ps) and BC
                                                     (+1065.4 / +7.6 ps), no DRC violation,
@@ -739,9 +746,8 @@ run                                                 result
                                                     cases, two of them with parking
 ==================================================  ====================================================
 
-The models, the proof of M37 and the coverage flow (280 of 280 lines and 178
-of 178 branches over the 26 HARQ benches) were last run before the read issue
-spacing and were not repeated for it or for parking. The layout grew from
+The models and the proof of M37 were last run before the read issue spacing
+and were not repeated for it or for parking. The layout grew from
 46,416 to 71,556 routed cells with parking, and its setup slack at WC fell
 from +405 to +173 ps. The worst path now runs from the write issue's copy
 flag to the copy queue's read pointer.

@@ -12,7 +12,8 @@ module pud_harq_park_chk (
     input wire lord_resume,
     input wire region_cmd,
     input wire copy_cmd,
-    input wire ring_wait
+    input wire ring_wait,
+    input wire id_restart
 );
 
   // The reorder buffer has one read port
@@ -38,6 +39,9 @@ module pud_harq_park_chk (
   c_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n) ring_wait);
 
+  c_id_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) id_restart);
+
 endmodule
 
 bind pud_harq_cmb pud_harq_park_chk u_park_chk (
@@ -52,5 +56,6 @@ bind pud_harq_cmb pud_harq_park_chk u_park_chk (
     .lord_resume(lord_resume),
     .region_cmd (region_cmd),
     .copy_cmd   (copy_cmd_valid_reg),
-    .ring_wait  (cmb_valid && s_cbl_valid && decided && !ring_ok)
+    .ring_wait  (cmb_valid && s_cbl_valid && decided && !ring_ok),
+    .id_restart (id_restart)
 );

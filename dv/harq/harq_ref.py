@@ -461,6 +461,12 @@ def build_park(test, rng):
         jobs = [Job(0, 0, 3, 1, nlines=792), Job(2, 0, 1, 1, nlines=792, urgent=1),
                 Job(1, 1, 2, 0, nlines=792)]
         park_jobs(sc, rng, jobs, resume_pct=0)
+    elif test == "_restart":
+        # A 20-burst retransmission leaves the combine's read IDs in the upper
+        # half, new transmissions follow, and an URGENT job then splits the IDs
+        jobs = [Job(0, 0, 1, 1, nlines=320)] + [Job(1, j % 8, 1, 0, nlines=4) for j in range(16)]
+        jobs += [Job(2, 0, 1, 1, urgent=1, nlines=40), Job(0, 1, 2, 1), Job(0, 2, 1, 1)]
+        park_jobs(sc, rng, jobs, resume_pct=0, fetch=(2, 2))
     elif test == "_h4":
         # 4-bit and 8-bit jobs with a park ring of two slots, so blocks wait
         # for it, first five 4-bit blocks parked at once

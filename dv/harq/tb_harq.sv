@@ -685,6 +685,7 @@ module tb_harq;
   int command_waits;
   int pin_waits;
   int ring_waits;
+  int restarts;
 
 `ifndef PUD_NETLIST
   always @(posedge clk) begin
@@ -693,6 +694,7 @@ module tb_harq;
     if (rst_n && u_dut.u_wr.cmd_valid && u_dut.u_wr.pinned) pin_waits <= pin_waits + 1;
     if (rst_n && u_dut.u_cmb.cmb_valid && u_dut.u_cmb.decided && !u_dut.u_cmb.ring_ok)
       ring_waits <= ring_waits + 1;
+    if (rst_n && u_dut.cmb_restart) restarts <= restarts + 1;
   end
 `endif
 
@@ -977,6 +979,10 @@ module tb_harq;
           $error("resume rate below 0.%0d lines per cycle", min_rate);
           errors++;
         end
+      end
+      if ($test$plusargs("expect_restart") && restarts == 0) begin
+        $error("the combine's read IDs never restarted at the split");
+        errors++;
       end
       if ($test$plusargs("expect_pin_wait") && pin_waits == 0) begin
         $error("no write waited for a pin");
