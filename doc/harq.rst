@@ -442,9 +442,10 @@ While ``quiesce`` is high:
   the W output register while ``quiesce`` is high has all strobes off (up to
   two beats registered before it keep theirs),
 * R and B responses are taken until nothing is open,
-* no resume read is started, resume records are still taken (and dropped
-  once the table is full), and a resumed block whose lord bit comes up
-  streams its lines, with zeros for every burst whose read was never issued.
+* no resume read is started and one under way stops at its next burst,
+  resume records are still taken (and dropped once the table is full), and
+  a resumed block whose lord bit comes up streams its lines, with zeros for
+  every burst whose read was never issued.
 
 Parked blocks are not resumed after a quiesce, so their jobs are never
 reported. The register file gives them ABORT records.
@@ -619,6 +620,7 @@ test                    case
                         jobs of both formats
 ``harq_park_backpressure`` ``harq_park`` with ready at 30 % on AXI and 25 % on ``m_ld``
 ``harq_park_quiesce``   quiesce with parked blocks, resume reads and a write burst open
+``harq_park_quiesce_resume`` quiesce while a resume read has bursts left to issue
 ``harq_park_reset``     reset with parked blocks and reads open, memory not reset
 ``harq_park_restart``   a 20-burst retransmission, 16 new transmissions and an URGENT job, so
                         the split of the read IDs starts with the combine in the upper half
@@ -719,8 +721,8 @@ Results
 run                                                 result
 ==================================================  ====================================================
 ``make model-harq``                                 both models pass (2,360 and 1,934 states)
-``make test-harq_*``, seeds 7 and 1                 all 38 tests pass on each seed (27 from before
-                                                    parking, ``harq_random_init`` and the ten
+``make test-harq_*``, seeds 7 and 1                 all 39 tests pass on each seed (27 from before
+                                                    parking, ``harq_random_init`` and the eleven
                                                     parking tests)
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seeds 7 and 1             792 lines in 792 cycles, 1.00 lines per cycle
@@ -730,6 +732,7 @@ run                                                 result
                                                     release RTL
 ``make formal-harq``                                passed to depth 20 in 33 minutes on the shared
                                                     machine (14 minutes of CPU), every pbit 0
+``make formal-harq_quiesce``                        passed to depth 20 in 15 minutes, every pbit 0
 ``make formal-harq_park``                           passed to depth 16 in 95 s
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
 ``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,963 cells,

@@ -475,10 +475,10 @@ def build_park(test, rng):
                   nlines=(20, 140), fetch=(5, 5))
         park_jobs(sc, rng, random_park_jobs(rng, 40, harq4_ue=1, urgent_pct=40), park_blocks=2,
                   nlines=(1, 140), fetch=(2, 8))
-    elif test in ("_quiesce", "_reset"):
+    elif test in ("_quiesce", "_reset", "_quiesce_resume"):
         pre = Scenario(rng)
         park_jobs(pre, rng, [Job(0, 0, 3, 1), Job(2, 0, 1, 1, urgent=1), Job(1, 1, 2, 1),
-                             Job(0, 2, 2, 0)], resume_pct=0, nlines=(20, 60))
+                             Job(0, 2, 2, 0)], resume_pct=0, nlines=(20, 60), fetch=(3, 3))
         park_jobs(sc, rng, random_park_jobs(rng, 12))
     else:
         raise SystemExit(f"unknown test park{test}")

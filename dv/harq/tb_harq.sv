@@ -758,7 +758,8 @@ module tb_harq;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
 `ifdef PUD_NETLIST
-    if (mode == "write_wait") $fatal(1, "mode %s counts the write queue's internal state", mode);
+    if (mode == "write_wait" || mode == "quiesce_resume")
+      $fatal(1, "mode %s reads the unit's internal state", mode);
 `endif
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
@@ -799,18 +800,32 @@ module tb_harq;
       end
       reset_dut(mode == "reset_mem");
       cbl_enable <= 1'b1;
-    end else if (mode == "quiesce") begin
+    end else if (mode == "quiesce" || mode == "quiesce_resume") begin
       load("pre_", 1'b1);
       release_reset();
       waited = 0;
-      // Quiesce in the middle of a write burst with reads outstanding
-      while (!(wvalid && wready && !wlast && rob_outstanding) && waited < 20000) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (waited >= 20000) begin
-        $error("no partial write burst with reads outstanding");
-        errors++;
+      if (mode == "quiesce_resume") begin
+        // Quiesce while a resume read has bursts left to issue
+`ifndef PUD_NETLIST
+        while (!(u_dut.u_resume.issue_active_reg && u_dut.u_resume.issue_burst_reg != 0) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+`endif
+        if (waited >= 20000) begin
+          $error("no resume read under way");
+          errors++;
+        end
+      end else begin
+        // Quiesce in the middle of a write burst with reads outstanding
+        while (!(wvalid && wready && !wlast && rob_outstanding) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 20000) begin
+          $error("no partial write burst with reads outstanding");
+          errors++;
+        end
       end
       quiesce <= 1'b1;
       waited = 0;
@@ -922,7 +937,7 @@ module tb_harq;
     end
 
     load("", mode != "reset_keep" && mode != "reset_mem" && mode != "quiesce" &&
-         mode != "quiesce_write" && mode != "quiesce_read");
+         mode != "quiesce_write" && mode != "quiesce_read" && mode != "quiesce_resume");
     if (mode != "normal" && mode != "perf" && mode != "write_wait") begin
       // main-phase memory was not preloaded above
       int fd;

@@ -49,7 +49,7 @@ harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=1
 
 # Parking and resuming, with a behavioural scheduler side
 HARQ_PARK_TESTS := harq_park harq_park_ooo harq_park_error harq_park_pin harq_park_big harq4_park \
-	harq_park_backpressure harq_park_quiesce harq_park_reset harq_park_restart
+	harq_park_backpressure harq_park_quiesce harq_park_quiesce_resume harq_park_reset harq_park_restart
 HARQ_TESTS += $(HARQ_PARK_TESTS)
 TESTS += $(HARQ_PARK_TESTS)
 
@@ -63,6 +63,7 @@ harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_r
 harq4_park_ARGS := park_h4 normal +lat_min=1 +lat_max=400 +resume=5 +expect_ring_wait
 harq_park_backpressure_ARGS := park normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
 harq_park_quiesce_ARGS := park_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq_park_quiesce_resume_ARGS := park_quiesce_resume quiesce_resume +lat_min=100 +lat_max=400 +resume=0
 harq_park_reset_ARGS := park_reset reset_keep +lat_min=100 +lat_max=400
 harq_park_restart_ARGS := park_restart normal +lat_min=100 +lat_max=400 +resume=0 +expect_restart
 

@@ -228,6 +228,10 @@ module pud_harq_resume #(
         issue_reg             <= issue_reg + 1'b1;
       end
 
+      // A quiesce stops the resume read where it is, since no AR can go out
+      // any more, and a resumed block then streams zeros for the rest
+      if (quiesce) issue_active_reg <= 1'b0;
+
       // Open bursts per block
       for (k = 0; k < DEPTH; k = k + 1) begin
         open_reg[k] <= open_reg[k] + {{(OPEN_W - 1) {1'b0}}, res_grant && (issue_tag == k[TAG_W-1:0])} -
