@@ -1,7 +1,7 @@
 // Equivalence of the HARQ combine and a mutant of it, from reset
 //
 // Both copies take the same free inputs and every output must agree in every
-// cycle. A block's format, length and COMBINE flag hold from its first line to
+// cycle. Every block streams, so the park and resume inputs are tied off. A block's format, length and COMBINE flag hold from its first line to
 // its last, as the block table gives them.
 `include "pud_defs.vh"
 
@@ -186,7 +186,8 @@ module harq_cmb_side #(
           .LINE_BYTES_W(1),
           .LD_DEPTH    (2),
           .WQ_DEPTH    (3),
-          .CMD_DEPTH   (2)
+          .CMD_DEPTH   (2),
+          .CP_DEPTH    (4)
       ) u_cmb (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -227,6 +228,36 @@ module harq_cmb_side #(
           .cmd_block_last(cmd_block_last),
           .cmd_error     (cmd_error),
           .cmd_free      (cmd_free),
+          .cmb_slot      (4'd0),
+          .pbit_valid    (1'b1),
+          .pbit_park     (1'b0),
+          .pbit_pop      (),
+          .lord_valid    (1'b1),
+          .lord_resume   (1'b0),
+          .lord_pop      (),
+          .start         (),
+          .start_park    (),
+          .park_copy_start(),
+          .ring_full     (1'b0),
+          .ring_addr     (12'd0),
+          .pin_valid     (),
+          .pin_slot      (),
+          .pin_addr      (),
+          .pin_nlines    (),
+          .pin_query_addr(),
+          .pin_query_slot(),
+          .pin_mask      (16'd0),
+          .id_restart    (1'b0),
+          .id_wrap       (1'b0),
+          .res_step      (1'b0),
+          .res_read      (1'b0),
+          .res_last      (1'b0),
+          .ld_room       (),
+          .cmd_copy      (),
+          .cmd_pins      (),
+          .cp_push       (),
+          .cp_data       (),
+          .cp_free       (1'b0),
           .busy          (busy)
       );
     end else begin : g_mutant
@@ -239,7 +270,8 @@ module harq_cmb_side #(
           .LINE_BYTES_W(1),
           .LD_DEPTH    (2),
           .WQ_DEPTH    (3),
-          .CMD_DEPTH   (2)
+          .CMD_DEPTH   (2),
+          .CP_DEPTH    (4)
       ) u_cmb (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -280,6 +312,36 @@ module harq_cmb_side #(
           .cmd_block_last(cmd_block_last),
           .cmd_error     (cmd_error),
           .cmd_free      (cmd_free),
+          .cmb_slot      (4'd0),
+          .pbit_valid    (1'b1),
+          .pbit_park     (1'b0),
+          .pbit_pop      (),
+          .lord_valid    (1'b1),
+          .lord_resume   (1'b0),
+          .lord_pop      (),
+          .start         (),
+          .start_park    (),
+          .park_copy_start(),
+          .ring_full     (1'b0),
+          .ring_addr     (12'd0),
+          .pin_valid     (),
+          .pin_slot      (),
+          .pin_addr      (),
+          .pin_nlines    (),
+          .pin_query_addr(),
+          .pin_query_slot(),
+          .pin_mask      (16'd0),
+          .id_restart    (1'b0),
+          .id_wrap       (1'b0),
+          .res_step      (1'b0),
+          .res_read      (1'b0),
+          .res_last      (1'b0),
+          .ld_room       (),
+          .cmd_copy      (),
+          .cmd_pins      (),
+          .cp_push       (),
+          .cp_data       (),
+          .cp_free       (1'b0),
           .busy          (busy)
       );
     end
