@@ -448,7 +448,10 @@ While ``quiesce`` is high:
   every burst whose read was never issued.
 
 Parked blocks are not resumed after a quiesce, so their jobs are never
-reported. The register file gives them ABORT records.
+reported. The register file gives them ABORT records. The unit still needs
+the resume record of every block whose lord bit of 1 was sent, quiesce or
+not, because that block holds ``m_ld`` for the blocks behind it until it has
+streamed.
 
 We tell the two kinds of burst apart by the reorder slot at the combine's
 read ID. Slots are allocated and used in rotation, so the bursts whose AR
@@ -735,25 +738,27 @@ run                                                 result
 ``make formal-harq_quiesce``                        passed to depth 20 in 15 minutes, every pbit 0
 ``make formal-harq_park``                           passed to depth 16 in 95 s
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,963 cells,
-                                                    72 ps of setup slack at 2.5 ns before buffering
-                                                    and 124 ps by the layout estimate
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,378 cells,
+                                                    309 ps of setup slack at 2.5 ns before buffering
+                                                    and 311 ps by the layout estimate
 ``dv/coverage/run.py --only`` (HARQ benches)        478 of 478 lines and 314 of 314 branches of
                                                     ``rtl/harq``, 10 of 10 cover points, over the 36
                                                     HARQ benches (a partial run, not the coverage
                                                     figure)
-``make pnr-harq``                                   71,556 routed cells, 25 macros, setup and hold
-                                                    met at WC (+173.0 / +16.7 ps) and BC
-                                                    (+1065.4 / +7.6 ps), no DRC violation,
+``make pnr-harq``                                   66,602 routed cells, 25 macros, setup and hold
+                                                    met at WC (+220.6 / +23.2 ps) and BC
+                                                    (+995.7 / +7.6 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on ten
                                                     cases, two of them with parking
 ==================================================  ====================================================
 
 The models and the proof of M37 were last run before the read issue spacing
 and were not repeated for it or for parking. The layout grew from
-46,416 to 71,556 routed cells with parking, and its setup slack at WC fell
-from +405 to +173 ps. The worst path now runs from the write issue's copy
-flag to the copy queue's read pointer.
+46,416 to 66,602 routed cells with parking, and its setup slack at WC fell
+from +405 to +221 ps. An earlier layout of the same design but for the stop
+of a resume read at a quiesce gave +173 ps, with the worst path from the
+write issue's copy flag to the copy queue's read pointer, so the figure
+moves by some 50 ps between synthesis runs.
 
 Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
 issue spacing, which we checked by tracing every output port of the unit in
