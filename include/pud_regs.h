@@ -34,6 +34,12 @@
 #define PUD_STAT_CAPPED       0x088u
 #define PUD_STAT_DL_STOP      0x08Cu
 #define PUD_STAT_SOFT         0x090u
+#define PUD_PARK_BASE_LO      0x094u
+#define PUD_PARK_BASE_HI      0x098u
+#define PUD_PARK_BLOCKS       0x09Cu
+#define PUD_STAT_PREEMPT      0x0A0u
+#define PUD_STAT_PARKED       0x0A4u
+#define PUD_STAT_RESUMED      0x0A8u
 
 #define PUD_ID_VALUE          0x50554401u
 
@@ -73,6 +79,8 @@
 #define PUD_COMP0_TB_CRC_OK     (1u << 24)
 #define PUD_COMP0_TB_PRESENT    (1u << 25)
 #define PUD_COMP0_PART1         (1u << 26)
+#define PUD_COMP0_PREEMPTED     (1u << 27)
+#define PUD_COMP0_NO_PREEMPT    (1u << 28)
 
 /* Error flags in PUD_COMP0_ERR */
 #define PUD_ERR_DESC          (1u << 0)
@@ -109,6 +117,7 @@
 /* Descriptor words of the governor */
 #define PUD_DESC6_MIN_ITER(v)    (((v) & 0x3Fu) << 16)
 #define PUD_DESC6_SOFT           (1u << 24)
+#define PUD_DESC6_URGENT         (1u << 25)
 #define PUD_DESC_WORD_DEADLINE   15u
 
 /* TB status word, upper word */
@@ -124,6 +133,12 @@
 #define PUD_STOP_SYNDROME        1u
 #define PUD_STOP_CRC             2u
 #define PUD_STOP_DEADLINE        3u
+
+/* Park ring, written only while STATUS.IDLE is set */
+#define PUD_PARK_BASE_LO_MASK    0xFFFFFE00u
+#define PUD_PARK_BASE_HI_MASK    0x000000FFu
+#define PUD_PARK_BLOCKS_MASK     0x000000FFu
+#define PUD_PARK_SLOT_BYTES      25600u
 
 /* 4-bit HARQ storage */
 #define PUD_CB_STRIDE_BYTES      25600u

@@ -77,6 +77,13 @@ module tb_regs;
   wire [31:0] time_now;
   reg  [IDLE_W-1:0] unit_idle = {IDLE_W{1'b1}};
   wire        irq;
+  wire [39:0] park_base;
+  wire [ 7:0] park_blocks;
+  reg         job_urgent = 1'b0;
+  reg         job_no_preempt = 1'b0;
+  reg         park_valid = 1'b0;
+  reg  [ 3:0] park_slot;
+  reg         resume_valid = 1'b0;
 
   pud_regs
 `ifndef PUD_NETLIST
@@ -110,7 +117,9 @@ module tb_regs;
       .blk_early(blk_early), .blk_deadline(blk_deadline), .blk_capped(blk_capped),
       .tb_gov(tb_gov), .job_ring_index(job_ring_index), .soft_done_valid(soft_done_valid),
       .soft_done_slot(soft_done_slot), .soft_sent(soft_sent), .time_now(time_now),
-      .unit_idle(unit_idle), .irq(irq)
+      .unit_idle(unit_idle), .park_base(park_base), .park_blocks(park_blocks),
+      .job_urgent(job_urgent), .job_no_preempt(job_no_preempt), .park_valid(park_valid),
+      .park_slot(park_slot), .resume_valid(resume_valid), .irq(irq)
   );
 
   // Both halves of a write are held, so it takes effect in this cycle
@@ -309,6 +318,74 @@ module tb_regs;
     expect_reg(12'h04C, {1'b0, gov, ring_of(w0[15:0])}, {what, " word 3"});
   endtask
 
+  // Word 0 of a record
+  function automatic [31:0] word0(input [15:0] tag, input [7:0] flags, input tb, input crc_ok,
+                                  input part1 = 1'b0, input preempted = 1'b0,
+                                  input no_preempt = 1'b0);
+    word0 = {3'd0, no_preempt, preempted, part1, tb, crc_ok, flags, tag};
+  endfunction
+
+  // Job report of an URGENT job, or of one served without preemption
+  task automatic report_urgent(input [3:0] slot, input [15:0] tag, input [5:0] expect_mask,
+                               input urgent, input no_preempt = 1'b0);
+    job_urgent = urgent;
+    job_no_preempt = no_preempt;
+    report_job(slot, tag, 1'b0, 8'd0, expect_mask);
+    job_urgent = 1'b0;
+    job_no_preempt = 1'b0;
+  endtask
+
+  task automatic park(input [3:0] slot);
+    @(negedge clk);
+    park_valid = 1'b1;
+    park_slot = slot;
+    @(negedge clk);
+    park_valid = 1'b0;
+  endtask
+
+  task automatic resume;
+    @(negedge clk);
+    resume_valid = 1'b1;
+    @(negedge clk);
+    resume_valid = 1'b0;
+  endtask
+
+  // Every record written: its slot and cycle
+  integer cycle_count = 0;
+  reg [3:0] free_slots[$];
+  integer free_cycles[$];
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst_n && slot_free_valid) begin
+      free_slots.push_back(slot_free_slot);
+      free_cycles.push_back(cycle_count);
+    end
+  end
+
+  task automatic expect_frees(input reg [3:0] slots[$], input string what);
+    if (free_slots != slots) begin
+      $error("%s: slots freed %p, expected %p", what, free_slots, slots);
+      errors = errors + 1;
+    end
+    free_slots.delete();
+    free_cycles.delete();
+  endtask
+
+  // Pops every record and checks their TAGs in FIFO order
+  task automatic expect_tags(input reg [15:0] tags[$], input string what);
+    reg [31:0] data;
+    expect_reg(LEVEL, tags.size(), {what, ": records"});
+    foreach (tags[k]) begin
+      axil_read(12'h040, data);
+      if (data[15:0] !== tags[k]) begin
+        $error("%s: record %0d has TAG %h, expected %h", what, k, data[15:0], tags[k]);
+        errors = errors + 1;
+      end
+      expect_reg(12'h04C, {16'd0, ring_of(tags[k])}, {what, ": word 3"});
+      axil_write(POP, 32'h1);
+    end
+  endtask
+
   localparam [11:0] ID = 12'h000, BUILD = 12'h004, CTRL = 12'h008, STATUS = 12'h00C;
   localparam [11:0] IRQ_STATUS = 12'h010, IRQ_ENABLE = 12'h014, BASE_LO = 12'h018;
   localparam [11:0] BASE_HI = 12'h01C, SIZE = 12'h020, TAIL = 12'h024, HEAD = 12'h028;
@@ -318,19 +395,22 @@ module tb_regs;
   localparam [11:0] STAT_DESC = 12'h078, STAT_AXI = 12'h07C, STAT_STRAY = 12'h080;
   localparam [11:0] STAT_LATE = 12'h084, STAT_CAPPED = 12'h088, STAT_DL_STOP = 12'h08C;
   localparam [11:0] STAT_SOFT = 12'h090;
+  localparam [11:0] PARK_LO = 12'h094, PARK_HI = 12'h098, PARK_BLOCKS = 12'h09C;
+  localparam [11:0] STAT_PREEMPT = 12'h0A0, STAT_PARKED = 12'h0A4, STAT_RESUMED = 12'h0A8;
   localparam STAT_COUNT = 13;
-  localparam REGS_SEEN = 37;
+  localparam REGS_SEEN = 43;
 
   // Read-only registers, the unmapped offsets 0x038, 0x03C, 0x050 to 0x058,
-  // 0x094 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
-  // STAT_CLEAR and TIME
-  localparam [11:0] ignored_writes[27] = '{
+  // 0x0AC and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
+  // STAT_CLEAR, TIME and PARK_BLOCKS
+  localparam [11:0] ignored_writes[31] = '{
       12'h000, 12'h004, 12'h00C, 12'h028, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C,
-      12'h060, 12'h06C, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h038, 12'h03C, 12'h050,
-      12'h058, 12'h094, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D, 12'h026, 12'h035
+      12'h060, 12'h06C, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h0A0, 12'h0A8, 12'h038,
+      12'h03C, 12'h050, 12'h058, 12'h0AC, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D,
+      12'h026, 12'h035, 12'h09D, 12'h0A4
   };
-  localparam [11:0] zero_reads[8] = '{
-      12'h030, 12'h05C, 12'h038, 12'h094, 12'h009, 12'h001, 12'h062, 12'hFFF
+  localparam [11:0] zero_reads[9] = '{
+      12'h030, 12'h05C, 12'h038, 12'h0AC, 12'h009, 12'h001, 12'h062, 12'h09E, 12'hFFF
   };
 
   initial begin
@@ -338,6 +418,7 @@ module tb_regs;
     reg [63:0] status;
     reg [31:0] snapshot[REGS_SEEN];
     reg [31:0] time_read;
+    integer event_cycle;
     integer k;
 
     // An access waits through reset and completes in the first cycle after it
@@ -382,6 +463,16 @@ module tb_regs;
     expect_reg(LEVEL, 32'd0, "COMP_LEVEL");
     for (k = 0; k < 4; k = k + 1) expect_reg(12'h040 + 4 * k, 32'd0, "COMP_DATA empty");
     for (k = 0; k < STAT_COUNT; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "statistics");
+    expect_reg(PARK_LO, 32'd0, "PARK_BASE_LO");
+    expect_reg(PARK_HI, 32'd0, "PARK_BASE_HI");
+    expect_reg(PARK_BLOCKS, 32'd0, "PARK_BLOCKS");
+    expect_reg(STAT_PREEMPT, 32'd0, "STAT_PREEMPT");
+    expect_reg(STAT_PARKED, 32'd0, "STAT_PARKED");
+    expect_reg(STAT_RESUMED, 32'd0, "STAT_RESUMED");
+    if (park_base !== 40'd0 || park_blocks !== 8'd0) begin
+      $error("after reset: park_base %h, park_blocks %h", park_base, park_blocks);
+      errors = errors + 1;
+    end
     axil_read(TIME, time_read);
     expect_time(time_read, "TIME after reset");
     expect_reg(12'h038, 32'd0, "hole");
@@ -956,6 +1047,415 @@ module tb_regs;
     soft_sent = 1'b0;
     expect_reg(STAT_SOFT, 32'hFFFF_FFFF, "STAT_SOFT saturates");
 `endif
+
+    // Park ring registers: reserved bits, writes while fetching is enabled
+    // but nothing is in flight, and the lock while a job is in flight
+    axil_write(STAT_CLEAR, 32'h1);
+    axil_write(CTRL, 32'h1);
+    axil_write(PARK_LO, 32'hFFFF_FFFF);
+    axil_write(PARK_HI, 32'hFFFF_FFA5);
+    axil_write(PARK_BLOCKS, 32'hFFFF_FF37);
+    expect_reg(PARK_LO, 32'hFFFF_FE00, "PARK_BASE_LO write");
+    expect_reg(PARK_HI, 32'h0000_00A5, "PARK_BASE_HI write");
+    expect_reg(PARK_BLOCKS, 32'h0000_0037, "PARK_BLOCKS write");
+    if (park_base !== 40'hA5_FFFF_FE00 || park_blocks !== 8'h37) begin
+      $error("park_base %h, park_blocks %h", park_base, park_blocks);
+      errors = errors + 1;
+    end
+    fetch;
+    axil_write(PARK_BLOCKS, 32'h5);
+    expect_reg(PARK_BLOCKS, 32'h37, "PARK_BLOCKS locked while a fetch is outstanding");
+    prefetched = 1'b1;
+    report_job(4'd8, 16'hD001, 1'b0, 8'd0, 5'b11000);
+    prefetched = 1'b0;
+    axil_write(PARK_LO, 32'h1234_5600);
+    axil_write(PARK_HI, 32'h12);
+    axil_write(PARK_BLOCKS, 32'h5);
+    expect_reg(PARK_LO, 32'hFFFF_FE00, "PARK_BASE_LO locked while a job is in flight");
+    expect_reg(PARK_HI, 32'h0000_00A5, "PARK_BASE_HI locked while a job is in flight");
+    expect_reg(PARK_BLOCKS, 32'h0000_0037, "PARK_BLOCKS locked while a job is in flight");
+
+    // An URGENT job completes ahead of the older job, one cycle later than
+    // the oldest would, and the oldest then steps over its slot
+    status = 64'd0;
+    status[0] = 1'b1;
+    status[23:16] = 8'd1;
+    free_slots.delete();
+    free_cycles.delete();
+    report_urgent(4'd9, 16'hD002, 5'b11000, 1'b1);
+    tb_done(4'd9, status);
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd9;
+    harq_done_flags = 8'd0;
+    event_cycle = cycle_count;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (free_cycles.size() != 1 || free_cycles[0] - event_cycle != 2) begin
+      $error("URGENT record at %p, last part at %0d: expected 2 cycles", free_cycles, event_cycle);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd9}, "URGENT job ahead of the oldest");
+    expect_reg(STATUS, {23'd0, 5'd1, 4'd0}, "older job still in flight");
+    expect_record(word0(16'hD002, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "URGENT record");
+    axil_write(POP, 32'h1);
+    tb_done(4'd8, status);
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd8;
+    event_cycle = cycle_count;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (free_cycles.size() != 1 || free_cycles[0] - event_cycle != 1) begin
+      $error("oldest record at %p, last part at %0d: expected 1 cycle", free_cycles, event_cycle);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd8}, "older job after the URGENT one");
+    expect_record(word0(16'hD001, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "older record");
+    axil_write(POP, 32'h1);
+    expect_reg(STATUS, 32'h1, "idle after both records");
+    axil_write(PARK_BLOCKS, 32'h5);
+    expect_reg(PARK_BLOCKS, 32'h5, "PARK_BLOCKS written once idle");
+
+    // Several URGENT jobs: two complete in one cycle and leave nearest first,
+    // two cycles apart, a third follows, and a complete job without URGENT keeps waiting for
+    // the oldest
+    report_job(4'd10, 16'hE001, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd11, 16'hE002, 5'b11000, 1'b1);
+    report_job(4'd12, 16'hE003, 1'b0, 8'd0, 5'b00000);
+    report_urgent(4'd13, 16'hE004, 5'b11000, 1'b1);
+    report_urgent(4'd14, 16'hE005, 5'b00001, 1'b1);
+    tb_done(4'd13, status);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "no record before an URGENT job is complete");
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd13;
+    uci_done_valid[0] = 1'b1;
+    uci_done_slot[3:0] = 4'd14;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    uci_done_valid = 3'd0;
+    repeat (5) @(posedge clk);
+    if (free_cycles.size() != 2 || free_cycles[1] != free_cycles[0] + 2) begin
+      $error("two URGENT records at %p: expected two cycles apart", free_cycles);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd13, 4'd14}, "two URGENT jobs complete together");
+    tb_done(4'd11, status);
+    harq_done(4'd11, 8'd0);
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd11}, "the older URGENT job after the younger ones");
+    tb_done(4'd10, status);
+    harq_done(4'd10, 8'h04);
+    repeat (6) @(posedge clk);
+    expect_frees('{4'd10, 4'd12}, "oldest, then the complete job behind it");
+    expect_record(word0(16'hE004, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "first URGENT record");
+    expect_tags('{16'hE004, 16'hE005, 16'hE002, 16'hE001, 16'hE003}, "several URGENT jobs");
+    expect_reg(STATUS, 32'h1, "idle after the URGENT jobs");
+
+    // Jobs served without preemption keep ring order and carry NO_PREEMPT,
+    // whether or not the front end also marks them URGENT, and an URGENT job
+    // that overtakes them does not
+    report_urgent(4'd15, 16'hF001, 5'b11000, 1'b0, 1'b1);
+    report_urgent(4'd0, 16'hF002, 5'b00001, 1'b1, 1'b1);
+    report_urgent(4'd1, 16'hF003, 5'b00001, 1'b1);
+    uci_done(0, 4'd0);
+    uci_done(0, 4'd1);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd1}, "URGENT job ahead of NO_PREEMPT jobs");
+    expect_record(word0(16'hF003, 8'd0, 1'b0, 1'b0), 32'd0, 32'd0,
+                  "URGENT record ahead of a NO_PREEMPT job");
+    axil_write(POP, 32'h1);
+    tb_done(4'd15, status);
+    harq_done(4'd15, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd15, 4'd0}, "NO_PREEMPT jobs in ring order");
+    expect_record(word0(16'hF001, 8'd0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "NO_PREEMPT record");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hF002, 8'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1), 32'd0, 32'd0,
+                  "NO_PREEMPT record of a job marked URGENT");
+    axil_write(POP, 32'h1);
+
+    // Park and resume events: a job counts once at its first park, every
+    // park and resume counts, and a park for a slot with no job in flight
+    // counts only as a parked block and never reaches the next job there
+    report_job(4'd2, 16'hA001, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd3, 16'hA002, 5'b00001, 1'b1);
+    report_job(4'd4, 16'hA003, 1'b0, 8'd0, 5'b11000);
+    @(negedge clk);
+    park_valid = 1'b1;
+    park_slot = 4'd2;
+    @(negedge clk);
+    @(negedge clk);
+    park_slot = 4'd4;
+    resume_valid = 1'b1;
+    @(negedge clk);
+    park_valid = 1'b0;
+    @(negedge clk);
+    resume_valid = 1'b0;
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b1;
+`endif
+    park(4'd5);
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b0;
+`endif
+    resume;
+    expect_reg(STAT_PARKED, 32'd4, "STAT_PARKED");
+    expect_reg(STAT_PREEMPT, 32'd2, "STAT_PREEMPT");
+    expect_reg(STAT_RESUMED, 32'd3, "STAT_RESUMED");
+    report_job(4'd5, 16'hA004, 1'b0, 8'd0, 5'b00000);
+    uci_done(0, 4'd3);
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd3}, "URGENT job ahead of two parked jobs");
+    tb_done(4'd2, status);
+    harq_done(4'd2, 8'd0);
+    tb_done(4'd4, status);
+    harq_done(4'd4, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd2, 4'd4, 4'd5}, "parked jobs and the job behind them");
+    expect_record(word0(16'hA002, 8'd0, 1'b0, 1'b0), 32'd0, 32'd0, "URGENT job, nothing parked");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA001, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0, "PREEMPTED job");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA003, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "PREEMPTED job parked with a resume in the same cycle");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA004, 8'd0, 1'b0, 1'b0), 32'd0, 32'd0,
+                  "job in a slot that had a park event before its report");
+    axil_write(POP, 32'h1);
+
+    // The three counters saturate, and STAT_CLEAR wins over a first park and
+    // a resume in its own cycle, while the job's PREEMPTED flag stays
+    report_job(4'd6, 16'hA005, 1'b0, 8'd0, 5'b11000);
+    @(negedge clk);
+`ifndef PUD_NETLIST
+    dut.stat_reg[13] = 32'hFFFF_FFFF;
+    dut.stat_reg[14] = 32'hFFFF_FFFE;
+    dut.stat_reg[15] = 32'hFFFF_FFFF;
+`endif
+    park_valid = 1'b1;
+    park_slot = 4'd6;
+    resume_valid = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    park_valid = 1'b0;
+    resume_valid = 1'b0;
+`ifndef PUD_NETLIST
+    expect_reg(STAT_PREEMPT, 32'hFFFF_FFFF, "STAT_PREEMPT saturates");
+    expect_reg(STAT_PARKED, 32'hFFFF_FFFF, "STAT_PARKED saturates");
+    expect_reg(STAT_RESUMED, 32'hFFFF_FFFF, "STAT_RESUMED saturates");
+`endif
+    report_job(4'd7, 16'hA006, 1'b0, 8'd0, 5'b11000);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = STAT_CLEAR;
+    wvalid = 1'b1;
+    wdata = 32'h1;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    park_valid = 1'b1;
+    park_slot = 4'd7;
+    resume_valid = 1'b1;
+    if (!write_held) begin
+      $error("STAT_CLEAR did not take effect with the park event");
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    park_valid = 1'b0;
+    resume_valid = 1'b0;
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    expect_reg(STAT_PREEMPT, 32'd0, "STAT_CLEAR meeting a first park");
+    expect_reg(STAT_PARKED, 32'd0, "STAT_CLEAR meeting a park");
+    expect_reg(STAT_RESUMED, 32'd0, "STAT_CLEAR meeting a resume");
+    park(4'd7);
+    expect_reg(STAT_PREEMPT, 32'd0, "a second park of a job does not count it again");
+    expect_reg(STAT_PARKED, 32'd1, "a second park counts as a parked block");
+    tb_done(4'd6, status);
+    harq_done(4'd6, 8'd0);
+    tb_done(4'd7, status);
+    harq_done(4'd7, 8'd0);
+    repeat (4) @(posedge clk);
+    expect_frees('{4'd6, 4'd7}, "jobs met by STAT_CLEAR");
+    expect_record(word0(16'hA005, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "record of the saturation job");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA006, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "PREEMPTED kept through STAT_CLEAR");
+    axil_write(POP, 32'h1);
+
+    // With the FIFO full an URGENT job waits like any other and enters on a
+    // pop, while the oldest job is still in flight; the 16 jobs before it
+    // take every slot once, so parked and URGENT slots are used again
+    for (k = 0; k < 16; k = k + 1) report_job(4'(8 + k), 16'(16'hB100 + k), 1'b0, 8'd0, 5'd0);
+    report_job(4'd8, 16'hB001, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd9, 16'hB002, 5'b11000, 1'b1);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "FIFO full");
+    free_slots.delete();
+    free_cycles.delete();
+    tb_done(4'd9, status);
+    harq_done(4'd9, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "URGENT record waits for room");
+    expect_frees('{}, "no slot freed while the FIFO is full");
+    axil_write(POP, 32'h1);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "URGENT record entered after the pop");
+    expect_frees('{4'd9}, "URGENT slot freed on the pop");
+    tb_done(4'd8, status);
+    harq_done(4'd8, 8'd0);
+    for (k = 0; k < 15; k = k + 1) begin
+      axil_read(12'h040, data);
+      if (data !== word0(16'(16'hB101 + k), 8'd0, 1'b0, 1'b0)) begin
+        $error("record %0d of the full FIFO: %h", k + 1, data);
+        errors = errors + 1;
+      end
+      axil_write(POP, 32'h1);
+    end
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd8}, "oldest slot freed once there is room");
+    expect_tags('{16'hB002, 16'hB001}, "URGENT and oldest records after the full FIFO");
+
+    // Quiesce: parked jobs and an incomplete URGENT job get ABORT records in
+    // ring order, after the URGENT job that completed ahead of them, and the
+    // complete job at the end gets none
+    report_job(4'd10, 16'hC101, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd11, 16'hC102, 5'b11000, 1'b1);
+    report_job(4'd12, 16'hC103, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd13, 16'hC104, 5'b00001, 1'b1);
+    report_job(4'd14, 16'hC105, 1'b0, 8'd0, 5'b00000);
+    park(4'd10);
+    park(4'd12);
+    tb_done(4'd10, status);
+    tb_done(4'd11, status);
+    harq_done(4'd11, 8'd0);
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd11}, "URGENT job ahead of parked jobs");
+    unit_idle = {IDLE_W{1'b1}} >> 1;
+    axil_write(CTRL, 32'h2);
+    repeat (5) @(posedge clk);
+    expect_frees('{}, "no forced record while a unit is busy");
+    unit_idle = {IDLE_W{1'b1}};
+    repeat (8) @(posedge clk);
+    expect_frees('{4'd10, 4'd12, 4'd13, 4'd14}, "forced records in ring order");
+    expect_reg(STATUS, 32'h3, "quiesced with parked jobs");
+    expect_record(word0(16'hC102, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "URGENT record before quiesce");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC101, 8'h10, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "parked job with a TB status, forced");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC103, 8'h10, 1'b0, 1'b0, 1'b0, 1'b1), 32'd0, 32'd0,
+                  "parked job with no part, forced");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC104, 8'h10, 1'b0, 1'b0), 32'd0, 32'd0, "incomplete URGENT job, forced");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC105, 8'h00, 1'b0, 1'b0), 32'd0, 32'd0, "complete job, forced");
+    axil_write(POP, 32'h1);
+
+    // Reset clears the park registers and the slot marks, and an URGENT job
+    // overtakes again from slot 0
+    axil_write(PARK_LO, 32'h0000_3200);
+    axil_write(PARK_HI, 32'h7);
+    expect_reg(PARK_LO, 32'h0000_3200, "PARK_BASE_LO written while quiesced");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    expect_reg(PARK_LO, 32'd0, "PARK_BASE_LO after reset");
+    expect_reg(PARK_HI, 32'd0, "PARK_BASE_HI after reset");
+    expect_reg(PARK_BLOCKS, 32'd0, "PARK_BLOCKS after reset");
+    if (park_base !== 40'd0 || park_blocks !== 8'd0) begin
+      $error("after reset: park_base %h, park_blocks %h", park_base, park_blocks);
+      errors = errors + 1;
+    end
+    free_slots.delete();
+    free_cycles.delete();
+    report_job(4'd0, 16'hC201, 1'b0, 8'd0, 5'b00001);
+    report_urgent(4'd1, 16'hC202, 5'b00001, 1'b1);
+    report_job(4'd2, 16'hC203, 1'b0, 8'd0, 5'b00000);
+    uci_done(0, 4'd1);
+    repeat (3) @(posedge clk);
+    uci_done(0, 4'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd1, 4'd0, 4'd2}, "URGENT job after a reset");
+    expect_tags('{16'hC202, 16'hC201, 16'hC203}, "records after a reset");
+
+    // The oldest completing one cycle after an URGENT job still goes first
+    report_job(4'd3, 16'hC301, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd4, 16'hC302, 5'b00001, 1'b1);
+    tb_done(4'd3, status);
+    @(negedge clk);
+    uci_done_valid[0] = 1'b1;
+    uci_done_slot[3:0] = 4'd4;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd3;
+    harq_done_flags = 8'd0;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd3, 4'd4}, "oldest and URGENT job complete a cycle apart");
+    expect_tags('{16'hC301, 16'hC302}, "oldest before the URGENT job of the cycle before");
+
+    // Complete URGENT jobs on both sides of the slot wrap leave in ring order
+    for (k = 5; k < 14; k = k + 1) report_job(4'(k), 16'(16'hC400 + k), 1'b0, 8'd0, 5'd0);
+    for (k = 5; k < 14; k = k + 1) axil_write(POP, 32'h1);
+    free_slots.delete();
+    free_cycles.delete();
+    report_job(4'd14, 16'hC501, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd15, 16'hC502, 5'b00001, 1'b1);
+    report_job(4'd0, 16'hC503, 1'b0, 8'd0, 5'b00001);
+    report_urgent(4'd1, 16'hC504, 5'b01000, 1'b1);
+    @(negedge clk);
+    uci_done_valid[0] = 1'b1;
+    uci_done_slot[3:0] = 4'd15;
+    tb_valid = 1'b1;
+    tb_slot = 4'd1;
+    tb_status = status;
+    tb_gov = 15'd0;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    tb_valid = 1'b0;
+    uci_done(0, 4'd0);
+    tb_done(4'd14, status);
+    harq_done(4'd14, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd15, 4'd1, 4'd14, 4'd0}, "URGENT jobs across the slot wrap");
+    expect_tags('{16'hC502, 16'hC504, 16'hC501, 16'hC503}, "records across the slot wrap");
+
+    // An URGENT oldest job leaves by its own path, and an URGENT job behind
+    // an incomplete one, complete in the same cycle, follows one cycle later
+    report_urgent(4'd2, 16'hC601, 5'b00001, 1'b1);
+    report_job(4'd3, 16'hC602, 1'b0, 8'd0, 5'b00100);
+    report_urgent(4'd4, 16'hC603, 5'b00010, 1'b1);
+    @(negedge clk);
+    uci_done_valid = 3'b011;
+    uci_done_slot[7:0] = 8'h42;
+    event_cycle = cycle_count;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    repeat (5) @(posedge clk);
+    if (free_cycles.size() != 2 || free_cycles[0] - event_cycle != 1 ||
+        free_cycles[1] - event_cycle != 2) begin
+      $error("URGENT oldest and the URGENT job behind it at %p, last parts at %0d", free_cycles,
+             event_cycle);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd2, 4'd4}, "URGENT oldest and an URGENT job behind it");
+    uci_done(2, 4'd3);
+    repeat (4) @(posedge clk);
+    expect_frees('{4'd3}, "the job between them");
+    expect_tags('{16'hC601, 16'hC603, 16'hC602}, "URGENT oldest first");
 
     if (errors == 0) $display("PASS tb_regs");
     else $error("FAIL tb_regs: %0d errors", errors);

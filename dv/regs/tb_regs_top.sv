@@ -47,6 +47,7 @@ module tb_regs_top;
   wire [7:0] tb_tkeep;
   wire [17:0] tb_tuser;
   wire tb_tlast;
+  wire tb_tid;
   wire irq;
 
   wire harq_awvalid, harq_wvalid, harq_arvalid, harq_bready, harq_rready;
@@ -103,6 +104,7 @@ module tb_regs_top;
       .m_axis_csi2_tuser(uci_tuser[36+:18]), .m_axis_csi2_tlast(uci_tlast[2]),
       .m_axis_tb_tvalid(tb_tvalid), .m_axis_tb_tready(1'b1), .m_axis_tb_tdata(tb_tdata),
       .m_axis_tb_tkeep(tb_tkeep), .m_axis_tb_tuser(tb_tuser), .m_axis_tb_tlast(tb_tlast),
+      .m_axis_tb_tid(tb_tid),
       .m_axis_soft_tvalid(), .m_axis_soft_tready(1'b1), .m_axis_soft_tdata(), .m_axis_soft_tuser(),
       .m_axis_soft_tlast(), .irq(irq)
   );
@@ -265,6 +267,10 @@ module tb_regs_top;
       end
       else if (tb_tdata !== 64'd0) tb_nonzero = 1'b1;
       if (tb_tuser[15:0] !== tb_tag) tb_nonzero = 1'b1;
+      if (tb_tid !== 1'b0) begin
+        $error("TB beat on TID %b in a run without URGENT", tb_tid);
+        errors = errors + 1;
+      end
     end
     if (rst_n && (uci_tvalid[1] || uci_tvalid[2] || (tb_tvalid && !ulsch_job))) begin
       $error("output on a stream the jobs do not use");
@@ -344,6 +350,21 @@ module tb_regs_top;
     expect_reg(12'h000, 32'h5055_4401, "ID");
     expect_reg(12'h004, {7'd0, 9'(`PUD_Z_LANES), 3'd0, 5'(LLR_LANES), 4'd0, 4'(`PUD_ENGINES)},
                "BUILD");
+
+    // Park ring registers reach the units, and nothing parks without URGENT
+    expect_reg(12'h094, 32'd0, "PARK_BASE_LO after reset");
+    expect_reg(12'h098, 32'd0, "PARK_BASE_HI after reset");
+    expect_reg(12'h09C, 32'd0, "PARK_BLOCKS after reset");
+    axil_write(12'h094, 32'h4567_8BCD);
+    axil_write(12'h098, 32'h0000_0123);
+    axil_write(12'h09C, 32'h0000_0104);
+    expect_reg(12'h094, 32'h4567_8A00, "PARK_BASE_LO");
+    expect_reg(12'h098, 32'h0000_0023, "PARK_BASE_HI");
+    expect_reg(12'h09C, 32'h0000_0004, "PARK_BLOCKS");
+    if (dut.park_base !== 40'h23_4567_8A00 || dut.park_blocks !== 8'h04) begin
+      $error("park_base %h, park_blocks %h", dut.park_base, dut.park_blocks);
+      errors = errors + 1;
+    end
     axil_write(12'h018, RING_BASE[31:0]);
     axil_write(12'h01C, {24'd0, RING_BASE[39:32]});
     axil_write(12'h020, 32'd8);
@@ -460,6 +481,10 @@ module tb_regs_top;
       expect_reg(12'h07C, 32'd1, "STAT_AXI_ERR counts the one failed beat");
       b_delay = 0;
     end
+
+    expect_reg(12'h0A0, 32'd0, "STAT_PREEMPT");
+    expect_reg(12'h0A4, 32'd0, "STAT_PARKED");
+    expect_reg(12'h0A8, 32'd0, "STAT_RESUMED");
 
     // Quiesce with nothing in flight completes at once
     axil_write(12'h008, 32'h2);

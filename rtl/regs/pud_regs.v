@@ -121,6 +121,12 @@ module pud_regs #(
   localparam [11:0] ADDR_STAT_CLEAR = 12'h05C;
   localparam [11:0] ADDR_STAT_JOBS = 12'h060;
   localparam [11:0] ADDR_STAT_SOFT = 12'h090;
+  localparam [11:0] ADDR_PARK_BASE_LO = 12'h094;
+  localparam [11:0] ADDR_PARK_BASE_HI = 12'h098;
+  localparam [11:0] ADDR_PARK_BLOCKS = 12'h09C;
+  localparam [11:0] ADDR_STAT_PREEMPT = 12'h0A0;
+  localparam [11:0] ADDR_STAT_PARKED = 12'h0A4;
+  localparam [11:0] ADDR_STAT_RESUMED = 12'h0A8;
 
   localparam [31:0] ID_VALUE = 32'h5055_4401;
   localparam [31:0] BUILD_VALUE = {7'd0, Z_LANES[8:0], 3'd0, LLR_LANES[4:0], 4'd0, ENGINES[3:0]};
@@ -131,7 +137,8 @@ module pud_regs #(
   localparam IRQ_STRAY = 2;
   localparam IRQ_QUIESCED = 3;
 
-  localparam STATS = 13;
+  localparam STATS = 16;
+  localparam STAT_WINDOW = 13;
   localparam STAT_JOBS = 0;
   localparam STAT_BLOCKS = 1;
   localparam STAT_CRC_FAIL = 2;
@@ -145,6 +152,9 @@ module pud_regs #(
   localparam STAT_CAPPED = 10;
   localparam STAT_DL_STOP = 11;
   localparam STAT_SOFT = 12;
+  localparam STAT_PREEMPT = 13;
+  localparam STAT_PARKED = 14;
+  localparam STAT_RESUMED = 15;
 
   // Write channel
   reg         aw_full_reg;
@@ -195,6 +205,9 @@ module pud_regs #(
   wire wr_pop = do_write && aw_addr_reg == ADDR_COMP_POP && w_data_reg[0];
   wire wr_stat_clear = do_write && aw_addr_reg == ADDR_STAT_CLEAR && w_data_reg[0];
   wire wr_time = do_write && aw_addr_reg == ADDR_TIME;
+  wire wr_park_lo = do_write && aw_addr_reg == ADDR_PARK_BASE_LO;
+  wire wr_park_hi = do_write && aw_addr_reg == ADDR_PARK_BASE_HI;
+  wire wr_park_blocks = do_write && aw_addr_reg == ADDR_PARK_BLOCKS;
 
   // Cycle counter. A write shows from the cycle after it takes effect, like any register.
   reg [`PUD_TIME_W-1:0] time_reg;
@@ -217,6 +230,9 @@ module pud_regs #(
   reg [3:0] irq_status_reg;
   reg [3:0] irq_enable_reg;
   reg quiesced_reg;
+  reg [22:0] park_lo_reg;
+  reg [7:0] park_hi_reg;
+  reg [`PUD_PARK_BLOCKS_W-1:0] park_blocks_reg;
 
   wire all_idle = &unit_idle;
   wire status_idle = all_idle && (in_flight_reg == 5'd0);
@@ -231,6 +247,7 @@ module pud_regs #(
   wire comp_late;
   wire [127:0] comp_head;
   wire [4:0] comp_level;
+  wire comp_first_park;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,6 +261,9 @@ module pud_regs #(
       in_flight_reg  <= 5'd0;
       irq_enable_reg <= 4'd0;
       quiesced_reg   <= 1'b0;
+      park_lo_reg    <= 23'd0;
+      park_hi_reg    <= 8'd0;
+      park_blocks_reg <= {`PUD_PARK_BLOCKS_W{1'b0}};
     end else begin
       if (wr_ctrl) begin
         enable_reg  <= w_data_reg[0];
@@ -252,6 +272,12 @@ module pud_regs #(
       if (wr_irq_enable) irq_enable_reg <= w_data_reg[3:0];
       if (wr_base_lo && ring_writable) base_lo_reg <= w_data_reg[31:9];
       if (wr_base_hi && ring_writable) base_hi_reg <= w_data_reg[7:0];
+
+      // The park ring moves only while no job is in flight, so no parked
+      // block can be read back from a place it was not written to
+      if (wr_park_lo && status_idle) park_lo_reg <= w_data_reg[31:9];
+      if (wr_park_hi && status_idle) park_hi_reg <= w_data_reg[7:0];
+      if (wr_park_blocks && status_idle) park_blocks_reg <= w_data_reg[`PUD_PARK_BLOCKS_W-1:0];
 
       // A new ring size empties the ring at 0. A tail kept from the old ring
       // would queue stale descriptors, or never match a head that wraps below it.
@@ -304,6 +330,8 @@ module pud_regs #(
       .job_flags       (job_flags),
       .job_expect      (job_expect),
       .job_ring_index  (job_ring_index),
+      .job_urgent      (job_urgent),
+      .job_no_preempt  (job_no_preempt),
       .ingest_err_valid(ingest_err_valid),
       .ingest_err_slot (ingest_err_slot),
       .ingest_err_flags(ingest_err_flags),
@@ -318,6 +346,8 @@ module pud_regs #(
       .tb_gov          (tb_gov),
       .soft_done_valid (soft_done_valid),
       .soft_done_slot  (soft_done_slot),
+      .park_valid      (park_valid),
+      .park_slot       (park_slot),
       .force_abort     (quiesce_reg && all_idle),
       .pop             (wr_pop),
       .head_record     (comp_head),
@@ -327,7 +357,8 @@ module pud_regs #(
       .written_flags   (comp_flags),
       .written_tb      (comp_tb),
       .written_crc_ok  (comp_crc_ok),
-      .written_late    (comp_late)
+      .written_late    (comp_late),
+      .first_park      (comp_first_park)
   );
 
   assign slot_free_valid = comp_written;
@@ -352,6 +383,9 @@ module pud_regs #(
     stat_inc[STAT_CAPPED] = {5'd0, blk_valid && blk_capped};
     stat_inc[STAT_DL_STOP] = {5'd0, blk_valid && blk_deadline};
     stat_inc[STAT_SOFT] = {5'd0, soft_sent};
+    stat_inc[STAT_PREEMPT] = {5'd0, comp_first_park};
+    stat_inc[STAT_PARKED] = {5'd0, park_valid};
+    stat_inc[STAT_RESUMED] = {5'd0, resume_valid};
   end
 
   // Each increment is registered ahead of its adder, which keeps the
@@ -386,7 +420,7 @@ module pud_regs #(
 
   generate
     for (stat = 0; stat < 16; stat = stat + 1) begin : g_stat_view
-      if (stat < STATS) begin : g_used
+      if (stat < STAT_WINDOW) begin : g_used
         assign stat_view[stat] = stat_reg[stat];
       end else begin : g_unused
         assign stat_view[stat] = 32'd0;
@@ -419,6 +453,12 @@ module pud_regs #(
       ADDR_COMP_DATA1:   read_value = comp_head[63:32];
       ADDR_COMP_DATA2:   read_value = comp_head[95:64];
       ADDR_COMP_DATA3:   read_value = comp_head[127:96];
+      ADDR_PARK_BASE_LO: read_value = {park_lo_reg, 9'd0};
+      ADDR_PARK_BASE_HI: read_value = {24'd0, park_hi_reg};
+      ADDR_PARK_BLOCKS:  read_value = {{(32 - `PUD_PARK_BLOCKS_W) {1'b0}}, park_blocks_reg};
+      ADDR_STAT_PREEMPT: read_value = stat_reg[STAT_PREEMPT];
+      ADDR_STAT_PARKED:  read_value = stat_reg[STAT_PARKED];
+      ADDR_STAT_RESUMED: read_value = stat_reg[STAT_RESUMED];
       default: begin
         if (s_axil_araddr >= ADDR_STAT_JOBS && s_axil_araddr <= ADDR_STAT_SOFT &&
             s_axil_araddr[1:0] == 2'd0) begin
@@ -452,9 +492,7 @@ module pud_regs #(
 
   assign time_now = time_reg;
 
-  // Preemption registers are not in the map yet
-  assign park_base = {`PUD_ADDR_W{1'b0}};
-  assign park_blocks = {`PUD_PARK_BLOCKS_W{1'b0}};
-  wire unused_preempt = ^{job_urgent, job_no_preempt, park_valid, park_slot, resume_valid};
+  assign park_base = {park_hi_reg, park_lo_reg, 9'd0};
+  assign park_blocks = park_blocks_reg;
 
 endmodule

@@ -3,8 +3,10 @@
 // Each job slot collects its error flags, UCI done events, HARQ report, TB
 // status and soft report as they arrive. The oldest job is written to the FIFO
 // once every part that its job report asked for has come in, or, while
-// quiescing with every unit idle, at once with the ABORT flag. Events for a
-// slot with no job in flight are dropped.
+// quiescing with every unit idle, at once with the ABORT flag. When the oldest
+// job cannot go, the first complete URGENT job behind it goes instead, and the
+// oldest pointer later steps over that slot. Events for a slot with no job in
+// flight are dropped.
 `include "pud_defs.vh"
 
 module pud_regs_comp (
@@ -19,6 +21,8 @@ module pud_regs_comp (
     input wire [ `PUD_ERR_W-1:0] job_flags,
     input wire [            5:0] job_expect,
     input wire [           15:0] job_ring_index,
+    input wire                   job_urgent,
+    input wire                   job_no_preempt,
 
     // Unit events
     input wire                     ingest_err_valid,
@@ -35,14 +39,16 @@ module pud_regs_comp (
     input wire [ `PUD_TBGOV_W-1:0] tb_gov,
     input wire                     soft_done_valid,
     input wire [  `PUD_SLOT_W-1:0] soft_done_slot,
+    input wire                     park_valid,
+    input wire [  `PUD_SLOT_W-1:0] park_slot,
 
     // Abort every job in flight
     input wire force_abort,
 
     // Record FIFO
-    input  wire        pop,
+    input  wire         pop,
     output wire [127:0] head_record,
-    output wire [ 4:0] level,
+    output wire [  4:0] level,
 
     // Record written
     output wire                   written,
@@ -50,7 +56,10 @@ module pud_regs_comp (
     output wire [ `PUD_ERR_W-1:0] written_flags,
     output wire                   written_tb,
     output wire                   written_crc_ok,
-    output wire                   written_late
+    output wire                   written_late,
+
+    // First park event of a job in flight
+    output wire first_park
 );
 
   localparam SLOTS = `PUD_SLOTS;
@@ -71,68 +80,133 @@ module pud_regs_comp (
   reg [`PUD_TBGOV_W-1:0] gov_reg[0:SLOTS-1];
   reg [`PUD_SLOT_W-1:0] head_reg;
 
+  // Preemption state per slot
+  reg [SLOTS-1:0] urgent_reg;
+  reg [SLOTS-1:0] no_preempt_reg;
+  reg [SLOTS-1:0] preempted_reg;
+  reg [SLOTS-1:0] skip_reg;
+  reg pick_valid_reg;
+  reg [`PUD_SLOT_W-1:0] pick_slot_reg;
+
   wire fifo_ready;
   wire fifo_valid;
 
-  // Oldest job
+  // Oldest job first, then the URGENT pick of the cycle before
   wire [`PUD_SLOT_W-1:0] head = head_reg;
   wire head_known = known_reg[head];
   wire head_complete = (got_reg[head] & expect_reg[head]) == expect_reg[head];
-  wire write = head_known && (head_complete || force_abort) && fifo_ready;
-  wire head_tb = got_reg[head][EXPECT_TB];
-  wire [`PUD_TBST_W-1:0] head_status = status_reg[head];
-  wire [`PUD_TBGOV_W-1:0] head_gov = gov_reg[head];
-  wire [    `PUD_ERR_W-1:0] head_flags = (flags_reg[head] |
-      (head_complete ? 8'd0 : 8'd1 << `PUD_ERR_ABORT) |
-      (head_tb && head_status[`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) & RECORD_FLAGS;
+  wire head_go = head_known && (head_complete || force_abort);
+  wire take_pick = pick_valid_reg && known_reg[pick_slot_reg] && !head_go;
+  wire write = (head_go || take_pick) && fifo_ready;
+  wire [`PUD_SLOT_W-1:0] chosen = take_pick ? pick_slot_reg : head;
 
-  wire unused_status = ^{head_status[63:56], head_status[31:30], head_status[7:2]};
+  wire chosen_tb = got_reg[chosen][EXPECT_TB];
+  wire [`PUD_TBST_W-1:0] chosen_status = status_reg[chosen];
+  wire [`PUD_TBGOV_W-1:0] chosen_gov = gov_reg[chosen];
+  wire [`PUD_ERR_W-1:0] chosen_flags = (flags_reg[chosen] |
+      (head_go && !head_complete ? 8'd1 << `PUD_ERR_ABORT : 8'd0) |
+      (chosen_tb && chosen_status[`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) & RECORD_FLAGS;
+
+  wire unused_status = ^{chosen_status[63:56], chosen_status[31:30], chosen_status[7:2]};
 
   reg [RECORD_W-1:0] record;
   reg [31:0] word3;
   always @(*) begin
-    record        = {RECORD_W{1'b0}};
-    record[15:0]  = tag_reg[head];
-    record[23:16] = head_flags;
-    record[24]    = head_tb && head_status[`PUD_TBST_CRC_OK];
-    record[25]    = head_tb;
-    record[26]    = part1_reg[head];
-    word3         = 32'd0;
-    word3[`PUD_COMP3_RING_INDEX] = ring_index_reg[head];
-    if (head_tb) begin
-      record[39:32] = head_status[`PUD_TBST_C];
-      record[47:40] = head_status[`PUD_TBST_FAILED_CBS];
-      record[53:48] = head_status[`PUD_TBST_MAX_ITERS];
-      record[63:56] = head_status[`PUD_TBST_EARLY_STOPS];
-      record[79:64] = head_status[`PUD_TBST_ITER_SUM];
-      word3[`PUD_COMP3_CAPPED] = head_gov[`PUD_TBGOV_CAPPED];
-      word3[`PUD_COMP3_MIN_CAP] = head_gov[`PUD_TBGOV_MIN_CAP];
-      word3[`PUD_COMP3_LATE] = head_gov[`PUD_TBGOV_LATE];
+    record                        = {RECORD_W{1'b0}};
+    record[15:0]                  = tag_reg[chosen];
+    record[23:16]                 = chosen_flags;
+    record[24]                    = chosen_tb && chosen_status[`PUD_TBST_CRC_OK];
+    record[25]                    = chosen_tb;
+    record[26]                    = part1_reg[chosen];
+    record[`PUD_COMP0_PREEMPTED]  = preempted_reg[chosen];
+    record[`PUD_COMP0_NO_PREEMPT] = no_preempt_reg[chosen];
+    word3                         = 32'd0;
+    word3[`PUD_COMP3_RING_INDEX]  = ring_index_reg[chosen];
+    if (chosen_tb) begin
+      record[39:32] = chosen_status[`PUD_TBST_C];
+      record[47:40] = chosen_status[`PUD_TBST_FAILED_CBS];
+      record[53:48] = chosen_status[`PUD_TBST_MAX_ITERS];
+      record[63:56] = chosen_status[`PUD_TBST_EARLY_STOPS];
+      record[79:64] = chosen_status[`PUD_TBST_ITER_SUM];
+      word3[`PUD_COMP3_CAPPED] = chosen_gov[`PUD_TBGOV_CAPPED];
+      word3[`PUD_COMP3_MIN_CAP] = chosen_gov[`PUD_TBGOV_MIN_CAP];
+      word3[`PUD_COMP3_LATE] = chosen_gov[`PUD_TBGOV_LATE];
     end
     record[127:96] = word3;
   end
 
-  // Slot table
+  // URGENT pick. Among the complete URGENT jobs, the first above the oldest
+  // slot wins, or else the first from slot 0. The oldest itself can only be
+  // picked when it is the one candidate, and then its own path writes it. The pick
+  // is registered, which keeps the scan off the record mux, and it is checked
+  // against the slot table when taken, since its slot may have been written
+  // meanwhile. An URGENT record therefore costs one cycle more than the
+  // oldest, and two of them leave at least two cycles apart.
+  function [`PUD_SLOT_W-1:0] first_slot;
+    input [SLOTS-1:0] slots;
+    integer index;
+    begin
+      first_slot = {`PUD_SLOT_W{1'b0}};
+      for (index = SLOTS - 1; index >= 0; index = index - 1) begin
+        if (slots[index]) first_slot = index[`PUD_SLOT_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [SLOTS-1:0] urgent_complete;
+  integer step;
+  always @(*) begin
+    for (step = 0; step < SLOTS; step = step + 1) begin
+      urgent_complete[step] = known_reg[step] && urgent_reg[step] &&
+          ((got_reg[step] & expect_reg[step]) == expect_reg[step]);
+    end
+  end
+
+  wire [SLOTS-1:0] above_head = {SLOTS{1'b1}} << head << 1;
+  wire [SLOTS-1:0] urgent_above = urgent_complete & above_head;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_slot_reg  <= {`PUD_SLOT_W{1'b0}};
+    end else begin
+      pick_valid_reg <= |urgent_complete;
+      pick_slot_reg  <= (|urgent_above) ? first_slot(urgent_above) : first_slot(urgent_complete);
+    end
+  end
+
+  // A park event counts its job once, unless it meets the job's record
+  wire park_live = park_valid && known_reg[park_slot] && !(write && chosen == park_slot);
+  assign first_park = park_live && !preempted_reg[park_slot];
+
+  // Slot table. A slot written ahead of the oldest is marked, and the oldest
+  // pointer steps over it when it gets there.
   integer slot;
   always @(posedge clk) begin
     if (!rst_n) begin
-      known_reg <= {SLOTS{1'b0}};
-      head_reg  <= {`PUD_SLOT_W{1'b0}};
+      known_reg     <= {SLOTS{1'b0}};
+      urgent_reg    <= {SLOTS{1'b0}};
+      preempted_reg <= {SLOTS{1'b0}};
+      skip_reg      <= {SLOTS{1'b0}};
+      head_reg      <= {`PUD_SLOT_W{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         got_reg[slot]   <= {PARTS{1'b0}};
         flags_reg[slot] <= {`PUD_ERR_W{1'b0}};
       end
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (write && head == slot[`PUD_SLOT_W-1:0]) begin
-          known_reg[slot] <= 1'b0;
-          got_reg[slot]   <= {PARTS{1'b0}};
-          flags_reg[slot] <= {`PUD_ERR_W{1'b0}};
+        if (write && chosen == slot[`PUD_SLOT_W-1:0]) begin
+          known_reg[slot]     <= 1'b0;
+          preempted_reg[slot] <= 1'b0;
+          got_reg[slot]       <= {PARTS{1'b0}};
+          flags_reg[slot]     <= {`PUD_ERR_W{1'b0}};
         end else if (job_valid && job_slot == slot[`PUD_SLOT_W-1:0]) begin
-          known_reg[slot] <= 1'b1;
-          flags_reg[slot] <= job_flags;
-          got_reg[slot]   <= {PARTS{1'b0}};
+          known_reg[slot]  <= 1'b1;
+          urgent_reg[slot] <= job_urgent && !job_no_preempt;
+          flags_reg[slot]  <= job_flags;
+          got_reg[slot]    <= {PARTS{1'b0}};
         end else if (known_reg[slot]) begin
+          if (park_valid && park_slot == slot[`PUD_SLOT_W-1:0]) preempted_reg[slot] <= 1'b1;
           flags_reg[slot] <= flags_reg[slot] |
               ((ingest_err_valid && ingest_err_slot == slot[`PUD_SLOT_W-1:0]) ?
                ingest_err_flags : 8'd0) |
@@ -147,15 +221,20 @@ module pud_regs_comp (
               uci_done_valid[0] && uci_done_slot[`PUD_SLOT_W-1:0] == slot[`PUD_SLOT_W-1:0]};
         end
       end
-      if (write) head_reg <= head_reg + 1'b1;
+
+      // A marked slot is never known, so it cannot meet a write of the oldest
+      if (write && take_pick) skip_reg[pick_slot_reg] <= 1'b1;
+      if (skip_reg[head]) skip_reg[head] <= 1'b0;
+      if ((write && !take_pick) || skip_reg[head]) head_reg <= head_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (job_valid) begin
-      tag_reg[job_slot]    <= job_tag;
-      part1_reg[job_slot]  <= job_part1;
-      expect_reg[job_slot] <= job_expect;
+      tag_reg[job_slot]        <= job_tag;
+      part1_reg[job_slot]      <= job_part1;
+      no_preempt_reg[job_slot] <= job_no_preempt;
+      expect_reg[job_slot]     <= job_expect;
       ring_index_reg[job_slot] <= job_ring_index;
     end
     if (tb_valid && known_reg[tb_slot]) begin
@@ -184,10 +263,10 @@ module pud_regs_comp (
 
   assign head_record = fifo_valid ? fifo_data : {RECORD_W{1'b0}};
   assign written = write;
-  assign written_slot = head;
-  assign written_flags = head_flags;
-  assign written_tb = head_tb;
-  assign written_crc_ok = head_status[`PUD_TBST_CRC_OK];
-  assign written_late = head_tb && head_gov[`PUD_TBGOV_LATE];
+  assign written_slot = chosen;
+  assign written_flags = chosen_flags;
+  assign written_tb = chosen_tb;
+  assign written_crc_ok = chosen_status[`PUD_TBST_CRC_OK];
+  assign written_late = chosen_tb && chosen_gov[`PUD_TBGOV_LATE];
 
 endmodule
