@@ -109,9 +109,9 @@ offset  name             access  fields
 0x088   STAT_CAPPED      RO      governed code blocks whose cap was below ITER_LIMIT
 0x08C   STAT_DL_STOP     RO      code blocks stopped by the governor's deadline backstop
 0x090   STAT_SOFT        RO      soft packets sent whole, without ABORT
-0x094   PARK_BASE_LO     RW      [31:9] park ring base address bits 31 to 9
-0x098   PARK_BASE_HI     RW      [7:0] park ring base address bits 39 to 32
-0x09C   PARK_BLOCKS      RW      [7:0] slots of 25,600 bytes in the park ring, 0 to 255
+0x094   PARK_BASE_LO     RW      [31:9] park ring base address bits 31 to 9, ignored unless STATUS.IDLE
+0x098   PARK_BASE_HI     RW      [7:0] park ring base address bits 39 to 32, ignored unless STATUS.IDLE
+0x09C   PARK_BLOCKS      RW      [7:0] slots of 25,600 bytes in the park ring, 0 to 255, ignored unless STATUS.IDLE
 0x0A0   STAT_PREEMPT     RO      jobs that had a code block parked
 0x0A4   STAT_PARKED      RO      code blocks parked
 0x0A8   STAT_RESUMED     RO      parked code blocks sent to an engine

@@ -65,6 +65,10 @@ port                                         dir  meaning
 ``soft_sent``                                in   one soft packet left whole, one-cycle event
 ``time_now``                                 out  TIME, to the units that use it
 ``unit_idle``                                in   idle level of every unit
+``park_base``, ``park_blocks``               out  PARK_BASE and PARK_BLOCKS, to the units that park
+``job_urgent``, ``job_no_preempt``           in   with ``job_valid``: URGENT served, and served without preemption
+``park_valid``, ``park_slot``                in   a code block of that slot's job was parked
+``resume_valid``                             in   a parked code block was sent to an engine
 ``irq``                                      out  interrupt level
 ===========================================  ===  =================================================
 
@@ -88,13 +92,38 @@ come at any time between the job report and the record.
 A slot is in flight from its job report until its record is written. Events
 for a slot that is not in flight (before the report, after the record, or in
 the cycle the record is written) are dropped, so a late event never reaches
-the next job that uses the slot. ``pud_regs_chk`` flags every such event.
+the next job that uses the slot. ``pud_regs_chk`` flags every such event,
+park events included.
 
-Slots are used in order, so the oldest job is always the slot after the last
-one written. That job is written to the FIFO when every part in its mask has
-reported and the FIFO has room. A rejected job has an empty mask and is
-written as soon as it is the oldest. In the cycle the record is written the
-slot is cleared and ``slot_free_valid`` gives it back to the front end.
+The front end hands out slots in rotation, so the jobs in flight sit in ring
+order from the oldest slot on. The oldest job is written to the FIFO when
+every part in its mask has reported and the FIFO has room, in the cycle after
+its last part. A rejected job has an empty mask and is written as soon as it
+is the oldest. In the cycle the record is written the slot is cleared and
+``slot_free_valid`` gives it back to the front end.
+
+When the oldest job cannot be written, the first complete URGENT job after it
+is. We keep a bit per slot for a job reported with ``job_urgent`` and without
+``job_no_preempt``, and each cycle pick the first complete one above the
+oldest slot, or failing that the first from slot 0. The pick is registered
+and checked against the slot table when it is taken, so an URGENT record
+enters the FIFO two cycles after its last part, and two URGENT records
+written ahead of the oldest leave at least two cycles apart. If the oldest
+becomes writable in the cycle a pick is due, the oldest goes first. The slot
+of an URGENT record written this way is marked, and when the oldest pointer
+reaches a marked slot it steps over it in one cycle and clears the mark. The
+front end cannot reuse that slot before then, because it waits for the next
+slot in rotation, which is the oldest or behind it. A job served without
+preemption waits for the oldest like a job without URGENT. Without URGENT
+jobs no pick is ever made, and every record is written in exactly the cycle
+it was before.
+
+For example, take jobs A to E in slots 10 to 14, where B, D and E are URGENT
+and C was rejected. D and E complete in one cycle, so D is written two cycles
+later and E two cycles after D. B completes next and is written. When A
+completes it is written, the pointer steps over slot 11, C is written, and
+the pointer steps over slots 13 and 14. The FIFO then holds D, E, B, A and C,
+and the front end got slots 13, 14, 11, 10 and 12 back in that order.
 
 The record takes its fields as follows.
 
@@ -110,6 +139,8 @@ C to ITER_SUM  from the TB status, 0 without one
 RING_INDEX     from the job report
 CAPPED, LATE   from the governor summary of the TB status, 0 without one
 and MIN_CAP
+PREEMPTED      a park event came for the job while it was in flight
+NO_PREEMPT     ``job_no_preempt`` of the job report
 =============  ===============================================================
 
 Word 3 was always 0 in release 1.0. It now carries the ring index for every
@@ -152,6 +183,9 @@ STAT_LATE        1 per record with LATE
 STAT_CAPPED      1 per ``blk_valid`` with ``blk_capped``
 STAT_DL_STOP     1 per ``blk_valid`` with ``blk_deadline``
 STAT_SOFT        1 per ``soft_sent``, a soft packet whose last beat left without ABORT
+STAT_PREEMPT     1 per ``park_valid`` that is the first of a job in flight
+STAT_PARKED      1 per ``park_valid``
+STAT_RESUMED     1 per ``resume_valid``
 ===============  ==================================================
 
 STAT_LATE counts at the record, not at ``tb_valid``, like STAT_CRC_FAIL, so
@@ -159,6 +193,12 @@ a LATE summary for a slot with no job in flight is dropped with the rest of
 that event and never counts. The count therefore rises when the job's record
 enters the FIFO, which for a job with a TB can be long after the status beat,
 because the record also waits for the HARQ write responses.
+
+STAT_PREEMPT uses the job's PREEMPTED bit, so a job counts once however many
+of its blocks park, and a park event for a slot with no job in flight counts
+as a parked block but not as a preempted job. After a run that ends without a
+quiesce, STAT_PARKED equals STAT_RESUMED, and each job counted in
+STAT_PREEMPT gets a record with PREEMPTED.
 
 Interrupts and status
 ---------------------
@@ -191,6 +231,18 @@ some of its parts never reported. The jobs in flight then drop to 0, IDLE
 rises with QUIESCED, and the QUIESCED interrupt is set. While the FIFO is
 full the forced records wait like any other, so software must keep popping
 to finish a quiesce.
+
+Jobs whose blocks were parked never get a TB status or a HARQ report once
+the units drop their parked blocks under quiesce, so they are among the jobs
+written here, with ABORT and PREEMPTED. An URGENT job that completed ahead of
+them has its record already, and its marked slot is stepped over, so the
+forced records follow in ring order after it.
+
+The park ring registers PARK_BASE_LO, PARK_BASE_HI and PARK_BLOCKS take
+writes only while IDLE is set, and ignore them otherwise with an OKAY
+response. A write while fetching is enabled is taken as long as no job is in
+flight. A parked block is read back from the ring at resume, so the ring must
+not move while any job could have parked.
 
 The ring registers RING_BASE_LO, RING_BASE_HI and RING_SIZE take writes only
 while ENABLE is clear and IDLE is set. A RING_SIZE write clears RING_HEAD
@@ -229,13 +281,42 @@ a LATE record is written and a block retires with both flags. A job with SOFT mu
 report after its TB status and HARQ report, a soft report for a slot with no
 job in flight must complete nothing, and STAT_SOFT is checked with two
 packets in consecutive cycles, against STAT_CLEAR in the cycle of a packet
-and at saturation. ``pud_regs_chk`` checks the
-AXI4-Lite response rules, the interrupt level, the FIFO bound and that slots
-are released in ring order.
+and at saturation.
+
+For preemption it reads the park ring registers after reset and after a
+reset in traffic, writes them with reserved bits set, checks ``park_base``
+and ``park_blocks``, and checks that writes are ignored while a fetch is
+outstanding or a job is in flight and taken while fetching is enabled with
+nothing in flight. Park events for two jobs, two in one job in consecutive
+cycles, one meeting a resume, and one for a slot with no job in flight must
+give STAT_PARKED, STAT_PREEMPT, STAT_RESUMED and PREEMPTED as above, the three
+counters saturate from a preset, and STAT_CLEAR in the cycle of a first park
+and a resume leaves them at 0 while the job keeps PREEMPTED. The record order
+cases are an URGENT job ahead of the oldest (two cycles after its last part,
+the oldest one cycle after its own), two URGENT jobs complete in one cycle
+with a third after them and a complete job without URGENT that must wait, an
+URGENT job ahead of a job served without preemption, NO_PREEMPT with and
+without ``job_urgent``, an URGENT job waiting while the FIFO is full and
+entering on a pop with the oldest still in flight, slots reused after being
+freed out of order, the oldest completing one cycle after an URGENT job,
+complete URGENT jobs on both sides of the slot wrap, an URGENT oldest job with
+another URGENT job behind an incomplete one, and a quiesce that forces ABORT
+records for two parked jobs and an incomplete URGENT job after an URGENT job
+already written. Every record's slot and cycle is logged and checked.
+
+``pud_regs_chk`` checks the AXI4-Lite response rules, the interrupt level
+and the FIFO bound. From the job reports and events alone it checks that a
+record is written only for a job in flight, that it waits for every part of
+its job unless a quiesce forces it, and that no job without URGENT (or served
+without preemption) is written while an older job is in flight. It covers an
+out-of-order record and a NO_PREEMPT record.
 
 ``make test-regs_top`` runs the whole ``pud_top`` on a rejected descriptor and
 a 5-bit HARQ-ACK job, and checks both completion records, the statistics,
-the HARQ-ACK packet and a quiesce with nothing in flight.
+the HARQ-ACK packet and a quiesce with nothing in flight. It also writes the
+park ring registers through the top and checks that they reach the units,
+and that a run without URGENT parks nothing (STAT_PREEMPT, STAT_PARKED and
+STAT_RESUMED at 0) and sends every TB beat on TID 0.
 ``make test-regs_top_ulsch`` adds three UL-SCH jobs whose LLRs are all strong
 zeros, so the all-zero transport block must decode with a passing CRC: one
 block at BG2 with Zc = 20, then two blocks at BG1 with Zc = 208, first as a
