@@ -135,13 +135,10 @@ module pud_regs_comp (
     record[127:96] = word3;
   end
 
-  // URGENT pick. Among the complete URGENT jobs, the first above the oldest
-  // slot wins, or else the first from slot 0. The oldest itself can only be
-  // picked when it is the one candidate, and then its own path writes it. The pick
-  // is registered, which keeps the scan off the record mux, and it is checked
-  // against the slot table when taken, since its slot may have been written
-  // meanwhile. An URGENT record therefore costs one cycle more than the
-  // oldest, and two of them leave at least two cycles apart.
+  // URGENT pick, the first complete URGENT job above the oldest slot or else
+  // from slot 0. It is registered to keep the scan off the record mux, and
+  // checked against the slot table when taken, because its slot may have been
+  // written meanwhile.
   function [`PUD_SLOT_W-1:0] first_slot;
     input [SLOTS-1:0] slots;
     integer index;
