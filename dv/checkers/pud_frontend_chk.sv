@@ -1,4 +1,4 @@
-// Front-end handshakes, fetch rules and job order
+// Front-end handshakes, fetch rules, job order and resume records
 `include "pud_defs.vh"
 
 module pud_frontend_chk (
@@ -53,10 +53,41 @@ module pud_frontend_chk (
     input wire [    `PUD_HBLK_W-1:0]   m_hblk_data,
     input wire                         m_ecmd_valid,
     input wire                         m_ecmd_ready,
-    input wire [    `PUD_ECMD_W-1:0]   m_ecmd_data,
+    input wire [    `PUD_XCMD_W-1:0]   m_ecmd_data,
     input wire                         job_valid,
     input wire [    `PUD_SLOT_W-1:0]   job_slot,
-    input wire [                 15:0] job_ring_index
+    input wire [                 15:0] job_ring_index,
+
+    // Preemption
+    input wire                          idle,
+    input wire                          urgent_valid,
+    input wire                          job_urgent,
+    input wire                          job_no_preempt,
+    input wire                          job_has_ulsch,
+    input wire                          job_urgent_flag,
+    input wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
+    input wire                          scan_active,
+    input wire                          base_match,
+    input wire                          conflict_ahead,
+    input wire                          harq4_ahead,
+    input wire                          park_valid,
+    input wire                          m_rcmd_valid,
+    input wire                          m_rcmd_ready,
+    input wire [       `PUD_XCMD_W-1:0] m_rcmd_data,
+    input wire                          m_rblk_valid,
+    input wire                          m_rblk_ready,
+    input wire [       `PUD_HBLK_W-1:0] m_rblk_data,
+    input wire [                   4:0] run_wr_ptr,
+    input wire [                   4:0] run_cmd_head,
+    input wire [                   4:0] run_blk_head,
+    input wire                          run_open,
+    input wire                          run_extend,
+    input wire                          cmd_fire,
+    input wire                          blk_fire,
+    input wire                          cmd_stage_valid,
+    input wire                          blk_stage_valid,
+    input wire                          cmd_queue_ready,
+    input wire                          blk_queue_ready
 );
 
   // Record streams
@@ -77,8 +108,12 @@ module pud_frontend_chk (
       .clk(clk), .rst_n(rst_n), .valid(m_ljob_valid), .ready(m_ljob_ready), .data(m_ljob_data));
   pud_stream_chk #(.WIDTH(`PUD_HBLK_W), .NAME("frontend hblk")) u_hblk (
       .clk(clk), .rst_n(rst_n), .valid(m_hblk_valid), .ready(m_hblk_ready), .data(m_hblk_data));
-  pud_stream_chk #(.WIDTH(`PUD_ECMD_W), .NAME("frontend ecmd")) u_ecmd (
+  pud_stream_chk #(.WIDTH(`PUD_XCMD_W), .NAME("frontend ecmd")) u_ecmd (
       .clk(clk), .rst_n(rst_n), .valid(m_ecmd_valid), .ready(m_ecmd_ready), .data(m_ecmd_data));
+  pud_stream_chk #(.WIDTH(`PUD_XCMD_W), .NAME("frontend rcmd")) u_rcmd (
+      .clk(clk), .rst_n(rst_n), .valid(m_rcmd_valid), .ready(m_rcmd_ready), .data(m_rcmd_data));
+  pud_stream_chk #(.WIDTH(`PUD_HBLK_W), .NAME("frontend rblk")) u_rblk (
+      .clk(clk), .rst_n(rst_n), .valid(m_rblk_valid), .ready(m_rblk_ready), .data(m_rblk_data));
   pud_stream_chk #(.WIDTH(`PUD_ADDR_W), .NAME("frontend desc AR")) u_ar (
       .clk(clk), .rst_n(rst_n), .valid(m_axi_desc_arvalid), .ready(m_axi_desc_arready),
       .data(m_axi_desc_araddr));
@@ -178,6 +213,92 @@ module pud_frontend_chk (
   c_all_slots_busy :
   cover property (@(posedge clk) disable iff (!rst_n) &slot_busy_reg);
 
+  // URGENT jobs and the region rules. The scan must be over before the push
+  // of a job with UL-SCH, which every such job's parameter chain outlasts.
+  a_scan_before_push :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_has_ulsch |-> !scan_active)
+  else $error("frontend: region scan still running at the push");
+
+  a_urgent_with_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_valid |-> job_valid && job_urgent && job_has_ulsch)
+  else $error("frontend: urgent_valid without an URGENT job with blocks");
+
+  a_urgent_or_not :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_no_preempt |-> !job_urgent && job_urgent_flag && job_has_ulsch)
+  else $error("frontend: NO_PREEMPT on a job that is not URGENT with blocks");
+
+  wire urgent_push = job_valid && job_urgent_flag && job_has_ulsch;
+
+  c_urgent_served :
+  cover property (@(posedge clk) disable iff (!rst_n) urgent_valid);
+
+  c_no_preempt_base :
+  cover property (@(posedge clk) disable iff (!rst_n) urgent_push && base_match);
+
+  c_no_preempt_conflict :
+  cover property (@(posedge clk) disable iff (!rst_n) urgent_push && !base_match && conflict_ahead);
+
+  c_no_preempt_harq4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      urgent_push && !base_match && !conflict_ahead && harq4_ahead && park_blocks == 0);
+
+  c_urgent_beside_harq4 :
+  cover property (@(posedge clk) disable iff (!rst_n) urgent_valid && harq4_ahead);
+
+  // Runs of parked blocks. A run leaves once both record streams have passed it.
+  wire [4:0] cmd_runs = run_wr_ptr - run_cmd_head;
+  wire [4:0] blk_runs = run_wr_ptr - run_blk_head;
+  wire [4:0] runs_held = (cmd_runs > blk_runs) ? cmd_runs : blk_runs;
+  wire runs_pending = runs_held != 5'd0;
+
+  a_runs_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) runs_held <= `PUD_SLOTS)
+  else $error("frontend: more runs of parked blocks than job slots");
+
+  a_run_room :
+  assert property (@(posedge clk) disable iff (!rst_n) run_open |-> runs_held < `PUD_SLOTS)
+  else $error("frontend: park run opened with the run queue full");
+
+  a_rcmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_stage_valid |-> cmd_queue_ready)
+  else $error("frontend: rcmd record with its queue full");
+
+  a_rblk_room :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_stage_valid |-> blk_queue_ready)
+  else $error("frontend: rblk record with its queue full");
+
+  a_no_resume_in_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce |-> !cmd_fire && !blk_fire)
+  else $error("frontend: resume record started under quiesce");
+
+  a_runs_dropped_in_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce |=> !runs_pending)
+  else $error("frontend: runs of parked blocks kept under quiesce");
+
+  a_idle_with_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) runs_pending |-> !idle)
+  else $error("frontend: idle with parked blocks to resume");
+
+  c_rcmd_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) m_rcmd_valid && m_rcmd_ready);
+
+  c_rblk_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) m_rblk_valid && m_rblk_ready);
+
+  c_run_extended :
+  cover property (@(posedge clk) disable iff (!rst_n) run_extend);
+
+  c_run_behind_run :
+  cover property (@(posedge clk) disable iff (!rst_n) run_open && runs_pending);
+
+  c_quiesce_with_runs :
+  cover property (@(posedge clk) disable iff (!rst_n) quiesce && !$past(quiesce) && $past(runs_pending));
+
+  c_reset_with_runs :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(runs_pending));
+
 endmodule
 
 bind pud_frontend pud_frontend_chk u_frontend_chk (
@@ -235,5 +356,34 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .m_ecmd_data       (m_ecmd_data),
     .job_valid         (job_valid),
     .job_slot          (job_slot),
-    .job_ring_index    (job_ring_index)
+    .job_ring_index    (job_ring_index),
+    .idle              (idle),
+    .urgent_valid      (urgent_valid),
+    .job_urgent        (job_urgent),
+    .job_no_preempt    (job_no_preempt),
+    .job_has_ulsch     (has_ulsch),
+    .job_urgent_flag   (urgent),
+    .park_blocks       (park_blocks),
+    .scan_active       (u_region.scan_active_reg),
+    .base_match        (u_region.match_reg),
+    .conflict_ahead    (u_region.conflict_any_reg),
+    .harq4_ahead       (u_region.harq4_any_reg),
+    .park_valid        (park_valid),
+    .m_rcmd_valid      (m_rcmd_valid),
+    .m_rcmd_ready      (m_rcmd_ready),
+    .m_rcmd_data       (m_rcmd_data),
+    .m_rblk_valid      (m_rblk_valid),
+    .m_rblk_ready      (m_rblk_ready),
+    .m_rblk_data       (m_rblk_data),
+    .run_wr_ptr        (u_resume.wr_ptr_reg),
+    .run_cmd_head      (u_resume.cmd_head_reg),
+    .run_blk_head      (u_resume.blk_head_reg),
+    .run_open          (u_resume.open_run),
+    .run_extend        (u_resume.extend),
+    .cmd_fire          (u_resume.cmd_fire),
+    .blk_fire          (u_resume.blk_fire),
+    .cmd_stage_valid   (u_resume.cmd_stage_valid_reg),
+    .blk_stage_valid   (u_resume.blk_stage_valid_reg),
+    .cmd_queue_ready   (u_resume.unused_cmd_ready),
+    .blk_queue_ready   (u_resume.unused_blk_ready)
 );

@@ -106,6 +106,7 @@ def parse(words):
     d["NREF"] = bits(w[6], 14, 0)
     d["MIN_ITER"] = bits(w[6], 21, 16)
     d["SOFT"] = bits(w[6], 24, 24)
+    d["URGENT"] = bits(w[6], 25, 25)
     d["RNTI"] = bits(w[7], 15, 0)
     d["NID"] = bits(w[7], 25, 16)
     d["O"] = [bits(w[8], 10, 0), bits(w[10], 10, 0), bits(w[12], 10, 0)]
@@ -248,10 +249,30 @@ def uci_params(O, G):
     return u
 
 
-def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False):
+def process_base(words):
+    """HARQ_BASE + PROCESS x PROC_STRIDE, the region that the preemption rules compare."""
+    d = parse(words)
+    return (d["HARQ_BASE"] + d["PROCESS"] * d["PROC_STRIDE"]) % (1 << 40)
+
+
+def region_rules(base, ahead, park_blocks):
+    """The three NO_PREEMPT rules of the preemption chapter.
+
+    ahead lists (base, conflict, harq4) of every job with UL-SCH in flight ahead
+    of the job. Returns whether the job's base matches one of them (its own
+    conflict bit) and whether any rule holds.
+    """
+    match = any(b == base for b, _, _ in ahead)
+    conflict = any(c for _, c, _ in ahead)
+    harq4 = park_blocks == 0 and any(h for _, _, h in ahead)
+    return match, match or conflict or harq4
+
+
+def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False, rule_hit=False):
     """Returns the job's records: dict of lists of packed integers, plus the job report.
 
     A descriptor whose first beat came with an error response reports TAG and PART1 as 0.
+    rule_hit says whether a NO_PREEMPT rule holds for the jobs in flight ahead.
     """
     if first_beat_error:
         words = [0, 0] + list(words[2:])
@@ -315,10 +336,13 @@ def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False):
     elif reasons:
         flags = 1 << ERR_DESC
     report = dict(slot=slot, tag=d["TAG"], part1=d["PART1"], flags=flags, expect=0,
-                  ring_index=ring_index)
+                  ring_index=ring_index, urgent=0, no_preempt=0)
     if flags:
         out["ijob"].append(pack("IJOB", dict(SLOT=slot, TAG=d["TAG"], DRAIN=1)))
         return out, report, reasons, d, up, ucis
+    # A rejected job is never served as URGENT, and the rules concern jobs with blocks
+    report["no_preempt"] = int(bool(d["URGENT"] and has_ulsch and rule_hit))
+    report["urgent"] = int(bool(d["URGENT"]) and not report["no_preempt"])
     report["expect"] = (
         int(d["O"][0] > 0)
         | int(d["O"][1] > 0) << 1
@@ -385,8 +409,9 @@ def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False):
                 )
             )
             rows = p["ROWS0"] if r < p["C_E0"] else p["ROWS1"]
+            xbits = report["urgent"] << FIELDS["XCMD_URGENT"][0] | d["HARQ4"] << FIELDS["XCMD_HARQ4"][0]
             out["ecmd"].append(
-                pack(
+                xbits | pack(
                     "ECMD",
                     dict(
                         SLOT=slot, CB=r, C=p["C"], BG=d["BG"], ILS=p["ILS"], ZC=p["Zc"], KP=p["Kp"],

@@ -15,8 +15,15 @@ MAGIC = 0xA5
 RING_SIZE = 23
 
 # The descriptor options after release 1.0 are drawn from a generator of their
-# own, so the release 1.0 fields of every descriptor stay as they were
+# own, so the release 1.0 fields of every descriptor stay as they were. URGENT
+# has one more, so the other options stay as they were too.
 options_rng = random.Random(0)
+urgent_rng = random.Random(0)
+
+# PARK_BLOCKS before and after the reset of the URGENT run, so the HARQ4 rule
+# holds in the first half only
+PARK_BLOCKS = (0, 5)
+WINDOW = 15
 
 
 def spacing(rng, cnt, size):
@@ -124,7 +131,7 @@ def encode(d):
     w[3] = (d["HARQ_BASE"] & 0xFFFFFFFF) | d["JUNK3"]
     w[4] = d["HARQ_BASE"] >> 32
     w[5] = d["PROC_STRIDE"] | d["JUNK5"]
-    w[6] = d["NREF"] | d["MIN_ITER"] << 16 | d["SOFT"] << 24
+    w[6] = d["NREF"] | d["MIN_ITER"] << 16 | d["SOFT"] << 24 | d.get("URGENT", 0) << 25
     w[7] = d["RNTI"] | d["NID"] << 16
     w[8], w[9] = d["O"][0], d["G"][0]
     w[10], w[11] = d["O"][1], d["G"][1]
@@ -359,6 +366,104 @@ def short_descs(rng, count):
     return out
 
 
+def set_base(d, base, process=None):
+    """Gives a descriptor the process base, with its own PROCESS and PROC_STRIDE."""
+    if process is not None:
+        d["PROCESS"] = process
+    d["HARQ_BASE"] = (base - d["PROCESS"] * d["PROC_STRIDE"]) % (1 << 40)
+
+
+def ulsch_desc(rng, tag, **force):
+    bg = rng.randint(0, 1)
+    force.setdefault("BG", bg)
+    force.setdefault("A", random_a(rng, force["BG"], rng.choice(["small", "one", "many"])))
+    return make_desc(rng, tag, PART1=0, **force)
+
+
+def base_of(d):
+    return (d["HARQ_BASE"] + d["PROCESS"] * d["PROC_STRIDE"]) % (1 << 40)
+
+
+def urgent_descs(rng, count, reset_job):
+    """The usual mix with URGENT jobs among it, and directed cases of each region rule.
+
+    Returns the descriptors and the outcome each directed URGENT job must get.
+    """
+    fillers = edge_descs(rng) + reject_descs(rng)
+    while len(fillers) < count:
+        fillers.append(make_desc(rng, len(fillers)))
+    rng.shuffle(fillers)
+    for d in fillers:
+        d["URGENT"] = int(urgent_rng.random() < 0.15)
+
+    placed = {}
+    intent = {}
+    tag = 0x6000
+
+    def put(pos, d, outcome=None):
+        nonlocal tag
+        assert pos not in placed, pos
+        d["TAG"] = tag
+        tag += 1
+        placed[pos] = d
+        if outcome is not None:
+            intent[pos] = outcome
+
+    def same_base(first, second):
+        set_base(second, base_of(first), (first["PROCESS"] + 5) % 16)
+
+    for half, start in ((0, 0), (1, reset_job)):
+        # Rule 1: the same base as a job ahead, written with other fields
+        lead = ulsch_desc(rng, 0, URGENT=0)
+        urgent = ulsch_desc(rng, 0, URGENT=1)
+        same_base(lead, urgent)
+        put(start + 12, lead)
+        put(start + 15, urgent, "no_preempt")
+        # Rule 2: two jobs ahead share a base
+        lead = ulsch_desc(rng, 0, URGENT=0)
+        second = ulsch_desc(rng, 0, URGENT=0)
+        same_base(lead, second)
+        put(start + 32, lead)
+        put(start + 34, second)
+        put(start + 37, ulsch_desc(rng, 0, URGENT=1), "no_preempt")
+        # Rule 3: a HARQ4 job ahead, without a park ring in the first half only
+        put(start + 52, ulsch_desc(rng, 0, URGENT=0, HARQ4=1))
+        put(start + 56, ulsch_desc(rng, 0, URGENT=1), "no_preempt" if half == 0 else None)
+        # Two URGENT jobs with a job without URGENT between them
+        put(start + 66, ulsch_desc(rng, 0, URGENT=1))
+        put(start + 67, ulsch_desc(rng, 0, URGENT=0))
+        put(start + 68, ulsch_desc(rng, 0, URGENT=1))
+    # The same bases once the earlier job has left: 16 jobs on, it cannot be in flight
+    lead = ulsch_desc(rng, 0, URGENT=0)
+    urgent = ulsch_desc(rng, 0, URGENT=1, HARQ4=0)
+    same_base(lead, urgent)
+    put(reset_job + 41, lead)
+    put(reset_job + 57, urgent, "urgent")
+    lead = ulsch_desc(rng, 0, URGENT=0, HARQ4=0)
+    second = ulsch_desc(rng, 0, URGENT=0, HARQ4=0)
+    same_base(lead, second)
+    put(reset_job + 58, lead)
+    put(reset_job + 74, second)
+    put(reset_job + 76, ulsch_desc(rng, 0, URGENT=1), "urgent")
+    # The last jobs before the reset have blocks, so parked blocks are still owed at the reset
+    for pos in range(reset_job - 3, reset_job):
+        put(pos, ulsch_desc(rng, 0, URGENT=0))
+
+    descs = []
+    rest = iter(fillers)
+    total = max(count, max(placed) + 1)
+    for pos in range(total):
+        descs.append(placed[pos] if pos in placed else next(rest))
+    # URGENT on a job without UL-SCH, on a part-1 pass and on a rejected job in each half
+    for lo, hi in ((0, reset_job), (reset_job, total)):
+        free = [p for p in range(lo, hi) if p not in placed]
+        for pick in (lambda d: d["A"] == 0 and not d["PART1"], lambda d: d["PART1"],
+                     lambda d: d["TAG"] >= 0x4000 and d["TAG"] < 0x6000):
+            p = next(p for p in free if pick(descs[p]))
+            descs[p]["URGENT"] = 1
+    return descs, intent
+
+
 def cross_check(d, up):
     """Segmentation and rate matching against py3gpp."""
     from py3gpp.nrDLSCHInfo import getCBSInfo
@@ -392,13 +497,26 @@ def main():
     ap.add_argument("--jobs", type=int, default=160)
     ap.add_argument("--short", action="store_true",
                     help="one-PRB and UCI-only jobs in ring order, without a reset")
+    ap.add_argument("--urgent", action="store_true",
+                    help="URGENT jobs and the region rules, with park events in the testbench")
     ap.add_argument("--out", required=True)
     args = ap.parse_args()
     rng = random.Random(args.seed)
     options_rng.seed(args.seed + 1)
     os.makedirs(args.out, exist_ok=True)
 
-    if args.short:
+    intent = {}
+    if args.urgent:
+        reset_job = args.jobs // 2
+        descs, intent = urgent_descs(rng, args.jobs, reset_job)
+        njobs = len(descs)
+        axi_err = {j: rng.randint(0, 63) for j in rng.sample(range(4, njobs), 3)
+                   if not descs[j].get("URGENT")}
+        axi_err[min(axi_err)] = 0
+        while reset_job in axi_err:
+            reset_job += 1
+        ring_size = RING_SIZE
+    elif args.short:
         descs = short_descs(rng, args.jobs)
         njobs = len(descs)
         axi_err = {17: rng.randint(0, 63), njobs - 10: rng.randint(0, 63)}
@@ -426,15 +544,43 @@ def main():
     cnt = open(os.path.join(args.out, "counts.txt"), "w")
     mem = open(os.path.join(args.out, "desc.hex"), "w")
     errf = open(os.path.join(args.out, "axi_err.txt"), "w")
+    holdf = open(os.path.join(args.out, "hold.txt"), "w")
     reasons_seen = set()
     checked = 0
+    # Jobs with UL-SCH as the region check keeps them: (base, conflict, HARQ4).
+    # The testbench holds the slots that a decision depends on, so that the
+    # jobs ahead of an URGENT job are exactly the WINDOW before it.
+    region = [None] * njobs
+    hold_until = [-1] * njobs
+    barrier = [0] * njobs
+    outcomes = {"urgent": 0, "no_preempt": 0}
     for j, d in enumerate(descs):
         slot = (j if j < reset_job else j - reset_job) % 16
+        start = 0 if j < reset_job else reset_job
         words = encode(d)
         for b in range(64):
             mem.write("%016x\n" % (words[2 * b] | words[2 * b + 1] << 32))
+        base = fe_ref.process_base(words)
+        window = range(max(start, j - WINDOW), j)
+        ahead = [region[k] for k in window if region[k] is not None]
+        match, hit = fe_ref.region_rules(base, ahead, PARK_BLOCKS[j >= reset_job])
         recs, report, reasons, pd, up, _ = fe_ref.derive(words, slot, j in axi_err, j % ring_size,
-                                                         axi_err.get(j) == 0)
+                                                         axi_err.get(j) == 0, hit)
+        if recs["hblk"]:
+            region[j] = (base, match, pd["HARQ4"])
+            shared = [k for k in range(start, j) if region[k] is not None and region[k][0] == base]
+            if pd["URGENT"]:
+                shared += list(window)
+            for k in shared:
+                if k >= j - WINDOW:
+                    hold_until[k] = max(hold_until[k], j)
+            barrier[j] = int(bool(shared))
+        if j in intent:
+            got = "no_preempt" if report["no_preempt"] else "urgent" if report["urgent"] else "none"
+            assert got == intent[j], ("directed URGENT job", j, intent[j], got)
+        if report["urgent"] and recs["hblk"]:
+            outcomes["urgent"] += 1
+        outcomes["no_preempt"] += report["no_preempt"]
         reasons_seen.update(r.rstrip("0123") for r in reasons)
         if up is not None and j not in axi_err and not reasons:
             cross_check(pd, up)
@@ -444,13 +590,19 @@ def main():
                 files[s].write("%x\n" % r)
         rep.write("%x\n" % (report["slot"] | report["tag"] << 4 | report["part1"] << 20 |
                             report["flags"] << 21 | report["expect"] << 29 |
-                            report["ring_index"] << 34))
+                            report["ring_index"] << 34 | report["urgent"] << 50 |
+                            report["no_preempt"] << 51))
         cnt.write(" ".join(str(len(recs[s])) for s in streams) + "\n")
         errf.write("%d\n" % axi_err.get(j, 64))
+    for j in range(njobs):
+        holdf.write("%d %d\n" % (hold_until[j], barrier[j]))
     with open(os.path.join(args.out, "params.txt"), "w") as f:
-        f.write("%d %d %d\n" % (njobs, reset_job, ring_size))
+        f.write("%d %d %d %d %d\n" % (njobs, reset_job, ring_size, *PARK_BLOCKS))
     print("jobs %d, reset at %d, py3gpp cross-checked %d, reasons %s" %
           (njobs, reset_job, checked, sorted(reasons_seen)))
+    if args.urgent:
+        print("URGENT jobs with blocks served as URGENT %d, served without preemption %d" %
+              (outcomes["urgent"], outcomes["no_preempt"]))
     if args.short and len(reasons_seen) < 3:
         sys.exit("short jobs: expected three rejection reasons, got %s" % sorted(reasons_seen))
 

@@ -12,6 +12,8 @@
 ../../rtl/frontend/pud_fe_hblk_out.v
 ../../rtl/frontend/pud_fe_iter_rom.v
 ../../rtl/frontend/pud_fe_ecmd_out.v
+../../rtl/frontend/pud_fe_region.v
+../../rtl/frontend/pud_fe_resume.v
 ../../rtl/frontend/pud_frontend.v
 ../checkers/pud_stream_chk.sv
 ../checkers/pud_fifo_chk.sv

@@ -1,4 +1,5 @@
-// Front end against the Python reference records, in a random run or a rate run
+// Front end against the Python reference records, in a random run or a rate run,
+// optionally with URGENT jobs, park events and the resume records they bring
 `include "pud_defs.vh"
 
 module tb_frontend;
@@ -22,6 +23,12 @@ module tb_frontend;
   integer rate_skip = 8;
   integer latency = 400;
   integer cycles_per_job_max = 128;
+
+  // URGENT run: slots freed out of order, park events from a scheduler model
+  bit     free_any = 1'b0;
+  bit     park_mode = 1'b0;
+  bit     resume_stall = 1'b0;
+  integer park_blocks_half[2] = '{0, 0};
 
   // Ring control
   reg         enable;
@@ -59,7 +66,7 @@ module tb_frontend;
   wire [`PUD_UJOB_W-1:0] ujob_csi2_data;
   wire [`PUD_LJOB_W-1:0] ljob_data;
   wire [`PUD_HBLK_W-1:0] hblk_data;
-  wire [`PUD_ECMD_W-1:0] ecmd_data;
+  wire [`PUD_XCMD_W-1:0] ecmd_data;
 
   assign s_data[0] = REC_W'(ijob_data);
   assign s_data[1] = REC_W'(srec_data);
@@ -79,6 +86,20 @@ module tb_frontend;
   wire [           15:0] job_ring_index;
   wire                   desc_stray;
   wire                   desc_axi_err;
+
+  reg  [            7:0] park_blocks;
+  wire                   urgent_valid;
+  reg                    park_valid;
+  reg  [            3:0] park_slot;
+  reg  [            7:0] park_cb;
+  wire                   rcmd_valid;
+  reg                    rcmd_ready;
+  wire [`PUD_XCMD_W-1:0] rcmd_data;
+  wire                   rblk_valid;
+  reg                    rblk_ready;
+  wire [`PUD_HBLK_W-1:0] rblk_data;
+  wire                   job_urgent;
+  wire                   job_no_preempt;
 
   pud_frontend dut (
       .clk               (clk),
@@ -137,12 +158,33 @@ module tb_frontend;
       .job_ring_index    (job_ring_index),
       .job_expect        (job_expect),
       .desc_stray        (desc_stray),
-      .desc_axi_err      (desc_axi_err)
+      .desc_axi_err      (desc_axi_err),
+      .park_blocks       (park_blocks),
+      .urgent_valid      (urgent_valid),
+      .park_valid        (park_valid),
+      .park_slot         (park_slot),
+      .park_cb           (park_cb),
+      .m_rblk_valid      (rblk_valid),
+      .m_rblk_ready      (rblk_ready),
+      .m_rblk_data       (rblk_data),
+      .m_rcmd_valid      (rcmd_valid),
+      .m_rcmd_ready      (rcmd_ready),
+      .m_rcmd_data       (rcmd_data),
+      .job_urgent        (job_urgent),
+      .job_no_preempt    (job_no_preempt)
   );
 
   // Expected values
   logic   [REC_W-1:0] expected    [STREAMS][$];
-  logic   [     49:0] exp_report  [$];
+  logic   [     51:0] exp_report  [$];
+  logic   [REC_W-1:0] all_records [STREAMS][$];
+  integer             first_record[MAX_JOBS][STREAMS];
+  integer             hold_until  [MAX_JOBS];
+  bit                 barrier     [MAX_JOBS];
+  bit                 urgent_pulse_due[MAX_JOBS];
+  bit                 urgent_pulsed[MAX_JOBS];
+  integer             urgent_pulses = 0;
+  integer             exp_urgent_pulses = 0;
   integer             counts      [MAX_JOBS][STREAMS];
   integer             err_beat    [MAX_JOBS];
   logic   [     63:0] memory      [$];
@@ -161,6 +203,29 @@ module tb_frontend;
                                                "ujob_csi2", "ljob", "hblk", "ecmd"};
   string              files       [STREAMS] = '{"ijob", "srec", "ujob0", "ujob1", "ujob2",
                                                "ljob", "hblk", "ecmd"};
+
+  // Park events and the resume records they owe
+  typedef struct {
+    integer job;
+    integer cb;
+  } block_t;
+
+  block_t pending_parks[$];
+  block_t owed_rcmd[$];
+  block_t owed_rblk[$];
+  integer last_park_job = -1;
+  integer last_park_cb = -1;
+  integer park_job_reg;
+  integer parks = 0;
+  integer runs_opened = 0;
+  integer rcmd_taken = 0;
+  integer rblk_taken = 0;
+  integer quiesce_rcmd = 0;
+  integer quiesce_rblk = 0;
+  integer dropped_by_quiesce = 0;
+  bit     quiesce_seen = 1'b0;
+  bit     freed[MAX_JOBS];
+  integer owed[MAX_JOBS];
 
   task automatic load_hex(input string path, inout logic [REC_W-1:0] q[$]);
     integer fd;
@@ -181,20 +246,36 @@ module tb_frontend;
     void'($value$plusargs("rate_jobs=%d", rate_jobs));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("cycles_per_job_max=%d", cycles_per_job_max));
+    if ($test$plusargs("free_any")) free_any = 1'b1;
+    if ($test$plusargs("park")) park_mode = 1'b1;
     for (s = 0; s < STREAMS; s = s + 1) begin
       load_hex({vec_dir, "/exp_", files[s], ".hex"}, expected[s]);
+      all_records[s] = expected[s];
     end
     load_hex({vec_dir, "/exp_job.hex"}, tmp);
-    foreach (tmp[i]) exp_report.push_back(tmp[i][49:0]);
+    foreach (tmp[i]) exp_report.push_back(tmp[i][51:0]);
     tmp.delete();
     load_hex({vec_dir, "/desc.hex"}, tmp);
     foreach (tmp[i]) memory.push_back(tmp[i][63:0]);
     fd = $fopen({vec_dir, "/params.txt"}, "r");
-    if ($fscanf(fd, "%d %d %d", njobs, reset_job, ring_size) != 3) $fatal(1, "params.txt");
+    if ($fscanf(fd, "%d %d %d %d %d", njobs, reset_job, ring_size, park_blocks_half[0],
+                park_blocks_half[1]) != 5) $fatal(1, "params.txt");
     $fclose(fd);
     fd = $fopen({vec_dir, "/counts.txt"}, "r");
     for (j = 0; j < njobs; j = j + 1) begin
-      for (s = 0; s < STREAMS; s = s + 1) void'($fscanf(fd, "%d", counts[j][s]));
+      for (s = 0; s < STREAMS; s = s + 1) begin
+        void'($fscanf(fd, "%d", counts[j][s]));
+        first_record[j][s] = (j == 0) ? 0 : first_record[j-1][s] + counts[j-1][s];
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({vec_dir, "/hold.txt"}, "r");
+    for (j = 0; j < njobs; j = j + 1) begin
+      if ($fscanf(fd, "%d %d", hold_until[j], barrier[j]) != 2) $fatal(1, "hold.txt");
+      urgent_pulse_due[j] = all_records[7].size() > first_record[j][7] && counts[j][7] > 0 &&
+          all_records[7][first_record[j][7]][`PUD_XCMD_URGENT];
+      urgent_pulsed[j] = 1'b0;
+      if (urgent_pulse_due[j]) exp_urgent_pulses = exp_urgent_pulses + 1;
     end
     $fclose(fd);
     fd = $fopen({vec_dir, "/axi_err.txt"}, "r");
@@ -286,9 +367,32 @@ module tb_frontend;
     end
   end
 
-  // Record consumers
+  // Record consumers, with the scheduler model's park decisions on ecmd
   always @(posedge clk) begin
     integer s;
+    integer job;
+    integer cb;
+    integer percent;
+    if (rst_n && s_valid[7]) begin
+      job = ecmd_owner(consumed[7]);
+      if (job < njobs && consumed[7] == first_record[job][7] && urgent_pulse_due[job] &&
+          !urgent_pulsed[job] && !urgent_valid) begin
+        $error("ecmd of URGENT job %0d offered before its urgent_valid", job);
+        errors = errors + 1;
+      end
+    end
+    if (rst_n && park_mode && s_valid[7] && s_ready[7] && !quiesce) begin
+      job = ecmd_owner(consumed[7]);
+      cb = consumed[7] - first_record[job][7];
+      percent = resume_stall ? 100 : (job == last_park_job && cb == last_park_cb + 1) ? 85 : 25;
+      if (!all_records[7][consumed[7]][`PUD_XCMD_URGENT] && ($urandom % 100) < percent) begin
+        pending_parks.push_back('{job: job, cb: cb});
+        owed[job] = owed[job] + 1;
+        if (!(job == last_park_job && cb == last_park_cb + 1)) runs_opened = runs_opened + 1;
+        last_park_job = job;
+        last_park_cb  = cb;
+      end
+    end
     for (s = 0; s < STREAMS; s = s + 1) begin
       s_ready[s] <= ($urandom % 100) < ready_percent;
       if (rst_n && s_valid[s] && s_ready[s]) begin
@@ -308,9 +412,11 @@ module tb_frontend;
     end
     if (rst_n && job_valid) begin
       if (exp_report.size() == 0 ||
-          {job_ring_index, job_expect, job_flags, job_part1, job_tag, job_slot} !== exp_report[0]) begin
+          {job_no_preempt, job_urgent, job_ring_index, job_expect, job_flags, job_part1, job_tag,
+           job_slot} !== exp_report[0]) begin
         $error("job report %0d: got %h expected %h", reports_seen,
-               {job_ring_index, job_expect, job_flags, job_part1, job_tag, job_slot}, exp_report[0]);
+               {job_no_preempt, job_urgent, job_ring_index, job_expect, job_flags, job_part1, job_tag,
+                job_slot}, exp_report[0]);
         errors = errors + 1;
       end
       if (exp_report.size() > 0) void'(exp_report.pop_front());
@@ -322,39 +428,205 @@ module tb_frontend;
   end
 
   // Ring indices from the jobs fetched and the jobs queued. Software keeps at
-  // most RING_SIZE - 1 descriptors ahead of the last completion, so the ring
-  // wraps without ever reading as empty while jobs are queued.
+  // most RING_SIZE - 1 descriptors ahead of the oldest job not complete, so
+  // the ring wraps without ever reading as empty while jobs are queued. A job
+  // whose region decision depends on the jobs ahead of it is posted only once
+  // every job more than 15 places before it is complete, so that exactly the
+  // 15 jobs before it can be in flight.
   always_comb begin
+    integer job;
     abs_tail = (tail_target < next_free + ring_size - 1) ? tail_target : next_free + ring_size - 1;
+    for (job = abs_head; job < abs_tail; job = job + 1) begin
+      if (barrier[job] && next_free < job - 15) abs_tail = job;
+    end
     ring_head = 16'(abs_head % ring_size);
     ring_tail = 16'(abs_tail % ring_size);
   end
 
-  // Slot release in job order once a job's records are all taken
-  integer free_slot;
-  bit hold_free = 1'b0;
+  // Slot release once a job's records are all taken, in job order or, with
+  // free_any, in any order. A job is held while a later job's region decision
+  // needs it in flight, and while it has parked blocks not yet resumed.
+  bit     hold_free = 1'b0;
+
   function automatic bit job_drained(input integer job);
     integer s;
-    integer k;
-    integer need;
     job_drained = reports_seen > job;
     for (s = 0; s < STREAMS; s = s + 1) begin
-      need = 0;
-      for (k = 0; k <= job; k = k + 1) need = need + counts[k][s];
-      if (consumed[s] < need) job_drained = 0;
+      if (consumed[s] < first_record[job][s] + counts[job][s]) job_drained = 0;
     end
   endfunction
 
+  function automatic bit job_releasable(input integer job);
+    job_releasable = job < njobs && !freed[job] && job_drained(job) && reports_seen > hold_until[job] &&
+        owed[job] == 0;
+  endfunction
+
+  // Phase 1 ends when every job is complete, or only waits for its resume records
+  function automatic bit phase1_done();
+    integer job;
+    phase1_done = 1'b1;
+    for (job = 0; job < reset_job; job = job + 1) begin
+      if (!freed[job] && !(park_mode && job_drained(job) && owed[job] > 0)) phase1_done = 1'b0;
+    end
+  endfunction
+
+  function automatic integer job_slot_of(input integer job);
+    job_slot_of = ((job < reset_job) ? job : job - reset_job) % 16;
+  endfunction
+
   always @(posedge clk) begin
+    integer pick;
+    integer offset;
+    integer start;
     slot_free_valid <= 1'b0;
     if (rst_n) begin
       if (fetch_issued) abs_head <= abs_head + 1;
-      if (!hold_free && next_free < njobs && job_drained(next_free) &&
-          (rate_mode || ($urandom % 4) == 0)) begin
-        slot_free_valid <= 1'b1;
-        slot_free_slot  <= free_slot[3:0];
-        next_free       <= next_free + 1;
-        free_slot       <= free_slot + 1;
+      if (!hold_free && (rate_mode || ($urandom % 4) == 0)) begin
+        pick = -1;
+        if (free_any) begin
+          start = $urandom % 16;
+          for (offset = 0; offset < 16 && pick < 0; offset = offset + 1) begin
+            if (job_releasable(next_free + (start + offset) % 16)) pick = next_free + (start + offset) % 16;
+          end
+        end else if (job_releasable(next_free)) begin
+          pick = next_free;
+        end
+        if (pick >= 0) begin
+          slot_free_valid <= 1'b1;
+          slot_free_slot  <= 4'(job_slot_of(pick));
+          freed[pick] = 1'b1;
+          while (next_free < njobs && freed[next_free]) next_free = next_free + 1;
+        end
+      end
+    end
+  end
+
+  // Scheduler model: each block of a job without URGENT taken from ecmd may
+  // park, mostly in runs, and its park event follows at a random time. Every
+  // event owes the block's ecmd record on rcmd and its hblk record on rblk.
+
+  function automatic integer ecmd_owner(input integer index);
+    integer job;
+    job = 0;
+    while (job < njobs && index >= first_record[job][7] + counts[job][7]) job = job + 1;
+    ecmd_owner = job;
+  endfunction
+
+  task automatic drop_owed(inout block_t list[$]);
+    foreach (list[i]) owed[list[i].job] = owed[list[i].job] - 1;
+    list.delete();
+  endtask
+
+  always @(posedge clk) begin
+    block_t block;
+    park_valid <= 1'b0;
+    rcmd_ready <= !resume_stall && (($urandom % 100) < ready_percent);
+    rblk_ready <= !resume_stall && (($urandom % 100) < ready_percent);
+    if (!rst_n) begin
+      drop_owed(pending_parks);
+      drop_owed(owed_rcmd);
+      drop_owed(owed_rblk);
+      last_park_job = -1;
+    end else begin
+      // Every record owed keeps the front end busy
+      if (!quiesce && !quiesce_seen && (owed_rcmd.size() > 0 || owed_rblk.size() > 0) && fe_idle) begin
+        $error("front end idle with %0d rcmd and %0d rblk records owed", owed_rcmd.size(),
+               owed_rblk.size());
+        errors = errors + 1;
+      end
+
+      // An event that the front end took
+      if (park_valid) begin
+        block.job = park_job_reg;
+        block.cb = int'(park_cb);
+        if (quiesce) begin
+          owed[block.job] = owed[block.job] - 1;
+        end else begin
+          owed_rcmd.push_back(block);
+          owed_rblk.push_back(block);
+          owed[block.job] = owed[block.job] + 1;
+        end
+      end
+
+      // Quiesce drops the runs; records already queued may still leave
+      if (quiesce && !quiesce_seen) begin
+        drop_owed(pending_parks);
+        quiesce_rcmd = 0;
+        quiesce_rblk = 0;
+      end
+      if (!quiesce && quiesce_seen) begin
+        dropped_by_quiesce = dropped_by_quiesce + owed_rcmd.size() + owed_rblk.size();
+        drop_owed(owed_rcmd);
+        drop_owed(owed_rblk);
+      end
+      quiesce_seen = quiesce;
+
+      if (rcmd_valid && rcmd_ready) begin
+        if (owed_rcmd.size() == 0) begin
+          $error("rcmd: unexpected record %h", rcmd_data);
+          errors = errors + 1;
+        end else begin
+          block = owed_rcmd.pop_front();
+          if (REC_W'(rcmd_data) !== all_records[7][first_record[block.job][7] + block.cb]) begin
+            $error("rcmd of job %0d block %0d: got %h expected %h", block.job, block.cb, rcmd_data,
+                   all_records[7][first_record[block.job][7] + block.cb]);
+            errors = errors + 1;
+          end
+          owed[block.job] = owed[block.job] - 1;
+        end
+        rcmd_taken = rcmd_taken + 1;
+        if (quiesce) quiesce_rcmd = quiesce_rcmd + 1;
+      end
+      if (rblk_valid && rblk_ready) begin
+        if (owed_rblk.size() == 0) begin
+          $error("rblk: unexpected record %h", rblk_data);
+          errors = errors + 1;
+        end else begin
+          block = owed_rblk.pop_front();
+          if (REC_W'(rblk_data) !== all_records[6][first_record[block.job][6] + block.cb]) begin
+            $error("rblk of job %0d block %0d: got %h expected %h", block.job, block.cb, rblk_data,
+                   all_records[6][first_record[block.job][6] + block.cb]);
+            errors = errors + 1;
+          end
+          owed[block.job] = owed[block.job] - 1;
+        end
+        rblk_taken = rblk_taken + 1;
+        if (quiesce) quiesce_rblk = quiesce_rblk + 1;
+      end
+      if (quiesce_rcmd > 2 || quiesce_rblk > 2) begin
+        $error("resume records issued under quiesce: %0d rcmd, %0d rblk", quiesce_rcmd, quiesce_rblk);
+        errors = errors + 1;
+        quiesce_rcmd = 0;
+        quiesce_rblk = 0;
+      end
+
+      // Park events, at most one a cycle
+      if (!quiesce && pending_parks.size() > 0 && ($urandom % 100) < 60) begin
+        block = pending_parks.pop_front();
+        park_valid <= 1'b1;
+        park_slot  <= 4'(job_slot_of(block.job));
+        park_cb    <= 8'(block.cb);
+        park_job_reg <= block.job;
+        parks = parks + 1;
+      end
+    end
+  end
+
+  // URGENT events: one per job served as URGENT with blocks, in job order, by
+  // the time its first ecmd record is offered
+  integer urgent_next = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (urgent_valid) begin
+        while (urgent_next < njobs && !urgent_pulse_due[urgent_next]) urgent_next = urgent_next + 1;
+        if (urgent_next >= njobs) begin
+          $error("urgent_valid without an URGENT job");
+          errors = errors + 1;
+        end else begin
+          urgent_pulsed[urgent_next] = 1'b1;
+          urgent_next = urgent_next + 1;
+        end
+        urgent_pulses = urgent_pulses + 1;
       end
     end
   end
@@ -449,6 +721,8 @@ module tb_frontend;
   initial begin
     integer s;
     integer timeout;
+    integer forced_quiesces;
+    integer forced_left;
     rst_n = 1'b0;
     enable = 1'b1;
     quiesce = 1'b0;
@@ -461,7 +735,14 @@ module tb_frontend;
     arready = 1'b0;
     beat_count = 0;
     next_free = 0;
-    free_slot = 0;
+    park_valid = 1'b0;
+    rcmd_ready = 1'b0;
+    rblk_ready = 1'b0;
+    park_blocks = 8'(park_blocks_half[0]);
+    for (s = 0; s < MAX_JOBS; s = s + 1) begin
+      freed[s] = 1'b0;
+      owed[s]  = 0;
+    end
     ready_percent = 70;
     for (s = 0; s < STREAMS; s = s + 1) begin
       consumed[s] = 0;
@@ -476,14 +757,27 @@ module tb_frontend;
       // The first fetch is offered in the first cycle out of reset
       rst_n = 1'b1;
 
-      // Phase 1 with a stretch of heavy backpressure
+      // Phase 1 with a stretch of heavy backpressure. With park events the
+      // last jobs park every block and no resume record is taken, so the
+      // reset below comes with records owed.
       timeout = 0;
-      while (next_free < reset_job && timeout < 400000) begin
+      while (!phase1_done() && timeout < 400000) begin
         @(posedge clk);
         timeout = timeout + 1;
         ready_percent = (timeout % 20000 < 6000) ? 10 : 70;
+        if (park_mode && next_free >= reset_job - 8) resume_stall = 1'b1;
       end
-      if (!fe_idle) begin
+      if (park_mode) begin
+        wait (pending_parks.size() == 0);
+        repeat (5) @(posedge clk);
+        $display("phase 1 ends with %0d rcmd and %0d rblk records owed", owed_rcmd.size(),
+                 owed_rblk.size());
+        if (owed_rcmd.size() == 0 || fe_idle) begin
+          $error("phase 1: no resume record owed (%0d), or the front end idle (%b)", owed_rcmd.size(),
+                 fe_idle);
+          errors = errors + 1;
+        end
+      end else if (!fe_idle) begin
         $error("front end not idle after phase 1");
         errors = errors + 1;
       end
@@ -506,22 +800,35 @@ module tb_frontend;
       repeat (3) @(posedge clk);
       memory_reset = 1'b0;
       abs_head = reset_job;
-      free_slot = 0;
+      for (s = 0; s < reset_job; s = s + 1) freed[s] = 1'b1;
+      next_free = reset_job;
+      resume_stall = 1'b0;
+      park_blocks = 8'(park_blocks_half[1]);
       @(negedge clk);
       rst_n = 1'b1;
 
       // Slots are held after the reset until the queue has been full for a while
       hold_free = 1'b1;
       timeout = 0;
+      forced_quiesces = 0;
+      forced_left = 0;
       while (next_free < njobs && timeout < 600000) begin
         @(posedge clk);
         timeout = timeout + 1;
         if (hold_free && (full_cycles >= 200 || timeout >= 40000)) hold_free = 1'b0;
         ready_percent = (timeout % 15000 < 3000) ? 5 : 80;
         // Fetches pause while quiescing or disabled, and the bound checker flags any that start
-        quiesce <= (timeout % 7000) >= 6000;
+        // With park events, three more quiesces come while records are owed
+        if (park_mode && forced_quiesces < 3 && forced_left == 0 && owed_rcmd.size() >= 3) begin
+          forced_left = 300;
+          forced_quiesces = forced_quiesces + 1;
+        end
+        if (forced_left > 0) forced_left = forced_left - 1;
+        // A resume record already offered is taken before QUIESCE clears
+        quiesce <= ((timeout % 7000) >= 6000) || forced_left > 0 || (quiesce && (rcmd_valid || rblk_valid));
         enable <= (timeout % 11000) < 10000;
       end
+      while (rcmd_valid || rblk_valid) @(posedge clk);
       quiesce <= 1'b0;
       enable <= 1'b1;
       repeat (50) @(posedge clk);
@@ -536,6 +843,23 @@ module tb_frontend;
     if (exp_report.size() != 0) begin
       $error("%0d job reports never arrived", exp_report.size());
       errors = errors + 1;
+    end
+    if (urgent_pulses != exp_urgent_pulses) begin
+      $error("urgent_valid %0d times, expected %0d", urgent_pulses, exp_urgent_pulses);
+      errors = errors + 1;
+    end
+    if (pending_parks.size() != 0 || owed_rcmd.size() != 0 || owed_rblk.size() != 0) begin
+      $error("park events left: %0d pending, %0d rcmd and %0d rblk records owed", pending_parks.size(),
+             owed_rcmd.size(), owed_rblk.size());
+      errors = errors + 1;
+    end
+    if (park_mode) begin
+      $display("%0d park events in %0d runs, %0d rcmd and %0d rblk records taken, %0d dropped by quiesce",
+               parks, runs_opened, rcmd_taken, rblk_taken, dropped_by_quiesce);
+      if (rcmd_taken == 0 || rblk_taken == 0 || dropped_by_quiesce == 0) begin
+        $error("park run: no resume record, or no quiesce with records owed");
+        errors = errors + 1;
+      end
     end
     if (strays != exp_strays) begin
       $error("strays %0d, expected %0d", strays, exp_strays);

@@ -35,3 +35,15 @@ test-frontend_iter_rom:
 	@mkdir -p $(BUILD_DIR)/frontend_iter_rom
 	$(PYTHON) dv/frontend/gen_iter_rom.py $(BUILD_DIR)/frontend_iter_rom/pud_fe_iter_rom.v
 	cmp $(BUILD_DIR)/frontend_iter_rom/pud_fe_iter_rom.v rtl/frontend/pud_fe_iter_rom.v
+
+# URGENT jobs and each region rule, slots freed out of order, and park events
+# from a scheduler model with every resume record checked
+TESTS += frontend_urgent
+
+FE_URGENT_VEC := $(BUILD_DIR)/frontend_urgent/vec
+
+test-frontend_urgent:
+	@mkdir -p $(FE_URGENT_VEC)
+	$(PYTHON) dv/frontend/gen_fe.py --seed $(SEED) --jobs 160 --urgent --out $(FE_URGENT_VEC)
+	$(call sim_test,frontend_urgent,dv/frontend/tb_frontend.f,tb_frontend,+vec=$(abspath $(FE_URGENT_VEC)) \
+	  +free_any +park)

@@ -13,4 +13,6 @@ rtl/frontend/pud_fe_srec_out.v
 rtl/frontend/pud_fe_hblk_out.v
 rtl/frontend/pud_fe_iter_rom.v
 rtl/frontend/pud_fe_ecmd_out.v
+rtl/frontend/pud_fe_region.v
+rtl/frontend/pud_fe_resume.v
 rtl/frontend/pud_frontend.v

@@ -48,6 +48,11 @@ module pud_fe_calc (
     output wire [              3:0] nsym,
     output wire [  `PUD_SLOT_W-1:0] slot,
 
+    // Process base for the region check, valid from region_start on
+    output wire                   urgent,
+    output wire                   region_start,
+    output wire [`PUD_ADDR_W-1:0] region_base,
+
     // Job report
     output wire [`PUD_TAG_W-1:0] tag,
     output wire                  part1,
@@ -131,6 +136,7 @@ module pud_fe_calc (
   wire [ `PUD_NCB_W-1:0] d_nref = word[6][14:0];
   wire [            5:0] d_min_iter = word[6][21:16];
   wire                   d_soft = word[6][24];
+  wire                   d_urgent = word[6][25];
   wire [           15:0] d_rnti = word[7][15:0];
   wire [            9:0] d_nid = word[7][25:16];
   wire [           10:0] d_o_ack = word[8][10:0];
@@ -246,6 +252,13 @@ module pud_fe_calc (
   always @(posedge clk) process_offset_reg <= {32'd0, d_process} * {4'd0, d_stride};
 
   wire tb_crc24 = d_a > TB_CRC24_MIN[20:0] - 21'd1;
+
+  // The process offset settles the cycle after the UCI units start
+  reg region_start_reg;
+  always @(posedge clk) begin
+    if (!rst_n) region_start_reg <= 1'b0;
+    else region_start_reg <= uci_start;
+  end
 
   // Sequence and code block parameters
   wire                   fail;
@@ -421,6 +434,9 @@ module pud_fe_calc (
   assign code_blocks = c[7:0];
   assign nsym = d_nsym;
   assign slot = slot_reg;
+  assign urgent = d_urgent;
+  assign region_start = region_start_reg;
+  assign region_base = d_harq_base + {4'd0, process_offset_reg};
   assign tag = d_tag;
   assign part1 = d_part1;
   assign err_flags = flags;

@@ -1,4 +1,4 @@
-// Engine commands, one per code block, expanded from a job queue
+// Scheduler commands, one per code block, expanded from a job queue
 `include "pud_defs.vh"
 
 module pud_fe_ecmd_out #(
@@ -9,19 +9,19 @@ module pud_fe_ecmd_out #(
 
     input  wire                   s_valid,
     output wire                   s_ready,
-    input  wire [`PUD_ECMD_W-1:0] s_template,
+    input  wire [`PUD_XCMD_W-1:0] s_template,
     input  wire [`PUD_ROWS_W-1:0] s_rows0,
     input  wire [`PUD_ROWS_W-1:0] s_rows1,
     input  wire [   `PUD_C_W-1:0] s_c_e0,
 
     output wire                   m_ecmd_valid,
     input  wire                   m_ecmd_ready,
-    output wire [`PUD_ECMD_W-1:0] m_ecmd_data,
+    output wire [`PUD_XCMD_W-1:0] m_ecmd_data,
 
     output wire idle
 );
 
-  localparam JOB_W = `PUD_ECMD_W + 2 * `PUD_ROWS_W + `PUD_C_W;
+  localparam JOB_W = `PUD_XCMD_W + 2 * `PUD_ROWS_W + `PUD_C_W;
 
   wire                       job_valid;
   wire                       job_ready;
@@ -43,7 +43,7 @@ module pud_fe_ecmd_out #(
       .level  (job_level)
   );
 
-  wire [`PUD_ECMD_W-1:0] job_template;
+  wire [`PUD_XCMD_W-1:0] job_template;
   wire [`PUD_ROWS_W-1:0] job_rows0;
   wire [`PUD_ROWS_W-1:0] job_rows1;
   wire [   `PUD_C_W-1:0] job_c_e0;
@@ -53,7 +53,7 @@ module pud_fe_ecmd_out #(
   wire [   `PUD_C_W-1:0] job_blocks = job_template[`PUD_ECMD_C];
 
   reg                    out_valid_reg;
-  reg  [`PUD_ECMD_W-1:0] out_data_reg;
+  reg  [`PUD_XCMD_W-1:0] out_data_reg;
   reg  [   `PUD_C_W-1:0] block_reg;
 
   wire                   load = job_valid && (!out_valid_reg || m_ecmd_ready);
@@ -72,7 +72,7 @@ module pud_fe_ecmd_out #(
       .t_iter(block_t_iter)
   );
 
-  reg [`PUD_ECMD_W-1:0] record;
+  reg [`PUD_XCMD_W-1:0] record;
   always @(*) begin
     record                   = job_template;
     record[`PUD_ECMD_CB]     = block_reg;

@@ -4,7 +4,8 @@
 // outstanding, park each header and symbol plan in per-slot RAMs, and derive
 // one job while the next ones arrive. Every record of a job is pushed into
 // the per-consumer queues in one cycle, and a slot comes back when its
-// completion record is written.
+// completion record is written. Code blocks that the scheduler parks are noted
+// and their scheduler and HARQ records issued again for the resume.
 `include "pud_defs.vh"
 
 module pud_frontend (
@@ -262,6 +263,9 @@ module pud_frontend (
   wire [     `PUD_C_W-1:0] code_blocks;
   wire [              3:0] nsym;
   wire [  `PUD_SLOT_W-1:0] calc_slot;
+  wire                     urgent;
+  wire                     region_start;
+  wire [  `PUD_ADDR_W-1:0] region_base;
 
   pud_fe_calc u_calc (
       .clk            (clk),
@@ -297,6 +301,9 @@ module pud_frontend (
       .code_blocks    (code_blocks),
       .nsym           (nsym),
       .slot           (calc_slot),
+      .urgent         (urgent),
+      .region_start   (region_start),
+      .region_base    (region_base),
       .tag            (job_tag),
       .part1          (job_part1),
       .err_flags      (job_flags),
@@ -323,6 +330,34 @@ module pud_frontend (
 
   assign job_valid = push;
   assign job_slot  = calc_slot;
+
+  // Region check of URGENT jobs
+  wire served_urgent;
+  wire no_preempt;
+
+  pud_fe_region u_region (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .scan_start     (region_start),
+      .scan_base      (region_base),
+      .urgent         (urgent),
+      .harq4          (harq4),
+      .accepted       (accepted),
+      .has_ulsch      (has_ulsch),
+      .push           (push),
+      .push_slot      (calc_slot),
+      .park_blocks    (park_blocks),
+      .slot_free_valid(slot_free_valid),
+      .slot_free_slot (slot_free_slot),
+      .served_urgent  (served_urgent),
+      .no_preempt     (no_preempt)
+  );
+
+  assign urgent_valid = push_ulsch && served_urgent;
+  assign job_urgent = served_urgent;
+  assign job_no_preempt = no_preempt;
+
+  wire [`PUD_XCMD_W-1:0] xcmd_template = {harq4, served_urgent, ecmd_template};
 
   wire [2:0] ijob_level;
   wire [2:0] ujob_ack_level;
@@ -446,8 +481,6 @@ module pud_frontend (
       .idle        (hblk_idle)
   );
 
-  wire [`PUD_ECMD_W-1:0] ecmd_record;
-
   pud_fe_ecmd_out #(
       .DEPTH(QUEUE_DEPTH)
   ) u_ecmd_out (
@@ -455,19 +488,48 @@ module pud_frontend (
       .rst_n       (rst_n),
       .s_valid     (push_ulsch),
       .s_ready     (ecmd_ready),
-      .s_template  (ecmd_template),
+      .s_template  (xcmd_template),
       .s_rows0     (rows0),
       .s_rows1     (rows1),
       .s_c_e0      (c_e0),
       .m_ecmd_valid(m_ecmd_valid),
       .m_ecmd_ready(m_ecmd_ready),
-      .m_ecmd_data (ecmd_record),
+      .m_ecmd_data (m_ecmd_data),
       .idle        (ecmd_idle)
+  );
+
+  // Resume records of parked blocks
+  wire resume_idle;
+
+  pud_fe_resume u_resume (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .quiesce     (quiesce),
+      .job_valid   (push_ulsch),
+      .job_slot    (calc_slot),
+      .job_template(xcmd_template),
+      .job_rows0   (rows0),
+      .job_rows1   (rows1),
+      .job_c_e0    (c_e0),
+      .job_addr    (harq_addr),
+      .job_nlines  (nlines),
+      .job_combine (combine),
+      .job_harq4   (harq4),
+      .park_valid  (park_valid),
+      .park_slot   (park_slot),
+      .park_cb     (park_cb),
+      .m_rcmd_valid(m_rcmd_valid),
+      .m_rcmd_ready(m_rcmd_ready),
+      .m_rcmd_data (m_rcmd_data),
+      .m_rblk_valid(m_rblk_valid),
+      .m_rblk_ready(m_rblk_ready),
+      .m_rblk_data (m_rblk_data),
+      .idle        (resume_idle)
   );
 
   assign idle = !fetch_busy && !pending_valid && !calc_busy && srec_idle && hblk_idle && ecmd_idle &&
       (ijob_level == 3'd0) && (ujob_ack_level == 3'd0) && (ujob_csi1_level == 3'd0) &&
-      (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0);
+      (ujob_csi2_level == 3'd0) && (ljob_level == 3'd0) && resume_idle;
 
   // Ring slot of each job, RING_HEAD as its fetch was issued. RING_HEAD only
   // moves after the issue, so we take it with the read address and keep the
@@ -481,16 +543,5 @@ module pud_frontend (
   end
 
   assign job_ring_index = ring_index_reg[calc_slot];
-
-  // Preemption: URGENT is not served yet, so no job parks or resumes
-  assign m_ecmd_data = {2'b00, ecmd_record};
-  assign urgent_valid = 1'b0;
-  assign m_rblk_valid = 1'b0;
-  assign m_rblk_data = {`PUD_HBLK_W{1'b0}};
-  assign m_rcmd_valid = 1'b0;
-  assign m_rcmd_data = {`PUD_XCMD_W{1'b0}};
-  assign job_urgent = 1'b0;
-  assign job_no_preempt = 1'b0;
-  wire unused_preempt = ^{park_blocks, park_valid, park_slot, park_cb, m_rblk_ready, m_rcmd_ready};
 
 endmodule
