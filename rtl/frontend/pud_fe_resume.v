@@ -59,20 +59,36 @@ module pud_fe_resume (
   wire [      RUN_W-1:0] tail = wr_ptr_reg[RUN_W-1:0] - 1'b1;
   wire                   tail_open = (cmd_head_reg != wr_ptr_reg) && (blk_head_reg != wr_ptr_reg);
 
+  // Park events are registered first, which keeps the scheduler's decision
+  // logic off the run queue
+  reg                   park_valid_reg;
+  reg [`PUD_SLOT_W-1:0] park_slot_reg;
+  reg [   `PUD_C_W-1:0] park_cb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) park_valid_reg <= 1'b0;
+    else park_valid_reg <= park_valid && !quiesce;
+  end
+
+  always @(posedge clk) begin
+    park_slot_reg <= park_slot;
+    park_cb_reg   <= park_cb;
+  end
+
   // A park that continues the newest run extends it, as long as neither
   // stream has left that run yet. Otherwise it opens a run of its own.
-  wire park_take = park_valid && !quiesce;
-  wire extend = park_take && tail_open && (run_slot_reg[tail] == park_slot) &&
-      (run_last_reg[tail] + 1'b1 == park_cb);
+  wire park_take = park_valid_reg && !quiesce;
+  wire extend = park_take && tail_open && (run_slot_reg[tail] == park_slot_reg) &&
+      (run_last_reg[tail] + 1'b1 == park_cb_reg);
   wire open_run = park_take && !extend;
 
   always @(posedge clk) begin
     if (open_run) begin
-      run_slot_reg[wr_ptr_reg[RUN_W-1:0]]  <= park_slot;
-      run_first_reg[wr_ptr_reg[RUN_W-1:0]] <= park_cb;
-      run_last_reg[wr_ptr_reg[RUN_W-1:0]]  <= park_cb;
+      run_slot_reg[wr_ptr_reg[RUN_W-1:0]]  <= park_slot_reg;
+      run_first_reg[wr_ptr_reg[RUN_W-1:0]] <= park_cb_reg;
+      run_last_reg[wr_ptr_reg[RUN_W-1:0]]  <= park_cb_reg;
     end
-    if (extend) run_last_reg[tail] <= park_cb;
+    if (extend) run_last_reg[tail] <= park_cb_reg;
   end
 
   // Record streams: a read of the run queue and the slot table, then the
@@ -284,7 +300,7 @@ module pud_fe_resume (
       .level  (blk_level)
   );
 
-  assign idle = (cmd_head_reg == wr_ptr_reg) && (blk_head_reg == wr_ptr_reg) &&
+  assign idle = !park_valid_reg && (cmd_head_reg == wr_ptr_reg) && (blk_head_reg == wr_ptr_reg) &&
       !cmd_stage_valid_reg && !blk_stage_valid_reg && (cmd_level == 0) && (blk_level == 0);
 
 endmodule
