@@ -16,7 +16,10 @@ module pud_frontend_known_chk (
     input wire m_ecmd_valid,
     input wire job_valid,
     input wire desc_stray,
-    input wire desc_axi_err
+    input wire desc_axi_err,
+    input wire urgent_valid,
+    input wire m_rcmd_valid,
+    input wire m_rblk_valid
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -35,7 +38,10 @@ module pud_frontend_known_chk (
         m_ecmd_valid,
         job_valid,
         desc_stray,
-        desc_axi_err
+        desc_axi_err,
+        urgent_valid,
+        m_rcmd_valid,
+        m_rblk_valid
       }
   ))
   else $error("unknown control output after reset");
@@ -59,5 +65,8 @@ bind pud_frontend pud_frontend_known_chk u_known_chk (
     .m_ecmd_valid      (m_ecmd_valid),
     .job_valid         (job_valid),
     .desc_stray        (desc_stray),
-    .desc_axi_err      (desc_axi_err)
+    .desc_axi_err      (desc_axi_err),
+    .urgent_valid      (urgent_valid),
+    .m_rcmd_valid      (m_rcmd_valid),
+    .m_rblk_valid      (m_rblk_valid)
 );
