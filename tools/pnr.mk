@@ -131,14 +131,20 @@ $(call pnr_dir,harq)/gates/%/blocks.txt: dv/harq/harq_ref.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --test $* --seed $(SEED) --out $(dir $@)
 
+# The front-end netlist runs the main case and the URGENT case with park events
 pnr_gate_tb_frontend := tb_frontend
 pnr_gate_files_frontend := dv/models/fakeregfile_128x64.v dv/frontend/tb_frontend.sv
-pnr_gate_args_frontend = +vec=$(call pnr_dir,frontend)/gates/vec
-pnr_gate_vec_frontend = $(call pnr_dir,frontend)/gates/vec/desc.hex
+pnr_gate_cases_frontend := vec urgent
+pnr_gate_args_frontend = +vec=$(call pnr_dir,frontend)/gates/$(1) $(if $(filter urgent,$(1)),+free_any +park)
+pnr_gate_vec_frontend = $(call pnr_dir,frontend)/gates/vec/desc.hex $(call pnr_dir,frontend)/gates/urgent/desc.hex
 
 $(call pnr_dir,frontend)/gates/vec/desc.hex: dv/frontend/gen_fe.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --seed $(SEED) --jobs 160 --out $(dir $@)
+
+$(call pnr_dir,frontend)/gates/urgent/desc.hex: dv/frontend/gen_fe.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --seed $(SEED) --jobs 160 --urgent --out $(dir $@)
 
 pnr_gate_tb_regs := tb_regs
 pnr_gate_files_regs := dv/regs/tb_regs.sv
