@@ -251,18 +251,18 @@ module pud_regs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_reg     <= 1'b0;
-      quiesce_reg    <= 1'b0;
-      base_lo_reg    <= 23'd0;
-      base_hi_reg    <= 8'd0;
-      size_reg       <= 16'd0;
-      tail_reg       <= 16'd0;
-      head_reg       <= 16'd0;
-      in_flight_reg  <= 5'd0;
-      irq_enable_reg <= 4'd0;
-      quiesced_reg   <= 1'b0;
-      park_lo_reg    <= 23'd0;
-      park_hi_reg    <= 8'd0;
+      enable_reg      <= 1'b0;
+      quiesce_reg     <= 1'b0;
+      base_lo_reg     <= 23'd0;
+      base_hi_reg     <= 8'd0;
+      size_reg        <= 16'd0;
+      tail_reg        <= 16'd0;
+      head_reg        <= 16'd0;
+      in_flight_reg   <= 5'd0;
+      irq_enable_reg  <= 4'd0;
+      quiesced_reg    <= 1'b0;
+      park_lo_reg     <= 23'd0;
+      park_hi_reg     <= 8'd0;
       park_blocks_reg <= {`PUD_PARK_BLOCKS_W{1'b0}};
     end else begin
       if (wr_ctrl) begin
