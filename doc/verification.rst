@@ -1521,11 +1521,11 @@ row register at all.
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 14,744
-     - 25,156
+     - 17,512
+     - 27,972
      - 0
-     - +802.7 / +57.5
-     - +1135.7 / +9.4
+     - +921.4 / +78.8
+     - +1227.7 / +9.1
      - 0
      - proved
      - passed (``regs``)
@@ -1611,8 +1611,9 @@ register file end hold repair at the fast corner with 5.5 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative. ``pud_harq``'s row is its run after the read
 issue spacing (HARQ chapter, Prefetch), with 5.5 ps at the fast corner. The
-rows of ``pud_cb_sched`` and ``pud_regs`` are their runs with the soft output, the soft order queue,
-STAT_SOFT and the soft part of the completion record. The scheduler's 2,524
+row of ``pud_cb_sched`` is its run with the soft output and the soft order queue,
+and the row of ``pud_regs`` its run with the park ring registers, the
+preemption counters and URGENT records ahead of older jobs (``make pnr-regs``). The scheduler's 2,524
 ports need a die edge of about 250 um, so it is laid out at 14% utilization
 (``syn/config.mk``), where the 1,655 ports before the soft lines needed 20%.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
