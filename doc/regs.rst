@@ -304,6 +304,21 @@ another URGENT job behind an incomplete one, and a quiesce that forces ABORT
 records for two parked jobs and an incomplete URGENT job after an URGENT job
 already written. Every record's slot and cycle is logged and checked.
 
+The test ends with a random run from reset: 400 jobs reported in slot
+rotation, about a third of them URGENT and an eighth served without
+preemption, with random part masks, parts, HARQ_AXI and DESC_AXI flags, park
+and resume events, and a reader that reads and pops records at its own pace,
+so the FIFO is often full. Ten more jobs then get few parts and many park
+events, and a quiesce forces their records. The bench's own model takes the
+reports and events as they reach the register file and checks every record
+written: a job without URGENT only as the oldest, every part in unless
+forced, and all four words. It also fails a run in which a complete job that
+may be written (the oldest, or an URGENT one) waits 8 cycles with room in the
+FIFO while no record is written, and it checks STAT_JOBS, STAT_PARKED,
+STAT_RESUMED and STAT_PREEMPT at the end. At seed 7 the run writes 410
+records, 24 of them ahead of an older job and 9 forced by the quiesce, with
+the FIFO full for 6,873 cycles (``make test-regs``).
+
 ``pud_regs_chk`` checks the AXI4-Lite response rules, the interrupt level
 and the FIFO bound. From the job reports and events alone it checks that a
 record is written only for a job in flight, that it waits for every part of

@@ -413,6 +413,214 @@ module tb_regs;
       12'h030, 12'h05C, 12'h038, 12'h0AC, 12'h009, 12'h001, 12'h062, 12'h09E, 12'hFFF
   };
 
+  // Random completion run. The model below follows the job reports and events
+  // that reach the register file, as the interface chapter gives them, and
+  // checks every record written against them: only an URGENT job may go ahead
+  // of an older one, a record waits for all its parts unless quiesced, and
+  // its fields. It also checks progress: a complete job that may be written
+  // (the oldest, or any URGENT one) never waits 8 cycles with room in the FIFO
+  // while no record is written.
+  localparam RANDOM_JOBS = 400;
+
+  bit          random_phase = 1'b0;
+  bit          random_live[16];
+  reg   [15:0] random_tag[16];
+  reg   [ 5:0] random_expect[16];
+  reg   [ 5:0] random_got[16];
+  bit          random_urgent[16];
+  bit          random_no_preempt[16];
+  bit          random_preempted[16];
+  reg   [ 7:0] random_flags[16];
+  reg   [63:0] random_status[16];
+  reg   [14:0] random_gov[16];
+  reg   [ 3:0] random_order[$];
+  reg  [127:0] random_records[$];
+  integer      random_level = 0;
+  integer      random_waiting = 0;
+  integer      random_written = 0;
+  integer      random_parks = 0;
+  integer      random_resumes = 0;
+  integer      random_preempts = 0;
+  integer      random_ahead = 0;
+  integer      random_forced = 0;
+  integer      random_full = 0;
+
+  function automatic bit random_complete(input [3:0] slot);
+    random_complete = (random_got[slot] & random_expect[slot]) == random_expect[slot];
+  endfunction
+
+  function automatic [127:0] random_record(input [3:0] slot, input forced);
+    reg [7:0] flags;
+    reg tb;
+    reg [63:0] status;
+    tb = random_got[slot][3];
+    status = random_status[slot];
+    flags = random_flags[slot];
+    if (forced && !random_complete(slot)) flags[4] = 1'b1;
+    if (tb && status[1]) flags[4] = 1'b1;
+    random_record = 128'd0;
+    random_record[31:0] = word0(random_tag[slot], flags & 8'h1F, tb, tb && status[0], 1'b0,
+                                random_preempted[slot], random_no_preempt[slot]);
+    random_record[111:96] = ring_of(random_tag[slot]);
+    if (tb) begin
+      random_record[63:32] = {status[39:32], 2'd0, status[29:24], status[15:8], status[23:16]};
+      random_record[79:64] = status[55:40];
+      random_record[126:112] = {random_gov[slot][14], random_gov[slot][13:8], random_gov[slot][7:0]};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (random_phase && rst_n) begin
+      // Record written in this cycle
+      if (slot_free_valid) begin
+        if (!random_live[slot_free_slot]) begin
+          $error("random run: record for slot %0d with no job", slot_free_slot);
+          errors = errors + 1;
+        end else begin
+          if (!random_urgent[slot_free_slot] && random_order[0] != slot_free_slot) begin
+            $error("random run: job %h without URGENT written ahead of slot %0d",
+                   random_tag[slot_free_slot], random_order[0]);
+            errors = errors + 1;
+          end
+          if (!random_complete(slot_free_slot) && !(quiesce && &unit_idle)) begin
+            $error("random run: job %h written incomplete", random_tag[slot_free_slot]);
+            errors = errors + 1;
+          end
+          if (random_order[0] != slot_free_slot) random_ahead = random_ahead + 1;
+          if (!random_complete(slot_free_slot)) random_forced = random_forced + 1;
+          random_records.push_back(random_record(slot_free_slot, quiesce && &unit_idle));
+          random_live[slot_free_slot] = 1'b0;
+          foreach (random_order[k]) begin
+            if (random_order[k] == slot_free_slot) begin
+              random_order.delete(k);
+              break;
+            end
+          end
+          random_level = random_level + 1;
+          random_written = random_written + 1;
+        end
+      end
+      if (write_held && awaddr == POP && wdata[0] && random_level > 0) random_level = random_level - 1;
+      if (random_level == 16) random_full = random_full + 1;
+
+      // Reports and events of this cycle, for jobs still in flight
+      if (job_valid) begin
+        random_live[job_slot] = 1'b1;
+        random_tag[job_slot] = job_tag;
+        random_expect[job_slot] = job_expect;
+        random_got[job_slot] = 6'd0;
+        random_urgent[job_slot] = job_urgent && !job_no_preempt;
+        random_no_preempt[job_slot] = job_no_preempt;
+        random_preempted[job_slot] = 1'b0;
+        random_flags[job_slot] = job_flags;
+        random_order.push_back(job_slot);
+      end
+      if (tb_valid && random_live[tb_slot]) begin
+        random_got[tb_slot][3] = 1'b1;
+        random_status[tb_slot] = tb_status;
+        random_gov[tb_slot] = tb_gov;
+      end
+      if (harq_done_valid && random_live[harq_done_slot]) begin
+        random_got[harq_done_slot][4] = 1'b1;
+        random_flags[harq_done_slot] = random_flags[harq_done_slot] | harq_done_flags;
+      end
+      for (int i = 0; i < 3; i++) begin
+        if (uci_done_valid[i] && random_live[uci_done_slot[4*i+:4]])
+          random_got[uci_done_slot[4*i+:4]][i] = 1'b1;
+      end
+      if (soft_done_valid && random_live[soft_done_slot]) random_got[soft_done_slot][5] = 1'b1;
+      if (park_valid) begin
+        random_parks = random_parks + 1;
+        if (random_live[park_slot] && !random_preempted[park_slot]) begin
+          random_preempted[park_slot] = 1'b1;
+          random_preempts = random_preempts + 1;
+        end
+      end
+      if (resume_valid) random_resumes = random_resumes + 1;
+
+      // Progress
+      if (!slot_free_valid && random_level < 16 && random_order.size() > 0 &&
+          (random_complete(random_order[0]) ||
+           random_order.sum() with (int'(random_urgent[item] && random_complete(item))) > 0)) begin
+        random_waiting = random_waiting + 1;
+        if (random_waiting == 8) begin
+          $error("random run: a complete job waits with room in the FIFO");
+          errors = errors + 1;
+        end
+      end else begin
+        random_waiting = 0;
+      end
+    end
+  end
+
+  // One random event of each kind, for a job in flight that still lacks it
+  task automatic random_events(input integer part_pct, input integer park_pct);
+    reg [3:0] slot;
+    reg [3:0] candidates[$];
+    @(negedge clk);
+    for (int part = 0; part < 6; part++) begin
+      candidates = random_order.find(item) with (random_expect[item][part] && !random_got[item][part]);
+      if (candidates.size() > 0 && $urandom % 100 < part_pct) begin
+        slot = candidates[$urandom % candidates.size()];
+        case (part)
+          0, 1, 2: begin
+            uci_done_valid[part] = 1'b1;
+            uci_done_slot[4*part+:4] = slot;
+          end
+          3: begin
+            tb_valid = 1'b1;
+            tb_slot = slot;
+            tb_status = {$urandom, $urandom};
+            tb_gov = 15'($urandom);
+          end
+          4: begin
+            harq_done_valid = 1'b1;
+            harq_done_slot = slot;
+            harq_done_flags = ($urandom % 4 == 0) ? 8'h04 : 8'h00;
+          end
+          default: begin
+            soft_done_valid = 1'b1;
+            soft_done_slot = slot;
+          end
+        endcase
+      end
+    end
+    candidates = random_order.find(item) with (!random_complete(item));
+    if (candidates.size() > 0 && $urandom % 100 < park_pct) begin
+      park_valid = 1'b1;
+      park_slot = candidates[$urandom % candidates.size()];
+    end
+    if ($urandom % 100 < park_pct) resume_valid = 1'b1;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    tb_valid = 1'b0;
+    harq_done_valid = 1'b0;
+    soft_done_valid = 1'b0;
+    park_valid = 1'b0;
+    resume_valid = 1'b0;
+  endtask
+
+  // Job reports in slot rotation, each with its fetch, as the front end sends them
+  task automatic random_report(inout reg [3:0] next_slot, input integer number);
+    @(negedge clk);
+    fetch_issued = 1'b1;
+    job_valid = 1'b1;
+    job_slot = next_slot;
+    job_tag = 16'(16'h6000 + number);
+    job_ring_index = ring_of(job_tag);
+    job_part1 = 1'b0;
+    job_flags = ($urandom % 8 == 0) ? 8'h08 : 8'h00;
+    job_expect = ($urandom % 6 == 0) ? 6'd0 : 6'($urandom);
+    job_urgent = $urandom % 3 == 0;
+    job_no_preempt = $urandom % 8 == 0;
+    @(negedge clk);
+    fetch_issued = 1'b0;
+    job_valid = 1'b0;
+    job_urgent = 1'b0;
+    job_no_preempt = 1'b0;
+    next_slot = next_slot + 1'b1;
+  endtask
+
   initial begin
     reg [31:0] data;
     reg [63:0] status;
@@ -1458,6 +1666,92 @@ module tb_regs;
     repeat (4) @(posedge clk);
     expect_frees('{4'd3}, "the job between them");
     expect_tags('{16'hC601, 16'hC603, 16'hC602}, "URGENT oldest first");
+
+    // Random completion run from reset, records read and popped by a reader
+    // of its own at its own pace, then a quiesce with parked jobs in flight
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    axil_write(STAT_CLEAR, 32'h1);
+    random_phase = 1'b1;
+    begin
+      reg [3:0] next_slot;
+      integer reported;
+      bit reading;
+      bit quiesce_request;
+      reg [127:0] actual;
+      next_slot = 4'd0;
+      reported = 0;
+      reading = 1'b1;
+      quiesce_request = 1'b0;
+      fork
+        begin
+          while (reported < RANDOM_JOBS || random_order.size() > 0) begin
+            if (reported < RANDOM_JOBS && !random_live[next_slot] && $urandom % 4 == 0) begin
+              random_report(next_slot, reported);
+              reported = reported + 1;
+            end else begin
+              random_events(8, 5);
+            end
+          end
+          // Jobs left incomplete, some of them parked, for the quiesce
+          for (k = 0; k < 10; k = k + 1) begin
+            random_report(next_slot, reported);
+            reported = reported + 1;
+          end
+          for (k = 0; k < 40; k = k + 1) random_events(3, 30);
+          @(negedge clk);
+          unit_idle = {IDLE_W{1'b1}} >> 1;
+          quiesce_request = 1'b1;
+          while (!quiesce) @(negedge clk);
+          repeat (10) @(negedge clk);
+          unit_idle = {IDLE_W{1'b1}};
+          while (random_order.size() > 0) @(negedge clk);
+          while (random_level > 0) @(negedge clk);
+          reading = 1'b0;
+        end
+        begin
+          // The bus has one driver, so the quiesce is written from here
+          while (reading) begin
+            if (quiesce_request && !quiesce) axil_write(CTRL, 32'h2);
+            repeat ($urandom % 4) @(negedge clk);
+            axil_read(LEVEL, data);
+            if (data != 0) begin
+              axil_read(12'h040, actual[31:0]);
+              axil_read(12'h044, actual[63:32]);
+              axil_read(12'h048, actual[95:64]);
+              axil_read(12'h04C, actual[127:96]);
+              if (random_records.size() == 0) begin
+                $error("random run: record %h with none expected", actual);
+                errors = errors + 1;
+              end else if (actual !== random_records[0]) begin
+                $error("random run: record %h, expected %h", actual, random_records[0]);
+                errors = errors + 1;
+                void'(random_records.pop_front());
+              end else begin
+                void'(random_records.pop_front());
+              end
+              axil_write(POP, 32'h1);
+            end
+          end
+        end
+      join
+      random_phase = 1'b0;
+      $display("random run: %0d jobs, %0d records (%0d ahead of an older job, %0d forced), %0d parks, %0d resumes, %0d jobs preempted, %0d cycles with the FIFO full",
+               reported, random_written, random_ahead, random_forced, random_parks,
+               random_resumes, random_preempts, random_full);
+      if (random_written != reported || random_records.size() != 0) begin
+        $error("random run: %0d records for %0d jobs, %0d not read", random_written, reported,
+               random_records.size());
+        errors = errors + 1;
+      end
+      expect_reg(STATUS, 32'h3, "quiesced after the random run");
+      expect_reg(STAT_JOBS, random_written, "STAT_JOBS of the random run");
+      expect_reg(STAT_PARKED, random_parks, "STAT_PARKED of the random run");
+      expect_reg(STAT_RESUMED, random_resumes, "STAT_RESUMED of the random run");
+      expect_reg(STAT_PREEMPT, random_preempts, "STAT_PREEMPT of the random run");
+    end
 
     if (errors == 0) $display("PASS tb_regs");
     else $error("FAIL tb_regs: %0d errors", errors);
