@@ -132,6 +132,16 @@ module pud_cb_decide (
   wire ring_take = park_take && head_harq4;
   wire ring_give = resume_go && s_rcmd_data[`PUD_XCMD_HARQ4];
 
+  // Each count's neighbours are formed before the late dispatch nets, which
+  // only pick one. The sums are kept, or synthesis folds those nets back into
+  // the adders as carries.
+  (* keep *) wire [URGENT_W-1:0] urgent_up = urgent_count_reg + 1'b1;
+  (* keep *) wire [URGENT_W-1:0] urgent_down = urgent_count_reg - 1'b1;
+  (* keep *) wire [PARKED_W-1:0] parked_up = parked_count_reg + 1'b1;
+  (* keep *) wire [PARKED_W-1:0] parked_down = parked_count_reg - 1'b1;
+  (* keep *) wire [`PUD_PARK_BLOCKS_W-1:0] ring_up = ring_count_reg + 1'b1;
+  (* keep *) wire [`PUD_PARK_BLOCKS_W-1:0] ring_down = ring_count_reg - 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       urgent_count_reg <= {URGENT_W{1'b0}};
@@ -141,22 +151,22 @@ module pud_cb_decide (
       case ({
         urgent_valid, urgent_done
       })
-        2'b10:   urgent_count_reg <= urgent_count_reg + 1'b1;
-        2'b01:   urgent_count_reg <= urgent_count_reg - 1'b1;
+        2'b10:   urgent_count_reg <= urgent_up;
+        2'b01:   urgent_count_reg <= urgent_down;
         default: ;
       endcase
       case ({
         park_take, resume_go
       })
-        2'b10:   parked_count_reg <= parked_count_reg + 1'b1;
-        2'b01:   parked_count_reg <= parked_count_reg - 1'b1;
+        2'b10:   parked_count_reg <= parked_up;
+        2'b01:   parked_count_reg <= parked_down;
         default: ;
       endcase
       case ({
         ring_take, ring_give
       })
-        2'b10:   ring_count_reg <= ring_count_reg + 1'b1;
-        2'b01:   ring_count_reg <= ring_count_reg - 1'b1;
+        2'b10:   ring_count_reg <= ring_up;
+        2'b01:   ring_count_reg <= ring_down;
         default: ;
       endcase
     end
