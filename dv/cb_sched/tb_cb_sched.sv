@@ -1058,8 +1058,8 @@ module tb_cb_sched;
       $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits, %0d governed blocks, %0d placed off the release 1.0 choice, %0d blocks retired while the soft stream was held",
                ENGINES, cycle, waited_cycles, governed_blocks, governed_moves, held_retires);
       if (preempt)
-        $display("  preemption: %0d URGENT jobs announced, %0d URGENT blocks sent, %0d blocks parked and resumed, %0d cycles a HARQ4 block waited for the park ring, %0d decisions held by the HARQ manager",
-                 urgent_pulses, urgent_blocks, parks, ring_waits, held_decisions);
+        $display("  preemption: %0d URGENT jobs announced, %0d URGENT blocks sent, %0d blocks parked, %0d resumed, %0d cycles a HARQ4 block waited for the park ring, %0d cycles a decision was held",
+                 urgent_pulses, urgent_blocks, parks, resumes, ring_waits, held_decisions);
     end
     if (errors != 0) $error("FAIL tb_cb_sched: %0d errors", errors);
     $finish;

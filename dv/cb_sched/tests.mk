@@ -17,7 +17,9 @@ test-cb_sched_preempt_e2:
 # bound cut to 2 must find a counterexample within 20 steps, to show the
 # properties are not vacuous. A third run lets any command be governed, with
 # free start estimates, and is bounded at 24 steps, and a fourth cuts its bound
-# to 2 and must fail.
+# to 2 and must fail. The fifth proves the first run's properties with URGENT
+# and HARQ4 jobs, urgent pulses, resumed commands, park ring sizes and decision
+# stalls all free, unbounded, and the sixth cuts its bound to 2 and must fail.
 formal-cb_sched:
 	@mkdir -p $(BUILD_DIR)/formal
 	cd formal/cb_sched && sby -f -d $(abspath $(BUILD_DIR))/formal/cb_sched_prove cb_sched.sby prove > /dev/null
@@ -28,6 +30,10 @@ formal-cb_sched:
 	@grep -q "DONE (PASS" $(BUILD_DIR)/formal/cb_sched_governed/logfile.txt
 	cd formal/cb_sched && sby -f -d $(abspath $(BUILD_DIR))/formal/cb_sched_governed_weak cb_sched.sby governed_weak > /dev/null
 	@grep -q "DONE (FAIL, rc=0)" $(BUILD_DIR)/formal/cb_sched_governed_weak/logfile.txt
+	cd formal/cb_sched && sby -f -d $(abspath $(BUILD_DIR))/formal/cb_sched_preempt cb_sched.sby preempt > /dev/null
+	@grep -q "DONE (PASS" $(BUILD_DIR)/formal/cb_sched_preempt/logfile.txt
+	cd formal/cb_sched && sby -f -d $(abspath $(BUILD_DIR))/formal/cb_sched_preempt_weak cb_sched.sby preempt_weak > /dev/null
+	@grep -q "DONE (FAIL, rc=0)" $(BUILD_DIR)/formal/cb_sched_preempt_weak/logfile.txt
 
 # Mutants of the scheduler that no test can tell apart, each proved equal to
 # the scheduler with one and with two engines. The proof matches both designs

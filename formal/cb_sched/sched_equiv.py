@@ -9,7 +9,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 MUTABLE = ["rtl/sched/pud_soft_out.v", "rtl/sched/pud_cb_sched.v"]
-SHARED = ["rtl/common/pud_fifo.v", "rtl/common/pud_skid.v"]
+SHARED = ["rtl/common/pud_fifo.v", "rtl/common/pud_skid.v", "rtl/sched/pud_cb_decide.v"]
 
 
 def mutant_sources(ident):

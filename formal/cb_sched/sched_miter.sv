@@ -1,6 +1,7 @@
 // The scheduler and a mutant of it side by side, from reset
 //
-// Both copies take the same free inputs and start from any register state.
+// Both copies take the same free inputs and start from any register state,
+// with nothing parked or resumed.
 // Every valid, ready and report must agree in every cycle after the reset,
 // and every data output whenever its valid is set.
 `include "pud_defs.vh"
@@ -96,7 +97,7 @@ module cb_sched_miter #(
       .rst_n             (rst_n),
       .quiesce           (quiesce),
       .s_ecmd_valid      (s_ecmd_valid),
-      .s_ecmd_data       (s_ecmd_data),
+      .s_ecmd_data       ({2'b00, s_ecmd_data}),
       .s_ld_valid        (s_ld_valid),
       .s_ld_data         (s_ld_data),
       .s_ld_last         (s_ld_last),
@@ -138,6 +139,22 @@ module cb_sched_miter #(
       .soft_done_valid   (gold_soft_done_valid),
       .soft_done_slot    (gold_soft_done_slot),
       .soft_sent         (gold_soft_sent),
+      .urgent_valid      (1'b0),
+      .park_blocks       ({`PUD_PARK_BLOCKS_W{1'b0}}),
+      .s_rcmd_valid      (1'b0),
+      .s_rcmd_ready      (),
+      .s_rcmd_data       ({`PUD_XCMD_W{1'b0}}),
+      .m_pbit_valid      (),
+      .m_pbit_ready      (1'b1),
+      .m_pbit_park       (),
+      .m_lord_valid      (),
+      .m_lord_ready      (1'b1),
+      .m_lord_resume     (),
+      .park_valid        (),
+      .park_slot         (),
+      .park_cb           (),
+      .resume_valid      (),
+      .m_dec_tid         (),
       .idle              (gold_idle)
   );
 
@@ -148,7 +165,7 @@ module cb_sched_miter #(
       .rst_n             (rst_n),
       .quiesce           (quiesce),
       .s_ecmd_valid      (s_ecmd_valid),
-      .s_ecmd_data       (s_ecmd_data),
+      .s_ecmd_data       ({2'b00, s_ecmd_data}),
       .s_ld_valid        (s_ld_valid),
       .s_ld_data         (s_ld_data),
       .s_ld_last         (s_ld_last),
@@ -190,6 +207,22 @@ module cb_sched_miter #(
       .soft_done_valid   (mutant_soft_done_valid),
       .soft_done_slot    (mutant_soft_done_slot),
       .soft_sent         (mutant_soft_sent),
+      .urgent_valid      (1'b0),
+      .park_blocks       ({`PUD_PARK_BLOCKS_W{1'b0}}),
+      .s_rcmd_valid      (1'b0),
+      .s_rcmd_ready      (),
+      .s_rcmd_data       ({`PUD_XCMD_W{1'b0}}),
+      .m_pbit_valid      (),
+      .m_pbit_ready      (1'b1),
+      .m_pbit_park       (),
+      .m_lord_valid      (),
+      .m_lord_ready      (1'b1),
+      .m_lord_resume     (),
+      .park_valid        (),
+      .park_slot         (),
+      .park_cb           (),
+      .resume_valid      (),
+      .m_dec_tid         (),
       .idle              (mutant_idle)
   );
 
