@@ -93,7 +93,8 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 # Unit test on the routed netlist, from unknown values, with the cell models and no timing
 pnr_gate_tb_cb_sched := tb_cb_sched_e2
 pnr_gate_files_cb_sched := dv/cb_sched/tb_cb_engine.sv dv/cb_sched/tb_cb_sched.sv dv/cb_sched/tb_cb_sched_tops.sv
-pnr_gate_args_cb_sched :=
+pnr_gate_cases_cb_sched := cb_sched cb_sched_preempt
+pnr_gate_args_cb_sched = $(if $(filter cb_sched_preempt,$(1)),+preempt)
 pnr_gate_vec_cb_sched :=
 
 # The ingest testbench holds both the ingest and the demultiplexer, so one runs as a netlist and the other as RTL
