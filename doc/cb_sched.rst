@@ -5,10 +5,15 @@ Code block scheduler
 takes one command (``ecmd``) per code block from the front end, picks an
 engine for the block, sends the engine the command and then the block's
 lines from the HARQ manager's ``ld`` stream, and finally pulls the decoded
-blocks out of the engines in block order onto the ``dec`` stream to CRC and
-desegmentation. Blocks of one job may finish out of order on two engines, but
-they always leave in the order their commands arrived. The soft packets of
-blocks with SOFT leave the same way, in block order, on ``m_axis_soft``.
+blocks out of the engines onto the ``dec`` stream to CRC and desegmentation.
+Blocks of one job may finish out of order on two engines, but they always
+leave in the order they were sent to the engines. The soft packets of blocks
+with SOFT leave the same way, on ``m_axis_soft``.
+
+Without URGENT jobs the order sent is the order the commands arrived. With
+them, ``pud_cb_decide`` parks blocks of earlier jobs and sends them again
+later from a second command input, as the preemption chapter describes. Its
+part is under Preemption below.
 
 Engine choice
 -------------
@@ -103,18 +108,113 @@ leaves without ABORT, for STAT_SOFT. A cut or dropped packet reports
 nothing, so the record of its job is forced with ABORT at the end of the
 quiesce.
 
+Preemption
+----------
+
+``pud_cb_decide`` stands between the two command inputs and the engine
+choice. It decides each block of ``ecmd`` once, parks or streams it, and
+offers one command at a time to the engine choice above: the head of
+``ecmd`` if it streams, and otherwise the head of ``rcmd``, the resumed
+blocks that the front end sends again in park order.
+
+Park decisions
+~~~~~~~~~~~~~~
+
+A block of a job without URGENT parks while an URGENT job has been announced
+and not all of its blocks have been taken, or while a parked block has not yet
+been sent to an engine. Blocks of URGENT jobs never park. We keep three
+counts for this.
+
+====================  ===================================================  ====================================================
+count                 up by one                                            down by one
+====================  ===================================================  ====================================================
+URGENT jobs           ``urgent_valid``                                     an URGENT block with LAST_CB is taken from ``ecmd``
+parked blocks         a block parks                                        a resumed block goes to an engine
+park ring slots       a HARQ4 block parks                                  a resumed HARQ4 block goes to an engine
+====================  ===================================================  ====================================================
+
+A HARQ4 block that must park waits at the head of ``ecmd`` while the slot
+count is at least PARK_BLOCKS. It is not decided while it waits, so when the
+other two counts fall to zero first it streams instead. The rules read the
+counts as they were before the clock edge, so ``urgent_valid`` affects the
+block at the head from the next cycle on.
+
+The head is decided in the first cycle in which the rules allow it and the
+previous decision bits have been taken. A block that parks pushes a pbit of 1
+and is taken in that cycle, with no engine involved. A block that streams
+pushes a pbit of 0 and a lord bit of 0, and it is taken only when an engine
+takes it, which can be in the same cycle. From then on it stays decided, even
+if an URGENT job is announced while it waits for an engine. Each bit leaves
+through a one-entry buffer that passes it on in the cycle it is pushed and
+holds it while the HARQ manager is not ready, so a new decision waits only
+while a bit is held.
+
+We decide at the head instead of taking commands early into a deeper queue,
+because a command taken before an engine takes it lets the front end push its
+next job earlier, and that moves the HARQ prefetch and the job records of the
+ingest. The front end's push waits on the ``ecmd`` queue alone in the random
+job mixes (for 10,454 cycles of ``make test-top_random_s1``, seen with a
+temporary monitor), so a run without URGENT would not keep its port timing.
+Deciding at the head keeps ``s_ecmd_ready`` exactly as it was: with nothing
+parked and no URGENT job, every head streams and the decision adds no
+condition as long as the HARQ manager takes the bits when they are offered.
+The HARQ manager can rely on seeing a block's pbit no later than the first
+cycle in which its command is at the head of ``ecmd``. Within a job that is
+at most one cycle after the previous block's command went to an engine.
+
+Resumed blocks and dispatch order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A streaming head goes first. A resumed command is offered only while no head
+of ``ecmd`` streams, whether it was decided earlier or streams by the rules
+in this cycle, and while the lord buffer is empty. A head that must park, or
+a HARQ4 head that waits for a slot, does not hold resumed blocks back, which
+is what frees the slot it waits for. Resumed blocks are then given an engine,
+routed and retired like any other, and push a lord bit of 1 in the cycle an
+engine takes them.
+
+Lord bits of streaming blocks are pushed at their decision and those of
+resumed blocks at dispatch. Because a decided head always goes to an engine
+before any resumed block, the lord bits come in the order the blocks go to
+the engines, which is the order of the route queue, so the HARQ manager's
+lines always reach the engine that holds their command.
+
+For example, long job L has 16 blocks and URGENT job U two. Blocks L0 and L1
+have gone to the engines and L2 is decided and waits for an engine when
+``urgent_valid`` comes. L3 to L15 then park one a cycle, and U0 and U1 stream.
+If an engine frees while L's later blocks are still parking, the resumed L3
+may go first, because no URGENT block is ready yet. Otherwise U0 and U1 go
+next and L3 to L15 follow in order, and the blocks retire in that same order.
+
+The retire queue keeps URGENT beside the engine of each block, and every
+``m_dec`` beat carries it as ``m_dec_tid``. The front end clears URGENT in
+the commands of a job that it serves without preemption, so such a job is
+handled like any other here and leaves on TID 0.
+
+``park_valid`` with ``park_slot`` and ``park_cb`` comes one cycle after a
+block parks, and ``resume_valid`` one cycle after a resumed block goes to an
+engine.
+
 Ports
 -----
 
 ===========================================  ===  =============================================
 port                                         dir  meaning
 ===========================================  ===  =============================================
-``s_ecmd_*``                                 in   block commands, ``PUD_ECMD``
-``s_ld_*``                                   in   combined lines of the blocks, in block order
+``s_ecmd_*``                                 in   block commands, ``PUD_XCMD``, in ring order
+``s_rcmd_*``                                 in   commands of parked blocks, ``PUD_XCMD``, in park order
+``s_ld_*``                                   in   combined lines of the blocks, in lord order
 ``m_cmd_valid[e]``, ``m_cmd_ready[e]``       out  command to engine e, ``m_cmd_data`` is shared
 ``m_ld_valid[e]``, ``m_ld_ready[e]``         out  lines to engine e, data and last are shared
 ``s_dec_*[e]``                               in   decoded beats and header of engine e
-``m_dec_*``                                  out  decoded beats in block order
+``m_dec_*``                                  out  decoded beats in the order sent
+``m_dec_tid``                                out  with ``m_dec_*``: the block's job is URGENT
+``urgent_valid``                             in   an URGENT job with code blocks was announced
+``park_blocks``                              in   PARK_BLOCKS, slots of the park ring
+``m_pbit_*``                                 out  one bit per ``ecmd`` block in ring order, 1 parks
+``m_lord_*``                                 out  one bit per block on ``s_ld``, 1 for a resumed block
+``park_valid``, ``park_slot``, ``park_cb``   out  a block parked, one cycle later
+``resume_valid``                             out  a resumed block went to an engine, one cycle later
 ``blk_valid``, ``blk_iters``, ``blk_early``  out  one block retired, early for a syndrome or CRC stop
 ``blk_deadline``, ``blk_capped``             out  with ``blk_valid``: deadline stop, CAPPED set
 ``eng_start_eta[e]``                         in   cycles until engine e would start a block handed to it now
@@ -123,7 +223,7 @@ port                                         dir  meaning
 ``soft_done_valid``, ``soft_done_slot``      out  the job's last soft packet left whole
 ``soft_sent``                                out  a soft packet left whole, for STAT_SOFT
 ``quiesce``                                  in   take commands and drop their blocks, cut soft packets
-``idle``                                     out  no block queued, routed or unretired, no soft packet due
+``idle``                                     out  no block queued, routed or unretired, no soft packet or decision bit due
 ===========================================  ===  =============================================
 
 Iteration budget and bound
@@ -137,9 +237,11 @@ in which ``m_dec_ready`` holds the output.
 
 We prove this with two abstract engines that take a block, accept its lines
 with any stalls, decide at any cycle up to ITER_LIMIT x 2 cycles after the
-last line, and send two beats. Every block gets its own ITER_LIMIT of 1 to 3. The proof shows that every block retires
-within ITER_LIMIT x 2 + 7 cycles of its last line while ``m_dec_ready`` is
-high, and that every beat on ``m_dec`` belongs to the oldest unretired block.
+last line, and send two beats. Every block gets its own ITER_LIMIT of 1 to 3,
+and blocks are named by the order in which the engines take them. The proof
+shows that every block retires within ITER_LIMIT x 2 + 7 cycles of its last
+line while ``m_dec_ready`` is high, and that every beat on ``m_dec`` belongs
+to the oldest block not yet retired in the order sent.
 It runs by property-directed reachability (``make formal``), so it is not
 bounded in depth. A second run cuts the bound to 2 and must find a
 counterexample within 20 steps, which shows that the properties are not
@@ -164,10 +266,15 @@ Quiesce and reset
 
 While ``quiesce`` is high no block goes to an engine. Commands are still
 taken and their lines are accepted and dropped, so the front end and the HARQ
-manager can drain. Blocks already given to an engine finish and retire
+manager can drain. Nothing parks: every ``ecmd`` command gets a pbit of 0 and
+a lord bit of 0 (unless it was decided before the quiesce) and is dropped
+with its lines. ``rcmd`` commands are dropped without a lord bit, so their
+lines never come. Blocks already given to an engine finish and retire
 normally, and their soft packets are cut or dropped as above. Reset clears
-every queue and the output slice, so blocks and soft packets in the engines
-at the time of a reset are lost with them. No soft line is taken and no soft
+every queue, count and the output slice, so blocks and soft packets in the
+engines at the time of a reset are lost with them, and so are the parked
+blocks. The counts are cleared only by reset, which must follow a quiesce
+anyway. No soft line is taken and no soft
 beat offered while ``rst_n`` is low.
 
 Verification
@@ -215,18 +322,58 @@ soft line inside the scheduler with the soft order queue, and
 only on a closing beat and under quiesce, and TAG, CB and LAST_CB constant
 over a packet.
 
+``make test-cb_sched_preempt_e1`` and ``_e2`` run the same bench with
+``+preempt``. One job in five is URGENT and one in three HARQ4 (a job ends at
+LAST_CB), and ``urgent_valid`` comes up to eight blocks ahead of each URGENT
+job's first block, never after that block is offered. A HARQ manager
+stand-in pairs each pbit with the next ``ecmd`` block in ring order and sends
+the lines of the blocks in lord order. A front end stand-in re-issues the
+parked commands in park order after random delays. The park ring has two
+slots, and the pbit and lord streams are ready 70% of the time. The
+testbench keeps its own three counts and checks, from the values before each
+edge, every pbit offered (that it comes exactly when the rules and the held
+bits allow, and whether it parks), every lord bit, which command each
+dispatch takes, the park and resume events, and the TID of every beat, and
+it requires that blocks retire in the order sent. It fails if nothing parked,
+resumed, waited for the park ring or was held by the decision streams.
+
+Four directed cases follow in that mode. In review case P1, job L of 16
+blocks and URGENT job U of two are sent, and ``urgent_valid`` comes once two
+of L's commands have gone to the engines. At most four blocks of L may
+stream, U must go ahead of at least 10 of L's blocks, and L's blocks keep
+their order. A HARQ4 job of six blocks then runs behind a park ring of one
+slot with U announced first, and the order must be L0 to L4, U, L5. A reset
+hits while blocks are parked, with the sources offering in the first cycle
+after it, and the next four blocks must stream. Last, a quiesce comes while
+blocks are parked: nothing more parks, the resumed commands are dropped,
+every block gets its pbit, every streaming block's lines are taken and the
+scheduler goes idle. The checker ``pud_cb_decide_chk`` holds the handshake
+rules of both bit streams and the count and event invariants, with cover
+points for a park, a resume and a HARQ4 block waiting for a park slot.
+
 With ``+ungoverned`` every block is ungoverned, ``+nosoft`` clears SOFT in
 every block, and ``+trace=FILE`` lists every
 transfer at the ports and every retirement report. At seed 7, runs with one
 and with two engines gave the same lists (4,605 and 4,631 lines), cycle for
-cycle, with this design and with the release 1.0 design taken from version
-control. This comparison has no make target.
+cycle, with the scheduler of soft outputs and with the release 1.0 design
+taken from version control. With preemption in, the bench without
+``+preempt`` gave the same lists with this design and with the scheduler
+before it, at seeds 7 and 1 on one and two engines, at seed 3 with
+``+ungoverned`` on two and with ``+nosoft`` on one (4,561 to 5,392 lines).
+This comparison has no make target.
 
 ``make formal-cb_sched`` runs both proof runs above in a few minutes, with
-ungoverned commands only, and then two more. The third lets any command be
+ungoverned commands only, and then four more. The third lets any command be
 governed and leaves both engines' ``start_eta`` free in every cycle, and
 checks the same two properties to a depth of 24 steps (bounded model check,
 about a minute). The fourth cuts the bound to 2, so the governed harness must
 fail, and it does at step 9.
 Property-directed reachability did not settle the governed harness within ten
-minutes, so that run is bounded.
+minutes, so that run is bounded. The fifth leaves everything of preemption
+free in every cycle: URGENT, HARQ4 and LAST_CB of each command,
+``urgent_valid``, resumed commands with their own ITER_LIMIT and HARQ4,
+PARK_BLOCKS from 0 to 3 and the ready of both decision streams. It proves
+the same two properties by property-directed reachability, so blocks retire
+in the order sent whatever parks and resumes, and a resumed block keeps the
+same bound. It took 533 s here (203 s of CPU) on a loaded machine. The sixth
+cuts its bound to 2 and fails at step 9. ``quiesce`` is low in every run.

@@ -163,6 +163,18 @@ whether its job is URGENT and gives it as ``m_dec_tid``. Resumed blocks are
 otherwise ordinary blocks: the engine choice, the retire queue, the soft
 order queue and the governor's placement treat them like any other.
 
+The decision queue is one command deep, and that command is the one the
+front end offers at the head of ecmd. The scheduler decides it there and
+takes a streaming command only when an engine takes it, so the rules above
+hold as written with ``DECIDE_DEPTH`` of 1, and ``PUD_DECIDE_DEPTH`` is not
+used. A deeper queue would take commands before any engine does, which lets
+the front end push its next job earlier in a run without URGENT and so moves
+the HARQ prefetch and the ingest's job records. The scheduler chapter gives
+the case. A block's pbit and lord bit of 0 therefore reach the HARQ manager
+in the first cycle its command is at the head of ecmd (when the previous bits
+have been taken), which within a job is at most one cycle after the previous
+block's command went to an engine.
+
 HARQ manager
 ------------
 

@@ -377,6 +377,33 @@ checks took 36 minutes before coverage, so a whole run takes longer than
 that, above the aim of half an hour (known issues). Not run on this tree: ``make gates``,
 ``make ber`` and ``make model``.
 
+Runs of the scheduler's preemption
+----------------------------------
+
+The scheduler's part of preemption added ``pud_cb_decide`` (park decisions,
+the pbit and lord streams, resumed commands and the park and resume events)
+and ``m_dec_tid``. The other units still tie their preemption ports off, so at
+the top level no job is URGENT. These runs were made at seed 7 unless a row
+says otherwise.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make test-cb_sched_e1``, ``_e2``             pass, also at seeds 1, 2 and 3
+``make test-cb_sched_preempt_e1``, ``_e2``     pass, also at seeds 1, 2 and 3; at seed 7 on two engines 16 URGENT jobs and 56 URGENT blocks, 250 blocks parked and 239 resumed (the rest were lost to the reset and the quiesce cases), 12,239 cycles of HARQ4 blocks waiting for the park ring
+scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this design and with the scheduler before it, at seeds 7 and 1 on one and two engines, at seed 3 with ``+ungoverned`` on two and ``+nosoft`` on one (no make target, as above)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,923 (``random_s1``, small)
+``make formal-cb_sched``                       the ungoverned proof passes (305 s), the preemption proof passes (533 s), and both weakened runs of those fail at the expected step
+``make formal-sched_equiv_M65``                M65 still proved equal with one and with two engines
+``make synth SYNTH_TOP=pud_cb_sched``          5,040 cells, +377.8 ps before buffering and +163 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``)
+faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, ``make coverage`` as a whole, ``make
+mutants``, the whole-top ``make synth`` and ``make gates``, and any top-level
+test of URGENT jobs, which needs the front end, the HARQ manager and CRC and
+desegmentation.
+
 Unit tests
 ----------
 
@@ -415,6 +442,7 @@ tests                            scope
 ``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, and STAT_SOFT with the record of a job with SOFT waiting for its soft report
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
+``cb_sched_preempt_*``           the same bench with URGENT and HARQ4 jobs, urgent pulses, parks, resumed commands in park order from a front end stand-in, lines in lord order from a HARQ stand-in, a park ring of two slots and stalled decision streams: every pbit, lord bit and dispatch against the park rules from the counts before the edge, TID on every beat, retirement in the order sent, review case P1, a HARQ4 job behind a one-slot ring, reset with blocks parked and quiesce with blocks parked
 ``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
@@ -1054,8 +1082,8 @@ Proofs
      - the HARQ combine with mutant M37 applied equals the combine from reset, at two values a line, with every output compared when it is taken
      - unbounded (PDR), about 1 min
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
-     - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
+     - blocks retire in the order sent within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, again with any command governed and free start estimates, and again with URGENT, HARQ4, urgent pulses, resumed commands, park ring sizes and decision stalls free
+     - unbounded (PDR) for ungoverned commands and for preemption, bounded at 24 steps for governed ones
    * - ``sched_equiv_M64``, ``sched_equiv_M65``
      - the scheduler with mutant M64 or M65 applied equals the scheduler, with one and with two engines: by induction over the signals that match by name, which holds from any state both share, and for M64 with one engine by a miter from reset, with every ready, valid and report compared in every cycle and every data output while its valid is set
      - unbounded: induction, 20 s a run; M64 with one engine by PDR from reset, which was still open after 30 min and is not a formal job (known issues)
@@ -1873,8 +1901,11 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
-SOFT with URGENT                                       Preemption (URGENT) is not built, so no test runs SOFT with URGENT, and the order of soft packets of overtaking jobs is untested.
+SOFT with URGENT                                       Only the scheduler's part of preemption is built. Its bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent, but no top-level test runs SOFT with URGENT yet.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
+pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back would lose cycles that they did not lose before. Found by reasoning; not run, because the HARQ manager still ignores the bits.
+retire-order proof with parking                        The preemption run of ``make formal-cb_sched`` proves that blocks retire in the order sent within their bound with parks, resumes and decision stalls free, but its lines carry no block identity and ``quiesce`` is held low. It does not prove the park rules, or that lines reach the engine that holds their command (lord order against route order). The scheduler bench checks both in simulation, every pbit, lord bit and dispatch against its own model of the rules, and every decoded beat against the lines its block was given.
+an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
 =====================================================  ==================================================================================
