@@ -393,9 +393,10 @@ run                                            result
 ``make test-cb_sched_preempt_e1``, ``_e2``     pass, also at seeds 1, 2 and 3; at seed 7 on two engines 16 URGENT jobs and 56 URGENT blocks, 250 blocks parked and 239 resumed (the rest were lost to the reset and the quiesce cases), 12,239 cycles of HARQ4 blocks waiting for the park ring
 scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this design and with the scheduler before it, at seeds 7 and 1 on one and two engines, at seed 3 with ``+ungoverned`` on two and ``+nosoft`` on one (no make target, as above)
 ``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,923 (``random_s1``, small)
-``make formal-cb_sched``                       the ungoverned proof passes (305 s), the preemption proof passes (533 s), and both weakened runs of those fail at the expected step
+``make formal-cb_sched``                       all six runs as expected: the ungoverned proof (305 s) and the preemption proof (533 s) pass unbounded, the governed run passes to 24 steps (232 s), and the three weakened runs fail
 ``make formal-sched_equiv_M65``                M65 still proved equal with one and with two engines
 ``make synth SYNTH_TOP=pud_cb_sched``          5,040 cells, +377.8 ps before buffering and +163 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``)
+``make pnr-cb_sched``                          closes at WC (+187.0 ps setup, +30.4 ps hold) and BC (+854.4, +10.0), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 209 s on three cores (table under Layout)
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
 
@@ -1540,14 +1541,14 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 4,701
-     - 13,372
+     - 5,040
+     - 14,596
      - 0
-     - +419.0 / +30.5
-     - +968.7 / +10.6
+     - +187.0 / +30.4
+     - +854.4 / +10.0
      - 0
      - proved
-     - passed (``cb_sched_e2``)
+     - passed (``cb_sched_e2`` without and with ``+preempt``)
    * - ``pud_regs``
      - 14,744
      - 25,156
@@ -1639,8 +1640,11 @@ register file end hold repair at the fast corner with 5.5 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative. ``pud_harq``'s row is its run after the read
 issue spacing (HARQ chapter, Prefetch), with 5.5 ps at the fast corner. The
-rows of ``pud_cb_sched`` and ``pud_regs`` are their runs with the soft output, the soft order queue,
-STAT_SOFT and the soft part of the completion record. The scheduler's 2,524
+row of ``pud_regs`` is its run with the soft output, STAT_SOFT and the soft
+part of the completion record, and the row of ``pud_cb_sched`` its run with
+the soft order queue and the park decisions of ``pud_cb_decide``. Before the
+park decisions the scheduler had 4,701 cells and 13,372 routed, with +419.0
+and +968.7 ps of setup slack. The scheduler's 2,524
 ports need a die edge of about 250 um, so it is laid out at 14% utilization
 (``syn/config.mk``), where the 1,655 ports before the soft lines needed 20%.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
