@@ -9,7 +9,9 @@ While the bursts stream in, the header words of each descriptor go to a
 per-slot header RAM and its symbol records are checked and written to a
 per-slot plan RAM. A calculator then takes the fetched jobs one by one in
 ring order, reads the header back and derives the parameters in at most 80
-cycles. The records go into small per-consumer queues.
+cycles. The records go into small per-consumer queues. For preemption the
+front end also decides whether each URGENT job is served as URGENT, and it
+issues the records of parked code blocks again when they resume.
 
 The descriptor bursts set the pace. At one R beat per cycle a descriptor
 takes 64 cycles, and the calculator keeps up with that, so a run of short
@@ -31,10 +33,15 @@ port                                         dir  meaning
 ``m_ujob_ack_*``, ``_csi1_*``, ``_csi2_*``   out  records to the three ``pud_uci_rr`` instances
 ``m_ljob_*``                                 out  records to ``pud_ulsch_rr``
 ``m_hblk_*``                                 out  records to ``pud_harq``
-``m_ecmd_*``                                 out  records to ``pud_cb_sched``
-``job_*``                                    out  job report to ``pud_regs``
+``m_ecmd_*``                                 out  records to ``pud_cb_sched`` (``PUD_XCMD``)
+``job_*``                                    out  job report to ``pud_regs``, with ``job_urgent`` and ``job_no_preempt``
 ``desc_stray``, ``desc_axi_err``             out  one R beat dropped as a stray, or with an error response
-``idle``                                     out  no fetch, derivation or queued record
+``park_blocks``                              in   PARK_BLOCKS
+``urgent_valid``                             out  a job served as URGENT with code blocks was derived
+``park_valid``, ``park_slot``, ``park_cb``   in   the scheduler parked a code block
+``m_rcmd_*``                                 out  scheduler commands of parked blocks (``PUD_XCMD``)
+``m_rblk_*``                                 out  HARQ block records of parked blocks (``PUD_HBLK``)
+``idle``                                     out  no fetch, derivation, queued record or parked block to resume
 ===========================================  ===  ========================================================
 
 Fetch and job slots
@@ -42,9 +49,11 @@ Fetch and job slots
 
 The front end holds 16 job slots. A slot is taken when a fetch is issued and
 given back when ``pud_regs`` writes the job's completion record. Slots are
-handed out in order 0, 1, ..., 15, 0, and so on, and because completion
-records are written in ring order they also come back in that order. The slot
-number travels in every record and event of the job.
+handed out in order 0, 1, ..., 15, 0, and so on. Without URGENT jobs the
+completion records are written in ring order, so the slots also come back in
+that order. An URGENT job's record can be written ahead of older jobs, and
+its slot then comes back early, but the next fetch still waits for the next
+slot in order. The slot number travels in every record and event of the job.
 
 A fetch is issued when all of these hold:
 
@@ -409,7 +418,9 @@ One per code block of a job with UL-SCH: SLOT, CB = r, C, BG, ILS, ZC,
 KP = K', F, NF_LEN, ROWS (of E0 for r < C_E0, of E1 otherwise, or all rows
 with COMBINE), ITER_LIMIT, OFFSET, ES_SYN, ES_CRC, CRC_SEL, A, TAG, GOV and
 CBS. MIN_ITER and DEADLINE come from the descriptor when GOV is set and are 0
-otherwise. T_ITER is the iteration length of the interface chapter's table
+otherwise. The scheduler's two bits above the engine command are URGENT, set
+when the job is served as URGENT (see URGENT jobs below), and HARQ4 from the
+descriptor. T_ITER is the iteration length of the interface chapter's table
 for BG and the block's own ROWS, so the two groups of blocks of a job with
 two values of E can get different lengths. It is filled in for every block,
 governed or not.
@@ -465,6 +476,104 @@ The register file also waits for the HARQ manager's report of every job with
 a TB. That part is not in the front end's mask, because it is expected
 exactly when bit 3 is, so the top level adds it as bit 4.
 
+``job_urgent`` is set for a job served as URGENT and ``job_no_preempt`` for
+an URGENT job served without preemption. At most one of them is set.
+
+URGENT jobs
+-----------
+
+URGENT is descriptor word 6 bit 25. A job is served as URGENT when its
+descriptor has URGENT, it is not rejected, and none of the NO_PREEMPT rules
+of the preemption chapter holds at the end of its calculation. Such a job
+gets URGENT in every ecmd record, ``job_urgent`` with its report and, when it
+has code blocks, one ``urgent_valid`` pulse in the cycle of its report, so
+always before its first ecmd record is offered. A job without UL-SCH (a
+UCI-only job or a part-1 pass) can be served as URGENT, which lets its
+completion record overtake, but it sends no ``urgent_valid``. A rejected job
+is never served as URGENT, since its contents are not trusted. An URGENT job
+with UL-SCH that meets a rule gets ``job_no_preempt`` and is otherwise
+exactly a job without URGENT: URGENT is clear in its ecmd records and it
+sends no ``urgent_valid``.
+
+Region check
+~~~~~~~~~~~~
+
+The rules look at the jobs in flight ahead of the job in the calculator.
+These are the jobs with UL-SCH whose records have been pushed and whose slot
+has not yet come back. Since the calculator takes jobs in ring order, every
+one of them is older. For each slot we keep an in-flight bit, set when a job
+with UL-SCH is pushed and cleared by ``slot_free_valid``, and three fields
+written at the push:
+
+========  ===================================================================
+field     value
+========  ===================================================================
+base      the process base ``HARQ_BASE + PROCESS x PROC_STRIDE`` modulo 2^40
+conflict  the job's base matched a job in flight at its own calculation
+HARQ4     from the descriptor
+========  ===================================================================
+
+The cycle after the UCI units start, the header is loaded and the job's base
+is registered. A scan then reads one slot a cycle for 16 cycles and collects
+three bits over the slots in flight: a base equal to the job's (rule 1, and
+the job's own conflict bit), a conflict bit (rule 2) and a HARQ4 bit (rule 3,
+which also needs PARK_BLOCKS to be 0 at the push). Every job with UL-SCH
+takes at least 32 cycles from the scan start to its push, so the scan ends
+first and costs no cycle. Rule 1 compares the sums, so different fields that
+give the same region match. For example, with PROC_STRIDE 0x40_0000 a job L
+with HARQ_BASE 0x10_0000_0000 and PROCESS 3 and an URGENT job with HARQ_BASE
+0x10_0080_0000 and PROCESS 1 both have the base 0x10_00C0_0000, so the URGENT
+job is served without preemption while L is in flight.
+
+Both approximations err toward NO_PREEMPT. A slot that is freed after the
+scan has read it still counts, and a conflict bit stays set while its job is
+in flight, also after the job that it matched has completed.
+
+Resume records
+~~~~~~~~~~~~~~
+
+For every job with UL-SCH the push also writes the job's fields into two
+slot tables, one for the scheduler command (the ``PUD_XCMD`` template, the
+two row counts and C_E0) and one for the HARQ block record (the process base,
+NLINES, COMBINE, HARQ4 and C). A slot's entries stay valid while its job is
+in flight, which a job with parked blocks always is.
+
+Park events are registered at the input and noted in a queue of 16 runs,
+each a slot, a first block and a last block. An event that continues the
+newest run (same slot, next block) extends it, as long as neither record
+stream has left that run yet. Any other event opens a run. The rcmd and rblk
+streams read the runs in order with pointers of their own, each one block at
+a time, and a run leaves the queue when both have passed it. For each block
+the stream reads the run and its slot's table entry in one cycle, builds the
+record in the next, and puts it into a two-entry output queue, so each
+stream issues up to one record every two cycles, at its consumer's pace. The
+records are built exactly as the first ones:
+
+======  ======================================================================
+record  per-block fields
+======  ======================================================================
+rcmd    SLOT, CB, ROWS (of E0 below C_E0, of E1 from there), T_ITER from the
+        same ROM as ecmd, everything else from the template
+rblk    SLOT, CB, ``ADDR = base + CB x 25600`` (12800 with HARQ4) modulo 2^40,
+        LAST_CB on block C - 1, NLINES, COMBINE and HARQ4 from the table
+======  ======================================================================
+
+To keep the add to one stage, the block's offset ``25 CB`` is formed in the
+cycle of the table read, and the stage after it shifts it by 10 bits (9 with
+HARQ4) and adds the base.
+
+For example, with job L in slot 3 of 16 blocks and park events for blocks 4,
+5, ... 15 of slot 3, the queue holds the single run (3, 4, 15), and both
+streams issue blocks 4 to 15. If the rblk stream has already passed block 15
+when the scheduler parks blocks of slot 3 again, the new ones open a run of
+their own behind it.
+
+A job's blocks open a second run only after all its earlier parked blocks
+have been sent to the engines, and the URGENT job that made it park again
+then holds a slot without a run until those blocks are decoded, so the runs
+never outnumber the 16 slots. ``pud_frontend_chk`` asserts that no run opens
+with the queue full.
+
 Reset and quiesce
 -----------------
 
@@ -474,9 +583,13 @@ counted as strays. While QUIESCE is set no fetch starts (an address already
 presented stays valid until it is accepted, as AXI requires), but every fetch
 already issued completes and its job is derived and queued like any other.
 Records already queued keep being offered, so every consumer must keep taking
-records while it quiesces. The front end reports idle when no fetch is
-outstanding, no job is pending, the calculator is free and every queue is
-empty.
+records while it quiesces. While QUIESCE is set the front end also drops its
+runs and the park events it receives, and starts no resume record. Up to two
+records of each resume stream that were already built still leave, and their
+consumers drop them. Reset clears the runs, the region check and the record
+stages as well. The front end reports idle when no fetch is outstanding, no
+job is pending, the calculator is free, every queue is empty and no run,
+park event or resume record is held.
 
 Verification
 ------------
@@ -532,9 +645,39 @@ goes idle, and then clears QUIESCE and runs the rest of the ring.
 ``make test-frontend_random`` runs the same from a random register state of
 ``pud_frontend``, RAMs included.
 
+``make test-frontend_urgent`` runs the same bench on 160 descriptors of the
+main test's kinds, with URGENT on about 15% of them and on a job without
+UL-SCH, a part-1 pass and a rejected job in each half, and with directed
+cases in each half: each NO_PREEMPT rule (the rule 1 case with the same base
+from different fields), two URGENT jobs with a job without URGENT between
+them, and in the second half the same base 16 jobs apart for rules 1 and 2,
+which must not hold. PARK_BLOCKS is 0 before the reset and 5 after it, so
+rule 3 holds in the first half only. The reference decides each URGENT job
+from the 15 jobs before it. To make that exact, the testbench holds those
+jobs' slots until the URGENT job is reported, holds a job that shares a base
+with a later one within 15 places until that one is reported, and posts such
+jobs only once every job more than 15 places before them is complete. Slots
+are freed in any order. A scheduler model takes the ecmd records, parks
+blocks of jobs without URGENT at random, mostly in runs, and sends their park
+events at random times. Every rcmd and rblk record is compared with the
+block's first ecmd and hblk record, in park order, and a job is freed only
+once its resume records are taken. The test checks the URGENT and NO_PREEMPT
+bits of every report and ecmd record, that each ``urgent_valid`` comes in job
+order before the job's first ecmd record is offered, that the front end is
+never idle with a record owed, and that at most two records of each stream
+leave under QUIESCE. Before the reset the last jobs park every block and no
+resume record is taken, so the reset comes with records owed, and three
+quiesces come while three or more are owed.
+
 ``pud_frontend_chk`` checks the stream rules on every output, that a fetch
 starts only when it is allowed and into a free slot, that no more reads are
 outstanding than there are job slots (counted from the AR and R ports), that
 an R beat is a stray exactly when no read is outstanding, that the pending
 queue has room for every finished burst, and that jobs are reported in slot
-order.
+order. For preemption it checks that the region scan ends before the push,
+that ``urgent_valid`` and NO_PREEMPT come only with the report of an URGENT
+job with UL-SCH, that no run opens with the queue full and no record enters
+a full output queue, that nothing is started and no run kept under QUIESCE,
+and that the front end is not idle with a run held. Its cover points include
+a resume record on each stream, each NO_PREEMPT rule, a run extended, a run
+opened behind another, and a quiesce and a reset with runs held.

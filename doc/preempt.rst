@@ -154,6 +154,21 @@ The comparison runs one slot per cycle during the calculation.
 Job slots now free out of order. The front end still allocates slots in
 rotation and waits for the next slot to be free.
 
+The jobs in flight ahead of a job are the jobs with UL-SCH whose records have
+been pushed and whose slot has not come back. A slot freed after the scan has
+read it still counts, and a conflict bit stays set while its job is in
+flight, so the rules can hold a little longer than strictly needed, never
+shorter. An URGENT job without UL-SCH (UCI-only or a part-1 pass) is served
+as URGENT, so its completion record may overtake, and it sends no
+``urgent_valid``. A rejected job is never served as URGENT. The front end's
+chapter gives the region check, the slot tables and the runs in detail.
+
+Park events are registered before they reach the runs, so a resume record
+can follow its park event three cycles later at the earliest. Under quiesce
+up to two records of each resume stream that were built before QUIESCE rose
+are still offered, and the scheduler and the HARQ manager drop them like any
+record taken under quiesce.
+
 Scheduler
 ---------
 

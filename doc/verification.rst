@@ -413,6 +413,7 @@ tests                            scope
 ``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
+``frontend_urgent``              160 descriptors with URGENT jobs, each NO_PREEMPT rule and the same bases 16 jobs apart, slots freed out of order, and park events from a scheduler model with every rcmd and rblk record against the block's first ecmd and hblk record, quiesce and reset with records owed
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, and STAT_SOFT with the record of a job with SOFT waiting for its soft report
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
 ``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
@@ -1873,6 +1874,8 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
+front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
+front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 SOFT with URGENT                                       Preemption (URGENT) is not built, so no test runs SOFT with URGENT, and the order of soft packets of overtaking jobs is untested.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
