@@ -518,8 +518,8 @@ is registered. A scan then reads one slot a cycle for 16 cycles and collects
 three bits over the slots in flight: a base equal to the job's (rule 1, and
 the job's own conflict bit), a conflict bit (rule 2) and a HARQ4 bit (rule 3,
 which also needs PARK_BLOCKS to be 0 at the push). Every job with UL-SCH
-takes at least 32 cycles from the scan start to its push, so the scan ends
-first and costs no cycle. Rule 1 compares the sums, so different fields that
+takes at least 33 cycles from the scan start to its push (a one-block job at
+rv 0), so the scan ends first and costs no cycle. Rule 1 compares the sums, so different fields that
 give the same region match. For example, with PROC_STRIDE 0x40_0000 a job L
 with HARQ_BASE 0x10_0000_0000 and PROCESS 3 and an URGENT job with HARQ_BASE
 0x10_0080_0000 and PROCESS 1 both have the base 0x10_00C0_0000, so the URGENT

@@ -164,7 +164,7 @@ as URGENT, so its completion record may overtake, and it sends no
 chapter gives the region check, the slot tables and the runs in detail.
 
 Park events are registered before they reach the runs, so a resume record
-can follow its park event three cycles later at the earliest. Under quiesce
+is offered four cycles after its park event at the earliest. Under quiesce
 up to two records of each resume stream that were built before QUIESCE rose
 are still offered, and the scheduler and the HARQ manager drop them like any
 record taken under quiesce.

@@ -1567,14 +1567,14 @@ row register at all.
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 30,018
-     - 47,128
+     - 48,680
+     - 75,233
      - 5
-     - +487.3 / +20.5
-     - +1048.2 / +7.7
+     - +409.2 / +14.3
+     - +971.0 / +8.3
      - 0
      - proved
-     - passed (``frontend``)
+     - passed (``frontend``, ``frontend_urgent``)
    * - ``pud_uci_rr``
      - 71,605
      - 120,520
@@ -1833,6 +1833,29 @@ as the die grew from 53,113 to 60,659 um2 with the soft buffer's four
 macros, the output FIFO and the copy's data register, and its wires grew with
 it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
 macro, fed from the copy's data register.
+
+Runs of the front end's part of preemption
+------------------------------------------
+
+The front end's URGENT bit, region check and resume records, on main with
+the other units' preemption ports still tied off, at seed 7 unless the row
+says otherwise.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean
+the three earlier front-end tests              ``frontend``, ``frontend_rate`` and ``frontend_random`` pass, the rate run at 64.0 cycles a job as before
+``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 11 without preemption, and 105 park events in 44 runs bring 95 records on each stream, 8 more dropped by quiesce
+coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 17 of 17 cover points, under Verilator, in a partial run that is not the coverage figure
+``make synth`` of ``pud_frontend``             48,680 cells against 30,018, +356 ps before buffering and +343 ps by the estimate (README). The slot tables, the region check's bases and the runs add about 5,300 registers
+``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL
+=============================================  ==========================================================================
+
+Not run for this part: the top-level URGENT tests, which need the other
+units' parts, ``make coverage`` and ``make mutants`` as a whole, and no
+mutant row was drawn in the new front-end files.
 
 Known issues
 ------------
