@@ -505,19 +505,20 @@ one of them is older. For each slot we keep an in-flight bit, set when a job
 with UL-SCH is pushed and cleared by ``slot_free_valid``, and three fields
 written at the push:
 
-========  ===================================================================
-field     value
-========  ===================================================================
-base      the process base ``HARQ_BASE + PROCESS x PROC_STRIDE`` modulo 2^40
-conflict  the job's base matched a job in flight at its own calculation
-HARQ4     from the descriptor
-========  ===================================================================
+============  ===================================================================
+field         value
+============  ===================================================================
+base          the process base ``HARQ_BASE + PROCESS x PROC_STRIDE`` modulo 2^40
+conflict      the job's base matched a job in flight at its own calculation
+HARQ4 blocks  C for a job with HARQ4, 0 otherwise
+============  ===================================================================
 
 The cycle after the UCI units start, the header is loaded and the job's base
-is registered. A scan then reads one slot a cycle for 16 cycles and collects
-three bits over the slots in flight: a base equal to the job's (rule 1, and
-the job's own conflict bit), a conflict bit (rule 2) and a HARQ4 bit (rule 3,
-which also needs PARK_BLOCKS to be 0 at the push). Every job with UL-SCH
+is registered. A scan then reads one slot a cycle for 16 cycles and collects,
+over the slots in flight, whether a base equals the job's (rule 1, and the
+job's own conflict bit), whether a conflict bit is set (rule 2) and the sum
+of the HARQ4 blocks, 12 bits wide. Rule 3 holds when that sum is above
+PARK_BLOCKS at the push, so with PARK_BLOCKS 0 any HARQ4 job ahead is enough. Every job with UL-SCH
 takes at least 33 cycles from the scan start to its push (a one-block job at
 rv 0), so the scan ends first and costs no cycle. Rule 1 compares the sums, so different fields that
 give the same region match. For example, with PROC_STRIDE 0x40_0000 a job L
@@ -651,8 +652,9 @@ UL-SCH, a part-1 pass and a rejected job in each half, and with directed
 cases in each half: each NO_PREEMPT rule (the rule 1 case with the same base
 from different fields), two URGENT jobs with a job without URGENT between
 them, and in the second half the same base 16 jobs apart for rules 1 and 2,
-which must not hold. PARK_BLOCKS is 0 before the reset and 5 after it, so
-rule 3 holds in the first half only. The reference decides each URGENT job
+which must not hold. PARK_BLOCKS is 0 before the reset and 20 after it. In
+the second half a HARQ4 job of 21 blocks ahead makes rule 3 hold and one of
+20 blocks, with no other HARQ4 job ahead, does not. The reference decides each URGENT job
 from the 15 jobs before it. To make that exact, the testbench holds those
 jobs' slots until the URGENT job is reported, holds a job that shares a base
 with a later one within 15 places until that one is reported, and posts such

@@ -69,7 +69,8 @@ module pud_frontend_chk (
     input wire                          scan_active,
     input wire                          base_match,
     input wire                          conflict_ahead,
-    input wire                          harq4_ahead,
+    input wire                          ring_short,
+    input wire [                  11:0] harq4_sum,
     input wire                          park_valid,
     input wire                          m_rcmd_valid,
     input wire                          m_rcmd_ready,
@@ -242,10 +243,14 @@ module pud_frontend_chk (
 
   c_no_preempt_harq4 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      urgent_push && !base_match && !conflict_ahead && harq4_ahead && park_blocks == 0);
+      urgent_push && !base_match && !conflict_ahead && ring_short && park_blocks == 0);
+
+  c_no_preempt_harq4_ring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      urgent_push && !base_match && !conflict_ahead && ring_short && park_blocks != 0);
 
   c_urgent_beside_harq4 :
-  cover property (@(posedge clk) disable iff (!rst_n) urgent_valid && harq4_ahead);
+  cover property (@(posedge clk) disable iff (!rst_n) urgent_valid && harq4_sum != 0);
 
   // Runs of parked blocks. A run leaves once both record streams have passed it.
   wire [4:0] cmd_runs = run_wr_ptr - run_cmd_head;
@@ -367,7 +372,8 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .scan_active       (u_region.scan_active_reg),
     .base_match        (u_region.match_reg),
     .conflict_ahead    (u_region.conflict_any_reg),
-    .harq4_ahead       (u_region.harq4_any_reg),
+    .ring_short        (u_region.ring_short),
+    .harq4_sum         (u_region.harq4_sum_reg),
     .park_valid        (park_valid),
     .m_rcmd_valid      (m_rcmd_valid),
     .m_rcmd_ready      (m_rcmd_ready),

@@ -258,14 +258,15 @@ def process_base(words):
 def region_rules(base, ahead, park_blocks):
     """The three NO_PREEMPT rules of the preemption chapter.
 
-    ahead lists (base, conflict, harq4) of every job with UL-SCH in flight ahead
-    of the job. Returns whether the job's base matches one of them (its own
-    conflict bit) and whether any rule holds.
+    ahead lists (base, conflict, HARQ4 blocks) of every job with UL-SCH in
+    flight ahead of the job, the last being C for a HARQ4 job and 0 otherwise.
+    Returns whether the job's base matches one of them (its own conflict bit)
+    and whether any rule holds.
     """
     match = any(b == base for b, _, _ in ahead)
     conflict = any(c for _, c, _ in ahead)
-    harq4 = park_blocks == 0 and any(h for _, _, h in ahead)
-    return match, match or conflict or harq4
+    ring_short = sum(h for _, _, h in ahead) > park_blocks
+    return match, match or conflict or ring_short
 
 
 def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False, rule_hit=False):

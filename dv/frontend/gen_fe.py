@@ -20,9 +20,10 @@ RING_SIZE = 23
 options_rng = random.Random(0)
 urgent_rng = random.Random(0)
 
-# PARK_BLOCKS before and after the reset of the URGENT run, so the HARQ4 rule
-# holds in the first half only
-PARK_BLOCKS = (0, 5)
+# PARK_BLOCKS before and after the reset of the URGENT run. With 0 any HARQ4
+# job ahead serves an URGENT job without preemption, with 20 only more than
+# 20 HARQ4 blocks ahead do.
+PARK_BLOCKS = (0, 20)
 WINDOW = 15
 
 
@@ -398,6 +399,7 @@ def urgent_descs(rng, count, reset_job):
 
     placed = {}
     intent = {}
+    clean = []
     tag = 0x6000
 
     def put(pos, d, outcome=None):
@@ -412,48 +414,65 @@ def urgent_descs(rng, count, reset_job):
     def same_base(first, second):
         set_base(second, base_of(first), (first["PROCESS"] + 5) % 16)
 
-    for half, start in ((0, 0), (1, reset_job)):
-        # Rule 1: the same base as a job ahead, written with other fields
+    def rule_one(lead_pos, urgent_pos, outcome):
         lead = ulsch_desc(rng, 0, URGENT=0)
         urgent = ulsch_desc(rng, 0, URGENT=1)
         same_base(lead, urgent)
-        put(start + 12, lead)
-        put(start + 15, urgent, "no_preempt")
-        # Rule 2: two jobs ahead share a base
+        put(lead_pos, lead)
+        put(urgent_pos, urgent, outcome)
+
+    def rule_two(lead_pos, second_pos, urgent_pos, outcome):
         lead = ulsch_desc(rng, 0, URGENT=0)
         second = ulsch_desc(rng, 0, URGENT=0)
         same_base(lead, second)
-        put(start + 32, lead)
-        put(start + 34, second)
-        put(start + 37, ulsch_desc(rng, 0, URGENT=1), "no_preempt")
-        # Rule 3: a HARQ4 job ahead, without a park ring in the first half only
-        put(start + 52, ulsch_desc(rng, 0, URGENT=0, HARQ4=1))
-        put(start + 56, ulsch_desc(rng, 0, URGENT=1), "no_preempt" if half == 0 else None)
-        # Two URGENT jobs with a job without URGENT between them
-        put(start + 66, ulsch_desc(rng, 0, URGENT=1))
-        put(start + 67, ulsch_desc(rng, 0, URGENT=0))
-        put(start + 68, ulsch_desc(rng, 0, URGENT=1))
-    # The same bases once the earlier job has left: 16 jobs on, it cannot be in flight
-    lead = ulsch_desc(rng, 0, URGENT=0)
-    urgent = ulsch_desc(rng, 0, URGENT=1, HARQ4=0)
-    same_base(lead, urgent)
-    put(reset_job + 41, lead)
-    put(reset_job + 57, urgent, "urgent")
-    lead = ulsch_desc(rng, 0, URGENT=0, HARQ4=0)
-    second = ulsch_desc(rng, 0, URGENT=0, HARQ4=0)
-    same_base(lead, second)
-    put(reset_job + 58, lead)
-    put(reset_job + 74, second)
-    put(reset_job + 76, ulsch_desc(rng, 0, URGENT=1), "urgent")
+        put(lead_pos, lead)
+        put(second_pos, second)
+        put(urgent_pos, ulsch_desc(rng, 0, URGENT=1), outcome)
+
+    # HARQ4 jobs of exactly C blocks (BG1, B a multiple of C)
+    def harq4_job(blocks):
+        b = blocks * 8400 if blocks > 1 else 8000
+        return ulsch_desc(rng, 0, URGENT=0, HARQ4=1, BG=0, A=b - 24)
+
+    # First half, no park ring: each rule, and two URGENT jobs with one between
+    rule_one(12, 15, "no_preempt")
+    rule_two(32, 34, 37, "no_preempt")
+    put(52, ulsch_desc(rng, 0, URGENT=0, HARQ4=1))
+    put(56, ulsch_desc(rng, 0, URGENT=1), "no_preempt")
+    put(66, ulsch_desc(rng, 0, URGENT=1))
+    put(67, ulsch_desc(rng, 0, URGENT=0))
+    put(68, ulsch_desc(rng, 0, URGENT=1))
     # The last jobs before the reset have blocks, so parked blocks are still owed at the reset
     for pos in range(reset_job - 3, reset_job):
         put(pos, ulsch_desc(rng, 0, URGENT=0))
+
+    # Second half, 20 park slots: each rule, 21 and 20 HARQ4 blocks ahead, the
+    # same bases 16 jobs apart, which must not count, and two URGENT jobs
+    half = reset_job
+    rule_one(half + 2, half + 5, "no_preempt")
+    rule_two(half + 8, half + 10, half + 13, "no_preempt")
+    put(half + 27, harq4_job(21))
+    put(half + 30, ulsch_desc(rng, 0, URGENT=1), "no_preempt")
+    put(half + 45, harq4_job(20))
+    put(half + 48, ulsch_desc(rng, 0, URGENT=1), "urgent")
+    clean.append(half + 48)
+    rule_one(half + 50, half + 66, "urgent")
+    clean.append(half + 66)
+    rule_two(half + 52, half + 68, half + 70, "urgent")
+    clean.append(half + 70)
+    put(half + 72, ulsch_desc(rng, 0, URGENT=1))
+    put(half + 73, ulsch_desc(rng, 0, URGENT=0))
+    put(half + 74, ulsch_desc(rng, 0, URGENT=1))
 
     descs = []
     rest = iter(fillers)
     total = max(count, max(placed) + 1)
     for pos in range(total):
         descs.append(placed[pos] if pos in placed else next(rest))
+    # The jobs ahead of a job that must be served as URGENT carry no other HARQ4 blocks
+    for pos in clean:
+        for ahead in range(pos - WINDOW, pos):
+            descs[ahead]["HARQ4"] = int(ahead == half + 45)
     # URGENT on a job without UL-SCH, on a part-1 pass and on a rejected job in each half
     for lo, hi in ((0, reset_job), (reset_job, total)):
         free = [p for p in range(lo, hi) if p not in placed]
@@ -567,7 +586,7 @@ def main():
         recs, report, reasons, pd, up, _ = fe_ref.derive(words, slot, j in axi_err, j % ring_size,
                                                          axi_err.get(j) == 0, hit)
         if recs["hblk"]:
-            region[j] = (base, match, pd["HARQ4"])
+            region[j] = (base, match, len(recs["hblk"]) if pd["HARQ4"] else 0)
             shared = [k for k in range(start, j) if region[k] is not None and region[k][0] == base]
             if pd["URGENT"]:
                 shared += list(window)

@@ -1,10 +1,11 @@
 // HARQ region check for URGENT jobs
 //
-// We keep the process base, a conflict bit and a HARQ4 bit for every job with
-// UL-SCH that is in flight, and compare the base of the job in the calculator
-// against one slot per cycle while its parameters are derived. At the push an
-// URGENT job that meets one of the three region rules is served without
-// preemption, and the job's own entry is written.
+// We keep the process base, a conflict bit and the HARQ4 block count of every
+// job with UL-SCH that is in flight, and compare the base of the job in the
+// calculator against one slot per cycle while its parameters are derived,
+// adding up the HARQ4 blocks on the way. At the push an URGENT job that meets
+// one of the three region rules is served without preemption, and the job's
+// own entry is written.
 `include "pud_defs.vh"
 
 module pud_fe_region (
@@ -16,6 +17,7 @@ module pud_fe_region (
     input wire [`PUD_ADDR_W-1:0] scan_base,
     input wire                   urgent,
     input wire                   harq4,
+    input wire [   `PUD_C_W-1:0] blocks,
     input wire                   accepted,
     input wire                   has_ulsch,
     input wire                   push,
@@ -30,11 +32,12 @@ module pud_fe_region (
 );
 
   localparam [`PUD_SLOT_W-1:0] LAST_SLOT = {`PUD_SLOT_W{1'b1}};
+  localparam SUM_W = `PUD_C_W + `PUD_SLOT_W;
 
   // Jobs in flight ahead of the calculator
   reg  [ `PUD_SLOTS-1:0] in_flight_reg;
   reg  [ `PUD_SLOTS-1:0] conflict_reg;
-  reg  [ `PUD_SLOTS-1:0] harq4_reg;
+  reg  [   `PUD_C_W-1:0] harq4_blocks_reg[0:`PUD_SLOTS-1];
   reg  [`PUD_ADDR_W-1:0] base_reg      [0:`PUD_SLOTS-1];
 
   // Scan of the job in the calculator
@@ -43,7 +46,7 @@ module pud_fe_region (
   reg  [`PUD_ADDR_W-1:0] job_base_reg;
   reg                    match_reg;
   reg                    conflict_any_reg;
-  reg                    harq4_any_reg;
+  reg  [      SUM_W-1:0] harq4_sum_reg;
 
   wire                   scan_hit = in_flight_reg[scan_index_reg] &&
       (base_reg[scan_index_reg] == job_base_reg);
@@ -66,11 +69,13 @@ module pud_fe_region (
       job_base_reg     <= scan_base;
       match_reg        <= 1'b0;
       conflict_any_reg <= 1'b0;
-      harq4_any_reg    <= 1'b0;
+      harq4_sum_reg    <= {SUM_W{1'b0}};
     end else if (scan_active_reg) begin
       if (scan_hit) match_reg <= 1'b1;
-      if (in_flight_reg[scan_index_reg] && conflict_reg[scan_index_reg]) conflict_any_reg <= 1'b1;
-      if (in_flight_reg[scan_index_reg] && harq4_reg[scan_index_reg]) harq4_any_reg <= 1'b1;
+      if (in_flight_reg[scan_index_reg]) begin
+        if (conflict_reg[scan_index_reg]) conflict_any_reg <= 1'b1;
+        harq4_sum_reg <= harq4_sum_reg + {{`PUD_SLOT_W{1'b0}}, harq4_blocks_reg[scan_index_reg]};
+      end
     end
   end
 
@@ -86,15 +91,16 @@ module pud_fe_region (
 
   always @(posedge clk) begin
     if (push && has_ulsch) begin
-      base_reg[push_slot]     <= job_base_reg;
-      conflict_reg[push_slot] <= match_reg;
-      harq4_reg[push_slot]    <= harq4;
+      base_reg[push_slot]         <= job_base_reg;
+      conflict_reg[push_slot]     <= match_reg;
+      harq4_blocks_reg[push_slot] <= harq4 ? blocks : {`PUD_C_W{1'b0}};
     end
   end
 
-  // Region rules
-  wire park_ring_none = park_blocks == {`PUD_PARK_BLOCKS_W{1'b0}};
-  wire rule_hit = match_reg || conflict_any_reg || (park_ring_none && harq4_any_reg);
+  // Region rules. The HARQ4 blocks ahead must all fit in the park ring, so a
+  // ring of 0 slots excludes any HARQ4 job.
+  wire ring_short = harq4_sum_reg > {{(SUM_W - `PUD_PARK_BLOCKS_W) {1'b0}}, park_blocks};
+  wire rule_hit = match_reg || conflict_any_reg || ring_short;
 
   assign no_preempt = urgent && has_ulsch && rule_hit;
   assign served_urgent = urgent && accepted && !no_preempt;

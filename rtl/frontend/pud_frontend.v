@@ -342,6 +342,7 @@ module pud_frontend (
       .scan_base      (region_base),
       .urgent         (urgent),
       .harq4          (harq4),
+      .blocks         (code_blocks),
       .accepted       (accepted),
       .has_ulsch      (has_ulsch),
       .push           (push),
