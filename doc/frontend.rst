@@ -518,17 +518,21 @@ is registered. A scan then reads one slot a cycle for 16 cycles and collects,
 over the slots in flight, whether a base equals the job's (rule 1, and the
 job's own conflict bit), whether a conflict bit is set (rule 2) and the sum
 of the HARQ4 blocks, 12 bits wide. Rule 3 holds when that sum is above
-PARK_BLOCKS at the push, so with PARK_BLOCKS 0 any HARQ4 job ahead is enough. Every job with UL-SCH
-takes at least 33 cycles from the scan start to its push (a one-block job at
-rv 0), so the scan ends first and costs no cycle. Rule 1 compares the sums, so different fields that
-give the same region match. For example, with PROC_STRIDE 0x40_0000 a job L
-with HARQ_BASE 0x10_0000_0000 and PROCESS 3 and an URGENT job with HARQ_BASE
-0x10_0080_0000 and PROCESS 1 both have the base 0x10_00C0_0000, so the URGENT
-job is served without preemption while L is in flight.
+PARK_BLOCKS at the push, so with PARK_BLOCKS 0 any HARQ4 job ahead is
+enough. Every job with UL-SCH takes at least 33 cycles from the scan start
+to its push (a one-block job at rv 0), so the scan ends first and costs no
+cycle.
 
-Both approximations err toward NO_PREEMPT. A slot that is freed after the
-scan has read it still counts, and a conflict bit stays set while its job is
-in flight, also after the job that it matched has completed.
+Rule 1 compares the sums, so different fields that give the same region
+match. For example, with PROC_STRIDE 0x40_0000 a job L with HARQ_BASE
+0x10_0000_0000 and PROCESS 3 and an URGENT job with HARQ_BASE 0x10_0080_0000
+and PROCESS 1 both have the base 0x10_00C0_0000, so the URGENT job is served
+without preemption while L is in flight.
+
+The check errs toward NO_PREEMPT in three ways. A slot that is freed after
+the scan has read it still counts, a conflict bit stays set while its job is
+in flight, also after the job that it matched has completed, and a HARQ4 job
+counts all its blocks, also those already decoded.
 
 Resume records
 ~~~~~~~~~~~~~~
