@@ -442,6 +442,7 @@ tests                            scope
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, STAT_SOFT with the record of a job with SOFT waiting for its soft report, and preemption: the park ring registers and their lock, STAT_PREEMPT, STAT_PARKED and STAT_RESUMED from events, PREEMPTED and NO_PREEMPT, URGENT records ahead of older jobs at exact cycles, with the FIFO full, across the slot wrap and under quiesce, and a random run of 410 jobs against the record rules
+``frontend_urgent``              160 descriptors with URGENT jobs, each NO_PREEMPT rule and the same bases 16 jobs apart, slots freed out of order, and park events from a scheduler model with every rcmd and rblk record against the block's first ecmd and hblk record, quiesce and reset with records owed
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
 ``cb_sched_preempt_*``           the same bench with URGENT and HARQ4 jobs, urgent pulses, parks, resumed commands in park order from a front end stand-in, lines in lord order from a HARQ stand-in, a park ring of two slots and stalled decision streams: every pbit, lord bit and dispatch against the park rules from the counts before the edge, TID on every beat, retirement in the order sent, review case P1, a HARQ4 job behind a one-slot ring, reset with blocks parked and quiesce with blocks parked
 ``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
@@ -1595,14 +1596,14 @@ row register at all.
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 30,018
-     - 47,128
+     - 48,680
+     - 75,233
      - 5
-     - +487.3 / +20.5
-     - +1048.2 / +7.7
+     - +409.2 / +14.3
+     - +971.0 / +8.3
      - 0
      - proved
-     - passed (``frontend``)
+     - passed (``frontend``, ``frontend_urgent``)
    * - ``pud_uci_rr``
      - 71,605
      - 120,520
@@ -1865,6 +1866,29 @@ macros, the output FIFO and the copy's data register, and its wires grew with
 it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
 macro, fed from the copy's data register.
 
+Runs of the front end's part of preemption
+------------------------------------------
+
+The front end's URGENT bit, region check and resume records, on main with
+the other units' preemption ports still tied off, at seed 7 unless the row
+says otherwise.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean
+the three earlier front-end tests              ``frontend``, ``frontend_rate`` and ``frontend_random`` pass, the rate run at 64.0 cycles a job as before
+``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 11 without preemption, and 105 park events in 44 runs bring 95 records on each stream, 8 more dropped by quiesce
+coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 17 of 17 cover points, under Verilator, in a partial run that is not the coverage figure
+``make synth`` of ``pud_frontend``             48,680 cells against 30,018, +356 ps before buffering and +343 ps by the estimate (README). The slot tables, the region check's bases and the runs add about 5,300 registers
+``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL
+=============================================  ==========================================================================
+
+Not run for this part: the top-level URGENT tests, which need the other
+units' parts, ``make coverage`` and ``make mutants`` as a whole, and no
+mutant row was drawn in the new front-end files.
+
 Known issues
 ------------
 
@@ -1906,6 +1930,8 @@ TIME after reset                                       The testbench reads the i
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 SOFT with URGENT                                       Only the scheduler's part of preemption is built. Its bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent, but no top-level test runs SOFT with URGENT yet.
+front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
+front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
