@@ -64,5 +64,6 @@ rtl/engine/pud_ldpc_soft.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg_pack.v
+rtl/crc_deseg/pud_crc_deseg_ctx.v
 rtl/crc_deseg/pud_crc_deseg.v
 rtl/top/pud_top.v

@@ -76,7 +76,12 @@ def block_word(crc_ok, stop, iters, cap, duration, t):
     return int(crc_ok) | stop << 1 | iters << 3 | cap << 9 | duration << 16 | t << 32
 
 
-def make_job(rng, a_bits, bg, tag, slot, error, gov=False, cbs=False):
+def make_job(rng, a_bits, bg, tag, slot, error, gov=False, cbs=False, low_first=False):
+    """Block headers, decoded beats per block, and the expected packet of one job.
+
+    With low_first, block 0 gets the smallest cap and is capped, so that a
+    summary that loses the blocks before a split is seen.
+    """
     crc_name, c, kp = segment(a_bits, bg)
     assert c == 1 or (a_bits + 24 + 24 * c) == c * kp
     tb = rng.integers(0, 2, a_bits).tolist()
@@ -124,9 +129,14 @@ def make_job(rng, a_bits, bg, tag, slot, error, gov=False, cbs=False):
                 "capped": int(gov and rng.random() < 0.5),
             }
         extra.append(fields)
+    if low_first and c > 1:
+        low = min(range(c), key=lambda r: extra[r]["cap"])
+        extra[0]["cap"], extra[low]["cap"] = extra[low]["cap"], extra[0]["cap"]
+        extra[0]["capped"] = 1
+    for r, fields in enumerate(extra):
         headers.append(pack_header({
             "slot": slot, "cb": r, "c": c, "kp": kp, "crc_sel": CRC_SEL[crc_name],
-            "a": a_bits, "tag": tag, "iters": iters[-1], "stop": stops[-1],
+            "a": a_bits, "tag": tag, "iters": iters[r], "stop": stops[r],
             "gov": int(gov), "cbs": int(cbs), "deadline": deadline, **fields,
         }))
 
@@ -181,18 +191,54 @@ def make_job(rng, a_bits, bg, tag, slot, error, gov=False, cbs=False):
                                                     extra[r]["duration"], extra[r]["t"])))
     packet.append((1, (1 << 16) | tag, 0xFF, status))
 
-    # Decoded beats with junk past K'
+    # Decoded beats with junk past K', one list per block
     beats = []
     for r in range(c):
         nbeats = -(-kp // 64)
+        block_beats = []
         for beat in range(nbeats):
             word = int(rng.integers(0, 1 << 62)) << 2
             for i in range(64):
                 k = 64 * beat + i
                 if k < kp:
                     word = (word & ~(1 << i)) | (blocks[r][k] << i)
-            beats.append((int(beat == nbeats - 1), word))
+            block_beats.append((int(beat == nbeats - 1), word))
+        beats.append(block_beats)
     return headers, beats, packet, status, summary
+
+
+def set_slot(header, slot):
+    return (header & ~0xF) | slot
+
+
+def retire_order(rng, jobs):
+    """Blocks of the jobs without URGENT and of the URGENT jobs, merged in a retire order.
+
+    Each TID keeps its jobs in ring order and each job its blocks in order,
+    as the scheduler retires them, so at most one job of each TID is open at
+    any point. Mostly whole URGENT jobs split a job without URGENT at a block
+    boundary; sometimes a block of that job falls between two blocks of an
+    URGENT job, which swaps the two open contexts.
+    """
+    queues = {0: [], 1: []}
+    for index, job in enumerate(jobs):
+        queues[job["tid"]] += [(index, r) for r in range(job["c"])]
+    order = []
+    while queues[0] or queues[1]:
+        if not queues[1]:
+            tid = 0
+        elif not queues[0]:
+            tid = 1
+        else:
+            tid = 1 if rng.random() < 0.3 else 0
+        if tid == 1 and rng.random() < 0.85:
+            # A whole URGENT job, or its remaining blocks
+            index = queues[1][0][0]
+            while queues[1] and queues[1][0][0] == index:
+                order.append(queues[1].pop(0))
+        else:
+            order.append(queues[tid].pop(0))
+    return order
 
 
 def cross_check(rng):
@@ -240,8 +286,7 @@ def main():
 
     headers_all = []
     beats_all = []
-    packets = []
-    summaries = []
+    jobs = []
     oks = 0
     for index, (a_bits, bg, error, gov, cbs) in enumerate(plan):
         a_bits = valid_size(a_bits, bg)
@@ -249,29 +294,88 @@ def main():
             rng if not (gov or cbs) else extra_rng, a_bits, bg, 0x1000 + index, index % 16, error,
             gov, cbs)
         oks += status & 1
-        summaries.append(summary)
-        headers_all += headers
-        beats_all += beats
-        packets += packet
+        jobs.append({"tid": 0, "c": len(headers), "slot": index % 16, "packet": packet,
+                     "summary": summary})
+        for header, block_beats in zip(headers, beats):
+            headers_all.append(header)
+            beats_all += block_beats
 
+    # Preemption: URGENT jobs (TID 1) between the blocks of jobs without URGENT
+    # (TID 0), from a generator of their own so that the jobs above stay as
+    # they were. Jobs of both kinds have one or many blocks, CBS, GOV or both,
+    # and the URGENT ones include one-beat blocks (A = 24 gives K' = 40).
+    urgent_rng = np.random.default_rng(args.seed + 2000)
+    preempt_plan = []
+    for round_index in range(16):
+        a_bits = int(urgent_rng.integers(3900, 60000))
+        preempt_plan.append((max(8, a_bits - a_bits % 8), int(urgent_rng.integers(1, 3)),
+                             urgent_rng.choice([None, "data", "parity", "many"]),
+                             round_index % 3 == 1, round_index % 2 == 1, 0))
+        for _ in range(int(urgent_rng.integers(1, 4))):
+            kind = int(urgent_rng.integers(0, 4))
+            a_bits = (24 if kind == 0 else int(urgent_rng.integers(8, 3800)) if kind == 1
+                      else int(urgent_rng.integers(3900, 26000)))
+            preempt_plan.append((max(8, a_bits - a_bits % 8), int(urgent_rng.integers(1, 3)),
+                                 urgent_rng.choice([None, None, "data", "many"]),
+                                 bool(urgent_rng.random() < 0.4), bool(urgent_rng.random() < 0.4), 1))
+    preempt_plan.append((24, 2, None, False, True, 0))
+    preempt_jobs = []
+    for offset, (a_bits, bg, error, gov, cbs, tid) in enumerate(preempt_plan):
+        index = len(plan) + offset
+        a_bits = valid_size(a_bits, bg)
+        headers, beats, packet, status, summary = make_job(
+            urgent_rng, a_bits, bg, 0x1000 + index, 0, error, gov, cbs, low_first=tid == 0)
+        oks += status & 1
+        preempt_jobs.append({"tid": tid, "c": len(headers), "slot": 0, "packet": packet,
+                             "summary": summary, "headers": headers, "beats": beats})
+
+    # Slots in rotation as jobs start, never the slot of the other open job
+    order = retire_order(urgent_rng, preempt_jobs)
+    next_slot = len(plan) % 16
+    open_slot = {0: None, 1: None}
+    preempt_blocks = 0
+    for index, r in order:
+        job = preempt_jobs[index]
+        other = open_slot[1 - job["tid"]]
+        if r == 0:
+            if next_slot == other:
+                next_slot = (next_slot + 1) % 16
+            job["slot"] = next_slot
+            next_slot = (next_slot + 1) % 16
+            open_slot[job["tid"]] = job["slot"]
+        if r == job["c"] - 1:
+            open_slot[job["tid"]] = None
+        headers_all.append(job["tid"] << 170 | set_slot(job["headers"][r], job["slot"]))
+        beats_all += job["beats"][r]
+        preempt_blocks += 1
+    jobs += preempt_jobs
+
+    # Blocks in retire order with the TID above the header, and the packets in ring order
+    packets = [(job["tid"], *beat) for job in jobs for beat in job["packet"]]
     with open(os.path.join(args.out, "headers.hex"), "w") as handle:
         handle.write("".join(f"{h:043x}\n" for h in headers_all))
     with open(os.path.join(args.out, "beats.hex"), "w") as handle:
         handle.write("".join(f"{(last << 64) | word:017x}\n" for last, word in beats_all))
     with open(os.path.join(args.out, "packets.hex"), "w") as handle:
-        for last, user, keep, data in packets:
-            handle.write(f"{(last << 90) | (user << 72) | (keep << 64) | data:023x}\n")
+        for tid, last, user, keep, data in packets:
+            handle.write(f"{(tid << 91) | (last << 90) | (user << 72) | (keep << 64) | data:023x}\n")
     # Per job: GOV, DEADLINE, MIN_CAP and CAPPED
     with open(os.path.join(args.out, "govs.hex"), "w") as handle:
-        for summary in summaries:
+        for job in jobs:
+            summary = job["summary"]
             word = (summary["gov"] << 46 | summary["deadline"] << 14 | summary["min_cap"] << 8
                     | summary["capped"])
             handle.write(f"{word:012x}\n")
+    # Per job: TID, C and slot
+    with open(os.path.join(args.out, "jobs.hex"), "w") as handle:
+        handle.write("".join(f"{job['tid'] << 12 | job['c'] << 4 | job['slot']:04x}\n" for job in jobs))
     with open(os.path.join(args.out, "sizes.hex"), "w") as handle:
-        handle.write(f"{len(plan):08x}\n{len(headers_all):08x}\n{len(beats_all):08x}\n"
-                     f"{len(packets):08x}\n")
-    print(f"{len(plan)} jobs ({oks} passing), {len(headers_all)} blocks, {len(beats_all)} beats, "
-          f"{len(packets)} output beats")
+        handle.write(f"{len(jobs):08x}\n{len(headers_all):08x}\n{len(beats_all):08x}\n"
+                     f"{len(packets):08x}\n{len(plan):08x}\n"
+                     f"{len(headers_all) - preempt_blocks:08x}\n")
+    urgent = sum(job["tid"] for job in preempt_jobs)
+    print(f"{len(jobs)} jobs ({oks} passing, {urgent} URGENT), {len(headers_all)} blocks, "
+          f"{len(beats_all)} beats, {len(packets)} output beats")
     return 0
 
 

@@ -4,6 +4,7 @@
 ../models/fakeregfile_128x64.v
 ../../rtl/crc_deseg/pud_crc_deseg_crc.v
 ../../rtl/crc_deseg/pud_crc_deseg_pack.v
+../../rtl/crc_deseg/pud_crc_deseg_ctx.v
 ../../rtl/crc_deseg/pud_crc_deseg.v
 ../checkers/pud_stream_chk.sv
 ../checkers/pud_fifo_chk.sv

@@ -6,7 +6,9 @@ module tb_crc_deseg;
   localparam MAX_BLOCKS = 4096;
   localparam MAX_BEATS = 1 << 17;
   localparam MAX_OUT = 1 << 17;
-  localparam OUT_W = 91;
+  localparam OUT_W = 92;
+  localparam HDR_W = `PUD_DHDR_W + 1;
+  localparam TAG_BASE = 16'h1000;
   localparam TIMEOUT = 400000;
 
   reg clk = 1'b0;
@@ -19,12 +21,14 @@ module tb_crc_deseg;
   reg  [    `PUD_DEC_W-1:0] s_dec_data;
   reg                       s_dec_last;
   reg  [   `PUD_DHDR_W-1:0] s_dec_hdr;
+  reg                       s_dec_tid;
   wire                      m_axis_tb_tvalid;
   reg                       m_axis_tb_tready;
   wire [              63:0] m_axis_tb_tdata;
   wire [               7:0] m_axis_tb_tkeep;
   wire [`PUD_TB_USER_W-1:0] m_axis_tb_tuser;
   wire                      m_axis_tb_tlast;
+  wire                      m_axis_tb_tid;
   wire                      tb_done_valid;
   wire [   `PUD_SLOT_W-1:0] tb_done_slot;
   wire [   `PUD_TBST_W-1:0] tb_done_status;
@@ -41,12 +45,14 @@ module tb_crc_deseg;
       .s_dec_data      (s_dec_data),
       .s_dec_last      (s_dec_last),
       .s_dec_hdr       (s_dec_hdr),
+      .s_dec_tid       (s_dec_tid),
       .m_axis_tb_tvalid(m_axis_tb_tvalid),
       .m_axis_tb_tready(m_axis_tb_tready),
       .m_axis_tb_tdata (m_axis_tb_tdata),
       .m_axis_tb_tkeep (m_axis_tb_tkeep),
       .m_axis_tb_tuser (m_axis_tb_tuser),
       .m_axis_tb_tlast (m_axis_tb_tlast),
+      .m_axis_tb_tid   (m_axis_tb_tid),
       .tb_done_valid   (tb_done_valid),
       .tb_done_slot    (tb_done_slot),
       .tb_done_status  (tb_done_status),
@@ -56,31 +62,37 @@ module tb_crc_deseg;
       .idle            (idle)
   );
 
-  // Vectors
-  logic   [ `PUD_DHDR_W-1:0] headers                  [0:MAX_BLOCKS-1];
+  // Vectors: blocks in retire order, packets in ring order
+  logic   [       HDR_W-1:0] headers                  [0:MAX_BLOCKS-1];
   logic   [            64:0] beats                    [ 0:MAX_BEATS-1];
   logic   [       OUT_W-1:0] packets                  [   0:MAX_OUT-1];
-  logic   [            31:0] sizes                    [           0:3];
+  logic   [            31:0] sizes                    [           0:5];
   logic   [            46:0] govs                     [0:MAX_BLOCKS-1];
-  integer                    packet_start             [  0:MAX_BLOCKS];
+  logic   [            15:0] job_info                 [0:MAX_BLOCKS-1];
+  integer                    packet_first             [  0:MAX_BLOCKS];
+  integer                    tid_jobs                 [2][$];
   integer                    num_jobs;
   integer                    num_blocks;
   integer                    num_beats;
   integer                    num_out;
+  integer                    preempt_job0;
+  integer                    preempt_block0;
+  integer                    preempt_beat0;
 
-  // Traffic and scoreboard state
+  // Traffic and scoreboard state. Each TID is checked on its own, packet by
+  // packet in ring order, because the two TIDs may interleave.
   integer                    errors = 0;
   integer                    cycle = 0;
   integer                    beat_index;
   integer                    block_index;
-  integer                    out_index;
-  integer                    packet_index;
+  integer                    tid_pos                  [           0:1];
+  integer                    tid_beat                 [           0:1];
+  integer                    tid_beats_out            [           0:1];
   integer                    packets_seen;
   integer                    aborted_packets;
   integer                    empty_aborts;
   integer                    offered_job;
   bit                        offered_job_start;
-  integer                    packet_beats;
   bit                        empty_abort              [  0:MAX_BLOCKS];
   integer                    valid_percent;
   integer                    ready_percent;
@@ -108,6 +120,14 @@ module tb_crc_deseg;
   integer                    wrap_count = 0;
   integer                    half_range_count = 0;
 
+  // Preemption: packets open at the output per TID, whatever the scoreboard
+  // does, and the cases reached
+  bit                        out_open                 [           0:1];
+  integer                    interleaved_beats = 0;
+  integer                    two_aborts = 0;
+  integer                    reset_with_two_open = 0;
+  integer                    window_aborts;
+
   task automatic check(input bit ok, input string what);
     if (!ok) begin
       errors++;
@@ -118,14 +138,16 @@ module tb_crc_deseg;
   task automatic restart_traffic();
     beat_index = 0;
     block_index = 0;
-    out_index = 0;
-    packet_index = 0;
+    for (int tid = 0; tid < 2; tid++) begin
+      tid_pos[tid] = 0;
+      tid_beat[tid] = 0;
+      tid_beats_out[tid] = 0;
+    end
     packets_seen = 0;
     aborted_packets = 0;
     empty_aborts = 0;
     offered_job = -1;
     offered_job_start = 1'b0;
-    packet_beats = 0;
     foreach (empty_abort[job]) empty_abort[job] = 1'b0;
     s_dec_valid <= 1'b0;
     done_slot_queue.delete();
@@ -135,18 +157,28 @@ module tb_crc_deseg;
     jumped_packet = -1;
   endtask
 
+  function automatic integer head_job(input integer tid);
+    head_job = tid_pos[tid] < tid_jobs[tid].size() ? tid_jobs[tid][tid_pos[tid]] : -1;
+  endfunction
+
+  function automatic bit all_packets_out();
+    all_packets_out = tid_pos[0] == tid_jobs[0].size() && tid_pos[1] == tid_jobs[1].size();
+  endfunction
+
   // A governed status beat at the head is held for this cycle and 0 to 2
   // more and then taken, and TIME moves next to its deadline (a software
   // write), so that the transfer lands on both sides of it. This runs between
   // the clock edges.
   always @(negedge clk) begin
     integer mode;
+    integer job;
     logic [`PUD_TIME_W-1:0] deadline;
-    if (rst_n && checking && m_axis_tb_tvalid && m_axis_tb_tlast &&
-        packet_index != jumped_packet && govs[packet_index][46]) begin
-      jumped_packet = packet_index;
+    job = head_job(m_axis_tb_tid);
+    if (rst_n && checking && m_axis_tb_tvalid && m_axis_tb_tlast && job >= 0 &&
+        job != jumped_packet && govs[job][46]) begin
+      jumped_packet = job;
       mode = $urandom % 4;
-      deadline = govs[packet_index][45:14];
+      deadline = govs[job][45:14];
       if (deadline < 32'h100 || deadline >= 32'hFFFFFF00) mode = 4;
       if (mode != 0) begin
         ready_hold = $urandom % 3;
@@ -203,22 +235,26 @@ module tb_crc_deseg;
     if (beat_index < num_beats && !hold_input && ($urandom % 100) < valid_percent) begin
       offered_job_start = headers[block_index][`PUD_DHDR_CB] == 0 &&
           (beat_index == 0 || beats[beat_index-1][64]);
-      if (offered_job_start) offered_job++;
+      if (offered_job_start) offered_job = headers[block_index][`PUD_DHDR_TAG] - TAG_BASE;
       s_dec_valid <= 1'b1;
       s_dec_data  <= beats[beat_index][63:0];
       s_dec_last  <= beats[beat_index][64];
-      s_dec_hdr   <= headers[block_index];
+      s_dec_hdr   <= headers[block_index][`PUD_DHDR_W-1:0];
+      s_dec_tid   <= headers[block_index][`PUD_DHDR_W];
       if (beats[beat_index][64]) block_index++;
       beat_index++;
     end else begin
       s_dec_valid <= 1'b0;
       s_dec_data  <= 'x;
       s_dec_hdr   <= 'x;
+      s_dec_tid   <= 1'bx;
     end
   endtask
 
   // Output beats against the packet list; an aborted packet may end early
   task automatic score();
+    integer tid;
+    integer job;
     logic [OUT_W-1:0] got;
     logic [OUT_W-1:0] expect_beat;
     logic [`PUD_TBST_W-1:0] status;
@@ -266,22 +302,24 @@ module tb_crc_deseg;
       done_seen++;
     end
     if (!(m_axis_tb_tvalid && m_axis_tb_tready) || !checking) return;
-    got = {m_axis_tb_tlast, m_axis_tb_tuser, m_axis_tb_tkeep, m_axis_tb_tdata};
-    if (out_index >= num_out) begin
-      check(1'b0, "output beyond the expected packets");
+    tid = m_axis_tb_tid;
+    job = head_job(tid);
+    got = {m_axis_tb_tid, m_axis_tb_tlast, m_axis_tb_tuser, m_axis_tb_tkeep, m_axis_tb_tdata};
+    if (job < 0) begin
+      check(1'b0, $sformatf("output beyond the expected packets of TID %0d", tid));
       return;
     end
-    expect_beat = packets[out_index];
+    expect_beat = packets[packet_first[job]+tid_beat[tid]];
     if (m_axis_tb_tlast) begin
-      done_slot_queue.push_back(headers[packet_start[packet_index]][`PUD_DHDR_SLOT]);
+      done_slot_queue.push_back(job_info[job][3:0]);
       done_status_queue.push_back(m_axis_tb_tdata);
-      done_gov_queue.push_back(expected_gov(packet_index));
+      done_gov_queue.push_back(expected_gov(job));
       done_partial_queue.push_back(m_axis_tb_tuser[`PUD_TB_USER_ABORT]);
-      if (empty_abort[packet_index]) begin
+      if (empty_abort[job]) begin
         done_gov_queue[$][`PUD_TBGOV_CAPPED]  = 0;
         done_gov_queue[$][`PUD_TBGOV_MIN_CAP] = 0;
       end
-      count_deadline(packet_index);
+      count_deadline(job);
       done_expected++;
     end
     if (m_axis_tb_tlast && m_axis_tb_tuser[`PUD_TB_USER_ABORT]) begin
@@ -290,13 +328,12 @@ module tb_crc_deseg;
       check(m_axis_tb_tuser[`PUD_TB_USER_STATUS] && m_axis_tb_tkeep == 8'hFF,
             "abort beat without the status flag");
       check(m_axis_tb_tuser[`PUD_TB_USER_TAG] == expect_beat[87:72], "abort beat tag");
+      check(m_axis_tb_tid == job_info[job][12], "abort beat TID");
       check(status[`PUD_TBST_ABORT] && !status[`PUD_TBST_CRC_OK], "abort status bits");
-      check(status[`PUD_TBST_C] == headers[packet_start[packet_index]][`PUD_DHDR_C],
-            "abort status C");
-      while (!packets[out_index][90]) out_index++;
+      check(status[`PUD_TBST_C] == job_info[job][11:4], "abort status C");
 
       // Counts over part of the job never exceed those over all of it
-      full_status = packets[out_index][63:0];
+      full_status = packets[packet_first[job+1]-1][63:0];
       check(
           status[`PUD_TBST_MAX_ITERS] <= full_status[`PUD_TBST_MAX_ITERS] &&
             status[`PUD_TBST_EARLY_STOPS] <= full_status[`PUD_TBST_EARLY_STOPS] &&
@@ -311,20 +348,22 @@ module tb_crc_deseg;
       check(status[31:30] == 0 && status[7:2] == 0, "abort status zero bits");
 
       // Job started under quiesce: the whole word is known
-      if (empty_abort[packet_index]) begin
+      if (empty_abort[job]) begin
         empty_status = '0;
         empty_status[`PUD_TBST_ABORT] = 1'b1;
-        empty_status[`PUD_TBST_C] = headers[packet_start[packet_index]][`PUD_DHDR_C];
-        check(packet_beats == 0, "data beats before the abort of a job started under quiesce");
+        empty_status[`PUD_TBST_C] = job_info[job][11:4];
+        check(tid_beats_out[tid] == 0,
+              "data beats before the abort of a job started under quiesce");
         check(
             status === empty_status, $sformatf(
             "abort status of a job started under quiesce: got %h expected %h", status, empty_status
             ));
         empty_aborts++;
       end
-      packet_beats = 0;
-      out_index++;
-      packet_index++;
+      window_aborts |= 1 << tid;
+      tid_beats_out[tid] = 0;
+      tid_beat[tid] = 0;
+      tid_pos[tid]++;
       aborted_packets++;
       packets_seen++;
       return;
@@ -332,18 +371,30 @@ module tb_crc_deseg;
     if (got !== expect_beat) begin
       check(
           1'b0, $sformatf(
-          "output %0d of packet %0d: got %h expected %h", out_index, packet_index, got, expect_beat
+          "TID %0d beat %0d of job %0d: got %h expected %h", tid, tid_beat[tid], job, got, expect_beat
           ));
     end
-    out_index++;
-    packet_beats++;
+    tid_beat[tid]++;
+    tid_beats_out[tid]++;
     if (m_axis_tb_tlast) begin
-      check(!empty_abort[packet_index], "job started under quiesce was not aborted");
-      packet_beats = 0;
-      packet_index++;
+      check(!empty_abort[job], "job started under quiesce was not aborted");
+      tid_beats_out[tid] = 0;
+      tid_beat[tid] = 0;
+      tid_pos[tid]++;
       packets_seen++;
     end
   endtask
+
+  // Open packets at the output, seen in every phase
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_open[0] <= 1'b0;
+      out_open[1] <= 1'b0;
+    end else if (m_axis_tb_tvalid && m_axis_tb_tready) begin
+      if (out_open[!m_axis_tb_tid]) interleaved_beats++;
+      out_open[m_axis_tb_tid] <= !m_axis_tb_tlast;
+    end
+  end
 
   // Optional trace of every transfer at the ports, for comparing two runs
   integer trace_file = 0;
@@ -355,12 +406,13 @@ module tb_crc_deseg;
     if (m_axis_tb_tvalid && m_axis_tb_tready)
       $fdisplay(
           trace_file,
-          "%0d out %h %h %h %b",
+          "%0d out %h %h %h %b %b",
           cycle,
           m_axis_tb_tdata,
           m_axis_tb_tkeep,
           m_axis_tb_tuser,
-          m_axis_tb_tlast
+          m_axis_tb_tlast,
+          m_axis_tb_tid
       );
     if (tb_done_valid)
       $fdisplay(trace_file, "%0d done %h %h %h", cycle, tb_done_slot, tb_done_status, tb_done_gov);
@@ -388,12 +440,18 @@ module tb_crc_deseg;
   task automatic run_all(input string phase);
     integer waited;
     waited = 0;
-    while (!(out_index == num_out && beat_index == num_beats && idle && !s_dec_valid) &&
+    while (!(all_packets_out() && beat_index == num_beats && idle && !s_dec_valid) &&
            waited < TIMEOUT) begin
       step();
       waited++;
     end
-    check(out_index == num_out, $sformatf("%s: %0d of %0d output beats", phase, out_index, num_out
+    check(all_packets_out(), $sformatf(
+          "%s: %0d and %0d of %0d and %0d packets on TIDs 0 and 1",
+          phase,
+          tid_pos[0],
+          tid_pos[1],
+          tid_jobs[0].size(),
+          tid_jobs[1].size()
           ));
     check(idle, $sformatf("%s: not idle at the end", phase));
     repeat (2) step();
@@ -414,23 +472,43 @@ module tb_crc_deseg;
     num_blocks = sizes[1];
     num_beats = sizes[2];
     num_out = sizes[3];
+    preempt_job0 = sizes[4];
+    preempt_block0 = sizes[5];
     $readmemh({vec, "/headers.hex"}, headers);
     $readmemh({vec, "/beats.hex"}, beats);
     $readmemh({vec, "/packets.hex"}, packets);
     $readmemh({vec, "/govs.hex"}, govs);
+    $readmemh({vec, "/jobs.hex"}, job_info);
 
-    // First block of every job, for the slot and C of each packet
-    block = 0;
-    for (int job = 0; job < num_jobs; job++) begin
-      packet_start[job] = block;
-      block += headers[block][`PUD_DHDR_C];
+    // First beat of every packet, and the jobs of each TID in ring order
+    begin
+      integer job;
+      job = 0;
+      for (int beat = 0; beat < num_out; beat++) begin
+        if (beat == 0 || packets[beat-1][90]) begin
+          packet_first[job] = beat;
+          tid_jobs[packets[beat][91]].push_back(job);
+          if (packets[beat][91] != job_info[job][12]) $fatal(1, "packet and job TIDs disagree");
+          job++;
+        end
+      end
+      packet_first[job] = num_out;
+      if (job != num_jobs) $fatal(1, "vector sizes disagree");
     end
-    if (block != num_blocks) $fatal(1, "vector sizes disagree");
+
+    // First beat of the preemption blocks
+    block = 0;
+    preempt_beat0 = 0;
+    while (block < preempt_block0) begin
+      if (beats[preempt_beat0][64]) block++;
+      preempt_beat0++;
+    end
 
     s_dec_valid = 1'b0;
     s_dec_data = '0;
     s_dec_last = 1'b0;
     s_dec_hdr = '0;
+    s_dec_tid = 1'b0;
     m_axis_tb_tready = 1'b0;
     quiesce = 1'b0;
     time_now = 32'hFFFF0000;
@@ -446,7 +524,7 @@ module tb_crc_deseg;
     // Nothing is taken or offered in reset
     repeat (2) @(posedge clk);
     s_dec_valid <= 1'b1;
-    s_dec_hdr <= headers[0];
+    s_dec_hdr <= headers[0][`PUD_DHDR_W-1:0];
     s_dec_data <= beats[0][63:0];
     s_dec_last <= beats[0][64];
     m_axis_tb_tready <= 1'b1;
@@ -478,6 +556,34 @@ module tb_crc_deseg;
     rst_n <= 1'b1;
     drive_input();
     run_all("after reset");
+
+    // Reset with a job suspended and an URGENT packet open
+    restart_traffic();
+    beat_index  = preempt_beat0;
+    block_index = preempt_block0;
+    checking = 1'b0;
+    begin
+      integer waited;
+      waited = 0;
+      while (!(out_open[0] && out_open[1]) && beat_index < num_beats && waited < TIMEOUT) begin
+        step();
+        waited++;
+      end
+    end
+    check(out_open[0] && out_open[1], "no two packets open before the reset");
+    if (out_open[0] && out_open[1]) reset_with_two_open++;
+    repeat ($urandom % 4) step();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    cycle++;
+    restart_traffic();
+    @(posedge clk);
+    cycle++;
+    check(!s_dec_ready && !m_axis_tb_tvalid, "handshake during reset with a job suspended");
+    checking = 1'b1;
+    rst_n <= 1'b1;
+    drive_input();
+    run_all("after reset with a job suspended");
 
     // Reset under quiesce, first job offered in the first cycle after it
     allow_abort = 1'b1;
@@ -518,6 +624,18 @@ module tb_crc_deseg;
     allow_abort = 1'b1;
     while (beat_index < num_beats) begin
       repeat (200 + $urandom % 600) step();
+
+      // Among the preemption blocks, half the windows wait for an URGENT
+      // packet open while a job without URGENT is open or suspended
+      if (beat_index >= preempt_beat0 && $urandom % 2 == 0) begin
+        integer waited;
+        waited = 0;
+        while (!(out_open[0] && out_open[1]) && beat_index < num_beats && waited < 3000) begin
+          step();
+          waited++;
+        end
+      end
+      window_aborts = 0;
       quiesce <= 1'b1;
       hold_input = ($urandom % 2) == 0;
       repeat (3) step();
@@ -532,11 +650,13 @@ module tb_crc_deseg;
         check(idle, "not idle within 200 cycles of a quiesce");
       end
       repeat (5) step();
+      if (window_aborts == 3) two_aborts++;
       quiesce <= 1'b0;
       hold_input = 1'b0;
     end
     run_all("quiesce");
     check(aborted_packets > 0, "no packet was aborted");
+    check(two_aborts > 0, "no quiesce closed the packets of both TIDs");
 
     // Phase 4: full rate
     restart_traffic();
@@ -565,6 +685,10 @@ module tb_crc_deseg;
         "governed status beats: %0d late, %0d on time, %0d at the deadline, %0d one after, %0d across the wrap, %0d half the range away",
         late_count, on_time_count, at_deadline_count, after_deadline_count, wrap_count,
         half_range_count);
+    check(interleaved_beats > 0, "the two TIDs never interleaved");
+    $display("preemption: %0d jobs of %0d URGENT, %0d beats interleaved, %0d quiesce windows closed both TIDs, %0d resets with both open",
+             num_jobs - preempt_job0, tid_jobs[1].size(), interleaved_beats, two_aborts,
+             reset_with_two_open);
 
     if (errors == 0) $display("tb_crc_deseg: scoreboard clean");
     else $error("tb_crc_deseg: %0d scoreboard errors", errors);

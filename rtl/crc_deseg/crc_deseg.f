@@ -5,4 +5,5 @@ rtl/common/pud_fifo.v
 rtl/common/pud_skid.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg_pack.v
+rtl/crc_deseg/pud_crc_deseg_ctx.v
 rtl/crc_deseg/pud_crc_deseg.v

@@ -5,7 +5,9 @@
 // CRC runs over every word, and the words that hold TB bits go out MSB-first
 // per byte, followed by the status beat. A job with CBS keeps one status word
 // per block in a small RAM and sends them between its data beats and its
-// status beat.
+// status beat. A job whose blocks are split by those of an URGENT job is
+// suspended in a second context, and the packets of the two leave on their
+// own TIDs.
 `include "pud_defs.vh"
 
 // The FIFO level output is left open.
@@ -51,13 +53,21 @@ module pud_crc_deseg (
   localparam SUM_W = 16;
   localparam CAP_W = 6;
   localparam GOV_W = 1 + `PUD_TIME_W + CAP_W + C_W;
-  localparam OUT_W = GOV_W + DATA_W + 8 + `PUD_TB_USER_W + 1 + SLOT_W;
+  localparam OUT_W = GOV_W + DATA_W + 8 + `PUD_TB_USER_W + 1 + SLOT_W + 1;
+  localparam CTX_W = 6 + DATA_W + (`PUD_A_W - 5) + 5 * C_W + ITER_W + SUM_W + CAP_W + 2 +
+      `PUD_TIME_W + SLOT_W + TAG_W + `PUD_A_W + 2 + 2;
   localparam [23:0] POLY_24A = 24'h864CFB;
   localparam [15:0] POLY_16 = 16'h1021;
 
   // Pack stage
   wire                   pack_idle;
+  wire                   ctx_swap;
+  wire                   ctx_open;
+  wire [      CTX_W-1:0] ctx_state;
+  wire                   saved_valid;
+  wire [      CTX_W-1:0] saved_state;
   wire                   block_write;
+  wire                   block_write_bank;
   wire [        C_W-1:0] block_index;
   wire [     DATA_W-1:0] block_word_in;
   wire                   cbs_done;
@@ -65,6 +75,7 @@ module pud_crc_deseg (
   wire                   word_take;
   wire                   word_end;
   wire                   word_abort;
+  wire                   word_swap;
   wire                   word_has_data;
   wire [     DATA_W-1:0] word_data;
   wire                   in_packet;
@@ -84,10 +95,14 @@ module pud_crc_deseg (
   wire                   word_gov;
   wire                   word_cbs;
   wire [`PUD_TIME_W-1:0] word_deadline;
+  wire                   word_tid;
+  wire                   word_bank;
+  reg                    status_bank_reg;
 
   pud_crc_deseg_pack #(
       .CAP_W(CAP_W),
-      .SUM_W(SUM_W)
+      .SUM_W(SUM_W),
+      .CTX_W(CTX_W)
   ) u_pack (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -96,14 +111,23 @@ module pud_crc_deseg (
       .s_dec_data         (s_dec_data),
       .s_dec_last         (s_dec_last),
       .s_dec_hdr          (s_dec_hdr),
+      .s_dec_tid          (s_dec_tid),
+      .ctx_swap           (ctx_swap),
+      .ctx_open           (ctx_open),
+      .ctx_state          (ctx_state),
+      .saved_valid        (saved_valid),
+      .saved_state        (saved_state),
       .block_write        (block_write),
+      .block_bank         (block_write_bank),
       .block_index        (block_index),
       .block_word         (block_word_in),
       .cbs_done           (cbs_done),
+      .cbs_done_bank      (status_bank_reg),
       .word_valid         (word_valid),
       .word_take          (word_take),
       .word_end           (word_end),
       .word_abort         (word_abort),
+      .word_swap          (word_swap),
       .word_has_data      (word_has_data),
       .word_data          (word_data),
       .word_in_packet     (in_packet),
@@ -123,6 +147,8 @@ module pud_crc_deseg (
       .word_gov           (word_gov),
       .word_cbs           (word_cbs),
       .word_deadline      (word_deadline),
+      .word_tid           (word_tid),
+      .word_bank          (word_bank),
       .quiesce            (quiesce),
       .idle               (pack_idle)
   );
@@ -144,6 +170,7 @@ module pud_crc_deseg (
   reg [CAP_W-1:0] status_min_cap_reg;
   reg status_gov_reg;
   reg [`PUD_TIME_W-1:0] status_deadline_reg;
+  reg status_tid_reg;
 
   wire out_ready;
   wire sel16 = word_crc_sel == `PUD_CRC_16;
@@ -194,22 +221,35 @@ module pud_crc_deseg (
   reg block_have_reg;
   reg [C_W-1:0] block_read_reg;
   wire [DATA_W-1:0] block_word_out;
+  wire [23:0] saved_crc;
   wire push_block = block_have_reg && out_ready;
   wire block_read = block_more_reg && (!block_have_reg || push_block);
   wire block_read_last = block_read_reg == status_c_reg - 1'b1;
   assign cbs_done = block_read && block_read_last;
 
-  pud_ram_1r1w #(
-      .DEPTH(1 << C_W),
-      .WIDTH(DATA_W)
-  ) u_block_words (
-      .clk    (clk),
-      .wr_en  (block_write),
-      .wr_addr(block_index),
-      .wr_data(block_word_in),
-      .rd_en  (block_read),
-      .rd_addr(block_read_reg),
-      .rd_data(block_word_out)
+  // Suspended job and the block words of both contexts
+  pud_crc_deseg_ctx #(
+      .STATE_W(CTX_W),
+      .CRC_W  (24)
+  ) u_ctx (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .swap             (ctx_swap),
+      .cur_open         (ctx_open),
+      .cur_state        (ctx_state),
+      .saved_valid      (saved_valid),
+      .saved_state      (saved_state),
+      .crc_swap         (word_take && word_swap),
+      .cur_crc          (tb_crc_reg),
+      .saved_crc        (saved_crc),
+      .block_write      (block_write),
+      .block_write_bank (block_write_bank),
+      .block_write_index(block_index),
+      .block_write_word (block_word_in),
+      .block_read       (block_read),
+      .block_read_bank  (status_bank_reg),
+      .block_read_index (block_read_reg),
+      .block_read_word  (block_word_out)
   );
 
   wire single_block = status_c_reg == {{(C_W - 1) {1'b0}}, 1'b1};
@@ -228,9 +268,10 @@ module pud_crc_deseg (
     status_gov_reg, status_deadline_reg, status_min_cap_reg, status_capped_reg
   };
   wire [OUT_W-1:0] out_entry = push_status ?
-      {status_gov, status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
-      push_block ? {{GOV_W{1'b0}}, status_slot_reg, 1'b0, block_user, 8'hFF, block_word} :
-      {{GOV_W{1'b0}}, word_slot, 1'b0, data_user, data_keep, data_msb_first};
+      {status_tid_reg, status_gov, status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
+      push_block ?
+      {status_tid_reg, {GOV_W{1'b0}}, status_slot_reg, 1'b0, block_user, 8'hFF, block_word} :
+      {word_tid, {GOV_W{1'b0}}, word_slot, 1'b0, data_user, data_keep, data_msb_first};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -255,6 +296,7 @@ module pud_crc_deseg (
       end
       if (word_take) begin
         if (word_has_data) tb_crc_reg <= tb_crc_next;
+        if (word_swap) tb_crc_reg <= saved_crc;
         if (word_end) begin
           status_pending_reg <= 1'b1;
           status_abort_reg   <= word_abort;
@@ -280,6 +322,8 @@ module pud_crc_deseg (
       status_min_cap_reg <= word_min_cap;
       status_gov_reg <= word_gov;
       status_deadline_reg <= word_deadline;
+      status_tid_reg <= word_tid;
+      status_bank_reg <= word_bank;
     end
   end
 
@@ -307,11 +351,12 @@ module pud_crc_deseg (
   assign m_axis_tb_tkeep  = out_data[DATA_W+:8];
   assign m_axis_tb_tuser  = out_data[DATA_W+8+:`PUD_TB_USER_W];
   assign m_axis_tb_tlast  = out_data[DATA_W+8+`PUD_TB_USER_W];
+  assign m_axis_tb_tid    = out_data[OUT_W-1];
 
   // LATE is judged by TIME in the cycle of the status beat's transfer. That
   // TIME and the job's deadline are registered there and compared on the way
   // out, to keep the 32-bit compare off the output queue's read mux.
-  wire [GOV_W-1:0] out_gov = out_data[OUT_W-1-:GOV_W];
+  wire [GOV_W-1:0] out_gov = out_data[OUT_W-2-:GOV_W];
 
   reg done_valid_reg;
   reg [`PUD_TBGOV_W-2:0] done_gov_reg;
@@ -338,7 +383,7 @@ module pud_crc_deseg (
     end else begin
       done_valid_reg <= out_valid && m_axis_tb_tready && m_axis_tb_tlast;
       if (out_valid && m_axis_tb_tready && m_axis_tb_tlast) begin
-        tb_done_slot <= out_data[OUT_W-GOV_W-1-:SLOT_W];
+        tb_done_slot <= out_data[OUT_W-GOV_W-2-:SLOT_W];
         tb_done_status <= out_data[DATA_W-1:0];
         done_gov_reg[`PUD_TBGOV_CAPPED] <= out_gov[C_W-1:0];
         done_gov_reg[`PUD_TBGOV_MIN_CAP] <= out_gov[C_W+:CAP_W];
@@ -352,10 +397,6 @@ module pud_crc_deseg (
   // The completion report trails the closing beat by a cycle, so we stay busy
   // until it has gone out. Otherwise a quiesce could force the record of the
   // job in the same cycle and the report would meet a freed slot.
-  // One context only: every block is taken in ring order
-  assign m_axis_tb_tid = 1'b0;
-  wire unused_tid = s_dec_tid;
-
   assign idle = pack_idle && !status_pending_reg && !out_valid && !done_valid_reg;
 
 endmodule

@@ -3,12 +3,15 @@
 // We register each decoded beat, check its code block's CRC24B, drop the
 // parity and join the data bits of the blocks into 64-bit transport-block
 // words with a 128-bit packing accumulator. Each word waits in the word
-// register with the job's statistics until the word stage takes it.
+// register with the job's statistics until the word stage takes it. The
+// registers here are the context of the job being output; at a block of
+// another job they are exchanged with the suspended job's context.
 `include "pud_defs.vh"
 
 module pud_crc_deseg_pack #(
     parameter CAP_W = 6,
-    parameter SUM_W = 16
+    parameter SUM_W = 16,
+    parameter CTX_W = 233
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,18 +22,29 @@ module pud_crc_deseg_pack #(
     input  wire [ `PUD_DEC_W-1:0] s_dec_data,
     input  wire                   s_dec_last,
     input  wire [`PUD_DHDR_W-1:0] s_dec_hdr,
+    input  wire                   s_dec_tid,
+
+    // Context exchange
+    output wire             ctx_swap,
+    output wire             ctx_open,
+    output wire [CTX_W-1:0] ctx_state,
+    input  wire             saved_valid,
+    input  wire [CTX_W-1:0] saved_state,
 
     // Block words of a job with CBS
     output wire                  block_write,
+    output wire                  block_bank,
     output wire [  `PUD_C_W-1:0] block_index,
     output wire [`PUD_DEC_W-1:0] block_word,
     input  wire                  cbs_done,
+    input  wire                  cbs_done_bank,
 
     // Word register
     output wire                     word_valid,
     input  wire                     word_take,
     output wire                     word_end,
     output wire                     word_abort,
+    output wire                     word_swap,
     output wire                     word_has_data,
     output wire [   `PUD_DEC_W-1:0] word_data,
     output wire                     word_in_packet,
@@ -50,6 +64,8 @@ module pud_crc_deseg_pack #(
     output wire                     word_gov,
     output wire                     word_cbs,
     output wire [  `PUD_TIME_W-1:0] word_deadline,
+    output wire                     word_tid,
+    output wire                     word_bank,
 
     input  wire quiesce,
     output wire idle
@@ -73,6 +89,7 @@ module pud_crc_deseg_pack #(
   localparam [1:0] WORD_DATA = 2'd0;
   localparam [1:0] WORD_FINAL = 2'd1;
   localparam [1:0] WORD_ABORT = 2'd2;
+  localparam [1:0] WORD_SWAP = 2'd3;
 
   function [DATA_W-1:0] low_mask;
     input [6:0] count;
@@ -104,6 +121,8 @@ module pud_crc_deseg_pack #(
   reg in_job_start_reg;
   reg in_job_end_reg;
   reg [6:0] in_tb_bits_reg;
+  reg in_tid_reg;
+  reg in_same_reg;
   wire in_take;
 
   // Position of the offered beat inside its block
@@ -112,6 +131,7 @@ module pud_crc_deseg_pack #(
   reg [REM_W-1:0] next_data_reg;
 
   wire [K_W-1:0] offer_kp = s_dec_hdr[`PUD_DHDR_KP];
+  wire [SLOT_W-1:0] offer_slot = s_dec_hdr[`PUD_DHDR_SLOT];
   wire [C_W-1:0] offer_cb = s_dec_hdr[`PUD_DHDR_CB];
   wire [C_W-1:0] offer_c = s_dec_hdr[`PUD_DHDR_C];
   wire offer_multi = offer_c != {{(C_W - 1) {1'b0}}, 1'b1};
@@ -129,12 +149,14 @@ module pud_crc_deseg_pack #(
       next_first_reg <= 1'b1;
       next_bits_reg  <= {REM_W{1'b0}};
       next_data_reg  <= {REM_W{1'b0}};
+      in_slot_reg    <= {SLOT_W{1'b0}};
     end else begin
       if (s_dec_ready) in_valid_reg <= s_dec_valid;
       if (s_dec_valid && s_dec_ready) begin
         next_first_reg <= s_dec_last;
         next_bits_reg  <= rem_bits - 16'd64;
         next_data_reg  <= rem_data - 16'd64;
+        in_slot_reg    <= offer_slot;
       end
     end
   end
@@ -144,7 +166,6 @@ module pud_crc_deseg_pack #(
     if (s_dec_valid && s_dec_ready) begin
       in_data_reg <= s_dec_data & low_mask(beat_bits);
       in_last_reg <= s_dec_last;
-      in_slot_reg <= s_dec_hdr[`PUD_DHDR_SLOT];
       in_c_reg <= s_dec_hdr[`PUD_DHDR_C];
       in_crc_sel_reg <= s_dec_hdr[`PUD_DHDR_CRC_SEL];
       in_a_reg <= s_dec_hdr[`PUD_DHDR_A];
@@ -163,6 +184,9 @@ module pud_crc_deseg_pack #(
       in_job_start_reg <= next_first_reg && (offer_cb == {C_W{1'b0}});
       in_job_end_reg <= s_dec_last && (offer_cb == offer_c - 1'b1);
       in_tb_bits_reg <= beat_data;
+      in_tid_reg <= s_dec_tid;
+      // Same job as the beat before, so the block continues what that beat did
+      in_same_reg <= offer_slot == in_slot_reg;
     end
   end
 
@@ -196,7 +220,7 @@ module pud_crc_deseg_pack #(
   reg [C_W-1:0] deadline_stops_reg;
   reg [C_W-1:0] capped_reg;
   reg [CAP_W-1:0] min_cap_reg;
-  reg cbs_owed_reg;
+  reg [1:0] cbs_owed_reg;
   reg gov_reg;
   reg cbs_reg;
   reg [`PUD_TIME_W-1:0] deadline_reg;
@@ -205,6 +229,12 @@ module pud_crc_deseg_pack #(
   reg [C_W-1:0] c_reg;
   reg [A_W-1:0] a_reg;
   reg [1:0] crc_sel_reg;
+  reg tid_reg;
+  reg bank_reg;
+
+  // Block sorting and context exchange
+  reg sorted_reg;
+  reg restore_reg;
 
   // Word register between the stages
   reg word_valid_reg;
@@ -227,6 +257,8 @@ module pud_crc_deseg_pack #(
   reg word_gov_reg;
   reg word_cbs_reg;
   reg [`PUD_TIME_W-1:0] word_deadline_reg;
+  reg word_tid_reg;
+  reg word_bank_reg;
 
   wire pack_advance = !word_valid_reg || word_take;
 
@@ -291,17 +323,92 @@ module pud_crc_deseg_pack #(
   wire [CAP_W-1:0] min_cap_base = job_start ? {CAP_W{1'b1}} : min_cap_reg;
   wire early_stop = hdr_stop == `PUD_STOP_SYNDROME || hdr_stop == `PUD_STOP_CRC;
 
+  // Suspended context
+  wire [FILL_W-1:0] saved_fill;
+  wire [DATA_W-1:0] saved_acc;
+  wire [INDEX_W-1:0] saved_index;
+  wire [C_W-1:0] saved_failed;
+  wire [ITER_W-1:0] saved_max_iters;
+  wire [C_W-1:0] saved_early;
+  wire [SUM_W-1:0] saved_iter_sum;
+  wire [C_W-1:0] saved_deadline_stops;
+  wire [C_W-1:0] saved_capped;
+  wire [CAP_W-1:0] saved_min_cap;
+  wire saved_gov;
+  wire saved_cbs;
+  wire [`PUD_TIME_W-1:0] saved_deadline;
+  wire [SLOT_W-1:0] saved_slot;
+  wire [TAG_W-1:0] saved_tag;
+  wire [C_W-1:0] saved_c;
+  wire [A_W-1:0] saved_a;
+  wire [1:0] saved_crc_sel;
+  wire saved_tid;
+  wire saved_bank;
+
+  assign {saved_bank, saved_tid, saved_crc_sel, saved_a, saved_c, saved_tag, saved_slot,
+          saved_deadline, saved_cbs, saved_gov, saved_min_cap, saved_capped, saved_deadline_stops,
+          saved_iter_sum, saved_early, saved_max_iters, saved_failed, saved_index, saved_acc,
+          saved_fill} = saved_state;
+
+  assign ctx_state = {
+    bank_reg,
+    tid_reg,
+    crc_sel_reg,
+    a_reg,
+    c_reg,
+    tag_reg,
+    slot_reg,
+    deadline_reg,
+    cbs_reg,
+    gov_reg,
+    min_cap_reg,
+    capped_reg,
+    deadline_stops_reg,
+    iter_sum_reg,
+    early_reg,
+    max_iters_reg,
+    failed_reg,
+    index_reg,
+    acc_reg,
+    fill_reg[FILL_W-1:0]
+  };
+  assign ctx_open = open_reg;
+
+  // Block words bank
+  // The two open jobs always use different banks, so a new job takes the
+  // bank that the suspended job does not hold. Without a suspended job it is
+  // bank 0, and a run without URGENT never leaves it.
+  wire start_bank = saved_valid && !saved_bank;
+  wire start_owed = cbs_owed_reg[start_bank];
+  wire beat_bank = job_start ? start_bank : bank_reg;
+
   // Pack stage actions
   // The scheduler throws away blocks of an aborted job that were not yet
   // dispatched, so the drop also ends on the first beat of the next job.
   // A job start waits while the block words of the job before are still to be
   // read, because its blocks overwrite the same RAM entries.
-  wire abort_open = quiesce && open_reg;
+  //
+  // A block of a job that is neither open nor suspended (the tail of a job
+  // aborted while suspended) is dropped too. Blocks are sorted only when a
+  // block does not follow the job of the block before it, which never
+  // happens in a run without URGENT, so sorting costs that run no cycle.
+  wire clash = in_valid_reg && job_start && saved_valid;
+  wire abort_open = open_reg && (quiesce || clash);
+  wire suspend = in_valid_reg && job_start && open_reg && !saved_valid;
+  wire close_saved = quiesce && !open_reg && saved_valid;
+  wire swap_need = restore_reg || suspend || close_saved;
+  wire sort_need = in_valid_reg && in_first_reg && !job_start && !sorted_reg &&
+      !(in_same_reg && (drop_reg || open_reg));
+  wire saved_match = saved_valid && in_slot_reg == saved_slot;
+  wire current_match = open_reg && in_slot_reg == slot_reg;
+  wire beat_live = in_valid_reg && !flush_reg && !abort_open && !swap_need && !sort_need;
+
   wire beat_drop = in_valid_reg && drop_reg && !job_start;
-  wire start_hold = in_valid_reg && job_start && cbs_owed_reg;
-  wire beat_abort = in_valid_reg && job_start && quiesce && !cbs_owed_reg;
+  wire start_hold = in_valid_reg && job_start && start_owed;
+  wire beat_abort = in_valid_reg && job_start && quiesce && !start_owed;
   wire beat_pack = in_valid_reg && !beat_drop && !beat_abort && !start_hold;
-  wire pack_busy = flush_reg || abort_open || start_hold;
+  wire pack_busy = flush_reg || abort_open || swap_need || sort_need || start_hold;
+  wire swap_now = pack_advance && !flush_reg && !abort_open && swap_need;
 
   assign in_take = pack_advance && !pack_busy && in_valid_reg;
 
@@ -321,13 +428,18 @@ module pud_crc_deseg_pack #(
       deadline_stops_reg <= {C_W{1'b0}};
       capped_reg <= {C_W{1'b0}};
       min_cap_reg <= {CAP_W{1'b1}};
-      cbs_owed_reg <= 1'b0;
+      cbs_owed_reg <= 2'b00;
+      tid_reg <= 1'b0;
+      bank_reg <= 1'b0;
+      sorted_reg <= 1'b0;
+      restore_reg <= 1'b0;
       word_valid_reg <= 1'b0;
       word_kind_reg <= WORD_DATA;
       word_has_data_reg <= 1'b0;
     end else begin
       if (word_take) word_valid_reg <= 1'b0;
-      if (cbs_done) cbs_owed_reg <= 1'b0;
+      if (cbs_done) cbs_owed_reg[cbs_done_bank] <= 1'b0;
+      if (in_take) sorted_reg <= 1'b0;
 
       if (pack_advance) begin
         if (flush_reg) begin
@@ -348,6 +460,30 @@ module pud_crc_deseg_pack #(
           fill_reg <= 7'd0;
           fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
           acc_reg <= {DATA_W{1'b0}};
+        end else if (swap_need) begin
+          // Exchange with the suspended context. The marker word tells the
+          // word stage to exchange the TB CRC at the same point of the stream.
+          word_valid_reg <= 1'b1;
+          word_kind_reg <= WORD_SWAP;
+          word_has_data_reg <= 1'b0;
+          restore_reg <= 1'b0;
+          open_reg <= saved_valid;
+          fill_reg <= {1'b0, saved_fill};
+          fill_slice_reg <= {FILL_COPIES{saved_fill}};
+          acc_reg <= saved_acc;
+          failed_reg <= saved_failed;
+          max_iters_reg <= saved_max_iters;
+          early_reg <= saved_early;
+          iter_sum_reg <= saved_iter_sum;
+          deadline_stops_reg <= saved_deadline_stops;
+          capped_reg <= saved_capped;
+          min_cap_reg <= saved_min_cap;
+          tid_reg <= saved_tid;
+          bank_reg <= saved_bank;
+        end else if (sort_need) begin
+          sorted_reg  <= 1'b1;
+          restore_reg <= saved_match;
+          drop_reg    <= !saved_match && !current_match;
         end else if (in_valid_reg) begin
           if (beat_drop) begin
             if (job_end) drop_reg <= 1'b0;
@@ -395,11 +531,15 @@ module pud_crc_deseg_pack #(
             fill_slice_reg <= fill_slice_next;
             acc_reg <= acc_pack_next;
 
-            if (job_start) drop_reg <= 1'b0;
+            if (job_start) begin
+              drop_reg <= 1'b0;
+              tid_reg  <= in_tid_reg;
+              bank_reg <= start_bank;
+            end
             if (job_end) begin
               flush_reg <= 1'b1;
               open_reg  <= 1'b0;
-              if (in_cbs_reg) cbs_owed_reg <= 1'b1;
+              if (in_cbs_reg) cbs_owed_reg[beat_bank] <= 1'b1;
             end else if (job_start) begin
               open_reg <= 1'b1;
             end
@@ -410,16 +550,18 @@ module pud_crc_deseg_pack #(
   end
 
   // Word register contents
-  wire pack_word = pack_advance && (flush_reg || abort_open ||
-      (in_valid_reg && (beat_abort || (beat_pack && word_out))));
-  wire [INDEX_W-1:0] index_base = (beat_pack && job_start && !flush_reg && !abort_open) ?
+  wire pack_word = pack_advance && (flush_reg || abort_open || swap_need ||
+      (beat_live && (beat_abort || (beat_pack && word_out))));
+  wire [INDEX_W-1:0] index_base = (beat_live && beat_pack && job_start) ?
       {INDEX_W{1'b0}} : index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       index_reg <= {INDEX_W{1'b0}};
     end else if (pack_word) begin
-      index_reg <= (flush_reg || abort_open || beat_abort) ? {INDEX_W{1'b0}} : index_base + 1'b1;
+      if (flush_reg || abort_open) index_reg <= {INDEX_W{1'b0}};
+      else if (swap_need) index_reg <= saved_index;
+      else index_reg <= beat_abort ? {INDEX_W{1'b0}} : index_base + 1'b1;
     end
   end
 
@@ -433,6 +575,15 @@ module pud_crc_deseg_pack #(
       gov_reg <= in_gov_reg;
       cbs_reg <= in_cbs_reg;
       deadline_reg <= in_deadline_reg;
+    end else if (swap_now) begin
+      slot_reg <= saved_slot;
+      tag_reg <= saved_tag;
+      c_reg <= saved_c;
+      a_reg <= saved_a;
+      crc_sel_reg <= saved_crc_sel;
+      gov_reg <= saved_gov;
+      cbs_reg <= saved_cbs;
+      deadline_reg <= saved_deadline;
     end
 
     // The word register loads on every advance, not only when a word leaves,
@@ -441,7 +592,7 @@ module pud_crc_deseg_pack #(
     if (pack_advance) begin
       word_data_reg  <= flush_reg ? acc_reg : combined_low;
       word_index_reg <= index_base;
-      if (beat_abort && !flush_reg && !abort_open) begin
+      if (beat_live && beat_abort) begin
         word_slot_reg <= hdr_slot;
         word_tag_reg <= hdr_tag;
         word_c_reg <= hdr_c;
@@ -457,6 +608,8 @@ module pud_crc_deseg_pack #(
         word_gov_reg <= in_gov_reg;
         word_cbs_reg <= 1'b0;
         word_deadline_reg <= in_deadline_reg;
+        word_tid_reg <= in_tid_reg;
+        word_bank_reg <= start_bank;
       end else if (flush_reg || abort_open) begin
         word_slot_reg <= slot_reg;
         word_tag_reg <= tag_reg;
@@ -473,12 +626,15 @@ module pud_crc_deseg_pack #(
         word_gov_reg <= gov_reg;
         word_cbs_reg <= cbs_reg && flush_reg;
         word_deadline_reg <= deadline_reg;
+        word_tid_reg <= tid_reg;
+        word_bank_reg <= bank_reg;
       end else begin
         word_slot_reg <= job_start ? hdr_slot : slot_reg;
         word_tag_reg <= job_start ? hdr_tag : tag_reg;
         word_c_reg <= hdr_c;
         word_a_reg <= job_start ? hdr_a : a_reg;
         word_crc_sel_reg <= job_start ? hdr_crc_sel : crc_sel_reg;
+        word_tid_reg <= job_start ? in_tid_reg : tid_reg;
       end
     end
   end
@@ -515,12 +671,14 @@ module pud_crc_deseg_pack #(
   assign block_word_in[`PUD_CBST_T] = in_t_reg;
 
   assign block_write = in_take && beat_pack && in_last_reg && in_cbs_reg;
+  assign block_bank = beat_bank;
   assign block_index = in_cb_reg;
   assign block_word = block_word_in;
 
   assign word_valid = word_valid_reg;
-  assign word_end = word_kind_reg != WORD_DATA;
+  assign word_end = word_kind_reg == WORD_FINAL || word_kind_reg == WORD_ABORT;
   assign word_abort = word_kind_reg == WORD_ABORT;
+  assign word_swap = word_kind_reg == WORD_SWAP;
   assign word_has_data = word_has_data_reg;
   assign word_data = word_data_reg;
   assign word_in_packet = in_packet;
@@ -540,7 +698,10 @@ module pud_crc_deseg_pack #(
   assign word_gov = word_gov_reg;
   assign word_cbs = word_cbs_reg;
   assign word_deadline = word_deadline_reg;
+  assign word_tid = word_tid_reg;
+  assign word_bank = word_bank_reg;
+  assign ctx_swap = swap_now;
 
-  assign idle = !in_valid_reg && !open_reg && !flush_reg && !word_valid_reg;
+  assign idle = !in_valid_reg && !open_reg && !flush_reg && !word_valid_reg && !saved_valid;
 
 endmodule
