@@ -6,7 +6,10 @@ order, checks the code-block CRCs, joins the blocks back into the transport
 block, checks the transport-block CRC and sends the TB packet with its status
 beat. It takes one 64-bit beat per cycle. For a job with CBS it also sends one
 status word per code block, and for a governed job it reports whether the
-status beat left after the job's deadline.
+status beat left after the job's deadline. When the blocks of an URGENT job
+arrive between those of a job without URGENT, the unit suspends the earlier
+job in a second context and sends the two packets interleaved on their own
+TIDs.
 
 Ports
 -----
@@ -21,12 +24,14 @@ signal                  dir    width                   meaning
 ``s_dec_data``          in     64                      decoded bits, bit ``64b + i`` of the block in bit ``i`` of beat ``b``
 ``s_dec_last``          in     1                       last beat of the code block
 ``s_dec_hdr``           in     ``PUD_DHDR_W``          block header, fields ``PUD_DHDR_*``, stable over the block
+``s_dec_tid``           in     1                       1 when the block's job is URGENT, stable over the block
 ``m_axis_tb_tvalid``    out    1                       TB stream
 ``m_axis_tb_tready``    in     1
 ``m_axis_tb_tdata``     out    64
 ``m_axis_tb_tkeep``     out    8
 ``m_axis_tb_tuser``     out    ``PUD_TB_USER_W``       ``{ABORT, STATUS, TAG}``
 ``m_axis_tb_tlast``     out    1
+``m_axis_tb_tid``       out    1                       TID of the packet, ``s_dec_tid`` of its job
 ``tb_done_valid``       out    1                       one-cycle event when a status beat is taken
 ``tb_done_slot``        out    ``PUD_SLOT_W``          job slot of that packet
 ``tb_done_status``      out    ``PUD_TBST_W``          status word of that packet
@@ -41,13 +46,78 @@ Input blocks
 
 A code block arrives as ``ceil(K' / 64)`` beats with ``s_dec_last`` on the
 final one, where K' comes from the header. The bits past K' in the last beat
-are ignored. Blocks arrive in order ``CB = 0`` to ``C - 1`` for each job, and
-jobs arrive in ring order. The header fields used are SLOT, CB, C, KP (K'),
+are ignored. Blocks arrive in order ``CB = 0`` to ``C - 1`` for each job. The
+jobs of each TID arrive in ring order, and without URGENT jobs the blocks of
+one job are never split. The next section covers the split case. The header fields used are SLOT, CB, C, KP (K'),
 CRC_SEL, A, TAG, ITERS and STOP, and for the governor CAP, T, DURATION,
 CAPPED, GOV, CBS and DEADLINE. GOV, CBS and DEADLINE are the same in every
 block of a job, and the unit takes them from block 0. CRC_SEL names the transport-block CRC
 (``PUD_CRC_24A`` or ``PUD_CRC_16``). It is CRC24A when A > 3824 and CRC16
 otherwise (38.212, 7.2.1), and the unit takes it from the header as given.
+
+Contexts and TIDs
+-----------------
+
+Blocks arrive in retire order, and with preemption that is not ring order. A
+job without URGENT (TID 0) may have its first blocks decoded, then the
+blocks of one or more URGENT jobs (TID 1), then the rest of its blocks. The
+unit therefore keeps two job contexts: the job being output, held in the
+pack and word stages, and at most one suspended job, held in
+``pud_crc_deseg_ctx``. A context holds everything the unit carries from one
+block of a job to the next.
+
+=========================  ==================================================================
+context field              held in
+=========================  ==================================================================
+partial TB word            the packing accumulator and its fill level
+TB word count              the index of the next TB word, which places the ``tkeep`` and the
+                           masking of the last data beat
+running TB CRC             the word stage
+block statistics           FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and DL_STOPS so far
+governor summary           CAPPED and MIN_CAP so far, GOV and DEADLINE
+job fields                 SLOT, TAG, C, A, CRC_SEL, CBS and the TID
+block status words         one RAM bank per context, indexed by CB
+=========================  ==================================================================
+
+The unit routes each block by the SLOT of its header, which is unique among
+the jobs in flight.
+
+* Block 0 of a job starts a new context. If the current job is still open,
+  it is first moved to the suspended context (suspend).
+* Any other block belongs to the current job or to the suspended one. A
+  block of the suspended job swaps the two contexts (restore), whether or not
+  the current job has finished.
+* A block that belongs to neither, which only happens to the tail of a job
+  that quiesce has aborted, is dropped.
+
+For example, with job L of 16 blocks and an URGENT job U of two blocks, the
+retire order L0 to L3, U0, U1, L4 to L15 gives one suspend at U0 and one
+restore at L4. The TB stream then carries L's data words from blocks 0 to 3,
+U's whole packet on TID 1, and the rest of L's packet on TID 0. Each
+TID's packets are whole and in ring order, and the packets of the two TIDs
+may interleave at any block boundary.
+
+The scheduler sends a resumed block to an engine whenever its decision queue
+is empty, which can happen between two blocks of an URGENT job, so the order
+L0 to L3, U0, L4, U1, L5 to L15 is also possible. L4 then restores L while U
+is still open, U1 restores U while L is open, and both contexts stay open
+through those swaps. Only one job per TID can be open, so a third context is
+never needed. A job start while one job is open and another is suspended
+breaks that rule. The unit then closes the current packet with ABORT, so the
+stream stays well formed, and a checker assertion fails.
+
+A block that does not follow the job of the block before it, or block 0 of
+a job while another is open, costs one or two cycles at the pack stage: a
+cycle to sort the block by its SLOT and a cycle to swap. A swap also puts a
+marker word into the word register, and the word stage swaps the TB CRC
+when it takes the marker, so the CRC is exchanged at the same point of the
+word stream. In a run without URGENT no block ever needs sorting or a swap,
+so such a run keeps the release 1.0 timing cycle for cycle.
+
+The block status words of the two open jobs go to different banks of the
+block word RAM (512 words). A job started while another is suspended takes
+the other bank, and otherwise bank 0. Each bank has its own flag for words
+still to be read, and a job start waits only for the flag of its own bank.
 
 CRCs
 ----
@@ -169,7 +239,9 @@ Quiesce
 -------
 
 While ``quiesce`` is high, a packet that is open (its job has started and its
-last beat has not yet been packed) is closed at once. The 64-bit words
+last beat has not yet been packed) is closed at once. A suspended job is
+then swapped in and closed the same way, so each TID with an open packet
+gets its abort status beat. The 64-bit words
 already formed are still sent, and the bits left in the packing accumulator
 are dropped. Then comes a status beat with ABORT set in ``tuser`` and in the
 status word and ``CRC_OK`` 0. In that word, MAX_ITERS, EARLY_STOPS and
@@ -182,7 +254,9 @@ dropped up to the last beat of its block ``C - 1``, even if ``quiesce`` falls
 before then. Dropping also ends at the first beat of block 0 of any job,
 because the scheduler throws away the blocks of an aborted job that were not
 yet given to an engine, so block ``C - 1`` may never come. That beat is
-handled as the start of a new job. A packet whose job has already delivered
+handled as the start of a new job. A block of a job aborted while suspended
+(a resumed block that an engine had already taken) belongs to no context
+and is dropped as well. A packet whose job has already delivered
 all of its blocks finishes normally, with its block words if it has CBS.
 
 An aborted packet carries no block words, even for a job with CBS, because
@@ -190,7 +264,7 @@ its blocks may never all arrive. Its governor summary counts CAPPED and
 MIN_CAP over the blocks of which a beat was packed (MIN_CAP is 0 when there
 are none), and LATE is judged as for any status beat.
 
-``idle`` is high when no packet is open, no beat or word is held in the
+``idle`` is high when no packet is open or suspended, no beat or word is held in the
 pipeline, the output queue is empty and no ``tb_done_valid`` is pending.
 The report trails the closing beat by one cycle, and ``idle`` stays low
 through that cycle, because a quiesce forces the records of every job as
@@ -199,9 +273,9 @@ record of its own job. Dropping the tail of an aborted job does not hold
 ``idle`` low, because nothing of it is kept.
 
 While ``rst_n`` is low, ``s_dec_ready``, ``m_axis_tb_tvalid`` and
-``tb_done_valid`` are 0. Reset closes nothing. A packet that was open is
-lost, and the first beat after reset must be the first beat of a job
-(``CB = 0``).
+``tb_done_valid`` are 0. Reset closes nothing and clears both contexts. A packet that was open or
+suspended is lost, and the first beat after reset must be the first beat of
+a job (``CB = 0``).
 
 Structure
 ---------
@@ -221,8 +295,11 @@ word           runs the TB CRC over each word, masks and bit-reverses the words 
 
 The input and pack stages and the word register are in
 ``pud_crc_deseg_pack``, which also masks and bit-reverses the word register's
-contents for the data beat. ``pud_crc_deseg`` holds the word stage, the block
-word RAM, the output queue and the completion report.
+contents for the data beat. ``pud_crc_deseg`` holds the word stage, the output
+queue and the completion report, and ``pud_crc_deseg_ctx`` the suspended
+context, its TB CRC and the block word RAM. A swap exchanges the pack
+stage's context registers with the saved vector in one cycle, through a
+two-way select on each register.
 
 After a job's last beat, the pack stage spends one cycle on the partial last
 word, and the word stage writes the status beat one cycle after that word,
@@ -241,13 +318,13 @@ between the pack and word stages loads on every advance of the pack stage,
 and its contents are read only while it is valid, which keeps the word-out
 flag off the enable of its 64 data bits.
 
-A block's status word is written to a 256-word RAM at its CB index when its
-last beat is packed, with the block's CRC24B result. After the word stage has
+A block's status word is written to its context's bank of the block word RAM
+at its CB index when its last beat is packed, with the block's CRC24B result. After the word stage has
 taken the job's last word, it reads the words back one a cycle and places
 them in the output queue ahead of the status beat, taking CRC_OK of a single
-block from the TB CRC. The first beat of the next job waits at the pack
-stage until the last word has been read, because the next job writes the
-same entries. The wait only follows a job with CBS, so a run of jobs without
+block from the TB CRC. The first beat of the next job in the same bank waits at
+the pack stage until the last word has been read, because that job writes
+the same entries. The wait only follows a job with CBS, so a run of jobs without
 CBS keeps the release 1.0 timing. The governor fields of the status beat
 (GOV, DEADLINE, MIN_CAP, CAPPED) travel with it through the output queue.
 At the status beat's transfer, TIME and DEADLINE are registered next to
@@ -257,8 +334,9 @@ synthesis had put a ripple subtraction behind that mux, 122 ps short of
 2.5 ns before buffering.
 
 The job start and job end flags (first beat of block 0, last beat of block
-C - 1) are decoded from the offered header as the input register loads, not
-from its outputs. The job start flag decides whether a beat is packed,
+C - 1) and a flag that the block has the SLOT of the beat before it are
+decoded from the offered header as the input register loads, not from its
+outputs. The job start flag decides whether a beat is packed,
 dropped or aborted, and that decision drives the enables of the fill level
 copies and the accumulator, so it must come straight from a flop.
 
@@ -274,10 +352,43 @@ bits of some blocks and junk past K' in every last beat. 29 of the jobs have
 GOV, CBS or both, with every stop reason, random CAP, CAPPED, ``t`` and
 DURATION, and deadlines at 0, 1, 2, 2^31 - 1, 2^31, 2^32 - 2 and 2^32 - 1 or
 at random. The reference gives every packet beat, block words included, and
-each job's CAPPED and MIN_CAP. Each run goes through four phases: random gaps
-and backpressure, a reset in mid-packet followed by traffic in the first cycle
-after it, quiesce windows that abort packets (checked as a prefix of the
-expected packet and an abort status beat), and full rate.
+each job's CAPPED and MIN_CAP.
+
+A second part of the vectors, from a generator of its own so that the first
+part stays as it was, covers preemption. About 15 jobs without URGENT (TID
+0, mostly many blocks, every other one with CBS or GOV) each come with one
+to three URGENT jobs (TID 1) of one block of a single beat (A = 24), one
+small block, or several blocks, with CBS and GOV at random. The blocks of
+the two TIDs are merged at random in a retire order that keeps each TID's
+jobs in ring order and each job's blocks in order. Mostly a whole URGENT job
+falls between two blocks of the other job, but it may also fall before the
+other job's block 0, and a block of the other job may fall between two
+URGENT blocks. Slots are given in rotation as jobs start, never the slot of
+the other open job. Each governed job without URGENT has its smallest CAP in
+block 0 and that block capped, so a summary that loses the blocks before a
+split is seen. Seed 7 gives 46 such jobs, 29 of them URGENT.
+
+The testbench checks each TID's packets on their own, beat by beat with
+``tid``, ``tuser`` and ``tkeep``, in ring order, and every report against the
+status beat that it follows. Each run goes through these phases:
+
+#. random gaps and backpressure,
+#. a reset in mid-packet followed by traffic in the first cycle after it,
+#. a reset while an URGENT packet and a packet without URGENT are both open
+   at the output, followed by traffic in the first cycle after it,
+#. a reset under quiesce with a job taken in the first cycle after it,
+#. quiesce windows that abort packets (checked as a prefix of the expected
+   packet and an abort status beat). Among the preemption blocks, half the
+   windows wait until both TIDs have a packet open,
+#. full rate.
+
+The run fails unless the TIDs interleave and at least one quiesce window
+closes the packets of both TIDs. The bound checker adds that a job never
+starts while one job is open and another is suspended, that every block
+packed follows its job's last block (after a restore too), that the two
+open jobs use different banks, and that each TID's packet keeps one TAG,
+with cover points for a suspend, a restore, a swap of two open jobs and a
+suspended job closed by quiesce.
 
 The testbench keeps its own TIME, which starts at 0xFFFF0000 and so wraps
 early in the run, and judges LATE from it at the transfer of each status
@@ -293,14 +404,17 @@ With ``+trace=FILE`` the testbench lists every transfer at the ports and
 every report. A run of the 54 jobs without GOV or CBS (the first 54 of seed
 7, all four phases) gave the same list, 125,128 lines, cycle for cycle and
 bit for bit, with this design and with the release 1.0 design taken from
-version control. This comparison has no make target.
+version control. The testbench from before the second context, which has no
+URGENT jobs and leaves ``s_dec_tid`` open, gave the same list with the design
+before and after the second context for all 83 jobs of seeds 7 and 3 (every
+phase, 208,857 and 176,572 lines). These comparisons have no make target.
 
 =====================================  ==============================================  ===============================================================
 test or run                            command                                         result
 =====================================  ==============================================  ===============================================================
-all phases, seed 7                     ``make test-crc_deseg``                         pass
+all phases, seed 7                     ``make test-crc_deseg``                         pass, 14,735 beats sent while the other TID had a packet open
 seeds 1, 2, 3, 5, 11, 29               ``make test-crc_deseg SEED=n``                  pass
-full rate, seed 7                      (last phase of ``make test-crc_deseg``)         21557 beats in 21840 cycles
+full rate, seed 7                      (last phase of ``make test-crc_deseg``)         31101 beats in 31590 cycles
 =====================================  ==============================================  ===============================================================
 
 Synthesis and layout figures of the unit are in the verification chapter.

@@ -226,6 +226,15 @@ its block 0 arrives. A second suspended job cannot occur: only the blocks of
 jobs without URGENT park, and once one parks every later block of a job
 without URGENT parks until the parked blocks resume.
 
+A block of the suspended job can also arrive while the URGENT job is still
+open. The scheduler sends a resumed block whenever its decision queue is
+empty, and that can happen between two blocks of an URGENT job when the
+second one's command has not yet reached the queue. The unit then swaps the
+two open contexts, and swaps them back at the URGENT job's next block. This
+needs no third context, because each TID has at most one job open. A block
+that belongs to neither context (a resumed block of a job that quiesce has
+aborted) is dropped.
+
 The TB stream carries the packets of the two contexts interleaved, with
 ``m_axis_tb_tid`` 0 for a job without URGENT (or with NO_PREEMPT) and 1 for
 an URGENT job. AXI4-Stream allows packets of different TIDs to interleave.

@@ -415,7 +415,7 @@ tests                            scope
 ``frontend_random``              the rate run from a random register state of the front end
 ``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, and STAT_SOFT with the record of a job with SOFT waiting for its soft report
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
-``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
+``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3); then URGENT jobs (TID 1) of one and many blocks between the blocks of jobs without URGENT, CBS and GOV on both sides, each TID's packets checked on their own, a reset and quiesce windows with both TIDs open
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
 ===============================  ================================================================
