@@ -445,7 +445,7 @@ tests                            scope
 ``frontend_urgent``              160 descriptors with URGENT jobs, each NO_PREEMPT rule and the same bases 16 jobs apart, slots freed out of order, and park events from a scheduler model with every rcmd and rblk record against the block's first ecmd and hblk record, quiesce and reset with records owed
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
 ``cb_sched_preempt_*``           the same bench with URGENT and HARQ4 jobs, urgent pulses, parks, resumed commands in park order from a front end stand-in, lines in lord order from a HARQ stand-in, a park ring of two slots and stalled decision streams: every pbit, lord bit and dispatch against the park rules from the counts before the edge, TID on every beat, retirement in the order sent, review case P1, a HARQ4 job behind a one-slot ring, reset with blocks parked and quiesce with blocks parked
-``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
+``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3); then URGENT jobs (TID 1) of one and many blocks between the blocks of jobs without URGENT, CBS and GOV on both sides, each TID's packets checked on their own, a reset and quiesce windows with both TIDs open
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
 ===============================  ================================================================
