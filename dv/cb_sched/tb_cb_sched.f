@@ -1,4 +1,5 @@
 +incdir+../../rtl/include
++incdir+.
 ../../rtl/common/pud_fifo.v
 ../../rtl/common/pud_skid.v
 ../../rtl/sched/pud_soft_out.v

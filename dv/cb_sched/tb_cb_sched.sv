@@ -269,13 +269,15 @@ module tb_cb_sched;
 
   // Block commands with random gaps, and an urgent_valid for each URGENT job
   // once the source has taken the block lead_of ahead of its first, so never
-  // after its first record is offered
+  // after its first record is offered. The directed cases ask for a pulse of
+  // their own with pulse_request.
   integer cmd_next;
   integer cmd_first;
   integer source_limit;
   integer gap_percent;
   integer pulse_block;
   integer urgent_pulses = 0;
+  bit pulse_request = 1'b0;
 
   function automatic integer next_urgent_job(input integer from);
     integer b;
@@ -297,7 +299,11 @@ module tb_cb_sched;
         ecmd_data <= cmd_of[cmd_next % BLOCKS];
       end
       urgent_valid <= 1'b0;
-      if (pulse_block < source_limit && cmd_next >= pulse_block - lead_of[pulse_block]) begin
+      if (pulse_request) begin
+        urgent_valid <= 1'b1;
+        urgent_pulses = urgent_pulses + 1;
+        pulse_request = 1'b0;
+      end else if (pulse_block < source_limit && cmd_next >= pulse_block - lead_of[pulse_block]) begin
         urgent_valid <= 1'b1;
         urgent_pulses = urgent_pulses + 1;
         pulse_block = next_urgent_job(pulse_block + 1);

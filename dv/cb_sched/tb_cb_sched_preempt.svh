@@ -2,16 +2,6 @@
 
   typedef integer integer_queue[$];
 
-  bit pulse_request = 1'b0;
-
-  always @(posedge clk) begin
-    if (rst_n && pulse_request) begin
-      urgent_valid <= 1'b1;
-      urgent_pulses = urgent_pulses + 1;
-      pulse_request = 1'b0;
-    end
-  end
-
   // A directed block: no SOFT, fixed lines, 100 cycles an iteration in the
   // engine stand-in, and the given flags. C makes it LAST_CB or not.
   task automatic directed_block(input integer index, input integer iters, input bit urgent,
