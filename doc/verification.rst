@@ -397,6 +397,7 @@ scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this
 ``make formal-sched_equiv_M65``                M65 still proved equal with one and with two engines
 ``make synth SYNTH_TOP=pud_cb_sched``          5,040 cells, +377.8 ps before buffering and +163 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``)
 ``make pnr-cb_sched``                          closes at WC (+187.0 ps setup, +30.4 ps hold) and BC (+854.4, +10.0), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 209 s on three cores (table under Layout)
+coverage of the four scheduler benches         ``python3 dv/coverage/run.py --only cb_sched_e1 cb_sched_e2 cb_sched_preempt_e1 cb_sched_preempt_e2``: every line and branch of ``pud_cb_decide``, ``pud_cb_sched`` and ``pud_soft_out`` hit, 10 of 10 cover points, under Verilator; a partial run, not the coverage figure
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
 
