@@ -193,7 +193,10 @@ handled like any other here and leaves on TID 0.
 
 ``park_valid`` with ``park_slot`` and ``park_cb`` comes one cycle after a
 block parks, and ``resume_valid`` one cycle after a resumed block goes to an
-engine.
+engine. ``urgent_pending`` is high exactly while the URGENT count is above 0,
+from a register of its own that changes with the count, so the HARQ manager
+can split its read IDs from the moment an URGENT job is counted. Without
+URGENT jobs it stays low.
 
 Ports
 -----
@@ -215,6 +218,7 @@ port                                         dir  meaning
 ``m_lord_*``                                 out  one bit per block on ``s_ld``, 1 for a resumed block
 ``park_valid``, ``park_slot``, ``park_cb``   out  a block parked, one cycle later
 ``resume_valid``                             out  a resumed block went to an engine, one cycle later
+``urgent_pending``                           out  level, the URGENT count is above 0
 ``blk_valid``, ``blk_iters``, ``blk_early``  out  one block retired, early for a syndrome or CRC stop
 ``blk_deadline``, ``blk_capped``             out  with ``blk_valid``: deadline stop, CAPPED set
 ``eng_start_eta[e]``                         in   cycles until engine e would start a block handed to it now

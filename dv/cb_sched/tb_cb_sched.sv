@@ -79,6 +79,7 @@ module tb_cb_sched;
   wire [`PUD_SLOT_W-1:0] park_slot;
   wire [`PUD_C_W-1:0] park_cb;
   wire resume_valid;
+  wire urgent_pending;
 
   pud_cb_sched
 `ifndef PUD_NETLIST
@@ -148,6 +149,7 @@ module tb_cb_sched;
       .park_slot   (park_slot),
       .park_cb     (park_cb),
       .resume_valid(resume_valid),
+      .urgent_pending(urgent_pending),
       .m_dec_tid   (out_tid),
       .idle        (idle)
   );
@@ -504,6 +506,11 @@ module tb_cb_sched;
       end
       if (resume_valid !== resume_event_due) begin
         $error("resume event %b, expected %b", resume_valid, resume_event_due);
+        errors = errors + 1;
+      end
+      if (urgent_pending !== (model_urgent > 0)) begin
+        $error("urgent_pending %b with %0d URGENT jobs announced and not all taken", urgent_pending,
+               model_urgent);
         errors = errors + 1;
       end
       park_event_due = park_take;

@@ -211,7 +211,8 @@ module pud_cb_decide_chk #(
     input wire [`PUD_PARK_BLOCKS_W-1:0] ring_count_reg,
     input wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
     input wire                          park_valid,
-    input wire                          resume_valid
+    input wire                          resume_valid,
+    input wire                          urgent_pending
 );
 
   pud_stream_chk #(
@@ -264,6 +265,10 @@ module pud_cb_decide_chk #(
       (park_valid == $past(park_take)) && (resume_valid == $past(resume_go)))
   else $error("cb_sched: park or resume event without its decision");
 
+  a_urgent_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) urgent_pending == (urgent_count_reg != 0))
+  else $error("cb_sched: urgent_pending does not follow the URGENT job count");
+
   c_park :
   cover property (@(posedge clk) disable iff (!rst_n) park_take);
 
@@ -303,5 +308,6 @@ bind pud_cb_decide pud_cb_decide_chk #(
     .ring_count_reg  (ring_count_reg),
     .park_blocks     (park_blocks),
     .park_valid      (park_valid),
-    .resume_valid    (resume_valid)
+    .resume_valid    (resume_valid),
+    .urgent_pending  (urgent_pending)
 );

@@ -20,13 +20,14 @@ module pud_cb_sched_known_chk #(
     input wire m_lord_valid,
     input wire park_valid,
     input wire resume_valid,
+    input wire urgent_pending,
     input wire idle
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {s_ecmd_ready, s_ld_ready, m_cmd_valid, m_ld_valid, s_dec_ready, m_dec_valid, blk_valid,
        s_soft_ready, m_axis_soft_tvalid, soft_done_valid, soft_sent, s_rcmd_ready, m_pbit_valid,
-       m_lord_valid, park_valid, resume_valid, idle}
+       m_lord_valid, park_valid, resume_valid, urgent_pending, idle}
   ))
   else $error("unknown control output after reset");
 
@@ -51,5 +52,6 @@ bind pud_cb_sched pud_cb_sched_known_chk u_known_chk (
     .m_lord_valid(m_lord_valid),
     .park_valid  (park_valid),
     .resume_valid(resume_valid),
+    .urgent_pending(urgent_pending),
     .idle        (idle)
 );

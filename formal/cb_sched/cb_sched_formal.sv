@@ -234,6 +234,7 @@ module cb_sched_formal (
       .park_slot   (),
       .park_cb     (),
       .resume_valid(),
+      .urgent_pending(),
       .m_dec_tid   (),
       .idle        (idle)
   );

@@ -154,6 +154,7 @@ module cb_sched_miter #(
       .park_slot         (),
       .park_cb           (),
       .resume_valid      (),
+      .urgent_pending    (),
       .m_dec_tid         (),
       .idle              (gold_idle)
   );
@@ -222,6 +223,7 @@ module cb_sched_miter #(
       .park_slot         (),
       .park_cb           (),
       .resume_valid      (),
+      .urgent_pending    (),
       .m_dec_tid         (),
       .idle              (mutant_idle)
   );

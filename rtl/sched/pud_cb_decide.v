@@ -45,6 +45,7 @@ module pud_cb_decide (
     output wire [`PUD_SLOT_W-1:0] park_slot,
     output wire [   `PUD_C_W-1:0] park_cb,
     output wire                   resume_valid,
+    output wire                   urgent_pending,
 
     output wire idle
 );
@@ -53,6 +54,7 @@ module pud_cb_decide (
   localparam PARKED_W = `PUD_SLOT_W + `PUD_C_W;
 
   reg [          URGENT_W-1:0] urgent_count_reg;
+  reg                          urgent_pending_reg;
   reg [          PARKED_W-1:0] parked_count_reg;
   reg [`PUD_PARK_BLOCKS_W-1:0] ring_count_reg;
   reg                          decided_reg;
@@ -142,17 +144,26 @@ module pud_cb_decide (
   (* keep *) wire [`PUD_PARK_BLOCKS_W-1:0] ring_up = ring_count_reg + 1'b1;
   (* keep *) wire [`PUD_PARK_BLOCKS_W-1:0] ring_down = ring_count_reg - 1'b1;
 
+  // urgent_pending is kept in a register of its own beside the count, equal
+  // to the count being above 0, so the HARQ manager gets it from a flop
   always @(posedge clk) begin
     if (!rst_n) begin
-      urgent_count_reg <= {URGENT_W{1'b0}};
-      parked_count_reg <= {PARKED_W{1'b0}};
-      ring_count_reg   <= {`PUD_PARK_BLOCKS_W{1'b0}};
+      urgent_count_reg   <= {URGENT_W{1'b0}};
+      urgent_pending_reg <= 1'b0;
+      parked_count_reg   <= {PARKED_W{1'b0}};
+      ring_count_reg     <= {`PUD_PARK_BLOCKS_W{1'b0}};
     end else begin
       case ({
         urgent_valid, urgent_done
       })
-        2'b10:   urgent_count_reg <= urgent_up;
-        2'b01:   urgent_count_reg <= urgent_down;
+        2'b10: begin
+          urgent_count_reg   <= urgent_up;
+          urgent_pending_reg <= 1'b1;
+        end
+        2'b01: begin
+          urgent_count_reg   <= urgent_down;
+          urgent_pending_reg <= urgent_down != {URGENT_W{1'b0}};
+        end
         default: ;
       endcase
       case ({
@@ -199,6 +210,7 @@ module pud_cb_decide (
   assign park_slot = park_slot_reg;
   assign park_cb = park_cb_reg;
   assign resume_valid = resume_valid_reg;
+  assign urgent_pending = urgent_pending_reg;
 
   assign idle = !s_rcmd_valid && !pbit_held_reg && !lord_held_reg;
 

@@ -98,6 +98,7 @@ module pud_cb_sched #(
     output wire [       `PUD_SLOT_W-1:0] park_slot,
     output wire [          `PUD_C_W-1:0] park_cb,
     output wire                          resume_valid,
+    output wire                          urgent_pending,
     output wire                          m_dec_tid,
 
     output wire idle
@@ -261,6 +262,7 @@ module pud_cb_sched #(
       .park_slot    (park_slot),
       .park_cb      (park_cb),
       .resume_valid (resume_valid),
+      .urgent_pending(urgent_pending),
       .idle         (decide_idle)
   );
 
