@@ -1939,4 +1939,6 @@ completion after the last soft packet                  The testbench checks that
 pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back would lose cycles that they did not lose before. Found by reasoning; not run, because the HARQ manager still ignores the bits.
 retire-order proof with parking                        The preemption run of ``make formal-cb_sched`` proves that blocks retire in the order sent within their bound with parks, resumes and decision stalls free, but its lines carry no block identity and ``quiesce`` is held low. It does not prove the park rules, or that lines reach the engine that holds their command (lord order against route order). The scheduler bench checks both in simulation, every pbit, lord bit and dispatch against its own model of the rules, and every decoded beat against the lines its block was given.
 an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
+HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
+HARQ parking proof                                     ``formal-harq_park`` proves the order and source of streamed lines with free park decisions, resumes, resume records and ``urgent_pending``, to depth 16, with 8-bit blocks only, quiesce held low and a memory that returns address tags. No resumed line reaches ``m_ld`` within 16 steps (the write-back, resume read and stream come first), so the order and source of resumed lines, which write-back a resume read sees, the pins and the park ring are checked only in simulation (``harq_park_*``, ``harq4_park``, ``a_ld_resume`` and the other checkers). ``formal-harq`` and ``formal-harq_quiesce`` keep every block streamed.
 =====================================================  ==================================================================================

@@ -35,6 +35,7 @@ module pud_harq_resume #(
 
     // parking
     input  wire              park_decided,
+    input  wire              urgent_pending,
     input  wire              park_done,
     input  wire              park_copy_start,
     input  wire [ADDR_W-1:0] park_base,
@@ -172,7 +173,7 @@ module pud_harq_resume #(
   assign res_read = res_step && burst_read;
   assign res_last = last_line;
   assign lord_pop = res_step && last_line;
-  assign str_id = stream_id_reg;
+  assign str_id   = stream_id_reg;
   assign str_beat = stream_line_reg[BURST_W-1:0];
   assign str_free = res_read && burst_end;
 
@@ -181,11 +182,11 @@ module pud_harq_resume #(
   wire [TAG_W-1:0] close_tag = tag_reg[r_id];
   wire done_ready = (done_reg != take_reg) && issued_reg[done_tag] && (open_reg[done_tag] == {OPEN_W{1'b0}});
 
-  assign done_valid = done_ready;
-  assign done_slot = slot_reg[done_tag];
-  assign done_harq4 = harq4_reg[done_tag];
+  assign done_valid  = done_ready;
+  assign done_slot   = slot_reg[done_tag];
+  assign done_harq4  = harq4_reg[done_tag];
   assign error_valid = r_error && slot_resume[r_id];
-  assign error_slot = slot_reg[close_tag];
+  assign error_slot  = slot_reg[close_tag];
 
   // Entries leave once streamed and complete
   wire retire_entry = (head_reg != stream_reg) && (head_reg != done_reg);
@@ -243,7 +244,8 @@ module pud_harq_resume #(
   end
 
   always @(posedge clk) begin
-    if (issue_start) issue_base_reg <= harq4_reg[issue_tag] ? ring_tail_addr_reg : addr_reg[issue_tag];
+    if (issue_start)
+      issue_base_reg <= harq4_reg[issue_tag] ? ring_tail_addr_reg : addr_reg[issue_tag];
     if (res_grant) tag_reg[issue_id_reg] <= issue_tag;
   end
 
@@ -261,7 +263,9 @@ module pud_harq_resume #(
     end
   end
 
-  assign share = (parked_reg != {PARKS_W{1'b0}});
+  // The read IDs are split from the first URGENT count on, so that no combine
+  // read of a block behind an URGENT job sits on a resume ID
+  assign share = urgent_pending || (parked_reg != {PARKS_W{1'b0}});
 
   // Park ring: slots in rotation, taken at a parked 4-bit block's first line
   // and freed when its resume read completes. The slot addresses are formed
@@ -270,15 +274,22 @@ module pud_harq_resume #(
   wire [RING_W-1:0] ring_tail_next = (ring_tail_reg + 1'b1 == park_blocks) ? {RING_W{1'b0}} : ring_tail_reg + 1'b1;
   wire ring_free = done_ready && harq4_reg[done_tag];
 
+  // The slot count takes a park start a cycle late, off the combine's start
+  // path. The combine holds its next start for that cycle anyway, because a
+  // parked 4-bit block's last line ends a copy burst.
+  reg ring_taken_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ring_head_reg  <= {RING_W{1'b0}};
       ring_tail_reg  <= {RING_W{1'b0}};
       ring_count_reg <= {(RING_W + 1) {1'b0}};
+      ring_taken_reg <= 1'b0;
     end else begin
       if (park_copy_start) ring_head_reg <= ring_head_next;
       if (start_harq4) ring_tail_reg <= ring_tail_next;
-      ring_count_reg <= ring_count_reg + {{RING_W{1'b0}}, park_copy_start} - {{RING_W{1'b0}}, ring_free};
+      ring_taken_reg <= park_copy_start;
+      ring_count_reg <= ring_count_reg + {{RING_W{1'b0}}, ring_taken_reg} - {{RING_W{1'b0}}, ring_free};
     end
   end
 
