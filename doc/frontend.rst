@@ -483,14 +483,15 @@ URGENT jobs
 -----------
 
 URGENT is descriptor word 6 bit 25. A job is served as URGENT when its
-descriptor has URGENT, it is not rejected, and none of the NO_PREEMPT rules
-of the preemption chapter holds at the end of its calculation. Such a job
+descriptor has URGENT and none of the NO_PREEMPT rules of the preemption
+chapter holds at the end of its calculation. Such a job
 gets URGENT in every ecmd record, ``job_urgent`` with its report and, when it
 has code blocks, one ``urgent_valid`` pulse in the cycle of its report, so
-always before its first ecmd record is offered. A job without UL-SCH (a
-UCI-only job or a part-1 pass) can be served as URGENT, which lets its
-completion record overtake, but it sends no ``urgent_valid``. A rejected job
-is never served as URGENT, since its contents are not trusted. An URGENT job
+always before its first ecmd record is offered. A job without code
+blocks (a UCI-only job, a part-1 pass or a rejected job) is always served as
+URGENT when it has the flag, which lets its completion record overtake, but
+it sends no ``urgent_valid``. Like every header field, URGENT reads as 0 when
+its beat (beat 3) came with an error response. An URGENT job
 with UL-SCH that meets a rule gets ``job_no_preempt`` and is otherwise
 exactly a job without URGENT: URGENT is clear in its ecmd records and it
 sends no ``urgent_valid``.
@@ -652,7 +653,8 @@ goes idle, and then clears QUIESCE and runs the rest of the ring.
 
 ``make test-frontend_urgent`` runs the same bench on 160 descriptors of the
 main test's kinds, with URGENT on about 15% of them and on a job without
-UL-SCH, a part-1 pass and a rejected job in each half, and with directed
+UL-SCH, a part-1 pass and a rejected job in each half, error responses on a
+first beat and on beat 3 and a later beat of two URGENT jobs, and directed
 cases in each half: each NO_PREEMPT rule (the rule 1 case with the same base
 from different fields), two URGENT jobs with a job without URGENT between
 them, and in the second half the same base 16 jobs apart for rules 1 and 2,

@@ -164,9 +164,9 @@ The jobs in flight ahead of a job are the jobs with UL-SCH whose records have
 been pushed and whose slot has not come back. A slot freed after the scan has
 read it still counts, and a conflict bit stays set while its job is in
 flight, so the rules can hold a little longer than strictly needed, never
-shorter. An URGENT job without UL-SCH (UCI-only or a part-1 pass) is served
-as URGENT, so its completion record may overtake, and it sends no
-``urgent_valid``. A rejected job is never served as URGENT. The front end's
+shorter. An URGENT job without code blocks (UCI-only, a part-1 pass or
+rejected) is served as URGENT, so its completion record may overtake, and it
+sends no ``urgent_valid``. The front end's
 chapter gives the region check, the slot tables and the runs in detail.
 
 Park events are registered before they reach the runs, so a resume record

@@ -269,14 +269,16 @@ def region_rules(base, ahead, park_blocks):
     return match, match or conflict or ring_short
 
 
-def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False, rule_hit=False):
+def derive(words, slot, axi_error=False, ring_index=0, error_beat=None, rule_hit=False):
     """Returns the job's records: dict of lists of packed integers, plus the job report.
 
-    A descriptor whose first beat came with an error response reports TAG and PART1 as 0.
-    rule_hit says whether a NO_PREEMPT rule holds for the jobs in flight ahead.
+    A header beat that came with an error response reads as zeros, so a first
+    beat reports TAG and PART1 as 0 and a fourth beat URGENT as 0. rule_hit
+    says whether a NO_PREEMPT rule holds for the jobs in flight ahead.
     """
-    if first_beat_error:
-        words = [0, 0] + list(words[2:])
+    words = list(words)
+    if error_beat is not None and error_beat < 8:
+        words[2 * error_beat:2 * error_beat + 2] = [0, 0]
     d = parse(words)
     out = {"ijob": [], "srec": [], "ujob0": [], "ujob1": [], "ujob2": [], "ljob": [], "hblk": [], "ecmd": []}
     reasons = []
@@ -336,12 +338,12 @@ def derive(words, slot, axi_error=False, ring_index=0, first_beat_error=False, r
         flags = 1 << ERR_DESC_AXI
     elif reasons:
         flags = 1 << ERR_DESC
+    # The rules concern jobs with blocks, so a rejected or UCI-only URGENT job is served as URGENT
     report = dict(slot=slot, tag=d["TAG"], part1=d["PART1"], flags=flags, expect=0,
-                  ring_index=ring_index, urgent=0, no_preempt=0)
+                  ring_index=ring_index, urgent=d["URGENT"], no_preempt=0)
     if flags:
         out["ijob"].append(pack("IJOB", dict(SLOT=slot, TAG=d["TAG"], DRAIN=1)))
         return out, report, reasons, d, up, ucis
-    # A rejected job is never served as URGENT, and the rules concern jobs with blocks
     report["no_preempt"] = int(bool(d["URGENT"] and has_ulsch and rule_hit))
     report["urgent"] = int(bool(d["URGENT"]) and not report["no_preempt"])
     report["expect"] = (

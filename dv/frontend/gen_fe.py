@@ -529,11 +529,13 @@ def main():
         reset_job = args.jobs // 2
         descs, intent = urgent_descs(rng, args.jobs, reset_job)
         njobs = len(descs)
-        axi_err = {j: rng.randint(0, 63) for j in rng.sample(range(4, njobs), 3)
-                   if not descs[j].get("URGENT")}
-        axi_err[min(axi_err)] = 0
-        while reset_job in axi_err:
-            reset_job += 1
+        # Error responses on the first beat, on the beat of URGENT and on a later
+        # one, the last two on URGENT jobs, which the rejection leaves URGENT
+        # unless its own beat failed
+        free = [j for j in range(4, njobs) if j != reset_job and descs[j]["TAG"] < 0x6000]
+        first, fourth, later = rng.sample(free, 3)
+        axi_err = {first: 0, fourth: 3, later: rng.randint(8, 63)}
+        descs[fourth]["URGENT"] = descs[later]["URGENT"] = 1
         ring_size = RING_SIZE
     elif args.short:
         descs = short_descs(rng, args.jobs)
@@ -584,7 +586,7 @@ def main():
         ahead = [region[k] for k in window if region[k] is not None]
         match, hit = fe_ref.region_rules(base, ahead, PARK_BLOCKS[j >= reset_job])
         recs, report, reasons, pd, up, _ = fe_ref.derive(words, slot, j in axi_err, j % ring_size,
-                                                         axi_err.get(j) == 0, hit)
+                                                         axi_err.get(j), hit)
         if recs["hblk"]:
             region[j] = (base, match, len(recs["hblk"]) if pd["HARQ4"] else 0)
             shared = [k for k in range(start, j) if region[k] is not None and region[k][0] == base]

@@ -18,7 +18,6 @@ module pud_fe_region (
     input wire                   urgent,
     input wire                   harq4,
     input wire [   `PUD_C_W-1:0] blocks,
-    input wire                   accepted,
     input wire                   has_ulsch,
     input wire                   push,
     input wire [`PUD_SLOT_W-1:0] push_slot,
@@ -103,6 +102,6 @@ module pud_fe_region (
   wire rule_hit = match_reg || conflict_any_reg || ring_short;
 
   assign no_preempt = urgent && has_ulsch && rule_hit;
-  assign served_urgent = urgent && accepted && !no_preempt;
+  assign served_urgent = urgent && !no_preempt;
 
 endmodule

@@ -343,7 +343,6 @@ module pud_frontend (
       .urgent         (urgent),
       .harq4          (harq4),
       .blocks         (code_blocks),
-      .accepted       (accepted),
       .has_ulsch      (has_ulsch),
       .push           (push),
       .push_slot      (calc_slot),
