@@ -283,8 +283,8 @@ job in flight must complete nothing, and STAT_SOFT is checked with two
 packets in consecutive cycles, against STAT_CLEAR in the cycle of a packet
 and at saturation.
 
-For preemption it reads the park ring registers after reset and after a
-reset in traffic, writes them with reserved bits set, checks ``park_base``
+For preemption it reads the park ring registers after the first reset and
+after a later one that follows writes to them, writes them with reserved bits set, checks ``park_base``
 and ``park_blocks``, and checks that writes are ignored while a fetch is
 outstanding or a job is in flight and taken while fetching is enabled with
 nothing in flight. Park events for two jobs, two in one job in consecutive
