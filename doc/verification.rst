@@ -1557,11 +1557,11 @@ row register at all.
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 7,776
-     - 14,080
-     - 2
-     - +296.2 / +74.2
-     - +956.8 / +5.0
+     - 8,779
+     - 16,152
+     - 4
+     - +232.4 / +72.5
+     - +936.6 / +9.3
      - 0
      - proved
      - passed (``crc_deseg``)
