@@ -25,7 +25,7 @@ make target        what it runs
 ``formal``         the SymbiYosys proofs below
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
 ``coverage``       line and branch coverage of ``rtl/`` and the cover points, over the benches of ``dv/coverage/benches.tsv`` under Verilator
-``model``          the Murphi models of the HARQ ordering (outside CI)
+``model``          the Murphi models of the HARQ ordering and of parking (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
 ``ber-harq``       loss of 4-bit against 8-bit HARQ storage after combining, on the model (outside CI)
 ``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
@@ -1833,6 +1833,31 @@ macros, the output FIFO and the copy's data register, and its wires grew with
 it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
 macro, fed from the copy's data register.
 
+Murphi models
+-------------
+
+``make model-harq`` runs the three Murphi models of ``model/murphi``, whose
+README gives what each one holds and leaves out. The two models of the HARQ
+ordering have not changed. The parking model follows whole code blocks
+through the front end, the scheduler and the HARQ manager, with three jobs,
+two HARQ regions, two read IDs, one engine and a park ring of up to one
+slot. Each rule that the preemption chapter needs against a deadlock or a
+lost write-back is a constant of the model, and the target also runs a copy
+with each rule weakened, which must fail with the error it names.
+
+==================================================  ===========================================================================
+run                                                 result
+==================================================  ===========================================================================
+``harq_msg``, ``harq_pipe``                         pass, 2,360 and 1,934 states
+``harq_park``, every rule on                        passes, 969,610 states in 35 s on two threads
+``harq_park`` without a NO_PREEMPT rule             each of the three deadlocks: same process base, two jobs on one base
+                                                    ahead, HARQ4 blocks ahead with no park slot
+``harq_park`` with the chapter's earlier rules      park ring rule only for PARK_BLOCKS of 0, and read IDs split only while
+                                                    parked: each deadlocks. Pin at the last B: the resume read returns a
+                                                    younger job's values. Fixed pin range: a younger write waits for
+                                                    another block's resume
+==================================================  ===========================================================================
+
 Known issues
 ------------
 
@@ -1877,4 +1902,6 @@ SOFT with URGENT                                       Preemption (URGENT) is no
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
+parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs of which only the first has two blocks, and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. Its rules are those of the preemption chapter, and nothing but review ties them to the RTL of the front end, the scheduler and the HARQ manager.
+pin range with a gap                                   A job's pinned blocks can leave a gap when a block streams after the first run has been resumed but before its resume reads complete, and a second URGENT job then parks a later block. A younger write of the gap's lines waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and the model cannot show it, because the writer would be a fourth job.
 =====================================================  ==================================================================================

@@ -72,26 +72,55 @@ test-harq_random_init:
 	$(call sim_test,harq_random_init,$(HARQ_TB_F),tb_harq,+dir=$(CURDIR)/$(HARQ_BUILD)/harq_random_init \
 	  +mode=normal +lat_min=1 +lat_max=400 $(call sim_random_init,pud_harq))
 
-# Murphi models of the HARQ ordering
+# Murphi models of the HARQ ordering and of parking
 MODEL_JOBS += harq
-HARQ_MODELS := harq_msg harq_pipe
+HARQ_MODELS := harq_msg harq_pipe harq_park
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_THREADS ?= 2
+
+# Copies of harq_park with one rule weakened (name, constant, value, the
+# start of the error that the copy must report, a pattern without spaces)
+HARQ_PARK_WEAK := same_base:RULE_SAME_BASE:false:deadlock \
+  shared_base:RULE_SHARED_BASE:false:deadlock \
+  no_ring_rule:RULE_PARK_RING:0:deadlock \
+  empty_ring_rule:RULE_PARK_RING:1:deadlock \
+  no_split:RULE_SPLIT_IDS:0:deadlock \
+  split_when_parked:RULE_SPLIT_IDS:1:deadlock \
+  pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*own.write-back \
+  pin_range_fixed:RULE_PIN_ADVANCE:false:invariant..a.write.waits
+
+define run_model
+$(RUMUR) --threads $(MODEL_THREADS) --output $(HARQ_BUILD)/model/$(1).c $(2) > /dev/null || exit 1; \
+$(MODEL_CC) $(MODEL_CFLAGS) -o $(HARQ_BUILD)/model/$(1) $(HARQ_BUILD)/model/$(1).c -lpthread || exit 1; \
+timeout 300 $(HARQ_BUILD)/model/$(1) > $(HARQ_BUILD)/model/$(1).log 2>&1; \
+status=$$?; [ $$status -ne 124 ] || { echo "model $(1) ran past 5 minutes"; exit 1; }; \
+grep "states, .* rules fired in" $(HARQ_BUILD)/model/$(1).log
+endef
 
 .PHONY: model-harq formal-harq
 model-harq:
 	@mkdir -p $(HARQ_BUILD)/model
 	@for m in $(HARQ_MODELS); do \
-	  $(RUMUR) --output $(HARQ_BUILD)/model/$$m.c model/murphi/$$m.m || exit 1; \
-	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(HARQ_BUILD)/model/$$m $(HARQ_BUILD)/model/$$m.c \
-	    -lpthread || exit 1; \
-	  timeout 300 $(HARQ_BUILD)/model/$$m > $(HARQ_BUILD)/model/$$m.log 2>&1; \
-	  status=$$?; grep "rules fired" $(HARQ_BUILD)/model/$$m.log; \
+	  $(call run_model,$$m,model/murphi/$$m.m); \
 	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(HARQ_BUILD)/model/$$m.log; then \
 	    echo "model $$m failed, see $(HARQ_BUILD)/model/$$m.log"; exit 1; \
 	  fi; \
 	  echo "model $$m passed"; \
+	done
+	@for w in $(HARQ_PARK_WEAK); do \
+	  name=harq_park_$${w%%:*}; rest=$${w#*:}; const=$${rest%%:*}; rest=$${rest#*:}; \
+	  value=$${rest%%:*}; expect=$${rest#*:}; \
+	  sed "s/^\(  $$const:\).*;/\1 $$value;/" model/murphi/harq_park.m > $(HARQ_BUILD)/model/$$name.m; \
+	  grep -q "^  $$const: $$value;" $(HARQ_BUILD)/model/$$name.m || { echo "no constant $$const"; exit 1; }; \
+	  $(call run_model,$$name,$(HARQ_BUILD)/model/$$name.m); \
+	  if grep -A2 "error trace for the error" $(HARQ_BUILD)/model/$$name.log | tail -1 | \
+	     grep -q "^[[:space:]]*$$expect"; then \
+	    echo "model $$name failed as it must ($$const = $$value)"; \
+	  else \
+	    echo "model $$name did not fail with $$expect, see $(HARQ_BUILD)/model/$$name.log"; exit 1; \
+	  fi; \
 	done
 
 # Bounded proofs of combine order, with quiesce held low and with quiesce
