@@ -170,17 +170,26 @@ Parking. A block whose pbit is 1 is combined and written back as usual, but
 its lines do not go to ``m_ld``. A parked HARQ4 block also writes each
 combined 8-bit line to the head slot of the park ring, at ``PARK_BASE + 25600
 x slot + 32 x line``, slots used in rotation modulo PARK_BLOCKS. A HARQ4 block
-waits for its park slot if the slot's resume read has not completed.
+waits for its park slot if the slot's resume read has not completed. That
+wait holds the block's combine reads, which a resume read may need, so it
+must never happen ahead of an URGENT job: the front end gives an URGENT job
+NO_PREEMPT when the HARQ4 jobs in flight ahead of it have more code blocks
+than PARK_BLOCKS, not only when PARK_BLOCKS is 0.
 
 Pins. A parked 8-bit block must not hold the block table, or an URGENT job's
 HARQ report, its record and its slot would wait behind every parked block,
-and the 8-entry table would fill. At the last B response of its write-back a
-parked block leaves the table as any block does and is pinned instead. The
-pin list has one entry per job slot, holding the address range from the
-job's first pinned block to the end of its last one and a count of its
-pinned blocks. A write of a younger block whose lines overlap a pinned range
-waits until the pin is released. A block's pin is released when its resume
-read completes. Reads never wait for a pin, because a pinned region already
+and the 8-entry table would fill. A parked block therefore leaves the table
+at the last B response of its write-back as any block does, and it is
+pinned from the cycle the combine takes its first line. The pin must not
+wait for the last B, because a younger write on the one write ID can issue
+behind the park write-back before then, land after it and be read back by
+the resume read. The pin list has one entry per job slot, holding the
+address range from the job's first pinned block to the end of its last one
+and a count of its pinned blocks. A write of a younger block whose lines
+overlap a pinned range waits until the pin is released. A block's pin is
+released when its resume read completes. Resume reads complete in block
+order within a job, so each release also moves the start of the range to
+the next block. Reads never wait for a pin, because a pinned region already
 holds its final values. A parked HARQ4 block pins only its park slot, which
 the ring's own pointers protect.
 
@@ -194,13 +203,18 @@ memory latency for each resumed block. An error response gives a line of
 zeros and marks the job with HARQ_AXI, as for combine reads.
 
 Read IDs. While any block is parked (a pbit of 1 taken whose resume read has
-not completed), combine reads use IDs and reorder slots 0 to 15 and resume
-reads 16 to 31, each share freed by its own consumer. Otherwise a resumed
-block on the ld stream could wait for slots that an URGENT combine holds,
-while the URGENT block waits for the ld stream. With nothing parked,
-combines use all 32 IDs as before. Each share has 256 lines against 400
-cycles of latency, so while parking lasts each runs at about 0.64 lines a
-cycle.
+not completed), and while the scheduler counts an URGENT job (from its
+``urgent_valid`` until its LAST_CB record is taken from ecmd, which the
+scheduler gives as a level), combine reads use IDs and reorder slots 0 to 15
+and resume reads 16 to 31, each share freed by its own consumer. Otherwise a
+resumed block on the ld stream could wait for slots that an URGENT combine
+holds, while the URGENT block waits for the ld stream. The split starts with
+the URGENT job and not with the first park, because a combine read issued
+between the two can sit in the resume share while its block reaches the ld
+stream only after the first resumed block. With nothing parked and no
+URGENT job counted, combines use all 32 IDs as before. Each share has 256
+lines against 400 cycles of latency, so while parking lasts each runs at
+about 0.64 lines a cycle.
 
 Job reports. The HARQ manager keeps a count of outstanding blocks per job
 slot: one up for every hblk record taken, one down when a
