@@ -25,7 +25,7 @@ make target        what it runs
 ``formal``         the SymbiYosys proofs below
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
 ``coverage``       line and branch coverage of ``rtl/`` and the cover points, over the benches of ``dv/coverage/benches.tsv`` under Verilator
-``model``          the Murphi models of the HARQ ordering (outside CI)
+``model``          the Murphi models of the HARQ ordering and of parking (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
 ``ber-harq``       loss of 4-bit against 8-bit HARQ storage after combining, on the model (outside CI)
 ``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
@@ -1874,7 +1874,6 @@ The front end's URGENT bit, region check and resume records, on main with
 the other units' preemption ports still tied off, at seed 7 unless the row
 says otherwise.
 
-=============================================  ==========================================================================
 run                                            result
 =============================================  ==========================================================================
 ``make lint``, ``make elab``                   both builds clean
@@ -1885,10 +1884,28 @@ coverage of the two front-end benches          ``python3 dv/coverage/run.py --on
 ``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout)
 ``make trace-release``                         all sixteen pairs of traces equal those of the release 1.0 RTL, from 219 transfers to 24,923
 =============================================  ==========================================================================
-
 Not run for this part: the top-level URGENT tests, which need the other
 units' parts, ``make coverage`` and ``make mutants`` as a whole, and no
 mutant row was drawn in the new front-end files.
+=======
+Murphi models
+-------------
+``make model-harq`` runs the three Murphi models of ``model/murphi``, whose
+README gives what each one holds and leaves out. The two models of the HARQ
+ordering have not changed. The parking model follows whole code blocks
+through the front end, the scheduler and the HARQ manager, with three jobs,
+two HARQ regions, two read IDs, one engine and a park ring of up to one
+slot. Each rule that the preemption chapter needs against a deadlock or a
+lost write-back is a constant of the model, and the target also runs a copy
+with each rule weakened, which must fail with the error it names.
+==================================================  ===========================================================================
+run                                                 result
+==================================================  ===========================================================================
+``harq_msg``, ``harq_pipe``                         pass, 2,360 and 1,934 states
+``harq_park``, every rule on                        passes, 969,610 states in 35 s on two threads
+``harq_park`` without a NO_PREEMPT rule             each of the three deadlocks: same process base, two jobs on one base
+``harq_park`` with the chapter's earlier rules      park ring rule only for PARK_BLOCKS of 0, and read IDs split only while
+==================================================  ===========================================================================
 
 Known issues
 ------------
@@ -1941,4 +1958,6 @@ retire-order proof with parking                        The preemption run of ``m
 an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
 HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
 HARQ parking proof                                     ``formal-harq_park`` proves the order and source of streamed lines with free park decisions, resumes, resume records and ``urgent_pending``, to depth 16, with 8-bit blocks only, quiesce held low and a memory that returns address tags. No resumed line reaches ``m_ld`` within 16 steps (the write-back, resume read and stream come first), so the order and source of resumed lines, which write-back a resume read sees, the pins and the park ring are checked only in simulation (``harq_park_*``, ``harq4_park``, ``a_ld_resume`` and the other checkers). ``formal-harq`` and ``formal-harq_quiesce`` keep every block streamed.
+parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs of which only the first has two blocks, and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. Its rules are those of the preemption chapter, and nothing but review ties them to the RTL of the front end, the scheduler and the HARQ manager.
+pin range with a gap                                   A job's pinned blocks can leave a gap when a block streams after the first run has been resumed but before its resume reads complete, and a second URGENT job then parks a later block. A younger write of the gap's lines waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and the model cannot show it, because the writer would be a fourth job.
 =====================================================  ==================================================================================
