@@ -196,6 +196,7 @@ module pud_top #(
   wire                          lord_valid;
   wire                          lord_ready;
   wire                          lord_resume;
+  wire                          urgent_pending;
   wire                          job_urgent;
   wire                          job_no_preempt;
 
@@ -600,7 +601,8 @@ module pud_top #(
       .s_rblk_ready      (rblk_ready),
       .s_rblk_data       (rblk_data),
       .park_base         (park_base),
-      .park_blocks       (park_blocks)
+      .park_blocks       (park_blocks),
+      .urgent_pending    (urgent_pending)
   );
 
   // Scheduler and engines
@@ -702,6 +704,7 @@ module pud_top #(
       .park_cb      (park_cb),
       .resume_valid (resume_valid),
       .m_dec_tid    (dec_tid),
+      .urgent_pending(urgent_pending),
       .idle        (unit_idle[8])
   );
 
