@@ -379,5 +379,5 @@ free in every cycle: URGENT, HARQ4 and LAST_CB of each command,
 PARK_BLOCKS from 0 to 3 and the ready of both decision streams. It proves
 the same two properties by property-directed reachability, so blocks retire
 in the order sent whatever parks and resumes, and a resumed block keeps the
-same bound. It took 533 s here (203 s of CPU) on a loaded machine. The sixth
-cuts its bound to 2 and fails at step 9. ``quiesce`` is low in every run.
+same bound. It took 229 to 533 s here on a loaded machine. The sixth cuts
+its bound to 2 and fails at step 9. ``quiesce`` is low in every run.

@@ -392,11 +392,11 @@ run                                            result
 ``make test-cb_sched_e1``, ``_e2``             pass, also at seeds 1, 2 and 3
 ``make test-cb_sched_preempt_e1``, ``_e2``     pass, also at seeds 1, 2 and 3; at seed 7 on two engines 16 URGENT jobs and 56 URGENT blocks, 250 blocks parked and 239 resumed (the rest were lost to the reset and the quiesce cases), 12,239 cycles of HARQ4 blocks waiting for the park ring
 scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this design and with the scheduler before it, at seeds 7 and 1 on one and two engines, at seed 3 with ``+ungoverned`` on two and ``+nosoft`` on one (no make target, as above)
-``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,923 (``random_s1``, small)
-``make formal-cb_sched``                       all six runs as expected: the ungoverned proof (305 s) and the preemption proof (533 s) pass unbounded, the governed run passes to 24 steps (232 s), and the three weakened runs fail
+``make trace-release``                         all sixteen pairs of traces (eight tests, both builds, with main's two smallest lifting sizes) equal those of the release 1.0 RTL, from 219 transfers to 24,923 (``random_s1``, small), on the final RTL with ``urgent_pending``
+``make formal-cb_sched``                       all six runs as expected on the final RTL: the ungoverned proof (401 s) and the preemption proof (229 s) pass unbounded, the governed run passes to 24 steps (334 s), and the three weakened runs fail at step 9
 ``make formal-sched_equiv_M65``                M65 still proved equal with one and with two engines
-``make synth SYNTH_TOP=pud_cb_sched``          5,040 cells, +377.8 ps before buffering and +163 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``)
-``make pnr-cb_sched``                          closes at WC (+187.0 ps setup, +30.4 ps hold) and BC (+854.4, +10.0), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 209 s on three cores (table under Layout)
+``make synth SYNTH_TOP=pud_cb_sched``          5,042 cells, +421.2 ps before buffering and +142 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``), after the counts' neighbours were formed ahead of the dispatch nets (before that, +54.8 ps and +21 ps)
+``make pnr-cb_sched``                          closes at WC (+303.9 ps setup, +30.4 ps hold) and BC (+898.2, +9.6), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 104 s on three cores, with ``urgent_pending`` (table under Layout)
 coverage of the four scheduler benches         ``python3 dv/coverage/run.py --only cb_sched_e1 cb_sched_e2 cb_sched_preempt_e1 cb_sched_preempt_e2``: every line and branch of ``pud_cb_decide``, ``pud_cb_sched`` and ``pud_soft_out`` hit, 10 of 10 cover points, under Verilator; a partial run, not the coverage figure
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
@@ -1542,11 +1542,11 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 5,040
-     - 14,596
+     - 5,042
+     - 14,823
      - 0
-     - +187.0 / +30.4
-     - +854.4 / +10.0
+     - +303.9 / +30.4
+     - +898.2 / +9.6
      - 0
      - proved
      - passed (``cb_sched_e2`` without and with ``+preempt``)

@@ -181,7 +181,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,744 | 0 | +188 ps |
 | `pud_crc_deseg` | 7,776 | 2 | +489 ps |
-| `pud_cb_sched` (with the soft output and the park decisions) | 5,040 | 0 | +378 ps |
+| `pud_cb_sched` (with the soft output and the park decisions) | 5,042 | 0 | +421 ps |
 
 Each engine's soft buffer places 48 `fakeregfile_128x64` (12 banks of 68
 words by 256 bits, using 68 of 128 words), 13,209 um2 of macro area per
@@ -205,7 +205,7 @@ routed:
 
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
-| `pud_cb_sched` (with the soft output and the park decisions) | 14,596 | 0 | +187.0 / +30.4 | +854.4 / +10.0 | 0 | proved |
+| `pud_cb_sched` (with the soft output and the park decisions) | 14,823 | 0 | +303.9 / +30.4 | +898.2 / +9.6 | 0 | proved |
 | `pud_regs` | 25,156 | 0 | +802.7 / +57.5 | +1135.7 / +9.4 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
