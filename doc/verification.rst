@@ -389,6 +389,7 @@ says otherwise.
 =============================================  ==========================================================================
 run                                            result
 =============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean before ``urgent_pending``; with it, lint reports the output's missing pin in ``pud_top`` (Verilator PINMISSING) until the top connects it to the HARQ manager, and elab stays clean
 ``make test-cb_sched_e1``, ``_e2``             pass, also at seeds 1, 2 and 3
 ``make test-cb_sched_preempt_e1``, ``_e2``     pass, also at seeds 1, 2 and 3; at seed 7 on two engines 16 URGENT jobs and 56 URGENT blocks, 250 blocks parked and 239 resumed (the rest were lost to the reset and the quiesce cases), 12,239 cycles of HARQ4 blocks waiting for the park ring
 scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this design and with the scheduler before it, at seeds 7 and 1 on one and two engines, at seed 3 with ``+ungoverned`` on two and ``+nosoft`` on one (no make target, as above)
