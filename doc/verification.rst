@@ -399,6 +399,7 @@ scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this
 ``make synth SYNTH_TOP=pud_cb_sched``          5,042 cells, +421.2 ps before buffering and +142 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``), after the counts' neighbours were formed ahead of the dispatch nets (before that, +54.8 ps and +21 ps)
 ``make pnr-cb_sched``                          closes at WC (+303.9 ps setup, +30.4 ps hold) and BC (+898.2, +9.6), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 104 s on three cores, with ``urgent_pending`` (table under Layout)
 coverage of the four scheduler benches         ``python3 dv/coverage/run.py --only cb_sched_e1 cb_sched_e2 cb_sched_preempt_e1 cb_sched_preempt_e2``: every line and branch of ``pud_cb_decide``, ``pud_cb_sched`` and ``pud_soft_out`` hit, 10 of 10 cover points, under Verilator; a partial run, not the coverage figure
+mutants M69 to M72                             drawn over the new lines and committed before the run, all killed by ``cb_sched_preempt_e2``; the moved rows M10, M11 and M49 to M51 killed again, M65 proved equal again (Mutants, below)
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
 
@@ -1375,6 +1376,18 @@ the induction run on both builds, as it must. The rows on lines that the soft
 output moved (M07, M10 to M13, M32, M34, M36, M43 and M49 to M51) now give
 their new line numbers, and M35 follows its line, which now ends the
 statistics range at STAT_SOFT.
+
+The scheduler's part of preemption added rows M69 to M72, drawn over its
+changed lines (``draw.py --unit sched --test cb_sched_preempt_e2 --control 2
+--data 2 --since`` the tree before it). ``cb_sched_preempt_e2`` kills all
+four (``python3 dv/mutants/run.py --only M69 M70 M71 M72``). The scheduler
+rows on lines that ``pud_cb_decide`` moved (M10, M11, M49 to M51, M64 and
+M65) give their new line numbers. M10, M11 and M49 to M51 are killed again
+on them, and M65 is proved equal again with one and with two engines
+(``make formal-sched_equiv_M65``). The rows of ``pud_regs`` and
+``pud_crc_deseg`` that the preemption ports moved (M12, M13, M34 to M36 and
+M52 to M54) still give their old line numbers, so ``make test-mutant_draw``
+fails on them until those units renumber them.
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. The list is matched against
