@@ -548,7 +548,7 @@ module tb_frontend;
         end
       end
 
-      // Quiesce drops the runs; records already queued may still leave
+      // Quiesce drops the runs, but records already queued may still leave
       if (quiesce && !quiesce_seen) begin
         drop_owed(pending_parks);
         quiesce_rcmd = 0;
