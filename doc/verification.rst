@@ -1837,9 +1837,10 @@ Murphi models
 -------------
 
 ``make model-harq`` runs the three Murphi models of ``model/murphi``, whose
-README gives what each one holds and leaves out. The two models of the HARQ
-ordering have not changed. The parking model follows whole code blocks
-through the front end, the scheduler and the HARQ manager, with three jobs,
+README gives what each one holds and leaves out. The pipeline model of the
+HARQ ordering now also parks a job, pins it and resumes it, clock by clock,
+with a younger job on the same lines. The parking model follows whole code
+blocks through the front end, the scheduler and the HARQ manager, with three jobs,
 two HARQ regions, two read IDs, one engine and a park ring of up to one
 slot. Each rule that the preemption chapter needs against a deadlock or a
 lost write-back is a constant of the model, and the target also runs a copy
@@ -1848,10 +1849,12 @@ with each rule weakened, which must fail with the error it names.
 ==================================================  ===========================================================================
 run                                                 result
 ==================================================  ===========================================================================
-``harq_msg``, ``harq_pipe``                         pass, 2,360 and 1,934 states
-``harq_park``, every rule on                        passes, 969,610 states in 35 s on two threads
-``harq_park`` without a NO_PREEMPT rule             each of the three deadlocks: same process base, two jobs on one base
-                                                    ahead, HARQ4 blocks ahead with no park slot
+``harq_msg``                                        passes, 2,360 states
+``harq_pipe`` with parking                          passes, 16,340 states in 41 s. Pinned at the last B response instead,
+                                                    the resume read returns the younger job's values
+``harq_park``, every rule on                        passes, 969,610 states in 35 to 56 s on two threads
+``harq_park`` without a NO_PREEMPT rule             deadlocks, for each of the three rules: same process base, two jobs on
+                                                    one base ahead, HARQ4 blocks ahead with no park slot
 ``harq_park`` with the chapter's earlier rules      park ring rule only for PARK_BLOCKS of 0, and read IDs split only while
                                                     parked: each deadlocks. Pin at the last B: the resume read returns a
                                                     younger job's values. Fixed pin range: a younger write waits for

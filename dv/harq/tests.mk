@@ -80,16 +80,17 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 2
 
-# Copies of harq_park with one rule weakened (name, constant, value, the
+# Copies of a model with one rule weakened (model, name, constant, value, the
 # start of the error that the copy must report, a pattern without spaces)
-HARQ_PARK_WEAK := same_base:RULE_SAME_BASE:false:deadlock \
-  shared_base:RULE_SHARED_BASE:false:deadlock \
-  no_ring_rule:RULE_PARK_RING:0:deadlock \
-  empty_ring_rule:RULE_PARK_RING:1:deadlock \
-  no_split:RULE_SPLIT_IDS:0:deadlock \
-  split_when_parked:RULE_SPLIT_IDS:1:deadlock \
-  pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*own.write-back \
-  pin_range_fixed:RULE_PIN_ADVANCE:false:invariant..a.write.waits
+HARQ_MODEL_WEAK := harq_park:same_base:RULE_SAME_BASE:false:deadlock \
+  harq_park:shared_base:RULE_SHARED_BASE:false:deadlock \
+  harq_park:no_ring_rule:RULE_PARK_RING:0:deadlock \
+  harq_park:empty_ring_rule:RULE_PARK_RING:1:deadlock \
+  harq_park:no_split:RULE_SPLIT_IDS:0:deadlock \
+  harq_park:split_when_parked:RULE_SPLIT_IDS:1:deadlock \
+  harq_park:pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*own.write-back \
+  harq_park:pin_range_fixed:RULE_PIN_ADVANCE:false:invariant..a.write.waits \
+  harq_pipe:pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*parked.job.s.write-back
 
 define run_model
 $(RUMUR) --threads $(MODEL_THREADS) --output $(HARQ_BUILD)/model/$(1).c $(2) > /dev/null || exit 1; \
@@ -109,10 +110,10 @@ model-harq:
 	  fi; \
 	  echo "model $$m passed"; \
 	done
-	@for w in $(HARQ_PARK_WEAK); do \
-	  name=harq_park_$${w%%:*}; rest=$${w#*:}; const=$${rest%%:*}; rest=$${rest#*:}; \
-	  value=$${rest%%:*}; expect=$${rest#*:}; \
-	  sed "s/^\(  $$const:\).*;/\1 $$value;/" model/murphi/harq_park.m > $(HARQ_BUILD)/model/$$name.m; \
+	@for w in $(HARQ_MODEL_WEAK); do \
+	  model=$${w%%:*}; rest=$${w#*:}; name=$${model}_$${rest%%:*}; rest=$${rest#*:}; \
+	  const=$${rest%%:*}; rest=$${rest#*:}; value=$${rest%%:*}; expect=$${rest#*:}; \
+	  sed "s/^\(  $$const:\).*;/\1 $$value;/" model/murphi/$$model.m > $(HARQ_BUILD)/model/$$name.m; \
 	  grep -q "^  $$const: $$value;" $(HARQ_BUILD)/model/$$name.m || { echo "no constant $$const"; exit 1; }; \
 	  $(call run_model,$$name,$(HARQ_BUILD)/model/$$name.m); \
 	  if grep -A2 "error trace for the error" $(HARQ_BUILD)/model/$$name.log | tail -1 | \

@@ -1,4 +1,4 @@
--- HARQ manager pipeline, cycle by cycle, two jobs on one region
+-- HARQ manager pipeline, cycle by cycle, two jobs on one region, with parking
 
 const
   JOBS: 2;
@@ -6,6 +6,11 @@ const
   BURST: 2;
   BURSTS: 2;
   IDS: 2;
+  RESUME_ID: IDS;
+
+  -- A parked job is pinned from its first combined line. make model-harq
+  -- also runs a copy that pins it at its last B response, which must fail.
+  RULE_PIN_AT_COMBINE: true;
   CMDS: 2;
   WLINES: 4;
 
@@ -17,6 +22,7 @@ type
   bidx_t: 0..BURST - 1;
   burst_t: 0..BURSTS - 1;
   id_t: 0..IDS - 1;
+  arid_t: 0..IDS;
   ver_t: 0..JOBS;
   cmd_count_t: 0..CMDS;
   wl_count_t: 0..WLINES;
@@ -57,7 +63,7 @@ var
   rd_job: jcount_t;
   rd_burst: burst_t;
   ar_valid: boolean;
-  ar_id: id_t;
+  ar_id: arid_t;
   next_id: id_t;
 
   -- reorder buffer
@@ -82,9 +88,24 @@ var
   comp_count: 0..2 * CMDS;
   b_pending: 0..2 * CMDS;
 
+  -- parking: pbits in job order, pins, and the resume read on an ID of its
+  -- own, streamed in job order
+  pbit_count: jcount_t;
+  park: array [job_t] of boolean;
+  pinned: array [job_t] of boolean;
+  resumed: array [job_t] of boolean;
+  rs_job: jcount_t;
+  rs_burst: burst_t;
+  rslot: slot_rec;
+  rrob: array [bidx_t] of ver_t;
+  rs_out: jcount_t;
+  rs_line: line_t;
+
   mem: array [line_t] of ver_t;
   last_writer: array [line_t] of ver_t;
   combined: 0..JOBS * LINES;
+  -- ghost: what a parked job's region holds after its own combine
+  park_image: array [job_t] of array [line_t] of ver_t;
 
 procedure clear_mask(var m: mask_t);
 begin
@@ -131,11 +152,39 @@ begin
   undefine comps;
   comp_count := 0;
   b_pending := 0;
+  pbit_count := 0;
+  for j: job_t do
+    undefine park[j];
+    pinned[j] := false;
+    resumed[j] := false;
+    undefine park_image[j];
+  end;
+  rs_job := 0;
+  rs_burst := 0;
+  rslot.alloc := false;
+  rslot.issued := false;
+  rslot.rx := 0;
+  undefine rslot.len;
+  undefine rslot.job;
+  undefine rslot.burst;
+  undefine rrob;
+  rs_out := 0;
+  rs_line := 0;
   for l: line_t do
     mem[l] := 0;
     last_writer[l] := 0;
   end;
   combined := 0;
+end;
+
+function older_pinned(j: job_t): boolean;
+begin
+  for i: job_t do
+    if i < j & pinned[i] then
+      return true;
+    end;
+  end;
+  return false;
 end;
 
 function burst_len(b: burst_t): beat_t;
@@ -162,19 +211,25 @@ begin
   reset_all();
 end;
 
--- One clock. The environment picks the block record, the LLR line and its
--- touched flag, which ID returns an R beat, and the AR, AW, W and B handshakes.
-ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
-        rsel: 0..IDS; arready: boolean; awready: boolean; wready: boolean;
-        bvalid: boolean do
+-- One clock. The environment picks the block record, the pbit, the LLR line
+-- and its touched flag, which ID returns an R beat (RESUME_ID for the resume
+-- read, IDS + 1 for none), the AR, AW, W and B handshakes, and whether the
+-- engine takes a resumed line. A job behind a parked job parks too.
+ruleset c: boolean; blk: boolean; pbit: 0..2; line_in: boolean;
+        touch: boolean; rsel: 0..IDS + 1; arready: boolean; awready: boolean;
+        wready: boolean; bvalid: boolean; rs_take: boolean do
   rule "clock"
     (!c | blk) & (!touch | line_in) & (!arready | ar_valid) &
-    (rsel = IDS | (slots[rsel].issued & slots[rsel].rx < slots[rsel].len)) &
+    (pbit = 0 | (pbit_count < JOBS &
+                 (pbit_count = 0 | !park[pbit_count - 1] | pbit = 2))) &
+    (rsel = IDS + 1 |
+     (rsel = RESUME_ID & rslot.issued & rslot.rx < rslot.len) |
+     (rsel < IDS & slots[rsel].issued & slots[rsel].rx < slots[rsel].len)) &
     (!bvalid | b_pending > 0) & (!awready | cmd_count > 0) &
     (!wready | wcmd_count > 0)
   ==>
   var take_blk, fire, slot_ready, burst_end, do_retire, aw_go, w_go, w_done,
-      comp_pop, ar_load: boolean;
+      comp_pop, ar_load, rs_load, rs_fire: boolean;
       j, rj: job_t;
       l: line_t;
       k: bidx_t;
@@ -184,8 +239,8 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
     -- decisions on the current state
     take_blk := blk & announced < JOBS;
     fire := false;
-    if line_in & cmb_job < announced & cmd_count < CMDS &
-       w_lines + col_count < WLINES then
+    if line_in & cmb_job < announced & cmb_job < pbit_count &
+       cmd_count < CMDS & w_lines + col_count < WLINES then
       if combine[cmb_job] then
         slot_ready := slots[cmb_slot].alloc &
                       slots[cmb_slot].rx > cmb_line % BURST;
@@ -208,8 +263,57 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
       end;
     end;
 
+    -- the resume read starts once its job's park write-back has retired, and
+    -- takes the AR channel when no combine read does
+    rs_load := !ar_valid & !ar_load & rs_job < pbit_count & !rslot.alloc;
+    if rs_load then
+      rs_load := park[rs_job] & retired[rs_job];
+    end;
+    rs_fire := false;
+    if rs_take & rs_out < pbit_count & rslot.alloc then
+      rs_fire := park[rs_out] & rslot.job = rs_out &
+                 rslot.rx > rs_line % BURST;
+    end;
+
+    -- resumed line to the engine
+    if rs_fire then
+      assert rslot.burst = rs_line / BURST "resume took a line of another burst";
+      assert rrob[rs_line % BURST] = park_image[rs_out][rs_line]
+        "resume read returned other than the parked job's write-back";
+      if rs_line % BURST = BURST - 1 | rs_line = LINES - 1 then
+        rslot.alloc := false;
+        rslot.issued := false;
+        rslot.rx := 0;
+        undefine rslot.len;
+        undefine rslot.job;
+        undefine rslot.burst;
+        undefine rrob;
+      end;
+      if rs_line = LINES - 1 then
+        rs_line := 0;
+        rs_out := rs_out + 1;
+      else
+        rs_line := rs_line + 1;
+      end;
+    elsif rs_out < pbit_count then
+      if !park[rs_out] then
+        rs_out := rs_out + 1;
+      end;
+    end;
+
+    -- R beat of the resume read; the read completes with the last beat of
+    -- its last burst, which releases the pin
+    if rsel = RESUME_ID then
+      rrob[rslot.rx] := mem[rslot.burst * BURST + rslot.rx];
+      rslot.rx := rslot.rx + 1;
+      if rslot.rx = rslot.len & rslot.burst = BURSTS - 1 then
+        resumed[rslot.job] := true;
+        pinned[rslot.job] := false;
+      end;
+    end;
+
     -- R beat into the reorder buffer, data as memory holds it now
-    if rsel != IDS then
+    if rsel < IDS then
       rob[rsel][slots[rsel].rx] :=
         mem[slots[rsel].burst * BURST + slots[rsel].rx];
       slots[rsel].rx := slots[rsel].rx + 1;
@@ -217,9 +321,34 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
 
     -- AR handshake
     if ar_valid & arready then
-      slots[ar_id].issued := true;
+      if ar_id = RESUME_ID then
+        rslot.issued := true;
+      else
+        slots[ar_id].issued := true;
+      end;
       ar_valid := false;
       undefine ar_id;
+    end;
+
+    -- resume read issue in job order, skipping streamed jobs
+    if rs_load then
+      ar_valid := true;
+      ar_id := RESUME_ID;
+      rslot.alloc := true;
+      rslot.rx := 0;
+      rslot.len := burst_len(rs_burst);
+      rslot.job := rs_job;
+      rslot.burst := rs_burst;
+      if rs_burst = BURSTS - 1 then
+        rs_burst := 0;
+        rs_job := rs_job + 1;
+      else
+        rs_burst := rs_burst + 1;
+      end;
+    elsif rs_job < pbit_count & !rslot.alloc then
+      if !park[rs_job] then
+        rs_job := rs_job + 1;
+      end;
     end;
 
     -- read issue skips new blocks and waits on older writes of the region
@@ -257,6 +386,10 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
       col_count := col_count + 1;
       if col_mask[k] then
         last_writer[l] := j + 1;
+      end;
+      if park[j] then
+        pinned[j] := RULE_PIN_AT_COMBINE;
+        park_image[j][l] := last_writer[l];
       end;
       combined := combined + 1;
       burst_end := (k = BURST - 1) | (l = LINES - 1);
@@ -319,7 +452,7 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
 
     -- burst commands: dropped bursts skip AW and complete at once
     if cmd_count > 0 & wcmd_count < CMDS & comp_count < 2 * CMDS &
-       (awready | cmds[0].drop) then
+       (cmds[0].drop | (awready & !older_pinned(cmds[0].job))) then
       cmd := cmds[0];
       if cmd.drop then
         w_lines := w_lines - cmd.len;
@@ -352,6 +485,9 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
         end;
         if head.last then
           retired[head.job] := true;
+          if park[head.job] then
+            pinned[head.job] := true;
+          end;
           for x: job_t do
             dep[x][head.job] := false;
           end;
@@ -364,6 +500,11 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
         undefine comps[comp_count - 1];
         comp_count := comp_count - 1;
       end;
+    end;
+
+    if pbit != 0 then
+      park[pbit_count] := (pbit = 2);
+      pbit_count := pbit_count + 1;
     end;
 
     -- block record enters the table behind every open block of the region
@@ -380,9 +521,15 @@ ruleset c: boolean; blk: boolean; line_in: boolean; touch: boolean;
 end;
 
 rule "restart"
-  announced = JOBS & retired[JOBS - 1] & comp_count = 0 & b_pending = 0
+  announced = JOBS & retired[JOBS - 1] & comp_count = 0 & b_pending = 0 &
+  rs_out = JOBS
 ==>
 begin
+  for j: job_t do
+    assert park[j] = resumed[j] "parked job not resumed";
+    assert !pinned[j] "pin left after its resume";
+  end;
+  assert !rslot.alloc "resume slot left allocated";
   assert combined = JOBS * LINES "combine lost or duplicated";
   for l: line_t do
     assert mem[l] = last_writer[l] "memory differs from ring order";
