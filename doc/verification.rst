@@ -1905,6 +1905,6 @@ SOFT with URGENT                                       Preemption (URGENT) is no
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
+pin range with a gap                                   A job's pinned blocks can leave a gap when its first block parks only because another job's block waits (not for an URGENT count), the block is resumed, the next block streams while the resume read is open, and a later URGENT job parks a block after it. A younger write of the streamed block's lines then waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and it needs five jobs, which the parking model does not reach.
 parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs of which only the first has two blocks, and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. Its rules are those of the preemption chapter, and nothing but review ties them to the RTL of the front end, the scheduler and the HARQ manager.
-pin range with a gap                                   A job's pinned blocks can leave a gap when a block streams after the first run has been resumed but before its resume reads complete, and a second URGENT job then parks a later block. A younger write of the gap's lines waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and the model cannot show it, because the writer would be a fourth job.
 =====================================================  ==================================================================================
