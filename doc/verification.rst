@@ -1905,9 +1905,10 @@ mutant row was drawn in the new front-end files.
 Murphi models
 -------------
 ``make model-harq`` runs the three Murphi models of ``model/murphi``, whose
-README gives what each one holds and leaves out. The two models of the HARQ
-ordering have not changed. The parking model follows whole code blocks
-through the front end, the scheduler and the HARQ manager, with three jobs,
+README gives what each one holds and leaves out. The pipeline model of the
+HARQ ordering now also parks a job, pins it and resumes it, clock by clock,
+with a younger job on the same lines. The parking model follows whole code
+blocks through the front end, the scheduler and the HARQ manager, with three jobs,
 two HARQ regions, two read IDs, one engine and a park ring of up to one
 slot. Each rule that the preemption chapter needs against a deadlock or a
 lost write-back is a constant of the model, and the target also runs a copy
@@ -1918,6 +1919,10 @@ run                                                 result
 ``harq_msg``, ``harq_pipe``                         pass, 2,360 and 1,934 states
 ``harq_park``, every rule on                        passes, 969,610 states in 35 s on two threads
 ``harq_park`` without a NO_PREEMPT rule             each of the three deadlocks: same process base, two jobs on one base
+``harq_msg``                                        passes, 2,360 states
+``harq_pipe`` with parking                          passes, 16,340 states in 41 s. Pinned at the last B response instead,
+                                                    the resume read returns the younger job's values
+                                                    one base ahead, HARQ4 blocks ahead with no park slot
 ``harq_park`` with the chapter's earlier rules      park ring rule only for PARK_BLOCKS of 0, and read IDs split only while
 ==================================================  ===========================================================================
 
@@ -1972,6 +1977,6 @@ retire-order proof with parking                        The preemption run of ``m
 an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
 HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
 HARQ parking proof                                     ``formal-harq_park`` proves the order and source of streamed lines with free park decisions, resumes, resume records and ``urgent_pending``, to depth 16, with 8-bit blocks only, quiesce held low and a memory that returns address tags. No resumed line reaches ``m_ld`` within 16 steps (the write-back, resume read and stream come first), so the order and source of resumed lines, which write-back a resume read sees, the pins and the park ring are checked only in simulation (``harq_park_*``, ``harq4_park``, ``a_ld_resume`` and the other checkers). ``formal-harq`` and ``formal-harq_quiesce`` keep every block streamed.
+pin range with a gap                                   A job's pinned blocks can leave a gap when its first block parks only because another job's block waits (not for an URGENT count), the block is resumed, the next block streams while the resume read is open, and a later URGENT job parks a block after it. A younger write of the streamed block's lines then waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and it needs five jobs, which the parking model does not reach.
 parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs of which only the first has two blocks, and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. Its rules are those of the preemption chapter, and nothing but review ties them to the RTL of the front end, the scheduler and the HARQ manager.
-pin range with a gap                                   A job's pinned blocks can leave a gap when a block streams after the first run has been resumed but before its resume reads complete, and a second URGENT job then parks a later block. A younger write of the gap's lines waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and the model cannot show it, because the writer would be a fourth job.
 =====================================================  ==================================================================================
