@@ -546,10 +546,12 @@ in flight, which a job with parked blocks always is.
 
 Park events are registered at the input and noted in a queue of 16 runs,
 each a slot, a first block and a last block. An event that continues the
-newest run (same slot, next block) extends it, as long as neither record
-stream has left that run yet. Any other event opens a run. The rcmd and rblk
-streams read the runs in order with pointers of their own, each one block at
-a time, and a run leaves the queue when both have passed it. For each block
+newest run (same slot, next block) extends it, and any other event opens a
+run. The rcmd and rblk streams read the runs in order with pointers of their
+own, each one block at a time. A stream that has issued the last block of
+the newest run waits on it, so the run can still grow, and it moves on only
+once a newer run exists. A run leaves the queue when both streams have moved
+past it. For each block
 the stream reads the run and its slot's table entry in one cycle, builds the
 record in the next, and puts it into a two-entry output queue, so each
 stream issues up to one record every two cycles, at its consumer's pace. The
@@ -570,15 +572,16 @@ HARQ4) and adds the base.
 
 For example, with job L in slot 3 of 16 blocks and park events for blocks 4,
 5, ... 15 of slot 3, the queue holds the single run (3, 4, 15), and both
-streams issue blocks 4 to 15. If the rblk stream has already passed block 15
-when the scheduler parks blocks of slot 3 again, the new ones open a run of
-their own behind it.
+streams issue blocks 4 to 15, also when the HARQ manager takes block 4's
+rblk record before block 5 parks. If L streams block 16 and parks blocks 17
+to 20 later, those open a run of their own.
 
-A job's blocks open a second run only after all its earlier parked blocks
-have been sent to the engines, and the URGENT job that made it park again
-then holds a slot without a run until those blocks are decoded, so the runs
-never outnumber the 16 slots. ``pud_frontend_chk`` asserts that no run opens
-with the queue full.
+So a run is one stretch of parked blocks of one job. A job starts a second
+stretch only after all its earlier parked blocks have been sent to the
+engines, and the URGENT job that made it park again then holds a slot
+without a run until those blocks are decoded, so the runs never outnumber
+the 16 slots. ``pud_frontend_chk`` asserts that no run opens with the queue
+full.
 
 Reset and quiesce
 -----------------
@@ -675,7 +678,9 @@ order before the job's first ecmd record is offered, that the front end is
 never idle with a record owed, and that at most two records of each stream
 leave under QUIESCE. Before the reset the last jobs park every block and no
 resume record is taken, so the reset comes with records owed, and three
-quiesces come while three or more are owed.
+quiesces come while three or more are owed. After the reset rcmd is held
+and rblk always taken for a stretch in which every block parks, so the rblk
+stream waits at the end of the newest run while it grows.
 
 ``pud_frontend_chk`` checks the stream rules on every output, that a fetch
 starts only when it is allowed and into a free slot, that no more reads are

@@ -83,6 +83,9 @@ module pud_frontend_chk (
     input wire [                   4:0] run_blk_head,
     input wire                          run_open,
     input wire                          run_extend,
+    input wire                          cmd_busy,
+    input wire                          blk_busy,
+    input wire                          cmd_pending,
     input wire                          cmd_fire,
     input wire                          blk_fire,
     input wire                          cmd_stage_valid,
@@ -252,11 +255,13 @@ module pud_frontend_chk (
   c_urgent_beside_harq4 :
   cover property (@(posedge clk) disable iff (!rst_n) urgent_valid && harq4_sum != 0);
 
-  // Runs of parked blocks. A run leaves once both record streams have passed it.
+  // Runs of parked blocks. A run leaves once both record streams have moved
+  // past it, and the newest one stays until another opens.
   wire [4:0] cmd_runs = run_wr_ptr - run_cmd_head;
   wire [4:0] blk_runs = run_wr_ptr - run_blk_head;
   wire [4:0] runs_held = (cmd_runs > blk_runs) ? cmd_runs : blk_runs;
   wire runs_pending = runs_held != 5'd0;
+  wire records_owed = cmd_busy || blk_busy;
 
   a_runs_within_slots :
   assert property (@(posedge clk) disable iff (!rst_n) runs_held <= `PUD_SLOTS)
@@ -283,7 +288,7 @@ module pud_frontend_chk (
   else $error("frontend: runs of parked blocks kept under quiesce");
 
   a_idle_with_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) runs_pending |-> !idle)
+  assert property (@(posedge clk) disable iff (!rst_n) records_owed |-> !idle)
   else $error("frontend: idle with parked blocks to resume");
 
   c_rcmd_issued :
@@ -295,14 +300,17 @@ module pud_frontend_chk (
   c_run_extended :
   cover property (@(posedge clk) disable iff (!rst_n) run_extend);
 
+  c_run_grown_after_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) run_extend && runs_held == 5'd1 && !cmd_pending);
+
   c_run_behind_run :
-  cover property (@(posedge clk) disable iff (!rst_n) run_open && runs_pending);
+  cover property (@(posedge clk) disable iff (!rst_n) run_open && records_owed);
 
   c_quiesce_with_runs :
-  cover property (@(posedge clk) disable iff (!rst_n) quiesce && !$past(quiesce) && $past(runs_pending));
+  cover property (@(posedge clk) disable iff (!rst_n) quiesce && !$past(quiesce) && $past(records_owed));
 
   c_reset_with_runs :
-  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(runs_pending));
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(records_owed));
 
 endmodule
 
@@ -386,6 +394,9 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .run_blk_head      (u_resume.blk_head_reg),
     .run_open          (u_resume.open_run),
     .run_extend        (u_resume.extend),
+    .cmd_busy          (u_resume.cmd_busy),
+    .blk_busy          (u_resume.blk_busy),
+    .cmd_pending       (u_resume.cmd_pending),
     .cmd_fire          (u_resume.cmd_fire),
     .blk_fire          (u_resume.blk_fire),
     .cmd_stage_valid   (u_resume.cmd_stage_valid_reg),

@@ -28,6 +28,7 @@ module tb_frontend;
   bit     free_any = 1'b0;
   bit     park_mode = 1'b0;
   bit     resume_stall = 1'b0;
+  bit     rcmd_stall = 1'b0;
   integer park_blocks_half[2] = '{0, 0};
 
   // Ring control
@@ -217,6 +218,7 @@ module tb_frontend;
   integer last_park_cb = -1;
   integer park_job_reg;
   integer parks = 0;
+  integer parks_in_stall = 0;
   integer runs_opened = 0;
   integer rcmd_taken = 0;
   integer rblk_taken = 0;
@@ -384,7 +386,7 @@ module tb_frontend;
     if (rst_n && park_mode && s_valid[7] && s_ready[7] && !quiesce) begin
       job = ecmd_owner(consumed[7]);
       cb = consumed[7] - first_record[job][7];
-      percent = resume_stall ? 100 : (job == last_park_job && cb == last_park_cb + 1) ? 85 : 25;
+      percent = (resume_stall || rcmd_stall) ? 100 : (job == last_park_job && cb == last_park_cb + 1) ? 85 : 25;
       if (!all_records[7][consumed[7]][`PUD_XCMD_URGENT] && ($urandom % 100) < percent) begin
         pending_parks.push_back('{job: job, cb: cb});
         owed[job] = owed[job] + 1;
@@ -520,8 +522,8 @@ module tb_frontend;
   always @(posedge clk) begin
     block_t block;
     park_valid <= 1'b0;
-    rcmd_ready <= !resume_stall && (($urandom % 100) < ready_percent);
-    rblk_ready <= !resume_stall && (($urandom % 100) < ready_percent);
+    rcmd_ready <= !resume_stall && !rcmd_stall && (($urandom % 100) < ready_percent);
+    rblk_ready <= !resume_stall && (rcmd_stall || (($urandom % 100) < ready_percent));
     if (!rst_n) begin
       drop_owed(pending_parks);
       drop_owed(owed_rcmd);
@@ -608,6 +610,7 @@ module tb_frontend;
         park_cb    <= 8'(block.cb);
         park_job_reg <= block.job;
         parks = parks + 1;
+        if (rcmd_stall) parks_in_stall = parks_in_stall + 1;
       end
     end
   end
@@ -723,6 +726,8 @@ module tb_frontend;
     integer timeout;
     integer forced_quiesces;
     integer forced_left;
+    integer stall_start;
+    integer parks_before_reset;
     rst_n = 1'b0;
     enable = 1'b1;
     quiesce = 1'b0;
@@ -812,6 +817,8 @@ module tb_frontend;
       timeout = 0;
       forced_quiesces = 0;
       forced_left = 0;
+      stall_start = -1;
+      parks_before_reset = parks;
       while (next_free < njobs && timeout < 600000) begin
         @(posedge clk);
         timeout = timeout + 1;
@@ -819,13 +826,18 @@ module tb_frontend;
         ready_percent = (timeout % 15000 < 3000) ? 5 : 80;
         // Fetches pause while quiescing or disabled, and the bound checker flags any that start
         // With park events, three more quiesces come while records are owed
-        if (park_mode && forced_quiesces < 3 && forced_left == 0 && owed_rcmd.size() >= 3) begin
+        if (park_mode && !rcmd_stall && forced_quiesces < 3 && forced_left == 0 && owed_rcmd.size() >= 3) begin
           forced_left = 300;
           forced_quiesces = forced_quiesces + 1;
         end
         if (forced_left > 0) forced_left = forced_left - 1;
+        // A stretch in which rcmd is held and rblk always taken, with every
+        // block parked, so the rblk stream waits at the end of the newest run
+        if (park_mode && stall_start < 0 && parks > parks_before_reset && !quiesce) stall_start = timeout;
+        rcmd_stall = stall_start >= 0 && parks_in_stall < 40 && timeout < stall_start + 8000;
         // A resume record already offered is taken before QUIESCE clears
-        quiesce <= ((timeout % 7000) >= 6000) || forced_left > 0 || (quiesce && (rcmd_valid || rblk_valid));
+        quiesce <= (!rcmd_stall && ((timeout % 7000) >= 6000 || forced_left > 0)) ||
+            (quiesce && (rcmd_valid || rblk_valid));
         enable <= (timeout % 11000) < 10000;
       end
       while (rcmd_valid || rblk_valid) @(posedge clk);
@@ -856,6 +868,7 @@ module tb_frontend;
     if (park_mode) begin
       $display("%0d park events in %0d runs, %0d rcmd and %0d rblk records taken, %0d dropped by quiesce",
                parks, runs_opened, rcmd_taken, rblk_taken, dropped_by_quiesce);
+      $display("%0d park events while rcmd was held", parks_in_stall);
       if (rcmd_taken == 0 || rblk_taken == 0 || dropped_by_quiesce == 0) begin
         $error("park run: no resume record, or no quiesce with records owed");
         errors = errors + 1;

@@ -4,9 +4,11 @@
 // extending the newest run when the event continues it, and re-issue the
 // scheduler command and the HARQ block record of every noted block in park
 // order. The two record streams read the runs with pointers of their own, so
-// each goes at its consumer's pace, and a run leaves the queue once both have
-// passed it. The per-block fields are rebuilt from a per-slot copy of the job's
-// fields taken when the job was pushed, so each record equals the first one.
+// each goes at its consumer's pace. A stream waits on the newest run after its
+// last block, so that run can always grow, and a run leaves the queue once both
+// streams have moved past it. The per-block fields are rebuilt from a per-slot
+// copy of the job's fields taken when the job was pushed, so each record
+// equals the first one.
 `include "pud_defs.vh"
 
 module pud_fe_resume (
@@ -57,7 +59,10 @@ module pud_fe_resume (
   reg  [      PTR_W-1:0] blk_head_reg;
 
   wire [      RUN_W-1:0] tail = wr_ptr_reg[RUN_W-1:0] - 1'b1;
-  wire                   tail_open = (cmd_head_reg != wr_ptr_reg) && (blk_head_reg != wr_ptr_reg);
+
+  // Both pointers stay at or before the newest run, so they meet wr_ptr_reg
+  // only while the queue is empty
+  wire                   runs_held = cmd_head_reg != wr_ptr_reg;
 
   // Park events are registered first, which keeps the scheduler's decision
   // logic off the run queue
@@ -75,10 +80,10 @@ module pud_fe_resume (
     park_cb_reg   <= park_cb;
   end
 
-  // A park that continues the newest run extends it, as long as neither
-  // stream has left that run yet. Otherwise it opens a run of its own.
+  // A park that continues the newest run extends it, otherwise it opens a run
+  // of its own
   wire park_take = park_valid_reg && !quiesce;
-  wire extend = park_take && tail_open && (run_slot_reg[tail] == park_slot_reg) &&
+  wire extend = park_take && runs_held && (run_slot_reg[tail] == park_slot_reg) &&
       (run_last_reg[tail] + 1'b1 == park_cb_reg);
   wire open_run = park_take && !extend;
 
@@ -113,10 +118,14 @@ module pud_fe_resume (
   assign blk_slot = run_slot_reg[blk_run];
   assign blk_cb   = blk_fresh_reg ? run_first_reg[blk_run] : blk_cb_reg;
 
-  // A stream leaves a run after its last block, unless a park extends that
-  // run in the same cycle
-  wire cmd_leave = (cmd_cb == run_last_reg[cmd_run]) && !(extend && cmd_run == tail);
-  wire blk_leave = (blk_cb == run_last_reg[blk_run]) && !(extend && blk_run == tail);
+  // A stream has a block while its next block is within its run. It moves to
+  // the next run once its own run is done and no longer the newest.
+  wire cmd_pending = (cmd_head_reg != wr_ptr_reg) && (cmd_cb <= run_last_reg[cmd_run]);
+  wire blk_pending = (blk_head_reg != wr_ptr_reg) && (blk_cb <= run_last_reg[blk_run]);
+  wire cmd_next = (cmd_head_reg != wr_ptr_reg) && !cmd_pending && (cmd_head_reg + 1'b1 != wr_ptr_reg);
+  wire blk_next = (blk_head_reg != wr_ptr_reg) && !blk_pending && (blk_head_reg + 1'b1 != wr_ptr_reg);
+  wire cmd_busy = cmd_pending || cmd_next;
+  wire blk_busy = blk_pending || blk_next;
 
   always @(posedge clk) begin
     if (!rst_n || quiesce) begin
@@ -127,13 +136,15 @@ module pud_fe_resume (
       blk_fresh_reg <= 1'b1;
     end else begin
       if (open_run) wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      if (cmd_fire) begin
-        if (cmd_leave) cmd_head_reg <= cmd_head_reg + 1'b1;
-        cmd_fresh_reg <= cmd_leave;
+      if (cmd_fire) cmd_fresh_reg <= 1'b0;
+      if (blk_fire) blk_fresh_reg <= 1'b0;
+      if (cmd_next) begin
+        cmd_head_reg  <= cmd_head_reg + 1'b1;
+        cmd_fresh_reg <= 1'b1;
       end
-      if (blk_fire) begin
-        if (blk_leave) blk_head_reg <= blk_head_reg + 1'b1;
-        blk_fresh_reg <= blk_leave;
+      if (blk_next) begin
+        blk_head_reg  <= blk_head_reg + 1'b1;
+        blk_fresh_reg <= 1'b1;
       end
     end
   end
@@ -188,8 +199,8 @@ module pud_fe_resume (
   wire cmd_room = ({1'b0, cmd_level} + {1'b0, cmd_stage_valid_reg}) < OUT_DEPTH;
   wire blk_room = ({1'b0, blk_level} + {1'b0, blk_stage_valid_reg}) < OUT_DEPTH;
 
-  assign cmd_fire = !quiesce && (cmd_head_reg != wr_ptr_reg) && cmd_room;
-  assign blk_fire = !quiesce && (blk_head_reg != wr_ptr_reg) && blk_room;
+  assign cmd_fire = !quiesce && cmd_pending && cmd_room;
+  assign blk_fire = !quiesce && blk_pending && blk_room;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -300,7 +311,7 @@ module pud_fe_resume (
       .level  (blk_level)
   );
 
-  assign idle = !park_valid_reg && (cmd_head_reg == wr_ptr_reg) && (blk_head_reg == wr_ptr_reg) &&
+  assign idle = !park_valid_reg && !cmd_busy && !blk_busy &&
       !cmd_stage_valid_reg && !blk_stage_valid_reg && (cmd_level == 0) && (blk_level == 0);
 
 endmodule
