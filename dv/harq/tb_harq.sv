@@ -685,6 +685,7 @@ module tb_harq;
   int command_waits;
   int pin_waits;
   int ring_waits;
+  int restarts;
 
 `ifndef PUD_NETLIST
   always @(posedge clk) begin
@@ -693,6 +694,7 @@ module tb_harq;
     if (rst_n && u_dut.u_wr.cmd_valid && u_dut.u_wr.pinned) pin_waits <= pin_waits + 1;
     if (rst_n && u_dut.u_cmb.cmb_valid && u_dut.u_cmb.decided && !u_dut.u_cmb.ring_ok)
       ring_waits <= ring_waits + 1;
+    if (rst_n && u_dut.cmb_restart) restarts <= restarts + 1;
   end
 `endif
 
@@ -966,8 +968,9 @@ module tb_harq;
       automatic int parked = 0;
       automatic int min_rate;
       foreach (blk_park[i]) parked += int'(blk_park[i]);
-      $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
-               ldr_index, pin_waits, ring_waits);
+      if (parked > 0)
+        $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
+                 ldr_index, pin_waits, ring_waits);
       if ($value$plusargs("min_resume_rate=%d", min_rate) && ldr_index > 0) begin
         automatic real rate = real'(ldr_index) / real'(last_resumed - first_resumed + 1);
         $display("resume rate: %0d lines in %0d cycles, %0.3f lines per cycle", ldr_index,
@@ -976,6 +979,10 @@ module tb_harq;
           $error("resume rate below 0.%0d lines per cycle", min_rate);
           errors++;
         end
+      end
+      if ($test$plusargs("expect_restart") && restarts == 0) begin
+        $error("the combine's read IDs never restarted at the split");
+        errors++;
       end
       if ($test$plusargs("expect_pin_wait") && pin_waits == 0) begin
         $error("no write waited for a pin");
