@@ -363,10 +363,12 @@ the two TIDs are merged at random in a retire order that keeps each TID's
 jobs in ring order and each job's blocks in order. Mostly a whole URGENT job
 falls between two blocks of the other job, but it may also fall before the
 other job's block 0, and a block of the other job may fall between two
-URGENT blocks. Slots are given in rotation as jobs start, never the slot of
-the other open job. Each governed job without URGENT has its smallest CAP in
-block 0 and that block capped, so a summary that loses the blocks before a
-split is seen. Seed 7 gives 46 such jobs, 29 of them URGENT.
+URGENT blocks. A last pair of jobs always alternates its blocks (three
+blocks without URGENT, two URGENT ones), so the two open contexts are
+swapped in every run. Slots are given in rotation as jobs start, never the
+slot of the other open job. Each governed job without URGENT has its
+smallest CAP in block 0 and that block capped, so a summary that loses the
+blocks before a split is seen. Seed 7 gives 48 such jobs, 30 of them URGENT.
 
 The testbench checks each TID's packets on their own, beat by beat with
 ``tid``, ``tuser`` and ``tkeep``, in ring order, and every report against the
@@ -412,9 +414,9 @@ phase, 208,857 and 176,572 lines). These comparisons have no make target.
 =====================================  ==============================================  ===============================================================
 test or run                            command                                         result
 =====================================  ==============================================  ===============================================================
-all phases, seed 7                     ``make test-crc_deseg``                         pass, 14,735 beats sent while the other TID had a packet open
+all phases, seed 7                     ``make test-crc_deseg``                         pass, 15,832 beats sent while the other TID had a packet open
 seeds 1, 2, 3, 5, 11, 29               ``make test-crc_deseg SEED=n``                  pass
-full rate, seed 7                      (last phase of ``make test-crc_deseg``)         31101 beats in 31590 cycles
+full rate, seed 7                      (last phase of ``make test-crc_deseg``)         31496 beats in 32003 cycles
 =====================================  ==============================================  ===============================================================
 
 Synthesis and layout figures of the unit are in the verification chapter.

@@ -331,6 +331,21 @@ def main():
 
     # Slots in rotation as jobs start, never the slot of the other open job
     order = retire_order(urgent_rng, preempt_jobs)
+
+    # Always one job without URGENT and an URGENT job whose blocks alternate,
+    # so each swap after the first exchanges two open contexts
+    for offset, (a_bits, bg, gov, cbs, tid) in enumerate(((20000, 1, True, True, 0),
+                                                          (5000, 2, False, True, 1))):
+        index = len(plan) + len(preempt_plan) + offset
+        a_bits = valid_size(a_bits, bg)
+        headers, beats, packet, status, summary = make_job(
+            urgent_rng, a_bits, bg, 0x1000 + index, 0, None, gov, cbs, low_first=tid == 0)
+        oks += status & 1
+        preempt_jobs.append({"tid": tid, "c": len(headers), "slot": 0, "packet": packet,
+                             "summary": summary, "headers": headers, "beats": beats})
+    long_job, urgent_job = len(preempt_jobs) - 2, len(preempt_jobs) - 1
+    assert preempt_jobs[long_job]["c"] == 3 and preempt_jobs[urgent_job]["c"] == 2
+    order += [(long_job, 0), (urgent_job, 0), (long_job, 1), (urgent_job, 1), (long_job, 2)]
     next_slot = len(plan) % 16
     open_slot = {0: None, 1: None}
     preempt_blocks = 0
