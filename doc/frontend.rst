@@ -598,7 +598,11 @@ records of each resume stream that were already built still leave, and their
 consumers drop them. Reset clears the runs, the region check and the record
 stages as well. The front end reports idle when no fetch is outstanding, no
 job is pending, the calculator is free, every queue is empty and no run,
-park event or resume record is held.
+park event or resume record is held. The resume part of idle comes from a
+register, set from the next values of a count of records owed on each
+stream (one up per park, one down per record taken), because the run
+queue's compares would otherwise lie on the register file's quiesce and
+completion paths.
 
 Verification
 ------------

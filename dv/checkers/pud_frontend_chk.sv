@@ -86,6 +86,8 @@ module pud_frontend_chk (
     input wire                          cmd_busy,
     input wire                          blk_busy,
     input wire                          cmd_pending,
+    input wire                          resume_idle,
+    input wire                          resume_held,
     input wire                          cmd_fire,
     input wire                          blk_fire,
     input wire                          cmd_stage_valid,
@@ -291,6 +293,11 @@ module pud_frontend_chk (
   assert property (@(posedge clk) disable iff (!rst_n) records_owed |-> !idle)
   else $error("frontend: idle with parked blocks to resume");
 
+  // The resume state's registered idle equals its emptiness in every cycle
+  a_resume_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_idle == !(records_owed || resume_held))
+  else $error("frontend: registered resume idle differs from the resume state");
+
   c_rcmd_issued :
   cover property (@(posedge clk) disable iff (!rst_n) m_rcmd_valid && m_rcmd_ready);
 
@@ -394,9 +401,12 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .run_blk_head      (u_resume.blk_head_reg),
     .run_open          (u_resume.open_run),
     .run_extend        (u_resume.extend),
-    .cmd_busy          (u_resume.cmd_busy),
-    .blk_busy          (u_resume.blk_busy),
+    .cmd_busy          (u_resume.cmd_pending || u_resume.cmd_next),
+    .blk_busy          (u_resume.blk_pending || u_resume.blk_next),
     .cmd_pending       (u_resume.cmd_pending),
+    .resume_idle       (u_resume.idle),
+    .resume_held       (u_resume.park_valid_reg || u_resume.cmd_stage_valid_reg || u_resume.blk_stage_valid_reg ||
+                        m_rcmd_valid || m_rblk_valid),
     .cmd_fire          (u_resume.cmd_fire),
     .blk_fire          (u_resume.blk_fire),
     .cmd_stage_valid   (u_resume.cmd_stage_valid_reg),

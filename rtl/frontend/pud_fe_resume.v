@@ -49,6 +49,7 @@ module pud_fe_resume (
   localparam CMD_W = `PUD_XCMD_W + 2 * `PUD_ROWS_W + `PUD_C_W;
   localparam BLK_W = `PUD_ADDR_W + `PUD_NLINES_W + 2 + `PUD_C_W;
   localparam OUT_DEPTH = 2;
+  localparam OWED_W = `PUD_SLOT_W + `PUD_C_W;
 
   // Run queue
   reg  [`PUD_SLOT_W-1:0] run_slot_reg  [0:RUNS-1];
@@ -124,8 +125,6 @@ module pud_fe_resume (
   wire blk_pending = (blk_head_reg != wr_ptr_reg) && (blk_cb <= run_last_reg[blk_run]);
   wire cmd_next = (cmd_head_reg != wr_ptr_reg) && !cmd_pending && (cmd_head_reg + 1'b1 != wr_ptr_reg);
   wire blk_next = (blk_head_reg != wr_ptr_reg) && !blk_pending && (blk_head_reg + 1'b1 != wr_ptr_reg);
-  wire cmd_busy = cmd_pending || cmd_next;
-  wire blk_busy = blk_pending || blk_next;
 
   always @(posedge clk) begin
     if (!rst_n || quiesce) begin
@@ -311,7 +310,36 @@ module pud_fe_resume (
       .level  (blk_level)
   );
 
-  assign idle = !park_valid_reg && !cmd_busy && !blk_busy &&
-      !cmd_stage_valid_reg && !blk_stage_valid_reg && (cmd_level == 0) && (blk_level == 0);
+  // Records owed per stream, from the park to the consumer's handshake. Idle
+  // is registered from the next counts, because the run queue's compares are
+  // too deep for the register file's quiesce and completion paths behind it.
+  // Quiesce keeps only the records already built.
+  reg  [OWED_W-1:0] cmd_owed_reg;
+  reg  [OWED_W-1:0] blk_owed_reg;
+  reg               idle_reg;
+
+  wire              cmd_taken = m_rcmd_valid && m_rcmd_ready;
+  wire              blk_taken = m_rblk_valid && m_rblk_ready;
+  wire [OWED_W-1:0] cmd_built = {{(OWED_W - 2) {1'b0}}, cmd_level} + {{(OWED_W - 1) {1'b0}}, cmd_stage_valid_reg};
+  wire [OWED_W-1:0] blk_built = {{(OWED_W - 2) {1'b0}}, blk_level} + {{(OWED_W - 1) {1'b0}}, blk_stage_valid_reg};
+  wire [OWED_W-1:0] cmd_owed_next = (quiesce ? cmd_built : cmd_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
+      {{(OWED_W - 1) {1'b0}}, cmd_taken};
+  wire [OWED_W-1:0] blk_owed_next = (quiesce ? blk_built : blk_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
+      {{(OWED_W - 1) {1'b0}}, blk_taken};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_owed_reg <= {OWED_W{1'b0}};
+      blk_owed_reg <= {OWED_W{1'b0}};
+      idle_reg     <= 1'b1;
+    end else begin
+      cmd_owed_reg <= cmd_owed_next;
+      blk_owed_reg <= blk_owed_next;
+      idle_reg     <= !(park_valid && !quiesce) && (cmd_owed_next == {OWED_W{1'b0}}) &&
+          (blk_owed_next == {OWED_W{1'b0}});
+    end
+  end
+
+  assign idle = idle_reg;
 
 endmodule
