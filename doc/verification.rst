@@ -403,10 +403,25 @@ mutants M69 to M72                             drawn over the new lines and comm
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
 
+Three more runs were made on local merges of this tree with the other units'
+preemption RTL and the top-level preemption tests, which are not on this
+tree, so they say only that this scheduler works with those versions. With
+the HARQ manager's parking merged in and ``urgent_pending`` wired to it,
+``make trace-release TRACE_TESTS="bg1_z2 bg2_z3 smoke random_s1"`` gave
+equal traces on both builds (219 to 24,923 transfers). With every unit's
+preemption merged, ``make test-top_preempt_p1`` passed on the large build
+(9 blocks parked and resumed, every block and soft value against the model),
+and ``make test-top_preempt`` passed on both builds. On the large build the
+URGENT job's status beat left 20,450 cycles after its post against a bound of
+30,938 (1.84 T_blk to spare), and 48,747 cycles without URGENT (3.13 T_blk
+over). On the small build it left after 37,605 cycles against 48,953 (2.00
+T_blk to spare), and after 94,227 without URGENT (7.96 T_blk over). Each
+record followed its status beat by 4 cycles.
+
 Not run on this tree: ``make ci``, ``make coverage`` as a whole, ``make
-mutants``, the whole-top ``make synth`` and ``make gates``, and any top-level
-test of URGENT jobs, which needs the front end, the HARQ manager and CRC and
-desegmentation.
+mutants`` as a whole, the whole-top ``make synth`` and ``make gates``, and
+any top-level test of URGENT jobs, which needs the front end, the HARQ
+manager and CRC and desegmentation.
 
 Unit tests
 ----------
