@@ -416,7 +416,11 @@ URGENT job's status beat left 20,450 cycles after its post against a bound of
 30,938 (1.84 T_blk to spare), and 48,747 cycles without URGENT (3.13 T_blk
 over). On the small build it left after 37,605 cycles against 48,953 (2.00
 T_blk to spare), and after 94,227 without URGENT (7.96 T_blk over). Each
-record followed its status beat by 4 cycles.
+record followed its status beat by 4 cycles. On the large build
+``top_preempt_two_urgent``, ``_backlog``, ``_reset``, ``_combine``,
+``_harq4`` and ``_p3`` passed there too. In ``top_preempt_quiesce`` the
+scheduler was idle with its parked blocks dropped while the quiesce waited on
+another unit, and no scheduler fault was seen in ``top_preempt_ring_full``.
 
 Not run on this tree: ``make ci``, ``make coverage`` as a whole, ``make
 mutants`` as a whole, the whole-top ``make synth`` and ``make gates``, and
