@@ -1943,7 +1943,7 @@ SOFT with URGENT                                       Only the scheduler's part
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
-pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back would lose cycles that they did not lose before. Found by reasoning; not run, because the HARQ manager still ignores the bits.
+pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back could lose cycles that they did not lose before. Found by reasoning. On a local merge with the HARQ manager's parking, eight such jobs back to back (``make trace-release TRACE_TESTS=tiny TRACE_MODEL_tiny="--bg 2 --zc 3 --nref 80 --jobs 8 --iter-limit 25 --snr -15"``, blocks of at most 3 lines, decoding the bottleneck) traced equal to the release on both builds, so the case was not seen, but it is not shown absent, and this tree's HARQ manager still ignores the bits.
 retire-order proof with parking                        The preemption run of ``make formal-cb_sched`` proves that blocks retire in the order sent within their bound with parks, resumes and decision stalls free, but its lines carry no block identity and ``quiesce`` is held low. It does not prove the park rules, or that lines reach the engine that holds their command (lord order against route order). The scheduler bench checks both in simulation, every pbit, lord bit and dispatch against its own model of the rules, and every decoded beat against the lines its block was given.
 an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
 =====================================================  ==================================================================================
