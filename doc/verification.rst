@@ -403,10 +403,29 @@ mutants M69 to M72                             drawn over the new lines and comm
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
 
+Three more runs were made on local merges of this tree with the other units'
+preemption RTL and the top-level preemption tests, which are not on this
+tree, so they say only that this scheduler works with those versions. With
+the HARQ manager's parking merged in and ``urgent_pending`` wired to it,
+``make trace-release TRACE_TESTS="bg1_z2 bg2_z3 smoke random_s1"`` gave
+equal traces on both builds (219 to 24,923 transfers). With every unit's
+preemption merged, ``make test-top_preempt_p1`` passed on the large build
+(9 blocks parked and resumed, every block and soft value against the model),
+and ``make test-top_preempt`` passed on both builds. On the large build the
+URGENT job's status beat left 20,450 cycles after its post against a bound of
+30,938 (1.84 T_blk to spare), and 48,747 cycles without URGENT (3.13 T_blk
+over). On the small build it left after 37,605 cycles against 48,953 (2.00
+T_blk to spare), and after 94,227 without URGENT (7.96 T_blk over). Each
+record followed its status beat by 4 cycles. On the large build
+``top_preempt_two_urgent``, ``_backlog``, ``_reset``, ``_combine``,
+``_harq4`` and ``_p3`` passed there too. In ``top_preempt_quiesce`` the
+scheduler was idle with its parked blocks dropped while the quiesce waited on
+another unit, and no scheduler fault was seen in ``top_preempt_ring_full``.
+
 Not run on this tree: ``make ci``, ``make coverage`` as a whole, ``make
-mutants``, the whole-top ``make synth`` and ``make gates``, and any top-level
-test of URGENT jobs, which needs the front end, the HARQ manager and CRC and
-desegmentation.
+mutants`` as a whole, the whole-top ``make synth`` and ``make gates``, and
+any top-level test of URGENT jobs, which needs the front end, the HARQ
+manager and CRC and desegmentation.
 
 Unit tests
 ----------
@@ -1972,7 +1991,7 @@ front-end region decisions                             ``frontend_urgent`` holds
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
-pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back would lose cycles that they did not lose before. Found by reasoning; not run, because the HARQ manager still ignores the bits.
+pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back could lose cycles that they did not lose before. Found by reasoning. On a local merge with the HARQ manager's parking, eight such jobs back to back (``make trace-release TRACE_TESTS=tiny TRACE_MODEL_tiny="--bg 2 --zc 3 --nref 80 --jobs 8 --iter-limit 25 --snr -15"``, blocks of at most 3 lines, decoding the bottleneck) traced equal to the release on both builds, so the case was not seen, but it is not shown absent, and this tree's HARQ manager still ignores the bits.
 retire-order proof with parking                        The preemption run of ``make formal-cb_sched`` proves that blocks retire in the order sent within their bound with parks, resumes and decision stalls free, but its lines carry no block identity and ``quiesce`` is held low. It does not prove the park rules, or that lines reach the engine that holds their command (lord order against route order). The scheduler bench checks both in simulation, every pbit, lord bit and dispatch against its own model of the rules, and every decoded beat against the lines its block was given.
 an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
 HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
