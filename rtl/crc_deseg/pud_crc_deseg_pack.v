@@ -4,8 +4,8 @@
 // parity and join the data bits of the blocks into 64-bit transport-block
 // words with a 128-bit packing accumulator. Each word waits in the word
 // register with the job's statistics until the word stage takes it. The
-// registers here are the context of the job being output; at a block of
-// another job they are exchanged with the suspended job's context.
+// registers here hold the context of the job being output, and a block of
+// another job exchanges them with the suspended job's context.
 `include "pud_defs.vh"
 
 module pud_crc_deseg_pack #(
