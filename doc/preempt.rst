@@ -160,6 +160,21 @@ The comparison runs one slot per cycle during the calculation.
 Job slots now free out of order. The front end still allocates slots in
 rotation and waits for the next slot to be free.
 
+The jobs in flight ahead of a job are the jobs with UL-SCH whose records have
+been pushed and whose slot has not come back. A slot freed after the scan has
+read it still counts, and a conflict bit stays set while its job is in
+flight, so the rules can hold a little longer than strictly needed, never
+shorter. An URGENT job without code blocks (UCI-only, a part-1 pass or
+rejected) is served as URGENT, so its completion record may overtake, and it
+sends no ``urgent_valid``. The front end's
+chapter gives the region check, the slot tables and the runs in detail.
+
+Park events are registered before they reach the runs, so a resume record
+is offered four cycles after its park event at the earliest. Under quiesce
+up to two records of each resume stream that were built before QUIESCE rose
+are still offered, and the scheduler and the HARQ manager drop them like any
+record taken under quiesce.
+
 Scheduler
 ---------
 
@@ -168,6 +183,18 @@ events above, the scheduler keeps for every block in its retire queue
 whether its job is URGENT and gives it as ``m_dec_tid``. Resumed blocks are
 otherwise ordinary blocks: the engine choice, the retire queue, the soft
 order queue and the governor's placement treat them like any other.
+
+The decision queue is one command deep, and that command is the one the
+front end offers at the head of ecmd. The scheduler decides it there and
+takes a streaming command only when an engine takes it, so the rules above
+hold as written with ``DECIDE_DEPTH`` of 1, and ``PUD_DECIDE_DEPTH`` is not
+used. A deeper queue would take commands before any engine does, which lets
+the front end push its next job earlier in a run without URGENT and so moves
+the HARQ prefetch and the ingest's job records. The scheduler chapter gives
+the case. A block's pbit and lord bit of 0 therefore reach the HARQ manager
+in the first cycle its command is at the head of ecmd (when the previous bits
+have been taken), which within a job is at most one cycle after the previous
+block's command went to an engine.
 
 HARQ manager
 ------------
@@ -260,6 +287,15 @@ context is restored. A job whose blocks were all parked has no context until
 its block 0 arrives. A second suspended job cannot occur: only the blocks of
 jobs without URGENT park, and once one parks every later block of a job
 without URGENT parks until the parked blocks resume.
+
+A block of the suspended job can also arrive while the URGENT job is still
+open. The scheduler sends a resumed block whenever its decision queue is
+empty, and that can happen between two blocks of an URGENT job when the
+second one's command has not yet reached the queue. The unit then swaps the
+two open contexts, and swaps them back at the URGENT job's next block. This
+needs no third context, because each TID has at most one job open. A block
+that belongs to neither context (a resumed block of a job that quiesce has
+aborted) is dropped.
 
 The TB stream carries the packets of the two contexts interleaved, with
 ``m_axis_tb_tid`` 0 for a job without URGENT (or with NO_PREEMPT) and 1 for

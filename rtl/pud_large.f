@@ -13,6 +13,8 @@ rtl/frontend/pud_fe_srec_out.v
 rtl/frontend/pud_fe_hblk_out.v
 rtl/frontend/pud_fe_iter_rom.v
 rtl/frontend/pud_fe_ecmd_out.v
+rtl/frontend/pud_fe_region.v
+rtl/frontend/pud_fe_resume.v
 rtl/frontend/pud_frontend.v
 rtl/regs/pud_regs_comp.v
 rtl/regs/pud_regs.v
@@ -67,5 +69,6 @@ rtl/engine/pud_ldpc_soft.v
 rtl/engine/pud_ldpc_engine.v
 rtl/crc_deseg/pud_crc_deseg_crc.v
 rtl/crc_deseg/pud_crc_deseg_pack.v
+rtl/crc_deseg/pud_crc_deseg_ctx.v
 rtl/crc_deseg/pud_crc_deseg.v
 rtl/top/pud_top.v

@@ -93,7 +93,8 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 # Unit test on the routed netlist, from unknown values, with the cell models and no timing
 pnr_gate_tb_cb_sched := tb_cb_sched_e2
 pnr_gate_files_cb_sched := dv/cb_sched/tb_cb_engine.sv dv/cb_sched/tb_cb_sched.sv dv/cb_sched/tb_cb_sched_tops.sv
-pnr_gate_args_cb_sched :=
+pnr_gate_cases_cb_sched := cb_sched cb_sched_preempt
+pnr_gate_args_cb_sched = $(if $(filter cb_sched_preempt,$(1)),+preempt)
 pnr_gate_vec_cb_sched :=
 
 # The ingest testbench holds both the ingest and the demultiplexer, so one runs as a netlist and the other as RTL
@@ -131,14 +132,20 @@ $(call pnr_dir,harq)/gates/%/blocks.txt: dv/harq/harq_ref.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --test $* --seed $(SEED) --out $(dir $@)
 
+# The front-end netlist runs the main case and the URGENT case with park events
 pnr_gate_tb_frontend := tb_frontend
 pnr_gate_files_frontend := dv/models/fakeregfile_128x64.v dv/frontend/tb_frontend.sv
-pnr_gate_args_frontend = +vec=$(call pnr_dir,frontend)/gates/vec
-pnr_gate_vec_frontend = $(call pnr_dir,frontend)/gates/vec/desc.hex
+pnr_gate_cases_frontend := vec urgent
+pnr_gate_args_frontend = +vec=$(call pnr_dir,frontend)/gates/$(1) $(if $(filter urgent,$(1)),+free_any +park)
+pnr_gate_vec_frontend = $(call pnr_dir,frontend)/gates/vec/desc.hex $(call pnr_dir,frontend)/gates/urgent/desc.hex
 
 $(call pnr_dir,frontend)/gates/vec/desc.hex: dv/frontend/gen_fe.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $< --seed $(SEED) --jobs 160 --out $(dir $@)
+
+$(call pnr_dir,frontend)/gates/urgent/desc.hex: dv/frontend/gen_fe.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $< --seed $(SEED) --jobs 160 --urgent --out $(dir $@)
 
 pnr_gate_tb_regs := tb_regs
 pnr_gate_files_regs := dv/regs/tb_regs.sv

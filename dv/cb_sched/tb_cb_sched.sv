@@ -79,6 +79,7 @@ module tb_cb_sched;
   wire [`PUD_SLOT_W-1:0] park_slot;
   wire [`PUD_C_W-1:0] park_cb;
   wire resume_valid;
+  wire urgent_pending;
 
   pud_cb_sched
 `ifndef PUD_NETLIST
@@ -148,6 +149,7 @@ module tb_cb_sched;
       .park_slot   (park_slot),
       .park_cb     (park_cb),
       .resume_valid(resume_valid),
+      .urgent_pending(urgent_pending),
       .m_dec_tid   (out_tid),
       .idle        (idle)
   );
@@ -269,13 +271,15 @@ module tb_cb_sched;
 
   // Block commands with random gaps, and an urgent_valid for each URGENT job
   // once the source has taken the block lead_of ahead of its first, so never
-  // after its first record is offered
+  // after its first record is offered. The directed cases ask for a pulse of
+  // their own with pulse_request.
   integer cmd_next;
   integer cmd_first;
   integer source_limit;
   integer gap_percent;
   integer pulse_block;
   integer urgent_pulses = 0;
+  bit pulse_request = 1'b0;
 
   function automatic integer next_urgent_job(input integer from);
     integer b;
@@ -297,7 +301,11 @@ module tb_cb_sched;
         ecmd_data <= cmd_of[cmd_next % BLOCKS];
       end
       urgent_valid <= 1'b0;
-      if (pulse_block < source_limit && cmd_next >= pulse_block - lead_of[pulse_block]) begin
+      if (pulse_request) begin
+        urgent_valid <= 1'b1;
+        urgent_pulses = urgent_pulses + 1;
+        pulse_request = 1'b0;
+      end else if (pulse_block < source_limit && cmd_next >= pulse_block - lead_of[pulse_block]) begin
         urgent_valid <= 1'b1;
         urgent_pulses = urgent_pulses + 1;
         pulse_block = next_urgent_job(pulse_block + 1);
@@ -498,6 +506,11 @@ module tb_cb_sched;
       end
       if (resume_valid !== resume_event_due) begin
         $error("resume event %b, expected %b", resume_valid, resume_event_due);
+        errors = errors + 1;
+      end
+      if (urgent_pending !== (model_urgent > 0)) begin
+        $error("urgent_pending %b with %0d URGENT jobs announced and not all taken", urgent_pending,
+               model_urgent);
         errors = errors + 1;
       end
       park_event_due = park_take;
@@ -1058,8 +1071,8 @@ module tb_cb_sched;
       $display("PASS tb_cb_sched ENGINES=%0d: %0d cycles, %0d cycles of out-of-order waits, %0d governed blocks, %0d placed off the release 1.0 choice, %0d blocks retired while the soft stream was held",
                ENGINES, cycle, waited_cycles, governed_blocks, governed_moves, held_retires);
       if (preempt)
-        $display("  preemption: %0d URGENT jobs announced, %0d URGENT blocks sent, %0d blocks parked and resumed, %0d cycles a HARQ4 block waited for the park ring, %0d decisions held by the HARQ manager",
-                 urgent_pulses, urgent_blocks, parks, ring_waits, held_decisions);
+        $display("  preemption: %0d URGENT jobs announced, %0d URGENT blocks sent, %0d blocks parked, %0d resumed, %0d cycles a HARQ4 block waited for the park ring, %0d cycles a decision was held",
+                 urgent_pulses, urgent_blocks, parks, resumes, ring_waits, held_decisions);
     end
     if (errors != 0) $error("FAIL tb_cb_sched: %0d errors", errors);
     $finish;

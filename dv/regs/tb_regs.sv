@@ -77,6 +77,13 @@ module tb_regs;
   wire [31:0] time_now;
   reg  [IDLE_W-1:0] unit_idle = {IDLE_W{1'b1}};
   wire        irq;
+  wire [39:0] park_base;
+  wire [ 7:0] park_blocks;
+  reg         job_urgent = 1'b0;
+  reg         job_no_preempt = 1'b0;
+  reg         park_valid = 1'b0;
+  reg  [ 3:0] park_slot;
+  reg         resume_valid = 1'b0;
 
   pud_regs
 `ifndef PUD_NETLIST
@@ -110,7 +117,9 @@ module tb_regs;
       .blk_early(blk_early), .blk_deadline(blk_deadline), .blk_capped(blk_capped),
       .tb_gov(tb_gov), .job_ring_index(job_ring_index), .soft_done_valid(soft_done_valid),
       .soft_done_slot(soft_done_slot), .soft_sent(soft_sent), .time_now(time_now),
-      .unit_idle(unit_idle), .irq(irq)
+      .unit_idle(unit_idle), .park_base(park_base), .park_blocks(park_blocks),
+      .job_urgent(job_urgent), .job_no_preempt(job_no_preempt), .park_valid(park_valid),
+      .park_slot(park_slot), .resume_valid(resume_valid), .irq(irq)
   );
 
   // Both halves of a write are held, so it takes effect in this cycle
@@ -309,6 +318,74 @@ module tb_regs;
     expect_reg(12'h04C, {1'b0, gov, ring_of(w0[15:0])}, {what, " word 3"});
   endtask
 
+  // Word 0 of a record
+  function automatic [31:0] word0(input [15:0] tag, input [7:0] flags, input tb, input crc_ok,
+                                  input part1 = 1'b0, input preempted = 1'b0,
+                                  input no_preempt = 1'b0);
+    word0 = {3'd0, no_preempt, preempted, part1, tb, crc_ok, flags, tag};
+  endfunction
+
+  // Job report of an URGENT job, or of one served without preemption
+  task automatic report_urgent(input [3:0] slot, input [15:0] tag, input [5:0] expect_mask,
+                               input urgent, input no_preempt = 1'b0);
+    job_urgent = urgent;
+    job_no_preempt = no_preempt;
+    report_job(slot, tag, 1'b0, 8'd0, expect_mask);
+    job_urgent = 1'b0;
+    job_no_preempt = 1'b0;
+  endtask
+
+  task automatic park(input [3:0] slot);
+    @(negedge clk);
+    park_valid = 1'b1;
+    park_slot = slot;
+    @(negedge clk);
+    park_valid = 1'b0;
+  endtask
+
+  task automatic resume;
+    @(negedge clk);
+    resume_valid = 1'b1;
+    @(negedge clk);
+    resume_valid = 1'b0;
+  endtask
+
+  // Every record written: its slot and cycle
+  integer cycle_count = 0;
+  reg [3:0] free_slots[$];
+  integer free_cycles[$];
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst_n && slot_free_valid) begin
+      free_slots.push_back(slot_free_slot);
+      free_cycles.push_back(cycle_count);
+    end
+  end
+
+  task automatic expect_frees(input reg [3:0] slots[$], input string what);
+    if (free_slots != slots) begin
+      $error("%s: slots freed %p, expected %p", what, free_slots, slots);
+      errors = errors + 1;
+    end
+    free_slots.delete();
+    free_cycles.delete();
+  endtask
+
+  // Pops every record and checks their TAGs in FIFO order
+  task automatic expect_tags(input reg [15:0] tags[$], input string what);
+    reg [31:0] data;
+    expect_reg(LEVEL, tags.size(), {what, ": records"});
+    foreach (tags[k]) begin
+      axil_read(12'h040, data);
+      if (data[15:0] !== tags[k]) begin
+        $error("%s: record %0d has TAG %h, expected %h", what, k, data[15:0], tags[k]);
+        errors = errors + 1;
+      end
+      expect_reg(12'h04C, {16'd0, ring_of(tags[k])}, {what, ": word 3"});
+      axil_write(POP, 32'h1);
+    end
+  endtask
+
   localparam [11:0] ID = 12'h000, BUILD = 12'h004, CTRL = 12'h008, STATUS = 12'h00C;
   localparam [11:0] IRQ_STATUS = 12'h010, IRQ_ENABLE = 12'h014, BASE_LO = 12'h018;
   localparam [11:0] BASE_HI = 12'h01C, SIZE = 12'h020, TAIL = 12'h024, HEAD = 12'h028;
@@ -318,26 +395,238 @@ module tb_regs;
   localparam [11:0] STAT_DESC = 12'h078, STAT_AXI = 12'h07C, STAT_STRAY = 12'h080;
   localparam [11:0] STAT_LATE = 12'h084, STAT_CAPPED = 12'h088, STAT_DL_STOP = 12'h08C;
   localparam [11:0] STAT_SOFT = 12'h090;
+  localparam [11:0] PARK_LO = 12'h094, PARK_HI = 12'h098, PARK_BLOCKS = 12'h09C;
+  localparam [11:0] STAT_PREEMPT = 12'h0A0, STAT_PARKED = 12'h0A4, STAT_RESUMED = 12'h0A8;
   localparam STAT_COUNT = 13;
-  localparam REGS_SEEN = 37;
+  localparam REGS_SEEN = 43;
 
   // Read-only registers, the unmapped offsets 0x038, 0x03C, 0x050 to 0x058,
-  // 0x094 and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
-  // STAT_CLEAR and TIME
-  localparam [11:0] ignored_writes[27] = '{
+  // 0x0AC and 0xFFC, and offsets one byte past CTRL, IRQ_STATUS, COMP_POP,
+  // STAT_CLEAR, TIME and PARK_BLOCKS
+  localparam [11:0] ignored_writes[31] = '{
       12'h000, 12'h004, 12'h00C, 12'h028, 12'h02C, 12'h040, 12'h044, 12'h048, 12'h04C,
-      12'h060, 12'h06C, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h038, 12'h03C, 12'h050,
-      12'h058, 12'h094, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D, 12'h026, 12'h035
+      12'h060, 12'h06C, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h0A0, 12'h0A8, 12'h038,
+      12'h03C, 12'h050, 12'h058, 12'h0AC, 12'hFFC, 12'h009, 12'h011, 12'h031, 12'h05D,
+      12'h026, 12'h035, 12'h09D, 12'h0A4
   };
-  localparam [11:0] zero_reads[8] = '{
-      12'h030, 12'h05C, 12'h038, 12'h094, 12'h009, 12'h001, 12'h062, 12'hFFF
+  localparam [11:0] zero_reads[9] = '{
+      12'h030, 12'h05C, 12'h038, 12'h0AC, 12'h009, 12'h001, 12'h062, 12'h09E, 12'hFFF
   };
+
+  // Random completion run. The model below follows the job reports and events
+  // that reach the register file, as the interface chapter gives them, and
+  // checks every record written against them: only an URGENT job may go ahead
+  // of an older one, a record waits for all its parts unless quiesced, and
+  // its fields. It also checks progress: a complete job that may be written
+  // (the oldest, or any URGENT one) never waits 8 cycles with room in the FIFO
+  // while no record is written.
+  localparam RANDOM_JOBS = 400;
+
+  bit          random_phase = 1'b0;
+  bit          random_live[16];
+  reg   [15:0] random_tag[16];
+  reg   [ 5:0] random_expect[16];
+  reg   [ 5:0] random_got[16];
+  bit          random_urgent[16];
+  bit          random_no_preempt[16];
+  bit          random_preempted[16];
+  reg   [ 7:0] random_flags[16];
+  reg   [63:0] random_status[16];
+  reg   [14:0] random_gov[16];
+  reg   [ 3:0] random_order[$];
+  reg  [127:0] random_records[$];
+  integer      random_level = 0;
+  integer      random_waiting = 0;
+  integer      random_written = 0;
+  integer      random_parks = 0;
+  integer      random_resumes = 0;
+  integer      random_preempts = 0;
+  integer      random_ahead = 0;
+  integer      random_forced = 0;
+  integer      random_full = 0;
+
+  function automatic bit random_complete(input [3:0] slot);
+    random_complete = (random_got[slot] & random_expect[slot]) == random_expect[slot];
+  endfunction
+
+  function automatic [127:0] random_record(input [3:0] slot, input forced);
+    reg [7:0] flags;
+    reg tb;
+    reg [63:0] status;
+    tb = random_got[slot][3];
+    status = random_status[slot];
+    flags = random_flags[slot];
+    if (forced && !random_complete(slot)) flags[4] = 1'b1;
+    if (tb && status[1]) flags[4] = 1'b1;
+    random_record = 128'd0;
+    random_record[31:0] = word0(random_tag[slot], flags & 8'h1F, tb, tb && status[0], 1'b0,
+                                random_preempted[slot], random_no_preempt[slot]);
+    random_record[111:96] = ring_of(random_tag[slot]);
+    if (tb) begin
+      random_record[63:32] = {status[39:32], 2'd0, status[29:24], status[15:8], status[23:16]};
+      random_record[79:64] = status[55:40];
+      random_record[126:112] = {random_gov[slot][14], random_gov[slot][13:8], random_gov[slot][7:0]};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (random_phase && rst_n) begin
+      // Record written in this cycle
+      if (slot_free_valid) begin
+        if (!random_live[slot_free_slot]) begin
+          $error("random run: record for slot %0d with no job", slot_free_slot);
+          errors = errors + 1;
+        end else begin
+          if (!random_urgent[slot_free_slot] && random_order[0] != slot_free_slot) begin
+            $error("random run: job %h without URGENT written ahead of slot %0d",
+                   random_tag[slot_free_slot], random_order[0]);
+            errors = errors + 1;
+          end
+          if (!random_complete(slot_free_slot) && !(quiesce && &unit_idle)) begin
+            $error("random run: job %h written incomplete", random_tag[slot_free_slot]);
+            errors = errors + 1;
+          end
+          if (random_order[0] != slot_free_slot) random_ahead = random_ahead + 1;
+          if (!random_complete(slot_free_slot)) random_forced = random_forced + 1;
+          random_records.push_back(random_record(slot_free_slot, quiesce && &unit_idle));
+          random_live[slot_free_slot] = 1'b0;
+          foreach (random_order[k]) begin
+            if (random_order[k] == slot_free_slot) begin
+              random_order.delete(k);
+              break;
+            end
+          end
+          random_level = random_level + 1;
+          random_written = random_written + 1;
+        end
+      end
+      if (write_held && awaddr == POP && wdata[0] && random_level > 0) random_level = random_level - 1;
+      if (random_level == 16) random_full = random_full + 1;
+
+      // Reports and events of this cycle, for jobs still in flight
+      if (job_valid) begin
+        random_live[job_slot] = 1'b1;
+        random_tag[job_slot] = job_tag;
+        random_expect[job_slot] = job_expect;
+        random_got[job_slot] = 6'd0;
+        random_urgent[job_slot] = job_urgent && !job_no_preempt;
+        random_no_preempt[job_slot] = job_no_preempt;
+        random_preempted[job_slot] = 1'b0;
+        random_flags[job_slot] = job_flags;
+        random_order.push_back(job_slot);
+      end
+      if (tb_valid && random_live[tb_slot]) begin
+        random_got[tb_slot][3] = 1'b1;
+        random_status[tb_slot] = tb_status;
+        random_gov[tb_slot] = tb_gov;
+      end
+      if (harq_done_valid && random_live[harq_done_slot]) begin
+        random_got[harq_done_slot][4] = 1'b1;
+        random_flags[harq_done_slot] = random_flags[harq_done_slot] | harq_done_flags;
+      end
+      for (int i = 0; i < 3; i++) begin
+        if (uci_done_valid[i] && random_live[uci_done_slot[4*i+:4]])
+          random_got[uci_done_slot[4*i+:4]][i] = 1'b1;
+      end
+      if (soft_done_valid && random_live[soft_done_slot]) random_got[soft_done_slot][5] = 1'b1;
+      if (park_valid) begin
+        random_parks = random_parks + 1;
+        if (random_live[park_slot] && !random_preempted[park_slot]) begin
+          random_preempted[park_slot] = 1'b1;
+          random_preempts = random_preempts + 1;
+        end
+      end
+      if (resume_valid) random_resumes = random_resumes + 1;
+
+      // Progress
+      if (!slot_free_valid && random_level < 16 && random_order.size() > 0 &&
+          (random_complete(random_order[0]) ||
+           random_order.sum() with (int'(random_urgent[item] && random_complete(item))) > 0)) begin
+        random_waiting = random_waiting + 1;
+        if (random_waiting == 8) begin
+          $error("random run: a complete job waits with room in the FIFO");
+          errors = errors + 1;
+        end
+      end else begin
+        random_waiting = 0;
+      end
+    end
+  end
+
+  // One random event of each kind, for a job in flight that still lacks it
+  task automatic random_events(input integer part_pct, input integer park_pct);
+    reg [3:0] slot;
+    reg [3:0] candidates[$];
+    @(negedge clk);
+    for (int part = 0; part < 6; part++) begin
+      candidates = random_order.find(item) with (random_expect[item][part] && !random_got[item][part]);
+      if (candidates.size() > 0 && $urandom % 100 < part_pct) begin
+        slot = candidates[$urandom % candidates.size()];
+        case (part)
+          0, 1, 2: begin
+            uci_done_valid[part] = 1'b1;
+            uci_done_slot[4*part+:4] = slot;
+          end
+          3: begin
+            tb_valid = 1'b1;
+            tb_slot = slot;
+            tb_status = {$urandom, $urandom};
+            tb_gov = 15'($urandom);
+          end
+          4: begin
+            harq_done_valid = 1'b1;
+            harq_done_slot = slot;
+            harq_done_flags = ($urandom % 4 == 0) ? 8'h04 : 8'h00;
+          end
+          default: begin
+            soft_done_valid = 1'b1;
+            soft_done_slot = slot;
+          end
+        endcase
+      end
+    end
+    candidates = random_order.find(item) with (!random_complete(item));
+    if (candidates.size() > 0 && $urandom % 100 < park_pct) begin
+      park_valid = 1'b1;
+      park_slot = candidates[$urandom % candidates.size()];
+    end
+    if ($urandom % 100 < park_pct) resume_valid = 1'b1;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    tb_valid = 1'b0;
+    harq_done_valid = 1'b0;
+    soft_done_valid = 1'b0;
+    park_valid = 1'b0;
+    resume_valid = 1'b0;
+  endtask
+
+  // Job reports in slot rotation, each with its fetch, as the front end sends them
+  task automatic random_report(inout reg [3:0] next_slot, input integer number);
+    @(negedge clk);
+    fetch_issued = 1'b1;
+    job_valid = 1'b1;
+    job_slot = next_slot;
+    job_tag = 16'(16'h6000 + number);
+    job_ring_index = ring_of(job_tag);
+    job_part1 = 1'b0;
+    job_flags = ($urandom % 8 == 0) ? 8'h08 : 8'h00;
+    job_expect = ($urandom % 6 == 0) ? 6'd0 : 6'($urandom);
+    job_urgent = $urandom % 3 == 0;
+    job_no_preempt = $urandom % 8 == 0;
+    @(negedge clk);
+    fetch_issued = 1'b0;
+    job_valid = 1'b0;
+    job_urgent = 1'b0;
+    job_no_preempt = 1'b0;
+    next_slot = next_slot + 1'b1;
+  endtask
 
   initial begin
     reg [31:0] data;
     reg [63:0] status;
     reg [31:0] snapshot[REGS_SEEN];
     reg [31:0] time_read;
+    integer event_cycle;
     integer k;
 
     // An access waits through reset and completes in the first cycle after it
@@ -382,6 +671,16 @@ module tb_regs;
     expect_reg(LEVEL, 32'd0, "COMP_LEVEL");
     for (k = 0; k < 4; k = k + 1) expect_reg(12'h040 + 4 * k, 32'd0, "COMP_DATA empty");
     for (k = 0; k < STAT_COUNT; k = k + 1) expect_reg(STAT_JOBS + 4 * k, 32'd0, "statistics");
+    expect_reg(PARK_LO, 32'd0, "PARK_BASE_LO");
+    expect_reg(PARK_HI, 32'd0, "PARK_BASE_HI");
+    expect_reg(PARK_BLOCKS, 32'd0, "PARK_BLOCKS");
+    expect_reg(STAT_PREEMPT, 32'd0, "STAT_PREEMPT");
+    expect_reg(STAT_PARKED, 32'd0, "STAT_PARKED");
+    expect_reg(STAT_RESUMED, 32'd0, "STAT_RESUMED");
+    if (park_base !== 40'd0 || park_blocks !== 8'd0) begin
+      $error("after reset: park_base %h, park_blocks %h", park_base, park_blocks);
+      errors = errors + 1;
+    end
     axil_read(TIME, time_read);
     expect_time(time_read, "TIME after reset");
     expect_reg(12'h038, 32'd0, "hole");
@@ -956,6 +1255,503 @@ module tb_regs;
     soft_sent = 1'b0;
     expect_reg(STAT_SOFT, 32'hFFFF_FFFF, "STAT_SOFT saturates");
 `endif
+
+    // Park ring registers: reserved bits, writes while fetching is enabled
+    // but nothing is in flight, and the lock while a job is in flight
+    axil_write(STAT_CLEAR, 32'h1);
+    axil_write(CTRL, 32'h1);
+    axil_write(PARK_LO, 32'hFFFF_FFFF);
+    axil_write(PARK_HI, 32'hFFFF_FFA5);
+    axil_write(PARK_BLOCKS, 32'hFFFF_FF37);
+    expect_reg(PARK_LO, 32'hFFFF_FE00, "PARK_BASE_LO write");
+    expect_reg(PARK_HI, 32'h0000_00A5, "PARK_BASE_HI write");
+    expect_reg(PARK_BLOCKS, 32'h0000_0037, "PARK_BLOCKS write");
+    if (park_base !== 40'hA5_FFFF_FE00 || park_blocks !== 8'h37) begin
+      $error("park_base %h, park_blocks %h", park_base, park_blocks);
+      errors = errors + 1;
+    end
+    fetch;
+    axil_write(PARK_BLOCKS, 32'h5);
+    expect_reg(PARK_BLOCKS, 32'h37, "PARK_BLOCKS locked while a fetch is outstanding");
+    prefetched = 1'b1;
+    report_job(4'd8, 16'hD001, 1'b0, 8'd0, 5'b11000);
+    prefetched = 1'b0;
+    axil_write(PARK_LO, 32'h1234_5600);
+    axil_write(PARK_HI, 32'h12);
+    axil_write(PARK_BLOCKS, 32'h5);
+    expect_reg(PARK_LO, 32'hFFFF_FE00, "PARK_BASE_LO locked while a job is in flight");
+    expect_reg(PARK_HI, 32'h0000_00A5, "PARK_BASE_HI locked while a job is in flight");
+    expect_reg(PARK_BLOCKS, 32'h0000_0037, "PARK_BLOCKS locked while a job is in flight");
+
+    // An URGENT job completes ahead of the older job, one cycle later than
+    // the oldest would, and the oldest then steps over its slot
+    status = 64'd0;
+    status[0] = 1'b1;
+    status[23:16] = 8'd1;
+    free_slots.delete();
+    free_cycles.delete();
+    report_urgent(4'd9, 16'hD002, 5'b11000, 1'b1);
+    tb_done(4'd9, status);
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd9;
+    harq_done_flags = 8'd0;
+    event_cycle = cycle_count;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (free_cycles.size() != 1 || free_cycles[0] - event_cycle != 2) begin
+      $error("URGENT record at %p, last part at %0d: expected 2 cycles", free_cycles, event_cycle);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd9}, "URGENT job ahead of the oldest");
+    expect_reg(STATUS, {23'd0, 5'd1, 4'd0}, "older job still in flight");
+    expect_record(word0(16'hD002, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "URGENT record");
+    axil_write(POP, 32'h1);
+    tb_done(4'd8, status);
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd8;
+    event_cycle = cycle_count;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (free_cycles.size() != 1 || free_cycles[0] - event_cycle != 1) begin
+      $error("oldest record at %p, last part at %0d: expected 1 cycle", free_cycles, event_cycle);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd8}, "older job after the URGENT one");
+    expect_record(word0(16'hD001, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "older record");
+    axil_write(POP, 32'h1);
+    expect_reg(STATUS, 32'h1, "idle after both records");
+    axil_write(PARK_BLOCKS, 32'h5);
+    expect_reg(PARK_BLOCKS, 32'h5, "PARK_BLOCKS written once idle");
+
+    // Several URGENT jobs: two complete in one cycle and leave nearest first,
+    // two cycles apart, a third follows, and a complete job without URGENT keeps waiting for
+    // the oldest
+    report_job(4'd10, 16'hE001, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd11, 16'hE002, 5'b11000, 1'b1);
+    report_job(4'd12, 16'hE003, 1'b0, 8'd0, 5'b00000);
+    report_urgent(4'd13, 16'hE004, 5'b11000, 1'b1);
+    report_urgent(4'd14, 16'hE005, 5'b00001, 1'b1);
+    tb_done(4'd13, status);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd0, "no record before an URGENT job is complete");
+    @(negedge clk);
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd13;
+    uci_done_valid[0] = 1'b1;
+    uci_done_slot[3:0] = 4'd14;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    uci_done_valid = 3'd0;
+    repeat (5) @(posedge clk);
+    if (free_cycles.size() != 2 || free_cycles[1] != free_cycles[0] + 2) begin
+      $error("two URGENT records at %p: expected two cycles apart", free_cycles);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd13, 4'd14}, "two URGENT jobs complete together");
+    tb_done(4'd11, status);
+    harq_done(4'd11, 8'd0);
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd11}, "the older URGENT job after the younger ones");
+    tb_done(4'd10, status);
+    harq_done(4'd10, 8'h04);
+    repeat (6) @(posedge clk);
+    expect_frees('{4'd10, 4'd12}, "oldest, then the complete job behind it");
+    expect_record(word0(16'hE004, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "first URGENT record");
+    expect_tags('{16'hE004, 16'hE005, 16'hE002, 16'hE001, 16'hE003}, "several URGENT jobs");
+    expect_reg(STATUS, 32'h1, "idle after the URGENT jobs");
+
+    // Jobs served without preemption keep ring order and carry NO_PREEMPT,
+    // whether or not the front end also marks them URGENT, and an URGENT job
+    // that overtakes them does not
+    report_urgent(4'd15, 16'hF001, 5'b11000, 1'b0, 1'b1);
+    report_urgent(4'd0, 16'hF002, 5'b00001, 1'b1, 1'b1);
+    report_urgent(4'd1, 16'hF003, 5'b00001, 1'b1);
+    uci_done(0, 4'd0);
+    uci_done(0, 4'd1);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd1}, "URGENT job ahead of NO_PREEMPT jobs");
+    expect_record(word0(16'hF003, 8'd0, 1'b0, 1'b0), 32'd0, 32'd0,
+                  "URGENT record ahead of a NO_PREEMPT job");
+    axil_write(POP, 32'h1);
+    tb_done(4'd15, status);
+    harq_done(4'd15, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd15, 4'd0}, "NO_PREEMPT jobs in ring order");
+    expect_record(word0(16'hF001, 8'd0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "NO_PREEMPT record");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hF002, 8'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1), 32'd0, 32'd0,
+                  "NO_PREEMPT record of a job marked URGENT");
+    axil_write(POP, 32'h1);
+
+    // Park and resume events: a job counts once at its first park, every
+    // park and resume counts, and a park for a slot with no job in flight
+    // counts only as a parked block and never reaches the next job there
+    report_job(4'd2, 16'hA001, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd3, 16'hA002, 5'b00001, 1'b1);
+    report_job(4'd4, 16'hA003, 1'b0, 8'd0, 5'b11000);
+    @(negedge clk);
+    park_valid = 1'b1;
+    park_slot = 4'd2;
+    @(negedge clk);
+    @(negedge clk);
+    park_slot = 4'd4;
+    resume_valid = 1'b1;
+    @(negedge clk);
+    park_valid = 1'b0;
+    @(negedge clk);
+    resume_valid = 1'b0;
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b1;
+`endif
+    park(4'd5);
+`ifndef PUD_NETLIST
+    dut.u_regs_chk.stale_allowed = 1'b0;
+`endif
+    resume;
+    expect_reg(STAT_PARKED, 32'd4, "STAT_PARKED");
+    expect_reg(STAT_PREEMPT, 32'd2, "STAT_PREEMPT");
+    expect_reg(STAT_RESUMED, 32'd3, "STAT_RESUMED");
+    report_job(4'd5, 16'hA004, 1'b0, 8'd0, 5'b00000);
+    uci_done(0, 4'd3);
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd3}, "URGENT job ahead of two parked jobs");
+    tb_done(4'd2, status);
+    harq_done(4'd2, 8'd0);
+    tb_done(4'd4, status);
+    harq_done(4'd4, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd2, 4'd4, 4'd5}, "parked jobs and the job behind them");
+    expect_record(word0(16'hA002, 8'd0, 1'b0, 1'b0), 32'd0, 32'd0, "URGENT job, nothing parked");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA001, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0, "PREEMPTED job");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA003, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "PREEMPTED job parked with a resume in the same cycle");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA004, 8'd0, 1'b0, 1'b0), 32'd0, 32'd0,
+                  "job in a slot that had a park event before its report");
+    axil_write(POP, 32'h1);
+
+    // The three counters saturate, and STAT_CLEAR wins over a first park and
+    // a resume in its own cycle, while the job's PREEMPTED flag stays
+    report_job(4'd6, 16'hA005, 1'b0, 8'd0, 5'b11000);
+    @(negedge clk);
+`ifndef PUD_NETLIST
+    dut.stat_reg[13] = 32'hFFFF_FFFF;
+    dut.stat_reg[14] = 32'hFFFF_FFFE;
+    dut.stat_reg[15] = 32'hFFFF_FFFF;
+`endif
+    park_valid = 1'b1;
+    park_slot = 4'd6;
+    resume_valid = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    park_valid = 1'b0;
+    resume_valid = 1'b0;
+`ifndef PUD_NETLIST
+    expect_reg(STAT_PREEMPT, 32'hFFFF_FFFF, "STAT_PREEMPT saturates");
+    expect_reg(STAT_PARKED, 32'hFFFF_FFFF, "STAT_PARKED saturates");
+    expect_reg(STAT_RESUMED, 32'hFFFF_FFFF, "STAT_RESUMED saturates");
+`endif
+    report_job(4'd7, 16'hA006, 1'b0, 8'd0, 5'b11000);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = STAT_CLEAR;
+    wvalid = 1'b1;
+    wdata = 32'h1;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    park_valid = 1'b1;
+    park_slot = 4'd7;
+    resume_valid = 1'b1;
+    if (!write_held) begin
+      $error("STAT_CLEAR did not take effect with the park event");
+      errors = errors + 1;
+    end
+    @(negedge clk);
+    park_valid = 1'b0;
+    resume_valid = 1'b0;
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    expect_reg(STAT_PREEMPT, 32'd0, "STAT_CLEAR meeting a first park");
+    expect_reg(STAT_PARKED, 32'd0, "STAT_CLEAR meeting a park");
+    expect_reg(STAT_RESUMED, 32'd0, "STAT_CLEAR meeting a resume");
+    park(4'd7);
+    expect_reg(STAT_PREEMPT, 32'd0, "a second park of a job does not count it again");
+    expect_reg(STAT_PARKED, 32'd1, "a second park counts as a parked block");
+    tb_done(4'd6, status);
+    harq_done(4'd6, 8'd0);
+    tb_done(4'd7, status);
+    harq_done(4'd7, 8'd0);
+    repeat (4) @(posedge clk);
+    expect_frees('{4'd6, 4'd7}, "jobs met by STAT_CLEAR");
+    expect_record(word0(16'hA005, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "record of the saturation job");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hA006, 8'd0, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "PREEMPTED kept through STAT_CLEAR");
+    axil_write(POP, 32'h1);
+
+    // With the FIFO full an URGENT job waits like any other and enters on a
+    // pop, while the oldest job is still in flight; the 16 jobs before it
+    // take every slot once, so parked and URGENT slots are used again
+    for (k = 0; k < 16; k = k + 1) report_job(4'(8 + k), 16'(16'hB100 + k), 1'b0, 8'd0, 5'd0);
+    report_job(4'd8, 16'hB001, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd9, 16'hB002, 5'b11000, 1'b1);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "FIFO full");
+    free_slots.delete();
+    free_cycles.delete();
+    tb_done(4'd9, status);
+    harq_done(4'd9, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "URGENT record waits for room");
+    expect_frees('{}, "no slot freed while the FIFO is full");
+    axil_write(POP, 32'h1);
+    repeat (3) @(posedge clk);
+    expect_reg(LEVEL, 32'd16, "URGENT record entered after the pop");
+    expect_frees('{4'd9}, "URGENT slot freed on the pop");
+    tb_done(4'd8, status);
+    harq_done(4'd8, 8'd0);
+    for (k = 0; k < 15; k = k + 1) begin
+      axil_read(12'h040, data);
+      if (data !== word0(16'(16'hB101 + k), 8'd0, 1'b0, 1'b0)) begin
+        $error("record %0d of the full FIFO: %h", k + 1, data);
+        errors = errors + 1;
+      end
+      axil_write(POP, 32'h1);
+    end
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd8}, "oldest slot freed once there is room");
+    expect_tags('{16'hB002, 16'hB001}, "URGENT and oldest records after the full FIFO");
+
+    // Quiesce: parked jobs and an incomplete URGENT job get ABORT records in
+    // ring order, after the URGENT job that completed ahead of them, and the
+    // complete job at the end gets none
+    report_job(4'd10, 16'hC101, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd11, 16'hC102, 5'b11000, 1'b1);
+    report_job(4'd12, 16'hC103, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd13, 16'hC104, 5'b00001, 1'b1);
+    report_job(4'd14, 16'hC105, 1'b0, 8'd0, 5'b00000);
+    park(4'd10);
+    park(4'd12);
+    tb_done(4'd10, status);
+    tb_done(4'd11, status);
+    harq_done(4'd11, 8'd0);
+    repeat (3) @(posedge clk);
+    expect_frees('{4'd11}, "URGENT job ahead of parked jobs");
+    @(negedge clk);
+    unit_idle = {IDLE_W{1'b1}} >> 1;
+    axil_write(CTRL, 32'h2);
+    repeat (5) @(posedge clk);
+    expect_frees('{}, "no forced record while a unit is busy");
+    @(negedge clk);
+    unit_idle = {IDLE_W{1'b1}};
+    repeat (8) @(posedge clk);
+    expect_frees('{4'd10, 4'd12, 4'd13, 4'd14}, "forced records in ring order");
+    expect_reg(STATUS, 32'h3, "quiesced with parked jobs");
+    expect_record(word0(16'hC102, 8'd0, 1'b1, 1'b1), 32'd1, 32'd0, "URGENT record before quiesce");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC101, 8'h10, 1'b1, 1'b1, 1'b0, 1'b1), 32'd1, 32'd0,
+                  "parked job with a TB status, forced");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC103, 8'h10, 1'b0, 1'b0, 1'b0, 1'b1), 32'd0, 32'd0,
+                  "parked job with no part, forced");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC104, 8'h10, 1'b0, 1'b0), 32'd0, 32'd0, "incomplete URGENT job, forced");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC105, 8'h00, 1'b0, 1'b0), 32'd0, 32'd0, "complete job, forced");
+    axil_write(POP, 32'h1);
+
+    // Reset clears the park registers and the slot marks, and an URGENT job
+    // overtakes again from slot 0
+    axil_write(PARK_LO, 32'h0000_3200);
+    axil_write(PARK_HI, 32'h7);
+    expect_reg(PARK_LO, 32'h0000_3200, "PARK_BASE_LO written while quiesced");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    expect_reg(PARK_LO, 32'd0, "PARK_BASE_LO after reset");
+    expect_reg(PARK_HI, 32'd0, "PARK_BASE_HI after reset");
+    expect_reg(PARK_BLOCKS, 32'd0, "PARK_BLOCKS after reset");
+    if (park_base !== 40'd0 || park_blocks !== 8'd0) begin
+      $error("after reset: park_base %h, park_blocks %h", park_base, park_blocks);
+      errors = errors + 1;
+    end
+    free_slots.delete();
+    free_cycles.delete();
+    report_job(4'd0, 16'hC201, 1'b0, 8'd0, 5'b00001);
+    report_urgent(4'd1, 16'hC202, 5'b00001, 1'b1);
+    report_job(4'd2, 16'hC203, 1'b0, 8'd0, 5'b00000);
+    uci_done(0, 4'd1);
+    repeat (3) @(posedge clk);
+    uci_done(0, 4'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd1, 4'd0, 4'd2}, "URGENT job after a reset");
+    expect_tags('{16'hC202, 16'hC201, 16'hC203}, "records after a reset");
+
+    // The oldest completing one cycle after an URGENT job still goes first
+    report_job(4'd3, 16'hC301, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd4, 16'hC302, 5'b00001, 1'b1);
+    tb_done(4'd3, status);
+    @(negedge clk);
+    uci_done_valid[0] = 1'b1;
+    uci_done_slot[3:0] = 4'd4;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    harq_done_valid = 1'b1;
+    harq_done_slot = 4'd3;
+    harq_done_flags = 8'd0;
+    @(negedge clk);
+    harq_done_valid = 1'b0;
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd3, 4'd4}, "oldest and URGENT job complete a cycle apart");
+    expect_tags('{16'hC301, 16'hC302}, "oldest before the URGENT job of the cycle before");
+
+    // Complete URGENT jobs on both sides of the slot wrap leave in ring order
+    for (k = 5; k < 14; k = k + 1) report_job(4'(k), 16'(16'hC400 + k), 1'b0, 8'd0, 5'd0);
+    for (k = 5; k < 14; k = k + 1) axil_write(POP, 32'h1);
+    free_slots.delete();
+    free_cycles.delete();
+    report_job(4'd14, 16'hC501, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd15, 16'hC502, 5'b00001, 1'b1);
+    report_job(4'd0, 16'hC503, 1'b0, 8'd0, 5'b00001);
+    report_urgent(4'd1, 16'hC504, 5'b01000, 1'b1);
+    @(negedge clk);
+    uci_done_valid[0] = 1'b1;
+    uci_done_slot[3:0] = 4'd15;
+    tb_valid = 1'b1;
+    tb_slot = 4'd1;
+    tb_status = status;
+    tb_gov = 15'd0;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    tb_valid = 1'b0;
+    uci_done(0, 4'd0);
+    tb_done(4'd14, status);
+    harq_done(4'd14, 8'd0);
+    repeat (5) @(posedge clk);
+    expect_frees('{4'd15, 4'd1, 4'd14, 4'd0}, "URGENT jobs across the slot wrap");
+    expect_tags('{16'hC502, 16'hC504, 16'hC501, 16'hC503}, "records across the slot wrap");
+
+    // An URGENT oldest job leaves by its own path, and an URGENT job behind
+    // an incomplete one, complete in the same cycle, follows one cycle later
+    report_urgent(4'd2, 16'hC601, 5'b00001, 1'b1);
+    report_job(4'd3, 16'hC602, 1'b0, 8'd0, 5'b00100);
+    report_urgent(4'd4, 16'hC603, 5'b00010, 1'b1);
+    @(negedge clk);
+    uci_done_valid = 3'b011;
+    uci_done_slot[7:0] = 8'h42;
+    event_cycle = cycle_count;
+    @(negedge clk);
+    uci_done_valid = 3'd0;
+    repeat (5) @(posedge clk);
+    if (free_cycles.size() != 2 || free_cycles[0] - event_cycle != 1 ||
+        free_cycles[1] - event_cycle != 2) begin
+      $error("URGENT oldest and the URGENT job behind it at %p, last parts at %0d", free_cycles,
+             event_cycle);
+      errors = errors + 1;
+    end
+    expect_frees('{4'd2, 4'd4}, "URGENT oldest and an URGENT job behind it");
+    uci_done(2, 4'd3);
+    repeat (4) @(posedge clk);
+    expect_frees('{4'd3}, "the job between them");
+    expect_tags('{16'hC601, 16'hC603, 16'hC602}, "URGENT oldest first");
+
+    // Random completion run from reset, records read and popped by a reader
+    // of its own at its own pace, then a quiesce with parked jobs in flight
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    axil_write(STAT_CLEAR, 32'h1);
+    random_phase = 1'b1;
+    begin
+      reg [3:0] next_slot;
+      integer reported;
+      bit reading;
+      bit quiesce_request;
+      reg [127:0] actual;
+      next_slot = 4'd0;
+      reported = 0;
+      reading = 1'b1;
+      quiesce_request = 1'b0;
+      fork
+        begin
+          while (reported < RANDOM_JOBS || random_order.size() > 0) begin
+            if (reported < RANDOM_JOBS && !random_live[next_slot] && $urandom % 4 == 0) begin
+              random_report(next_slot, reported);
+              reported = reported + 1;
+            end else begin
+              random_events(8, 5);
+            end
+          end
+          // Jobs left incomplete, some of them parked, for the quiesce
+          for (k = 0; k < 10; k = k + 1) begin
+            random_report(next_slot, reported);
+            reported = reported + 1;
+          end
+          for (k = 0; k < 40; k = k + 1) random_events(3, 30);
+          @(negedge clk);
+          unit_idle = {IDLE_W{1'b1}} >> 1;
+          quiesce_request = 1'b1;
+          while (!quiesce) @(negedge clk);
+          repeat (10) @(negedge clk);
+          unit_idle = {IDLE_W{1'b1}};
+          while (random_order.size() > 0) @(negedge clk);
+          while (random_level > 0) @(negedge clk);
+          reading = 1'b0;
+        end
+        begin
+          // The bus has one driver, so the quiesce is written from here
+          while (reading) begin
+            if (quiesce_request && !quiesce) axil_write(CTRL, 32'h2);
+            repeat ($urandom % 4) @(negedge clk);
+            axil_read(LEVEL, data);
+            if (data != 0) begin
+              axil_read(12'h040, actual[31:0]);
+              axil_read(12'h044, actual[63:32]);
+              axil_read(12'h048, actual[95:64]);
+              axil_read(12'h04C, actual[127:96]);
+              if (random_records.size() == 0) begin
+                $error("random run: record %h with none expected", actual);
+                errors = errors + 1;
+              end else if (actual !== random_records[0]) begin
+                $error("random run: record %h, expected %h", actual, random_records[0]);
+                errors = errors + 1;
+                void'(random_records.pop_front());
+              end else begin
+                void'(random_records.pop_front());
+              end
+              axil_write(POP, 32'h1);
+            end
+          end
+        end
+      join
+      random_phase = 1'b0;
+      $display("random run: %0d jobs, %0d records (%0d ahead of an older job, %0d forced), %0d parks, %0d resumes, %0d jobs preempted, %0d cycles with the FIFO full",
+               reported, random_written, random_ahead, random_forced, random_parks,
+               random_resumes, random_preempts, random_full);
+      if (random_written != reported || random_records.size() != 0) begin
+        $error("random run: %0d records for %0d jobs, %0d not read", random_written, reported,
+               random_records.size());
+        errors = errors + 1;
+      end
+      expect_reg(STATUS, 32'h3, "quiesced after the random run");
+      expect_reg(STAT_JOBS, random_written, "STAT_JOBS of the random run");
+      expect_reg(STAT_PARKED, random_parks, "STAT_PARKED of the random run");
+      expect_reg(STAT_RESUMED, random_resumes, "STAT_RESUMED of the random run");
+      expect_reg(STAT_PREEMPT, random_preempts, "STAT_PREEMPT of the random run");
+    end
 
     if (errors == 0) $display("PASS tb_regs");
     else $error("FAIL tb_regs: %0d errors", errors);
