@@ -31,6 +31,18 @@ bind pud_harq_hazard pud_harq_copy_chk #(
     .copy    ({cmb_addr_reg, cmb_nlines_reg, cmb_combine_reg, cmb_harq4_reg})
 );
 
+// Prefetch pointer address against the table entry
+bind pud_harq_hazard pud_harq_copy_chk #(
+    .WIDTH(ADDR_W),
+    .NAME ("prefetch pointer address")
+) u_rd_addr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (rd_valid),
+    .original(addr_reg[rd_index]),
+    .copy    (rd_addr_reg)
+);
+
 // Reorder buffer read address against the combine position
 bind pud_harq_cmb pud_harq_copy_chk #(
     .WIDTH(ID_W + BURST_W + 1),

@@ -62,6 +62,7 @@ module pud_harq_hazard #(
   reg [PTR_W-1:0] cmb_reg;
   reg [PTR_W-1:0] head_reg;
 
+  reg [ADDR_W-1:0] rd_addr_reg;
   reg [ADDR_W-1:0] cmb_addr_reg;
   reg [NLINES_W-1:0] cmb_nlines_reg;
   reg cmb_combine_reg;
@@ -81,7 +82,7 @@ module pud_harq_hazard #(
 
   // Pointer outputs
   assign rd_valid = (rd_reg != tail_reg);
-  assign rd_addr = addr_reg[rd_index];
+  assign rd_addr = rd_addr_reg;
   assign rd_nlines = nlines_reg[rd_index];
   assign rd_combine = combine_reg[rd_index];
   assign rd_harq4 = harq4_reg[rd_index];
@@ -149,6 +150,19 @@ module pud_harq_hazard #(
       cmb_combine_reg <= cmb_advance ? step_combine : stay_combine;
       cmb_harq4_reg   <= cmb_advance ? step_harq4 : stay_harq4;
     end
+  end
+
+  // Prefetch pointer address, kept in a register of its own by the same
+  // scheme, so the read issue's address path starts from a flop and not from
+  // the table decode
+  wire [BLOCK_W-1:0] rd_step_index = rd_index + 1'b1;
+  wire rd_stay_push = push && (tail_index == rd_index);
+  wire rd_step_push = push && (tail_index == rd_step_index);
+  wire [ADDR_W-1:0] rd_stay_addr = rd_stay_push ? s_blk_addr : addr_reg[rd_index];
+  wire [ADDR_W-1:0] rd_step_addr = rd_step_push ? s_blk_addr : addr_reg[rd_step_index];
+
+  always @(posedge clk) begin
+    rd_addr_reg <= rd_advance ? rd_step_addr : rd_stay_addr;
   end
 
   // Control state

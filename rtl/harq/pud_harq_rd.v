@@ -71,6 +71,7 @@ module pud_harq_rd #(
   reg [BURST_W-1:0] pace_reg;
   reg wrap_reg;
   reg res_turn_reg;
+  reg [ADDR_W-1:0] burst_addr_reg;
 
   localparam [ID_W-1:0] HALF_LAST = {1'b0, {(ID_W - 1) {1'b1}}};
   localparam [ID_W-1:0] ID_ZERO = {ID_W{1'b0}};
@@ -81,9 +82,12 @@ module pud_harq_rd #(
   wire [BURSTS_W-1:0] burst_last = line_last[NLINES_W-1:BURST_W];
   wire final_burst = (burst_reg == burst_last);
   wire [BURST_W-1:0] beats_minus_one = final_burst ? line_last[BURST_W-1:0] : BEAT_LAST;
-  wire [ADDR_W-1:0] burst_offset = {
-    {(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}}, burst_reg, {(BURST_W + LINE_BYTES_W) {1'b0}}
-  };
+  localparam [ADDR_W-1:0] BURST_BYTES = 1 << (BURST_W + LINE_BYTES_W);
+
+  // A block's first burst reads at its base, and each later one at the
+  // address that the burst before it left in burst_addr_reg, so no adder
+  // stands between the table and the AR register
+  wire [ADDR_W-1:0] burst_addr = (burst_reg == {BURSTS_W{1'b0}}) ? rd_addr : burst_addr_reg;
 
   // Issue decision
   //
@@ -155,9 +159,10 @@ module pud_harq_rd #(
   end
 
   always @(posedge clk) begin
+    if (issue) burst_addr_reg <= burst_addr + BURST_BYTES;
     if (issue || res_issue) begin
       arid_reg   <= alloc_id;
-      araddr_reg <= res_issue ? res_addr : rd_addr + burst_offset;
+      araddr_reg <= res_issue ? res_addr : burst_addr;
       arlen_reg  <= res_issue ? res_beats_minus_one : beats_minus_one;
     end
   end
