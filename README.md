@@ -176,7 +176,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 48,476 | 5 | +260 ps |
+| `pud_frontend` | 48,749 | 5 | +280 ps |
 | `pud_harq` | 23,941 | 21 | +336 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,744 | 0 | +188 ps |
@@ -211,7 +211,7 @@ routed:
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
 | `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
 | `pud_crc_deseg` | 14,080 | 2 | +296.2 / +74.2 | +956.8 / +5.0 | 0 | proved |
-| `pud_frontend` | 74,577 | 5 | +308.0 / +23.6 | +950.4 / +8.9 | 0 | proved |
+| `pud_frontend` | 74,933 | 5 | +326.7 / +11.1 | +987.6 / +8.5 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 149,250 | 53 | +184.8 / +66.3 | +933.7 / +14.0 | 0 | proved |
