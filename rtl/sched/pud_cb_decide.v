@@ -53,15 +53,15 @@ module pud_cb_decide (
   localparam URGENT_W = `PUD_SLOT_W + 1;
   localparam PARKED_W = `PUD_SLOT_W + `PUD_C_W;
 
-  reg [          URGENT_W-1:0] urgent_count_reg;
-  reg                          urgent_pending_reg;
-  reg [          PARKED_W-1:0] parked_count_reg;
+  reg [URGENT_W-1:0] urgent_count_reg;
+  reg urgent_pending_reg;
+  reg [PARKED_W-1:0] parked_count_reg;
   reg [`PUD_PARK_BLOCKS_W-1:0] ring_count_reg;
-  reg                          decided_reg;
-  reg                          pbit_held_reg;
-  reg                          pbit_held_park_reg;
-  reg                          lord_held_reg;
-  reg                          lord_held_resume_reg;
+  reg decided_reg;
+  reg pbit_held_reg;
+  reg pbit_held_park_reg;
+  reg lord_held_reg;
+  reg lord_held_resume_reg;
 
   // Nothing is taken or offered in reset
   wire ecmd_valid = rst_n && s_ecmd_valid;
