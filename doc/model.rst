@@ -31,6 +31,7 @@ file                                  contents
 ``model/pudmodel/records.py``         front-end records packed by the shared include
 ``model/pudmodel/session.py``         job sequences and HARQ memory
 ``model/pudmodel/harq4.py``           4-bit HARQ storage: level table, compression, line packing, combine
+``model/pudmodel/preempt.py``         URGENT jobs: NO_PREEMPT, TB stream IDs, the park ring and the latency terms
 ``model/pudmodel/vectors.py``         vector file writers
 ``model/ldpc_decoder.py``             bit-exact engine decoder and the floating-point layered decoder
 ``model/ldpc_schedule.py``            base graphs, the engine's layer schedule and its search, the ROM generator
@@ -108,7 +109,12 @@ options                                                    run
 =========================================================  ====================================================
 
 Every job keeps the PRB count of the first one, so a retransmission at
-another modulation order has another G and E.
+another modulation order has another G and E. ``--cbs-seq`` gives each
+transmission its own block count, and a transmission whose TB size differs
+from the one before starts a new TB even with COMBINE, which then combines
+over old memory. Each block count gets its own allocation unless
+``--prb-seq`` gives the PRB counts. ``--snr-seq`` gives each transmission
+its own Es/N0.
 
 ``--harq4`` sets HARQ4 on every job, and ``--harq4-seq`` sets it job by job.
 When every job of a run has HARQ4, the process stride is C x 12800 bytes,
@@ -237,6 +243,65 @@ ungoverned iterations with a data mask of 0 in ``soft_mask.txt``, and
 ``dv/tb/soft_check.py`` replays it at the ITERS that its block status word
 reports.
 
+Preemption
+~~~~~~~~~~
+
+``--urgent-seq`` sets URGENT job by job. URGENT changes the order and timing
+of decoding, TB packets and completion records, never a value, so every
+packet, record field and HARQ line is the one the job would have without
+it. Two fields of the record word 0 are the exception. PREEMPTED depends on
+the timing alone, so the model writes it as 0 and the testbench checks it by
+rule. NO_PREEMPT depends on which earlier jobs are in flight when the URGENT
+job ends its parameter calculation, and the model gives it only where the
+run makes that certain.
+
+An URGENT job ``u`` gets NO_PREEMPT by the three rules of the preemption
+chapter, applied to the jobs ``u - 15`` to ``u - 1``, the only ones that can
+still hold a job slot when ``u`` is fetched. An earlier job counts as
+*certainly* in flight when the testbench posts every descriptor at once,
+``u`` is below 16, and the LLR beats of the run up to that job's last one
+(at 16 lanes) number at least ``2048 + 512 (u + 1)``. The job cannot
+complete before its last beat, which comes no sooner than that many cycles
+after ENABLE, while ``u`` has been fetched and calculated by then: that
+allows every descriptor up to ``u`` 512 cycles, 64 beats at one in eight
+cycles, and 2,048 cycles of latency and calculation, about twice what the
+slowest memory setting of the testbench gives. A job that a staged post
+(below) leaves out is certainly done, and every other earlier job may or may
+not be in flight. A job without code blocks (UCI-only, a part-1 pass or a
+rejected job) may or may not take part in the comparison, since the chapter
+does not say.
+
+Rule 2 is checked the way the front end keeps it, by a conflict bit that a
+job sets at its own calculation, so a pair of jobs on one base counts even
+when the older one may have completed before ``u``. With these the model
+gives NO_PREEMPT 1 when a rule holds with jobs that certainly take part and
+are certainly in flight, 0 when no rule can hold, and leaves it free
+otherwise. For example, in a run of a 4-block job and an URGENT job on the
+same process (``--cbs-seq 4,1 --process-seq 0,0``) the first job has about
+4,000 beats, so the URGENT job gets NO_PREEMPT, while behind a job of one
+short BG2 block it is left free. An URGENT job without code blocks is always
+left free, because the chapter does not say whether the front end looks at
+its region. The model gives the third rule for ``--park-blocks`` (16), which
+the testbench programs.
+
+The expected TID of a job's TB packet follows: 1 for an URGENT job without
+NO_PREEMPT, 0 for a job without URGENT or with NO_PREEMPT, and free where
+NO_PREEMPT is free. ``preempt.txt`` gives URGENT, the TID and NO_PREEMPT of
+every job, with F for free, and NO_PREEMPT is set in ``comp.txt`` where it
+is 1.
+
+The park ring is placed on the second 1 MiB boundary above the highest
+region of the run, so that it lies in the HARQ memory model clear of every
+region, and ``job.txt`` gives its base and PARK_BLOCKS.
+``--post-after-records N`` has the testbench post jobs 0 to ``N - 1`` first
+and the rest at once after their records have been popped, with the LLR
+stream held at the start of job ``N`` until then.
+``--post-at-beat J:K`` posts jobs ``J`` on once the block has taken ``K``
+LLR beats. ``timing.txt`` gives every job's terms of the preemption latency
+bound from the interface chapter, T_in at 16 and 8 lanes (the sum over its
+blocks of ``max(ceil(E / LLR_LANES), NLINES)``) and T_blk (``T_LOAD +
+ITER_LIMIT x T_ITER`` of its slowest block).
+
 Random mixes
 ~~~~~~~~~~~~
 
@@ -340,23 +405,30 @@ file                      line
 ``soft_mask.txt``         the soft beat compare mask in the order of ``soft.txt`` (64 digits), when a packet is left to the post-check
 ``soft.json``             every soft block's code parameters, ITERS, stop reason, decoded bits and sign-changed positions, for ``dv/tb/soft_check.py``
 ``soft_info.txt``         every soft block's TAG, CB, stop reason (F when the run decides it) and lifting-size set, for the cover points
+``preempt.txt``           URGENT, expected TID and NO_PREEMPT of a job (1, 1, 1 digits, F when free), with URGENT
+``timing.txt``            T_in at 16 and 8 lanes and T_blk of a job, 0 without code blocks (8 digits each)
 ========================  ===========================================================================
 
 The keys of ``job.txt`` come in this order:
 
-==================  ===========================================================
-key                 value
-==================  ===========================================================
-``ring_base``       RING_BASE, descriptor ``i`` of ``desc.txt`` sits at ``ring_base + 512 i``
-``ring_size``       RING_SIZE to program
-``ring_tail``       RING_TAIL to write once the descriptors are in memory
-``jobs``            descriptors in ``desc.txt``
-``llr_beats16``     lines of ``llr16.txt``
-``llr_beats8``      lines of ``llr8.txt``
-``expect_tb``       1 when ``tb.txt`` and ``comp.txt`` were written
-``frame_drops16``   beats dropped while no job was open, for LLR_LANES = 16
-``frame_drops8``    the same for LLR_LANES = 8
-==================  ===========================================================
+========================  ===========================================================
+key                       value
+========================  ===========================================================
+``ring_base``             RING_BASE, descriptor ``i`` of ``desc.txt`` sits at ``ring_base + 512 i``
+``ring_size``             RING_SIZE to program
+``ring_tail``             RING_TAIL to write once the descriptors are in memory
+``jobs``                  descriptors in ``desc.txt``
+``llr_beats16``           lines of ``llr16.txt``
+``llr_beats8``            lines of ``llr8.txt``
+``expect_tb``             1 when ``tb.txt`` and ``comp.txt`` were written
+``frame_drops16``         beats dropped while no job was open, for LLR_LANES = 16
+``frame_drops8``          the same for LLR_LANES = 8
+``park_base``             PARK_BASE to program, in runs with URGENT
+``park_blocks``           PARK_BLOCKS to program, in runs with URGENT
+``post_after_records``    jobs to post first, the rest once their records are popped
+``post_at_job``           first job posted late with ``post_at_beat``
+``post_at_beat``          LLR beats taken before jobs ``post_at_job`` on are posted
+========================  ===========================================================
 
 The comment lines give each job's parameters (A, C, K', Zc, F, Ncb, k0, E,
 rows, class sizes), whether it is rejected or has a framing error, and

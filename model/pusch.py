@@ -19,6 +19,15 @@ def int_list(text):
     return [int(v, 0) for v in text.split(",") if v.strip()]
 
 
+def float_list(text):
+    return [float(v) for v in text.split(",") if v.strip()]
+
+
+def post_at_beat(text):
+    job, beat = text.split(":")
+    return int(job, 0), int(beat, 0)
+
+
 def frame_error(text):
     job, kind, symbol = text.split(":")
     if kind not in FRAME_ERRORS:
@@ -119,6 +128,10 @@ def parse(argv):
                      help="HARQ process of each transmission (default 0)")
     seq.add_argument("--harq4-seq", type=int_list, metavar="LIST",
                      help="1 keeps the transmission's HARQ regions in 4-bit codes (default --harq4)")
+    seq.add_argument("--cbs-seq", type=int_list, metavar="LIST",
+                     help="code blocks per TB of each transmission; a new size starts a new TB")
+    seq.add_argument("--prb-seq", type=int_list, metavar="LIST", help="PRB count of each transmission")
+    seq.add_argument("--snr-seq", type=float_list, metavar="LIST", help="Es/N0 in dB of each transmission")
     seq.add_argument("--part1", action="store_true",
                      help="precede every job by a part-1 pass over the same LLRs")
 
@@ -133,6 +146,8 @@ def parse(argv):
                      help="set SOFT, a soft packet per code block on m_axis_soft, on every job")
     dec.add_argument("--soft-seq", type=int_list, metavar="LIST",
                      help="1 sets SOFT on the transmission (default --soft)")
+    dec.add_argument("--urgent-seq", type=int_list, metavar="LIST",
+                     help="1 sets URGENT, so the job may overtake earlier jobs at the engines")
     dec.add_argument("--rnti", type=lambda v: int(v, 0), default="0x4601", help="RNTI of the scrambling")
     dec.add_argument("--nid", type=lambda v: int(v, 0), default="0x155", help="data scrambling identity")
     dec.add_argument("--records", action="store_true",
@@ -182,6 +197,14 @@ def parse(argv):
                      "decerr, where a DECERR write leaves the memory unchanged; also used with --random; "
                      "may be given more than once")
 
+    pre = ap.add_argument_group("preemption")
+    pre.add_argument("--park-blocks", type=int, default=session_module.preempt.PARK_BLOCKS,
+                     help="PARK_BLOCKS that the testbench programs")
+    pre.add_argument("--post-after-records", type=int, default=0, metavar="N",
+                     help="post jobs 0 to N-1, and the rest once their N records are popped")
+    pre.add_argument("--post-at-beat", type=post_at_beat, metavar="JOB:BEATS",
+                     help="post the jobs from JOB on once BEATS LLR beats are taken")
+
     rand = ap.add_argument_group("random mix")
     rand.add_argument("--random", type=int, default=0, metavar="JOBS",
                       help="write one run of JOBS jobs whose parameters are drawn job by job from --seed; "
@@ -224,7 +247,9 @@ def main(argv=None):
         axi_errors=args.axi_error, betas=args.beta, alpha=args.alpha,
         gov=args.gov, block_status=args.block_status, min_iter=args.min_iter, deadline=args.deadline, build=args.build,
         time_base=args.time_base, time_write=args.time_write, load=args.load, no_gov_jobs=args.no_gov_jobs,
-        soft=args.soft, soft_seq=args.soft_seq,
+        soft=args.soft, soft_seq=args.soft_seq, urgent_seq=args.urgent_seq, cbs_seq=args.cbs_seq,
+        prb_seq=args.prb_seq, snr_seq=args.snr_seq, park_blocks=args.park_blocks,
+        post_after_records=args.post_after_records, post_at_beat=args.post_at_beat,
     )
     try:
         if args.random:

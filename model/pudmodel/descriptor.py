@@ -41,6 +41,7 @@ class Descriptor:
     gov: bool = False
     cbs: bool = False
     soft: bool = False
+    urgent: bool = False
     min_iter: int = 0
     deadline: int = 0
     magic: int = MAGIC
@@ -96,7 +97,7 @@ def pack(desc):
     words[3] = desc.harq_base & 0xFFFFFE00
     words[4] = (desc.harq_base >> 32) & 0xFF
     words[5] = desc.proc_stride & 0xFFFFFE00
-    words[6] = desc.nref & 0x7FFF | (desc.min_iter & 0x3F) << 16 | int(desc.soft) << 24
+    words[6] = desc.nref & 0x7FFF | (desc.min_iter & 0x3F) << 16 | int(desc.soft) << 24 | int(desc.urgent) << 25
     words[7] = (desc.rnti & 0xFFFF) | (desc.nid & 0x3FF) << 16
     words[8] = desc.o_ack & 0x7FF
     words[9] = desc.g_ack & 0x1FFFFF
@@ -131,6 +132,7 @@ def unpack(words):
         cbs=bool(_field(w[0], 23, 1)),
         min_iter=_field(w[6], 16, 6),
         soft=bool(_field(w[6], 24, 1)),
+        urgent=bool(_field(w[6], 25, 1)),
         deadline=w[15] & 0xFFFFFFFF,
         magic=_field(w[0], 24, 8),
         a=_field(w[1], 0, 21),

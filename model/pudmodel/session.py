@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, governor, harq4, nrcore, plan, receiver, records, soft, transmitter, vectors
+from . import channel, governor, harq4, nrcore, plan, preempt, receiver, records, soft, transmitter, vectors
 from .descriptor import Descriptor
 
 RING_BASE = 0x0000100000
@@ -96,6 +96,13 @@ class Settings:
     no_gov_jobs: list = None
     soft: bool = False
     soft_seq: list = None
+    urgent_seq: list = None
+    cbs_seq: list = None
+    prb_seq: list = None
+    snr_seq: list = None
+    park_blocks: int = preempt.PARK_BLOCKS
+    post_after_records: int = 0
+    post_at_beat: tuple = None
 
 
 @dataclass
@@ -109,6 +116,8 @@ class Job:
     n_prb: int = None
     betas: tuple = None
     deadline_mode: str = "far"
+    tid: int = 0
+    no_preempt: int = 0
 
 
 @dataclass
@@ -157,6 +166,14 @@ class Session:
             lines.append(f"time_write_value {value & 0xFFFFFFFF:x}")
         if any(job.deadline_mode == "half" for job in self.jobs):
             lines.append("deadline_at_post 1")
+        if preempt.any_urgent(self):
+            lines.append(f"park_base {preempt.park_base(self):010x}")
+            lines.append(f"park_blocks {self.settings.park_blocks:x}")
+        if self.settings.post_after_records:
+            lines.append(f"post_after_records {self.settings.post_after_records:x}")
+        if self.settings.post_at_beat:
+            lines.append(f"post_at_job {self.settings.post_at_beat[0]:x}")
+            lines.append(f"post_at_beat {self.settings.post_at_beat[1]:x}")
         if not self.decoded:
             lines.append(f"# TB and completion expectations left out: {self.decode_error}")
         for index, job in enumerate(self.jobs):
@@ -165,6 +182,7 @@ class Session:
                 f"# job {index} tag {d.tag:#06x}: A {d.a} BG{d.bg} Qm {d.qm} NL {d.nl} rv {d.rv}"
                 f" combine {int(d.combine)} part1 {int(d.part1)} process {d.process}"
                 + (" harq4 1" if d.harq4 else "") + (" soft 1" if d.soft else "") +
+                (f" urgent 1 tid {job.tid:x} no_preempt {job.no_preempt:x}" if d.urgent else "") +
                 f" O ack/csi1/csi2 {d.o_ack}/{d.o_csi1}/{d.o_csi2}"
                 f" G ack/csi1/csi2/ulsch {d.g_ack}/{d.g_csi1}/{d.g_csi2}/{d.g_ulsch}"
                 f" symbols {len(d.symbols)} PRB {self.n_prb if job.n_prb is None else job.n_prb}"
@@ -245,21 +263,38 @@ def build(settings):
     narrow = _sequence(s.harq4_seq, int(s.harq4), count)
     softs = _sequence(s.soft_seq, int(s.soft), count)
 
-    a = s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, s.cbs)
+    blocks_list = _sequence(s.cbs_seq, s.cbs, count)
+    prb_list = _sequence(s.prb_seq, s.prb, count)
+    snr_list = _sequence(s.snr_seq, s.snr, count)
+    urgent_list = _sequence(s.urgent_seq, 0, count)
     o = (s.ack, s.csi1, s.csi2)
     rate = s.rate or transmitter.DEFAULT_RATE[qms[0]]
-    betas = tuple(s.betas) if s.betas is not None else plan.BETAS
-    if s.prb:
-        n_prb = s.prb
-    else:
-        n_prb, betas = transmitter.choose_allocation(o, a, s.bg, qms[0], s.layers, s.symbols, s.hops,
-                                                     rate, s.betas, s.alpha)
-    sum_k = 0
-    c_max = 1
-    if a:
-        p = nrcore.segment(a, s.bg)
-        sum_k = p.c * p.k
-        c_max = p.c
+
+    # TB size and allocation of each code block count, all at the first
+    # transmission's modulation order
+    sizes = {}
+
+    def sizing(blocks, prb):
+        if (blocks, prb) not in sizes:
+            a = s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, blocks)
+            betas = tuple(s.betas) if s.betas is not None else plan.BETAS
+            if prb:
+                n_prb = prb
+            else:
+                n_prb, betas = transmitter.choose_allocation(o, a, s.bg, qms[0], s.layers, s.symbols, s.hops,
+                                                             rate, s.betas, s.alpha)
+            sum_k = 0
+            c = 1
+            if a:
+                p = nrcore.segment(a, s.bg)
+                sum_k = p.c * p.k
+                c = p.c
+            sizes[blocks, prb] = (a, n_prb, betas, sum_k, c)
+        return sizes[blocks, prb]
+
+    job_sizes = [sizing(blocks_list[i], prb_list[i]) for i in range(count)]
+    _, n_prb, betas, _, _ = job_sizes[0]
+    c_max = max(size[4] for size in job_sizes)
     session = Session(settings=s, n_prb=n_prb, betas=betas)
     stride = c_max * nrcore.HARQ_CB_STRIDE
     # A run in 4-bit storage alone uses the halved stride that the format allows
@@ -270,15 +305,16 @@ def build(settings):
     tb_id = -1
     tag = FIRST_TAG
     for index in range(count):
-        if not combines[index] or tb_bits is None:
+        a, job_prb, job_betas, sum_k, _ = job_sizes[index]
+        if not combines[index] or tb_bits is None or len(tb_bits) != a:
             tb_bits = rng.integers(0, 2, a).astype(np.uint8)
             tb_id += 1
         payload = {name: rng.integers(0, 2, bits).astype(np.uint8) for name, bits in zip(("ack", "csi1", "csi2"), o)}
-        job_plan = plan.build_plan(o, n_prb, s.symbols, s.hops, s.layers, qms[index], sum_k, betas, s.alpha)
+        job_plan = plan.build_plan(o, job_prb, s.symbols, s.hops, s.layers, qms[index], sum_k, job_betas, s.alpha)
         desc = Descriptor(
             tag=tag, a=a, bg=s.bg, qm=qms[index], nl=s.layers, rv=rvs[index],
             bypass=s.bypass, combine=bool(combines[index]), es_syn=s.es_syn, es_crc=s.es_crc,
-            harq4=bool(narrow[index]), soft=bool(softs[index]),
+            harq4=bool(narrow[index]), soft=bool(softs[index]), urgent=bool(urgent_list[index]),
             gov=s.gov and index not in (s.no_gov_jobs or []), cbs=s.block_status,
             min_iter=s.min_iter if s.gov else 0, iter_limit=s.iter_limit, offset=s.offset, process=processes[index],
             harq_base=HARQ_BASE, proc_stride=stride, nref=s.nref, rnti=s.rnti, nid=s.nid,
@@ -286,7 +322,7 @@ def build(settings):
             o_csi2=s.csi2, g_csi2=job_plan.g["csi2"], g_ulsch=job_plan.g["ulsch"],
             symbols=transmitter.descriptor_symbols(job_plan),
         )
-        tx = transmitter.transmit(desc, job_plan, tb_bits, payload, s.snr, rng, s.llr_scale, s.noiseless)
+        tx = transmitter.transmit(desc, job_plan, tb_bits, payload, snr_list[index], rng, s.llr_scale, s.noiseless)
         passes = []
         if s.part1:
             first = Descriptor(**{**desc.__dict__, "symbols": list(desc.symbols)})
@@ -299,7 +335,9 @@ def build(settings):
         passes.append(desc)
         for job_desc in passes:
             session.jobs.append(Job(desc=job_desc, llrs=tx.llrs, tx=tx, tb_bits=tb_bits, tb_id=tb_id,
-                                    deadline_mode=s.deadline))
+                                    deadline_mode=s.deadline,
+                                    n_prb=None if job_prb == n_prb else job_prb,
+                                    betas=None if job_betas == betas else job_betas))
 
     for job_index in s.bad_desc or []:
         session.jobs[job_index].desc.magic = 0x5A
@@ -466,4 +504,6 @@ def finish(session, rng):
     for index, job in enumerate(session.jobs):
         job.result.record = records.completion_words(job.result.record, index % session.ring_size,
                                                      index in first_beat_lost)
+    preempt.apply(session)
+    preempt.set_record(session)
     return session

@@ -5,7 +5,7 @@ import os
 
 import numpy as np
 
-from . import governor, nrcore, soft
+from . import governor, nrcore, preempt, soft
 from .descriptor import pack
 
 LLR_BUILDS = (16, 8)
@@ -155,8 +155,23 @@ def write_all(folder, session):
             if os.path.exists(path):
                 os.remove(path)
     write_soft(folder, session)
+    write_preempt(folder, session)
     with open(os.path.join(folder, "job.txt"), "w") as out:
         out.write(session.job_text())
+
+
+def write_preempt(folder, session):
+    """preempt.txt in runs with URGENT, and the latency terms of every job."""
+    path = os.path.join(folder, "preempt.txt")
+    if os.path.exists(path):
+        os.remove(path)
+    if preempt.any_urgent(session):
+        with open(path, "w") as out:
+            for job in session.jobs:
+                out.write(f"{int(job.desc.urgent):x} {job.tid:x} {job.no_preempt:x}\n")
+    with open(os.path.join(folder, "timing.txt"), "w") as out:
+        for job in session.jobs:
+            out.write(" ".join(f"{value:08x}" for value in preempt.timing(job)) + "\n")
 
 
 SOFT_FILES = ("soft.txt", "soft_mask.txt", "soft.json", "soft_info.txt")

@@ -1,0 +1,93 @@
+import dataclasses
+
+from pudmodel import descriptor, governor, preempt, session
+
+
+def small_run(**options):
+    settings = session.Settings(bg=2, zc=52, snr=10, seed=3, decode=False, **options)
+    return session.build(settings)
+
+
+def test_urgent_is_word_6_bit_25():
+    desc = descriptor.Descriptor(tag=1, a=100, bg=1, qm=2, nl=1, rv=0, urgent=True)
+    words = descriptor.pack(desc)
+    assert words[6] == 1 << 25
+    assert descriptor.unpack(words).urgent
+    assert not descriptor.unpack(descriptor.pack(dataclasses.replace(desc, urgent=False))).urgent
+
+
+def test_urgent_changes_no_value():
+    plain = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2])
+    urgent = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[0, 0, 1])
+    for a, b in zip(plain.jobs, urgent.jobs):
+        assert a.result.record == b.result.record
+        assert [list(x) for x in a.result.engine_inputs] == [list(x) for x in b.result.engine_inputs]
+    assert {k: list(v) for k, v in plain.memory_after.items()} == {k: list(v) for k, v in urgent.memory_after.items()}
+    assert [job.tid for job in urgent.jobs] == [0, 0, 1]
+    assert [job.no_preempt for job in urgent.jobs] == [0, 0, 0]
+
+
+def test_own_region_in_flight_gives_no_preempt():
+    # The first job's beats outlast the URGENT job's calculation by far
+    settings = session.Settings(bg=1, zc=384, qm=4, layers=2, rate=0.5, seed=3, decode=False, jobs=2,
+                                combine_seq=[0], cbs_seq=[4, 1], process_seq=[0, 0], urgent_seq=[0, 1])
+    run = session.build(settings)
+    ends = preempt.last_beats(run.streams[16], 2)
+    assert ends[0] >= preempt.IN_FLIGHT_BASE + 2 * preempt.IN_FLIGHT_PER_JOB
+    assert run.jobs[1].no_preempt == 1 and run.jobs[1].tid == 0
+    assert run.jobs[1].result.record[0] >> preempt.COMP0_NO_PREEMPT & 1
+
+
+def test_short_job_ahead_leaves_no_preempt_free():
+    run = small_run(jobs=2, combine_seq=[0], process_seq=[0, 0], urgent_seq=[0, 1])
+    assert run.jobs[1].no_preempt == preempt.FREE and run.jobs[1].tid == preempt.FREE
+    assert not run.jobs[1].result.record[0] >> preempt.COMP0_NO_PREEMPT & 1
+
+
+def test_finished_jobs_before_a_staged_post_do_not_count():
+    run = small_run(jobs=2, combine_seq=[0], process_seq=[0, 0], urgent_seq=[0, 1], post_after_records=1)
+    assert run.jobs[1].no_preempt == 0 and run.jobs[1].tid == 1
+
+
+def test_shared_base_ahead_is_rule_two():
+    # Jobs 0 and 1 share a region, and job 2 is on a region of its own
+    settings = session.Settings(bg=1, zc=384, qm=4, layers=2, rate=0.5, seed=3, decode=False, jobs=3,
+                                combine_seq=[0, 1, 0], cbs_seq=[4, 4, 1], process_seq=[0, 0, 1],
+                                urgent_seq=[0, 0, 1])
+    run = session.build(settings)
+    assert run.jobs[2].no_preempt == 1
+
+
+def test_harq4_ahead_without_a_park_ring():
+    settings = session.Settings(bg=1, zc=384, qm=4, layers=2, rate=0.5, seed=3, decode=False, jobs=2,
+                                combine_seq=[0], cbs_seq=[4, 1], process_seq=[0, 1], urgent_seq=[0, 1],
+                                harq4_seq=[1, 0], park_blocks=0)
+    assert session.build(settings).jobs[1].no_preempt == 1
+    settings = dataclasses.replace(settings, park_blocks=4)
+    assert session.build(settings).jobs[1].no_preempt == 0
+
+
+def test_uci_only_urgent_job_is_left_free():
+    run = small_run(jobs=2, tbs=0, ack=4, csi1=12, prb=4, process_seq=[0, 1], urgent_seq=[1])
+    assert all(job.no_preempt == preempt.FREE for job in run.jobs)
+
+
+def test_timing_terms_follow_the_interface_chapter():
+    settings = session.Settings(bg=1, zc=384, qm=4, layers=2, rate=0.5, seed=3, decode=False, cbs=2,
+                                iter_limit=25)
+    job = session.build(settings).jobs[0]
+    p = job.result.setup.ulsch
+    t_in16, t_in8, t_blk = preempt.timing(job)
+    assert t_in16 == sum(max(-(-e // 16), p.nlines) for e in p.e)
+    assert t_in8 == sum(max(-(-e // 8), p.nlines) for e in p.e)
+    assert t_blk == max(160 + 25 * governor.iteration_timing(1, rows)[0] for rows in p.rows)
+    assert governor.iteration_timing(1, 25)[0] == 221
+
+
+def test_park_ring_clears_every_region():
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 5, 15], urgent_seq=[0, 0, 1])
+    base = preempt.park_base(run)
+    assert base % 512 == 0
+    for job in run.jobs:
+        top = preempt.process_base(job.desc) + job.result.setup.ulsch.c * 25600
+        assert top <= base
