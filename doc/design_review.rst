@@ -9,8 +9,7 @@ verification chapter lists which of these tests run today. A review of the
 RTL against the specification added cases Q1 to Q4, and a later review of
 the RTL for tape-out added Q5 to Q8. The review of the features after
 release 1.0 added the L cases, and a review of release 1.0 itself added V1
-to V4. The review of preemption and soft outputs added P1 to P5, and only
-P5, the soft outputs' case, is listed, since preemption is not built.
+to V4. The review of preemption and soft outputs added P1 to P5.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +339,72 @@ P5, the soft outputs' case, is listed, since preemption is not built.
        ties ``t`` to the first cycle of the load in every simulation, and
        the mutants M43 (the backstop fed the stamp instead of TIME) and M44
        (the stamp taken at the wrong event) are killed by ``engine_gov``.
+   * - P1
+     - A long job L of 16 blocks and an URGENT job U are posted together.
+       The scheduler hands L0's command to engine 0 before L0's lines
+       stream, U is fetched, and the HARQ manager parks L0. U0's lines then
+       reach engine 0 under L0's command and retire as L's block 0, and the
+       re-issued L0 command shifts every later block by one.
+     - high
+     - The scheduler decides park or stream once per block, when its
+       command enters the decision queue and before any engine sees it, and
+       passes one bit per block in block order to the HARQ manager, which
+       acts on block ``r`` only after its bit. A parked command is dropped
+       and re-issued at resume. A command that an engine accepted is never
+       recalled.
+     - ``top_preempt_p1`` on both builds. U is posted once the block has
+       taken 6,000 LLR beats of L (about 5.7 of its blocks on the large
+       build and 2.8 on the small one), so that L's next commands already
+       wait in the queues when U is fetched. Both jobs have SOFT, so every
+       block's TAG, index and soft values are checked on ``m_axis_soft``,
+       and both TBs and every record bit for bit.
+   * - P2
+     - At ITER_LIMIT 8 and rate 0.8 blocks run 8 rows (T_blk about 1,024),
+       and the large build's input is set by the 792-line write-back, so
+       nothing waits at the engines. Runs with and without URGENT take the
+       same time, and the check that the run without URGENT misses the
+       bound cannot pass.
+     - high
+     - The target case runs L at ITER_LIMIT 25 at an SNR where every block
+       runs to the limit, so decoding is the bottleneck on both builds.
+       T_in counts ``max(E / LLR_LANES, NLINES)`` a block. The interface
+       chapter gives both runs' margins.
+     - ``make test-top_preempt`` on both builds, with and without URGENT,
+       printing the bound and both latencies. The testbench fails the run
+       unless L's record shows every block at ITER_LIMIT, and the run
+       without URGENT must miss the bound by more than 2 T_blk.
+   * - P3
+     - L5 is resumed while U, an URGENT combining job, waits. L5 needs 50
+       bursts through 32 reorder slots. If U's reads take the freed slots,
+       L5 stalls at line 512 while U cannot combine as long as L5 holds the
+       line stream, and the block hangs. If table order is kept instead,
+       resume reads of L6 to L15 take every slot and U decodes about five
+       periods late.
+     - high
+     - While any block is parked, combine reads and resume reads take
+       separate shares of the IDs and reorder slots, each freed by its own
+       consumer, at about 0.64 lines a cycle each. Resume reads are
+       prefetched one parked block ahead. With nothing parked, combines use
+       all 32 IDs as before.
+     - ``top_preempt_p3`` on both builds under the cycle watchdog: two
+       URGENT jobs posted behind L at its LLR beat 3,000, the second a
+       retransmission that combines over its process's old contents, at
+       the memory's default 70% ready and up to 400 cycles of latency.
+   * - P4
+     - L4 to L15 are parked and U has one block. The HARQ manager reports
+       jobs as blocks leave its in-order block table at their last write
+       response, and parked entries stay until resumed, so U's record, its
+       interrupt and its slot wait about 5,600 to 15,000 cycles behind L.
+       The parked entries also fill the 8-block table.
+     - medium
+     - A parked block moves at its write-back to a pin list that the read
+       and write issue check for conflicts, and leaves it when its resume
+       read completes. Jobs are reported by slot when their count of
+       outstanding blocks reaches zero.
+     - ``make test-top_preempt``: U's record must enter the FIFO within
+       the HARQ write latency (``+harq_latency``, 400 cycles) of its status
+       beat, and the run must park at least 9 blocks, more than the block
+       table holds.
    * - P5
      - A BG1 block is decided ``Kb + 8`` cycles after its last write of
        iteration ``i``, while up to about 29 writes of iteration ``i + 1``

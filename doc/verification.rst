@@ -534,6 +534,9 @@ test                         case
 ``top_random_soft_err_s1``   the same on the mix of ``top_random_err_s1``
 ``top_throughput_soft``      the run of ``top_throughput`` with SOFT on every job, limit 2.0 Gb/s (large build only)
 ``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
+``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 2 T_blk (Preemption checks)
+``top_preempt_p1``           review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
+``top_preempt_p3``           review row P3: L, then two URGENT one-block jobs posted at L's LLR beat 3,000, the second an rv 2 retransmission combining over the old contents of its own process, under the cycle watchdog, with L preempted
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -587,6 +590,40 @@ testbench. The coverage benches ``top_soft_*`` reach the four stop reasons
 (syndrome in ``stop_syndrome``, CRC in ``stop_crc``, the limit or a cap in
 ``stop_limit`` and ``gov_cap``, the deadline in ``gov_deadline``) and the
 eight sets (Zc = 2, 384, 20, 28, 36, 44, 104 and 60).
+
+Preemption checks
+~~~~~~~~~~~~~~~~~
+
+Runs with URGENT jobs compare every output with the model as other runs do,
+but take no order or time from the design. The TB stream is taken apart by
+``m_axis_tb_tid``, each packet must go on the TID that the model gives its
+job and each TID must keep ring order. Completion records are matched by
+RING_INDEX, and the records of jobs served without URGENT must keep ring
+order among themselves. PREEMPTED is checked by rule (only on a job without
+URGENT with code blocks and a job served as URGENT among the 15 behind it),
+STAT_PREEMPT must equal the records with PREEMPTED, and STAT_PARKED must lie
+between STAT_PREEMPT and their code blocks and equal STAT_RESUMED. Soft
+packets are matched by TAG and block index and keep block order within a
+job. ``dv/tb/README.rst`` gives the rules in full.
+
+``top_preempt`` measures the target. T_in and T_blk of the long job come
+from the interface chapter's constants through the model, T_alone from the
+same URGENT job run alone on the idle block just before, and each job's
+post time is the response to its RING_TAIL write. The record's entry into
+the FIFO is taken at the next rise of ``irq`` after the status beat, which
+the test makes unambiguous by popping every earlier record first.
+
+What these checks leave open:
+
+* The model gives NO_PREEMPT only where the run decides it (model chapter,
+  Preemption). Elsewhere the record bit may be either value, provided it
+  agrees with the TID of the job's TB packet. For an URGENT job without code
+  blocks nothing ties it down.
+* PREEMPTED and STAT_PARKED are checked by rule and range, not by value, so
+  a design that parks one block fewer than it should, or marks the wrong one
+  of two candidate jobs, passes as long as the rules hold.
+* The order of records of jobs served as URGENT among themselves is not
+  checked, since the specification states it for TB packets only.
 
 Input stall limits
 ~~~~~~~~~~~~~~~~~~
@@ -1873,7 +1910,8 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
-SOFT with URGENT                                       Preemption (URGENT) is not built, so no test runs SOFT with URGENT, and the order of soft packets of overtaking jobs is untested.
+preemption tests (``top_preempt``, ``_p1``, ``_p3``)   The units of this tree take URGENT from the descriptor but serve every URGENT job as one without it, so the TB packets of URGENT jobs go on TID 0 in ring order, no block parks, and the three tests fail on their TID, PREEMPTED and latency checks while every value matches the model. They are listed in ``KNOWN_ISSUE_TESTS`` until preemption is built in every unit.
+SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.

@@ -22,6 +22,7 @@ module tb_axis_sink #(
     input  wire [ DATA_W/8-1:0] s_axis_tkeep,
     input  wire [   USER_W-1:0] s_axis_tuser,
     input  wire                 s_axis_tlast,
+    input  wire                 s_axis_tid,
     output int                  errors,
     output int                  beats,
     output logic                done
@@ -56,6 +57,27 @@ module tb_axis_sink #(
 
   // Expected position of the packet open under a quiesce
   int                packet_beat;
+
+  // Out-of-order matching for runs with URGENT jobs. Each packet is found by
+  // its key when it starts. By TID, packets of TID 0 and TID 1 interleave and
+  // each TID keeps ring order, and a packet whose TID the run leaves free goes
+  // on either. By tag, packets are whole and keep file order among those of
+  // one tag, as soft packets of one job do.
+  localparam ORDER_FILE = 0;
+  localparam ORDER_TID = 1;
+  localparam ORDER_TAG = 2;
+  localparam TID_FREE = 15;
+  int                order = ORDER_FILE;
+  int                packet_first [$];
+  int                packet_class [$];
+  int                packet_state [$];
+  int                packet_lane  [$];
+  int                packet_commit[$];
+  int                packet_of    [longint];
+  int                lane_packet  [2];
+  int                lane_beat    [2];
+  int                closed_packets;
+  int                lane_tag     [int];
 
   function automatic int unsigned next_random();
     state = state ^ (state << 13);
@@ -100,6 +122,97 @@ module tb_axis_sink #(
     $fclose(fd);
   endtask
 
+  function automatic longint packet_key(input logic [USER_W-1:0] user);
+    return order == ORDER_TAG ? longint'(user[KEY_BITS-1:0]) : longint'(user[15:0]);
+  endfunction
+
+  // Switch to out-of-order matching, with the TID class of every tag
+  // (0, 1 or TID_FREE) for ORDER_TID
+  function automatic void arrange(input int mode, input int class_of_tag[int]);
+    order = mode;
+    packet_first.delete();
+    packet_class.delete();
+    packet_of.delete();
+    for (int i = 0; i < expect_data.size(); i++) begin
+      int tag;
+      if (i > 0 && !expect_last[i-1]) continue;
+      tag = int'(expect_user[i][15:0]);
+      packet_of[packet_key(expect_user[i])] = packet_first.size();
+      packet_first.push_back(i);
+      packet_class.push_back(mode == ORDER_TID && class_of_tag.exists(tag) ? class_of_tag[tag] : 0);
+    end
+    clear_packets();
+  endfunction
+
+  function automatic void clear_packets();
+    packet_state.delete();
+    packet_lane.delete();
+    packet_commit.delete();
+    foreach (packet_first[p]) begin
+      packet_state.push_back(0);
+      packet_lane.push_back(-1);
+      packet_commit.push_back(-1);
+    end
+    lane_packet[0] = -1;
+    lane_packet[1] = -1;
+    closed_packets = 0;
+    lane_tag.delete();
+  endfunction
+
+  // TID class of a packet once the run has fixed it
+  function automatic int packet_tid(input int p);
+    if (packet_class[p] != TID_FREE) return packet_class[p];
+    return packet_commit[p];
+  endfunction
+
+  // The expected position of a packet that opens on `lane`, with the order
+  // checks, or -1
+  function automatic int open_packet(input int lane, input logic [USER_W-1:0] user);
+    longint key;
+    int p;
+    key = packet_key(user);
+    if (!packet_of.exists(key) || packet_state[packet_of[key]] != 0) begin
+      error_count++;
+      $error("%s: a packet opens with tuser %h on TID %0d, but no expected packet that has not started has that key",
+             NAME, user, lane);
+      return -1;
+    end
+    p = packet_of[key];
+    if (!relaxed && order == ORDER_TID) begin
+      if (packet_tid(p) >= 0 && packet_tid(p) != lane) begin
+        error_count++;
+        $error("%s: the packet of tag %h goes on TID %0d, expected TID %0d", NAME, user[15:0], lane,
+               packet_tid(p));
+      end
+      for (int q = 0; q < p; q++) begin
+        if (packet_state[q] != 0) continue;
+        if (packet_tid(q) == lane) begin
+          error_count++;
+          $error("%s: the packet of tag %h starts on TID %0d ahead of the packet of tag %h, which is earlier in ring order",
+                 NAME, user[15:0], lane, expect_user[packet_first[q]][15:0]);
+        end else if (packet_class[q] == TID_FREE && packet_commit[q] < 0) begin
+          packet_commit[q] = 1 - lane;
+        end
+      end
+      packet_commit[p] = lane;
+    end
+    if (!relaxed && order == ORDER_TAG) begin
+      for (int q = 0; q < p; q++) begin
+        if (packet_state[q] == 0 && expect_user[packet_first[q]][15:0] === user[15:0]) begin
+          error_count++;
+          $error("%s: the packet with key %h starts ahead of the packet with key %h of the same tag",
+                 NAME, user[KEY_BITS-1:0], expect_user[packet_first[q]][KEY_BITS-1:0]);
+          break;
+        end
+      end
+    end
+    packet_state[p] = 1;
+    packet_lane[p] = lane;
+    lane_tag[int'(user[15:0])] = lane;
+    lane_packet[lane] = p;
+    return packet_first[p];
+  endfunction
+
   function automatic logic [DATA_W-1:0] data_mask(input int beat);
     if (beat < expect_mask.size()) return expect_mask[beat];
     return '1;
@@ -138,7 +251,8 @@ module tb_axis_sink #(
         (s_axis_tdata & mask) === (expect_data[position] & mask);
   endfunction
 
-  assign done = (index == expect_data.size());
+  assign done = order == ORDER_FILE ? (index == expect_data.size()) :
+      (closed_packets == packet_first.size());
   assign beats = index;
   assign errors = error_count;
 
@@ -148,10 +262,51 @@ module tb_axis_sink #(
       packet_open <= 1'b0;
       s_axis_tready <= READY_IN_RESET;
       if (seed != 0) state <= seed ^ (SALT * 32'h9E37_79B9);
+      if (order != ORDER_FILE) clear_packets();
     end else begin
       s_axis_tready <= (next_random() % 100) < ready_percent;
 
-      if (s_axis_tvalid && s_axis_tready && relaxed) begin
+      if (s_axis_tvalid && s_axis_tready && order == ORDER_FILE && s_axis_tid !== 1'b0) begin
+        error_count++;
+        $error("%s: beat %0d carries TID %b in a run without URGENT jobs", NAME, index, s_axis_tid);
+      end
+
+      if (s_axis_tvalid && s_axis_tready && order != ORDER_FILE) begin
+        int lane;
+        int position;
+        lane = order == ORDER_TID ? int'(s_axis_tid) : 0;
+        position = lane_packet[lane] != -1 ? lane_beat[lane] : open_packet(lane, s_axis_tuser);
+        if (position >= 0 && relaxed && s_axis_tlast && s_axis_tuser[ABORT_BIT]) begin
+          aborted++;
+          if (packet_key(s_axis_tuser) != packet_key(expect_user[position])) begin
+            error_count++;
+            $error("%s: beat %0d closes a cut packet with tuser %h, expected key %h", NAME, index,
+                   s_axis_tuser, packet_key(expect_user[position]));
+          end
+        end else if (position >= 0 && !beat_matches(position)) begin
+          error_count++;
+          if (error_count <= 10)
+            $error("%s: beat %0d on TID %0d got user %h last %b keep %h data %h, expected beat %0d %h %b %h %h",
+                   NAME, index, lane, s_axis_tuser, s_axis_tlast, s_axis_tkeep, s_axis_tdata,
+                   position, expect_user[position], expect_last[position], expect_keep[position],
+                   expect_data[position]);
+        end
+        if (s_axis_tlast) begin
+          if (lane_packet[lane] >= 0) begin
+            packet_state[lane_packet[lane]] = 2;
+            closed_packets++;
+          end
+          lane_packet[lane] = -1;
+          last_cycle[int'(s_axis_tuser[15:0])] = cycle;
+          closing_data[int'(s_axis_tuser[15:0])] = s_axis_tdata;
+          closing_abort[int'(s_axis_tuser[15:0])] = s_axis_tuser[ABORT_BIT];
+        end else begin
+          lane_beat[lane] = position < 0 ? -1 : position + 1;
+          if (position < 0) lane_packet[lane] = -2;
+        end
+        index <= index + 1;
+        packet_open <= lane_packet[0] != -1 || lane_packet[1] != -1;
+      end else if (s_axis_tvalid && s_axis_tready && relaxed) begin
         int position;
         position = packet_open ? packet_beat : find_packet(index, s_axis_tuser);
         if (position < 0) begin

@@ -224,6 +224,7 @@ module tb_top;
   logic [7:0] m_axis_tb_tkeep;
   logic [`PUD_TB_USER_W-1:0] m_axis_tb_tuser;
   logic m_axis_tb_tlast;
+  logic m_axis_tb_tid;
   logic m_axis_soft_tvalid;
   logic m_axis_soft_tready;
   logic [255:0] m_axis_soft_tdata;
@@ -325,6 +326,7 @@ module tb_top;
       .m_axis_tb_tkeep   (m_axis_tb_tkeep),
       .m_axis_tb_tuser   (m_axis_tb_tuser),
       .m_axis_tb_tlast   (m_axis_tb_tlast),
+      .m_axis_tb_tid     (m_axis_tb_tid),
       .m_axis_soft_tvalid(m_axis_soft_tvalid),
       .m_axis_soft_tready(m_axis_soft_tready),
       .m_axis_soft_tdata (m_axis_soft_tdata),
@@ -551,6 +553,7 @@ module tb_top;
       .s_axis_tkeep (m_axis_ack_tkeep),
       .s_axis_tuser (m_axis_ack_tuser),
       .s_axis_tlast (m_axis_ack_tlast),
+      .s_axis_tid   (1'b0),
       .errors       (ack_errors),
       .beats        (ack_beats),
       .done         (ack_done)
@@ -573,6 +576,7 @@ module tb_top;
       .s_axis_tkeep (m_axis_csi1_tkeep),
       .s_axis_tuser (m_axis_csi1_tuser),
       .s_axis_tlast (m_axis_csi1_tlast),
+      .s_axis_tid   (1'b0),
       .errors       (csi1_errors),
       .beats        (csi1_beats),
       .done         (csi1_done)
@@ -595,6 +599,7 @@ module tb_top;
       .s_axis_tkeep (m_axis_csi2_tkeep),
       .s_axis_tuser (m_axis_csi2_tuser),
       .s_axis_tlast (m_axis_csi2_tlast),
+      .s_axis_tid   (1'b0),
       .errors       (csi2_errors),
       .beats        (csi2_beats),
       .done         (csi2_done)
@@ -619,6 +624,7 @@ module tb_top;
       .s_axis_tkeep (m_axis_tb_tkeep),
       .s_axis_tuser (m_axis_tb_tuser),
       .s_axis_tlast (m_axis_tb_tlast),
+      .s_axis_tid   (m_axis_tb_tid),
       .errors       (tb_errors),
       .beats        (tb_beats),
       .done         (tb_done)
@@ -649,6 +655,7 @@ module tb_top;
       .s_axis_tkeep ('1),
       .s_axis_tuser (m_axis_soft_tuser),
       .s_axis_tlast (m_axis_soft_tlast),
+      .s_axis_tid   (1'b0),
       .errors       (soft_errors),
       .beats        (soft_beats),
       .done         (soft_done)
@@ -793,12 +800,14 @@ module tb_top;
   logic [`PUD_LINE_W-1:0] harq_before_data[$];
   logic [`PUD_ADDR_W-1:0] harq_after_addr[$];
   logic [`PUD_LINE_W-1:0] harq_after_data[$];
+  bit harq_owned[logic [`PUD_ADDR_W-1:0]];
 
   function automatic string path(input string name);
     return {vec_dir, "/", name};
   endfunction
 
 `include "tb_governor.svh"
+`include "tb_urgent.svh"
 
   task automatic read_job();
     int fd;
@@ -1010,6 +1019,7 @@ module tb_top;
     s_axil_rready = 1'b0;
     repeat (8) @(negedge clk);
     load_memories();
+    urgent_reset();
     soft_job_closed.delete();
     if (soft_fd != 0) $fdisplay(soft_fd, "reset %0d", cycle);
     rst_n = 1'b1;
@@ -1026,8 +1036,10 @@ module tb_top;
     axil_write(REG_RING_SIZE, ring_slots > 0 ? ring_slots : ring_size);
     axil_write(REG_IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR);
     gov_configure();
+    urgent_configure();
     axil_write(REG_CTRL, CTRL_ENABLE);
-    axil_write(REG_RING_TAIL, ring_slots > 0 ? posted % ring_slots : ring_tail);
+    axil_write(REG_RING_TAIL, ring_slots > 0 ? posted % ring_slots : urgent_first_tail());
+    urgent_posted(0, ring_slots > 0 ? posted : urgent_first_tail());
     llr_enable = 1'b1;
   endtask
 
@@ -1078,6 +1090,7 @@ module tb_top;
         return;
       end
       gov_poll();
+      urgent_poll();
       axil_read(REG_COMP_LEVEL, level);
       if (level[4:0] == 0) begin
         fresh = 1'b1;
@@ -1086,22 +1099,33 @@ module tb_top;
       end
       axil_read(REG_IRQ_STATUS, irq_status);
       axil_read(REG_COMP_LEVEL, level);
-      check_irq_status(taken, int'(level[4:0]), irq_status, fresh);
-      for (int w = 0; w < 4; w++) begin
-        axil_read(REG_COMP_DATA0 + 12'(4 * w), record[w]);
-        if (w == 3) check_record_index(taken, record[w]);
-        if (w == 0) check_soft_before_record(taken);
-        if (!(w == 3 && no_ring_index) &&
-            (record[w] & gov_record_mask(taken, w)) !== (expected_record(taken, w) & gov_record_mask(taken, w))) begin
-          errors++;
-          $error("completion %0d word %0d: got %h, expected %h", taken, w, record[w],
-                 expected_record(taken, w));
+      if (urgent_run) begin
+        // Records of URGENT runs come in completion order, matched by RING_INDEX
+        for (int w = 0; w < 4; w++) axil_read(REG_COMP_DATA0 + 12'(4 * w), record[w]);
+        void'(urgent_take_record(record, irq_status, fresh));
+      end else begin
+        check_irq_status(taken, int'(level[4:0]), irq_status, fresh);
+        for (int w = 0; w < 4; w++) begin
+          axil_read(REG_COMP_DATA0 + 12'(4 * w), record[w]);
+          if (w == 3) check_record_index(taken, record[w]);
+          if (w == 0) check_soft_before_record(taken);
+          if (!(w == 3 && no_ring_index) &&
+              (record[w] & gov_record_mask(taken, w)) !== (expected_record(taken, w) & gov_record_mask(taken, w))) begin
+            errors++;
+            $error("completion %0d word %0d: got %h, expected %h", taken, w, record[w],
+                   expected_record(taken, w));
+          end
+        end
+        if (taken < record_taken.size()) begin
+          record_taken[taken] = 1'b1;
+          record_sequence.push_back(taken);
         end
       end
       gov_log_record(record[0], record[1], record[2], record[3]);
       axil_write(REG_COMP_POP, 1);
       axil_write(REG_IRQ_STATUS, IRQ_COMPLETION | IRQ_ERROR);
       gov_after_pop(taken);
+      urgent_after_pop(taken + 1);
       fresh = 1'b0;
       taken++;
       comp_taken_now = taken;
@@ -1164,7 +1188,6 @@ module tb_top;
 
   // The model lists every line of every block of the run's accepted jobs,
   // so a HARQ burst that reaches any other line belongs to no job.
-  bit harq_owned[logic [`PUD_ADDR_W-1:0]];
 
   function automatic void check_harq_lines(input string kind, input logic [`PUD_ADDR_W-1:0] addr,
                                            input logic [7:0] len);
@@ -1345,8 +1368,8 @@ module tb_top;
         $fwrite(trace_fd, "%0d csi2 %h %h %h %h\n", cycle, m_axis_csi2_tdata, m_axis_csi2_tkeep,
                 m_axis_csi2_tuser, m_axis_csi2_tlast);
       if (m_axis_tb_tvalid && m_axis_tb_tready)
-        $fwrite(trace_fd, "%0d tb %h %h %h %h\n", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
-                m_axis_tb_tuser, m_axis_tb_tlast);
+        $fwrite(trace_fd, "%0d tb %h %h %h %h %h\n", cycle, m_axis_tb_tdata, m_axis_tb_tkeep,
+                m_axis_tb_tuser, m_axis_tb_tlast, m_axis_tb_tid);
       if (m_axis_soft_tvalid && m_axis_soft_tready)
         $fwrite(trace_fd, "%0d soft %h %h %h\n", cycle, m_axis_soft_tdata, m_axis_soft_tuser,
                 m_axis_soft_tlast);
@@ -1637,22 +1660,38 @@ module tb_top;
       axil_read(REG_STATUS, status);
       axil_read(REG_COMP_LEVEL, level);
       while (level[4:0] != 0) begin
+        int job;
         for (int w = 0; w < 4; w++) axil_read(REG_COMP_DATA0 + 12'(4 * w), word[w]);
         axil_write(REG_COMP_POP, 1);
-        if (4 * comp_taken + 3 >= comp_words.size()) begin
+        job = urgent_run ? record_job(word[3]) : comp_taken;
+        if (urgent_run && job >= 0) begin
+          // The preemption flags of a record under quiesce are checked by
+          // rule alone
+          if (!job_urgent[job] && word[0][COMP0_NO_PREEMPT]) begin
+            errors++;
+            $error("completion of job %0d without URGENT carries NO_PREEMPT", job);
+          end
+          record_taken[job] = 1'b1;
+          record_preempted[job] = word[0][COMP0_PREEMPTED];
+          if (job_no_preempt[job] == TID_FREE)
+            word[0][COMP0_NO_PREEMPT] = expected_record(job, 0)[COMP0_NO_PREEMPT];
+          word[0][COMP0_PREEMPTED] = 1'b0;
+        end
+        if (job < 0 || 4 * job + 3 >= comp_words.size()) begin
           errors++;
-          $error("completion %0d under quiesce is beyond the %0d jobs of the run", comp_taken,
-                 comp_words.size() / 4);
+          $error("completion %0d under quiesce (%h %h %h %h) is beyond the %0d jobs of the run",
+                 comp_taken, word[0], word[1], word[2], word[3], comp_words.size() / 4);
         end else if (word[0] & COMP_ABORT) begin
           aborted_jobs++;
           aborted_tags[int'(word[0][15:0])] = 1'b1;
-          check_aborted_record(comp_taken, word);
-        end else if (!gov_record_matches(comp_taken, word, no_ring_index)) begin
+          if (urgent_run) word[0][COMP0_NO_PREEMPT] = 1'b0;
+          check_aborted_record(job, word);
+        end else if (!gov_record_matches(job, word, no_ring_index)) begin
           errors++;
           $error("completion %0d under quiesce is neither aborted nor as expected: %h %h %h %h",
-                 comp_taken, word[0], word[1], word[2], word[3]);
+                 job, word[0], word[1], word[2], word[3]);
         end
-        if (4 * comp_taken + 3 < comp_words.size()) check_record_index(comp_taken, word[3]);
+        if (job >= 0 && 4 * job + 3 < comp_words.size()) check_record_index(job, word[3]);
         gov_log_record(word[0], word[1], word[2], word[3]);
         comp_taken++;
         axil_read(REG_COMP_LEVEL, level);
@@ -2147,6 +2186,7 @@ module tb_top;
     read_soft_info();
     foreach (u_soft.expect_user[i]) soft_tags[int'(u_soft.expect_user[i][15:0])] = 1'b1;
     gov_load_vectors();
+    urgent_load_vectors();
     $display("%0d jobs from %s, seed %0d, %0d engines, %0d LLR lanes", jobs, vec_dir, seed, ENGINES,
              LLR_LANES);
     $display("output ready %0d%%, LLR gaps %0d%%, memory ready %0d%%, HARQ latency up to %0d, descriptor latency %0d to %0d",
@@ -2200,6 +2240,7 @@ module tb_top;
       end
     end
     if (check_stats) check_statistics();
+    urgent_finish(1'b0);
     check_axi_errors_used();
     if (comp_words.size() > 0 && !irq_seen) begin
       errors++;

@@ -543,3 +543,50 @@ ifeq ($(BUILD),large)
 TB_SOFT_RATE := $(TB_BG1_Z384) --cbs 2 --jobs 9 --combine-seq 0 --qm 6 --rate 0.9 --snr 30 --soft
 $(eval $(call top_test,soft_rate,$(TB_SOFT_RATE),+min_gbps=4.237 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats))
 endif
+
+# Preemption at code-block boundaries. In the target case a new transmission
+# L of 16 BG1 blocks at Zc = 384, ITER_LIMIT 25, whose blocks all run to the
+# limit, is followed at once on the ring and the stream by an URGENT job U of
+# one block. A copy of U runs first on an idle block and gives T_alone, and L
+# and U are posted together once its record has been popped. U's status beat
+# must leave within T_in + 2 T_blk + T_alone of its post and its record
+# within the HARQ write latency after it, with T_in and T_blk of L from the
+# interface chapter. The same run without URGENT must miss the bound by 2
+# T_blk. Every output of both runs is checked against the model as always.
+# The URGENT run must also park more blocks than the HARQ block table holds
+# (review row P4).
+TB_PREEMPT_BASE := --bg 1 --zc 384 --qm 4 --layers 2 --rate 0.5 --iter-limit 25
+TB_PREEMPT := $(TB_PREEMPT_BASE) --jobs 3 --combine-seq 0 --cbs-seq 1,16,1 --process-seq 1,0,2 \
+  --snr-seq=15,-2,15 --post-after-records 1
+TB_PREEMPT_OPTS := +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats +latency_jobs=0,1,2
+PREEMPT_MISS_BLOCKS := 2
+
+TESTS += top_preempt
+.PHONY: test-top_preempt
+test-top_preempt: $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/preempt $(BUILD_DIR)/tb/preempt_off
+	$(TB_MODEL) $(TB_PREEMPT) --urgent-seq 1,0,1 --seed $(SEED) --out $(BUILD_DIR)/tb/preempt/vec > $(BUILD_DIR)/tb/preempt/model.log 2>&1 || { cat $(BUILD_DIR)/tb/preempt/model.log; exit 1; }
+	$(TB_MODEL) $(TB_PREEMPT) --seed $(SEED) --out $(BUILD_DIR)/tb/preempt_off/vec > $(BUILD_DIR)/tb/preempt_off/model.log 2>&1 || { cat $(BUILD_DIR)/tb/preempt_off/model.log; exit 1; }
+	$(call sim_test,top_preempt,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/preempt/vec) +seed=$(SEED) $(TB_PREEMPT_OPTS) +expect_preempted=1 +min_parked=9 $(TB_OPTS))
+	$(call sim_test,top_preempt_off,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/preempt_off/vec) +seed=$(SEED) $(TB_PREEMPT_OPTS) +latency_miss=$(PREEMPT_MISS_BLOCKS) $(TB_OPTS))
+	@grep -h "preemption latency" $(BUILD_DIR)/sim/top_preempt/sim.log $(BUILD_DIR)/sim/top_preempt_off/sim.log
+
+# Review row P1. U is posted once L's first blocks are in, so that L's next
+# commands already wait in the engine queues when U is fetched. Both jobs
+# have SOFT, so every block's TAG, index and soft values are checked on
+# m_axis_soft, besides L's TB bit for bit.
+TB_PREEMPT_P1 := $(TB_PREEMPT_BASE) --jobs 2 --combine-seq 0 --cbs-seq 16,1 --process-seq 0,1 --snr-seq=-2,15 \
+  --urgent-seq 0,1 --soft --post-at-beat 1:6000
+$(eval $(call top_test,preempt_p1,$(TB_PREEMPT_P1),+check_stats +expect_preempted=0))
+
+# Review row P3. Two URGENT jobs are posted early behind L, the second a
+# retransmission that combines over the old contents of its own process, so
+# that its combine reads meet the resume reads of L's parked blocks. The
+# cycle watchdog catches a hang.
+TB_PREEMPT_P3 := $(TB_PREEMPT_BASE) --jobs 3 --cbs-seq 16,1,1 --combine-seq 0,0,1 --rv-seq 0,0,2 \
+  --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000
+$(eval $(call top_test,preempt_p3,$(TB_PREEMPT_P3),+check_stats +expect_preempted=0 +timeout=1500000))
+
+# Fail while the RTL serves every URGENT job as one without it, for the
+# reason that the known issues give
+KNOWN_ISSUE_TESTS += top_preempt top_preempt_p1 top_preempt_p3
