@@ -200,6 +200,10 @@ def parse(argv):
     rand.add_argument("--soft-share", type=float, default=0.0, metavar="FRACTION",
                       help="with --random: share of jobs drawn with SOFT, from a generator of their own, "
                       "so the jobs are those of the seed without the option")
+    rand.add_argument("--urgent-share", type=float, default=0.0, metavar="FRACTION",
+                      help="with --random: share of jobs drawn with URGENT where no job that can be in flight "
+                           "ahead shares a HARQ region with them, each TB on a region of its own; errors whose "
+                           "outcome depends on which blocks park are left out")
     rand.add_argument("--gov-mix", action="store_true",
                       help="with --random: also draw GOV, CBS, MIN_ITER and the deadline of every job from a "
                       "generator of their own, so the jobs are those of the seed without the option")
@@ -230,7 +234,8 @@ def main(argv=None):
         if args.random:
             run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode,
                             axi_errors=args.axi_errors, chosen=args.axi_error, governed=args.gov_mix,
-                            harq4_share=args.harq4_share, build=args.build, soft_share=args.soft_share)
+                            harq4_share=args.harq4_share, build=args.build, soft_share=args.soft_share,
+                            urgent_share=args.urgent_share)
         else:
             run = session_module.build(settings)
     except ValueError as exc:

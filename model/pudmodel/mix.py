@@ -1,6 +1,6 @@
 """Random job mixes: one run of jobs whose parameters are drawn job by job."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 
@@ -18,6 +18,10 @@ UE_STRIDE = 0x40_0000
 
 # Share of new TBs whose process keeps 4-bit codes
 HARQ4_SHARE = 1 / 3
+
+# Jobs that can be in flight ahead of a job: the front end allocates its 16
+# slots in rotation, so the job 16 places back has completed
+FLIGHT_WINDOW = 15
 
 # Rough Es/N0 in dB of the BLER knee at the default code rate of each Qm
 KNEE_SNR = {1: -6.0, 2: -0.5, 4: 5.5, 6: 11.0, 8: 17.0}
@@ -349,15 +353,78 @@ def _draw_governor(rng, run):
         job.deadline_mode = _pick(rng, modes)
 
 
+def _separate_regions(run, groups):
+    """A UE base of its own for every group, so that jobs share a HARQ
+    process base only with the other jobs of their group."""
+    bases = {}
+    for job, group in zip(run.jobs, groups):
+        job.desc.harq_base = session.HARQ_BASE + UE_STRIDE * bases.setdefault(group, len(bases))
+
+
+def _guard(urgent, index):
+    """The first URGENT position whose window of jobs in flight holds job
+    `index`, or None."""
+    ahead = [u for u in urgent if index <= u <= index + FLIGHT_WINDOW]
+    return min(ahead) if ahead else None
+
+
+def _mark_urgent(run, groups, urgent):
+    """URGENT on the chosen jobs that no job in flight ahead of them can
+    send to NO_PREEMPT: every job of the window before them, and the job
+    itself, is of a group of its own. The window holds every job that can
+    still be in flight, whatever the timing, so the model knows that each
+    of them overtakes."""
+    marked = []
+    for index in sorted(urgent):
+        window = groups[max(0, index - FLIGHT_WINDOW):index + 1]
+        if index < len(run.jobs) and len(set(window)) == len(window):
+            run.jobs[index].desc.urgent = True
+            marked.append(index)
+    return marked
+
+
+def _settle_errors(settings, run, groups, notes):
+    """Which blocks park depends on timing, and the errors of a mix with
+    URGENT jobs are cut back to those whose outcome does not. A resume read
+    reads a parked 8-bit block's region again, so a failing read keeps its
+    count among the reads of its line only when no earlier job of its group
+    can have parked, that is when each of them is URGENT or has no blocks.
+    A resumed 8-bit block reads back what its write-back left, so a DECERR
+    write, which the memory drops, becomes SLVERR on a job that can park.
+    A HARQ4 block resumes from the park ring and keeps its DECERR."""
+    parks = [not (job.desc.urgent or job.desc.part1 or index in settings.bad_desc)
+             for index, job in enumerate(run.jobs)]
+
+    def settled(index):
+        return not any(parks[j] for j in range(index) if groups[j] == groups[index])
+
+    for index, block, line in list(settings.harq_errors):
+        if not settled(index):
+            settings.harq_errors.remove((index, block, line))
+            notes.remove(f"job {index} HARQ read error at block {block} line {line}")
+    kept = []
+    for e in settings.axi_errors:
+        if e.kind == "harq-read" and not settled(e.job):
+            continue
+        if (e.kind == "harq-write" and e.resp == receiver.RESP_DECERR and parks[e.job] and
+                not run.jobs[e.job].desc.harq4):
+            e = replace(e, resp=receiver.RESP_SLVERR)
+        kept.append(e)
+    settings.axi_errors = kept
+
+
 def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), governed=False,
-          build="large", harq4_share=None, soft_share=0.0):
+          build="large", harq4_share=None, soft_share=0.0, urgent_share=0.0):
     """A session of `count` jobs (part-1 passes included) drawn from `seed`.
     With `axi_errors`, AXI error responses are drawn as well, and `chosen`
     adds errors on chosen jobs (session.AxiError). With `governed`, GOV,
     CBS, MIN_ITER and the deadline are drawn for every job, with the
     deadlines estimated for `build`. `harq4_share` is the share of TBs
     drawn with 4-bit storage, HARQ4_SHARE when None, and `soft_share` the
-    share of jobs drawn with SOFT."""
+    share of jobs drawn with SOFT. With `urgent_share`, every TB and every
+    UCI-only draw gets a HARQ region of its own, URGENT is drawn for that
+    share of the jobs that can take it, and the errors are cut back to those
+    whose outcome the model knows whatever parks."""
     if harq4_share is None:
         harq4_share = HARQ4_SHARE
     if profile not in PROFILES:
@@ -375,8 +442,23 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
     # of its first one.
     formats = np.random.default_rng([seed, 0x4B1]) if profile == "mix" else None
     notes = []
+    groups = []
+    # URGENT positions come from a generator of their own. A job inside the
+    # window ahead of one of them retransmits only a TB whose last job lies
+    # before that window, and opens no part-1 pass that the window would hold
+    # whole, so the window's jobs are of distinct groups.
+    urgent = []
+    last_job = {}
+    if urgent_share > 0:
+        flags = np.random.default_rng([seed, 0x0E6])
+        urgent = [index for index in range(count) if flags.random() < urgent_share]
     while len(run.jobs) < count:
-        draw = drawer(rng, chains, tb_count)
+        offer = chains
+        guard = _guard(urgent, len(run.jobs))
+        if guard is not None:
+            offer = {key: chain for key, chain in chains.items()
+                     if last_job.get(chain.tb_id, -1) < guard - FLIGHT_WINDOW}
+        draw = drawer(rng, offer, tb_count)
         built = _build_job(rng, draw, tag)
         if built is None:
             continue
@@ -390,11 +472,16 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
         if draw.chain is not None:
             chains[(draw.ue, draw.process)] = draw.chain
         passes = []
-        if profile == "mix" and desc.o_csi1 and rng.random() < 0.12 and len(run.jobs) + 2 <= count:
+        pair_guard = _guard(urgent, len(run.jobs) + 1)
+        if (profile == "mix" and desc.o_csi1 and rng.random() < 0.12 and len(run.jobs) + 2 <= count and
+                (pair_guard is None or pair_guard - FLIGHT_WINDOW > len(run.jobs))):
             first = Descriptor(**{**desc.__dict__, "symbols": list(desc.symbols)})
             first.part1 = True
             passes.append(first)
         passes.append(desc)
+        # Jobs of one group share a HARQ region: the transmissions of a TB,
+        # or the passes of one UCI-only draw
+        group = ("tb", draw.chain.tb_id) if draw.chain is not None else ("draw", len(run.jobs))
         for job_desc in passes:
             job_desc.tag = tag
             tag = (tag + 1) & 0xFFFF
@@ -402,6 +489,14 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
             tb_id = draw.chain.tb_id if draw.chain is not None else -1
             run.jobs.append(session.Job(desc=job_desc, llrs=tx.llrs, tx=tx, tb_bits=bits, tb_id=tb_id,
                                         n_prb=n_prb, betas=betas))
+            groups.append(group)
+            if draw.chain is not None:
+                last_job[draw.chain.tb_id] = len(run.jobs) - 1
+
+    if urgent_share > 0:
+        _separate_regions(run, groups)
+        urgent = _mark_urgent(run, groups, urgent)
+        notes.append(f"URGENT jobs {' '.join(str(index) for index in urgent) or 'none'}")
 
     # Errors, one kind a job and never on the last one
     if profile == "mix":
@@ -427,6 +522,8 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
         busy = set(settings.bad_desc) | {e[0] for e in settings.frame_errors} | {e[0] for e in settings.harq_errors}
         busy |= {e.job for e in settings.axi_errors}
         settings.axi_errors += _draw_axi_errors(np.random.default_rng([seed, 0xA7E]), run, busy)
+    if urgent_share > 0:
+        _settle_errors(settings, run, groups, notes)
     notes += [e.text() for e in settings.axi_errors]
     if governed:
         _draw_governor(np.random.default_rng([seed, 0x60F]), run)
