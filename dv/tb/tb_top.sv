@@ -799,6 +799,7 @@ module tb_top;
   endfunction
 
 `include "tb_governor.svh"
+`include "tb_preempt.svh"
 
   task automatic read_job();
     int fd;
@@ -1998,6 +1999,7 @@ module tb_top;
       // of the block alone count on top of the model's figures
       if (addr == REG_STAT_FRAME_ERR) value += u_llr.leftover;
       if (addr == REG_STAT_STRAY) value += strays_offered;
+      if (addr == REG_STAT_AXI_ERR) value += preempt_axi_extra;
       begin
         logic [31:0] data;
         axil_read(addr, data);
@@ -2214,6 +2216,7 @@ module tb_top;
           $error("HARQ line %h: got %h, expected %h", harq_after_addr[i], data, harq_after_data[i]);
       end
     end
+    preempt_finish();
     gov_finish();
     report_and_finish(1'b0);
   end
