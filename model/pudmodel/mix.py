@@ -361,23 +361,26 @@ def _separate_regions(run, groups):
         job.desc.harq_base = session.HARQ_BASE + UE_STRIDE * bases.setdefault(group, len(bases))
 
 
-def _guard(urgent, index):
-    """The first URGENT position whose window of jobs in flight holds job
-    `index`, or None."""
-    ahead = [u for u in urgent if index <= u <= index + FLIGHT_WINDOW]
-    return min(ahead) if ahead else None
+def _guarded(urgent, index):
+    """Job `index` lies in the window of jobs in flight ahead of an URGENT
+    position, or is one."""
+    return any(index <= u <= index + FLIGHT_WINDOW for u in urgent)
 
 
 def _mark_urgent(run, groups, urgent):
     """URGENT on the chosen jobs that no job in flight ahead of them can
-    send to NO_PREEMPT: every job of the window before them, and the job
-    itself, is of a group of its own. The window holds every job that can
-    still be in flight, whatever the timing, so the model knows that each
-    of them overtakes."""
+    send to NO_PREEMPT. The front end compares an URGENT job with the jobs in
+    flight, and it marks each of those that met a job of its own region at
+    its own calculation, so no job from the window before the URGENT job up
+    to the job itself may have a job of its group within the window before
+    it. The window holds every job that can still be in flight, whatever
+    the timing, so the model knows that each of them overtakes."""
+    def alone(index):
+        return groups[index] not in groups[max(0, index - FLIGHT_WINDOW):index]
+
     marked = []
     for index in sorted(urgent):
-        window = groups[max(0, index - FLIGHT_WINDOW):index + 1]
-        if index < len(run.jobs) and len(set(window)) == len(window):
+        if index < len(run.jobs) and all(alone(j) for j in range(max(0, index - FLIGHT_WINDOW), index + 1)):
             run.jobs[index].desc.urgent = True
             marked.append(index)
     return marked
@@ -445,8 +448,8 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
     groups = []
     # URGENT positions come from a generator of their own. A job inside the
     # window ahead of one of them retransmits only a TB whose last job lies
-    # before that window, and opens no part-1 pass that the window would hold
-    # whole, so the window's jobs are of distinct groups.
+    # more than a window before it, and opens no part-1 pass whose second job
+    # falls in such a window.
     urgent = []
     last_job = {}
     if urgent_share > 0:
@@ -454,10 +457,9 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
         urgent = [index for index in range(count) if flags.random() < urgent_share]
     while len(run.jobs) < count:
         offer = chains
-        guard = _guard(urgent, len(run.jobs))
-        if guard is not None:
+        if _guarded(urgent, len(run.jobs)):
             offer = {key: chain for key, chain in chains.items()
-                     if last_job.get(chain.tb_id, -1) < guard - FLIGHT_WINDOW}
+                     if last_job.get(chain.tb_id, -1) < len(run.jobs) - FLIGHT_WINDOW}
         draw = drawer(rng, offer, tb_count)
         built = _build_job(rng, draw, tag)
         if built is None:
@@ -472,9 +474,8 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
         if draw.chain is not None:
             chains[(draw.ue, draw.process)] = draw.chain
         passes = []
-        pair_guard = _guard(urgent, len(run.jobs) + 1)
         if (profile == "mix" and desc.o_csi1 and rng.random() < 0.12 and len(run.jobs) + 2 <= count and
-                (pair_guard is None or pair_guard - FLIGHT_WINDOW > len(run.jobs))):
+                not _guarded(urgent, len(run.jobs) + 1)):
             first = Descriptor(**{**desc.__dict__, "symbols": list(desc.symbols)})
             first.part1 = True
             passes.append(first)
