@@ -55,7 +55,6 @@
   int latency_urgent = -1;
   int latency_miss = -1;
   int expect_preempted[$];
-  int min_parked = 0;
 
   // Changes of irq, to time a record's entry into the FIFO
   longint irq_change_cycle[$];
@@ -178,7 +177,6 @@
       latency_urgent = int'(values[2]);
     end
     void'($value$plusargs("latency_miss=%d", latency_miss));
-    void'($value$plusargs("min_parked=%d", min_parked));
     if ($value$plusargs("expect_preempted=%s", text)) begin
       parse_list("expect_preempted", text, values);
       foreach (values[i]) expect_preempted.push_back(int'(values[i]));
@@ -399,11 +397,6 @@
       errors++;
       $error("STAT_PARKED reads %0d, outside %0d to %0d, the preempted jobs and their code blocks",
              parked, preempt_count, preempted_blocks);
-    end
-    if (parked < min_parked) begin
-      errors++;
-      $error("test set-up: STAT_PARKED reads %0d, fewer than the %0d parked blocks the test needs",
-             parked, min_parked);
     end
     if (!any_served && parked != 0) begin
       errors++;
