@@ -31,7 +31,7 @@ make target        what it runs
 ``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
 ``gates``          two top-level tests on the synthesized netlist from unknown values (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
-``trace-release``  port traces of six top-level tests on both builds against the release 1.0 RTL (outside CI, below)
+``trace-release``  port traces of eight top-level tests on both builds against the release 1.0 RTL (outside CI, below)
 ``ci``             lint, elab, formal, mutants, coverage, and test on the large build and its build-dependent part on the small one, side by side, with one closing count
 =================  ==========================================================================
 
@@ -377,6 +377,34 @@ checks took 36 minutes before coverage, so a whole run takes longer than
 that, above the aim of half an hour (known issues). Not run on this tree: ``make gates``,
 ``make ber`` and ``make model``.
 
+Runs of the scheduler's preemption
+----------------------------------
+
+The scheduler's part of preemption added ``pud_cb_decide`` (park decisions,
+the pbit and lord streams, resumed commands and the park and resume events)
+and ``m_dec_tid``. The other units still tie their preemption ports off, so at
+the top level no job is URGENT. These runs were made at seed 7 unless a row
+says otherwise.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make test-cb_sched_e1``, ``_e2``             pass, also at seeds 1, 2 and 3
+``make test-cb_sched_preempt_e1``, ``_e2``     pass, also at seeds 1, 2 and 3; at seed 7 on two engines 16 URGENT jobs and 56 URGENT blocks, 250 blocks parked and 239 resumed (the rest were lost to the reset and the quiesce cases), 12,239 cycles of HARQ4 blocks waiting for the park ring
+scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this design and with the scheduler before it, at seeds 7 and 1 on one and two engines, at seed 3 with ``+ungoverned`` on two and ``+nosoft`` on one (no make target, as above)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,923 (``random_s1``, small)
+``make formal-cb_sched``                       all six runs as expected: the ungoverned proof (305 s) and the preemption proof (533 s) pass unbounded, the governed run passes to 24 steps (232 s), and the three weakened runs fail
+``make formal-sched_equiv_M65``                M65 still proved equal with one and with two engines
+``make synth SYNTH_TOP=pud_cb_sched``          5,040 cells, +377.8 ps before buffering and +163 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``)
+``make pnr-cb_sched``                          closes at WC (+187.0 ps setup, +30.4 ps hold) and BC (+854.4, +10.0), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 209 s on three cores (table under Layout)
+faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
+=============================================  ==========================================================================
+
+Not run on this tree: ``make ci``, ``make coverage`` as a whole, ``make
+mutants``, the whole-top ``make synth`` and ``make gates``, and any top-level
+test of URGENT jobs, which needs the front end, the HARQ manager and CRC and
+desegmentation.
+
 Unit tests
 ----------
 
@@ -413,9 +441,11 @@ tests                            scope
 ``frontend_iter_rom``            the committed T_ITER ROM equals a fresh generation
 ``frontend_rate``                64 short jobs at 400 cycles of read latency, cycles per job (limit 128), rejections and AXI errors among them, quiesce with four reads outstanding
 ``frontend_random``              the rate run from a random register state of the front end
-``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, STAT_SOFT with the record of a job with SOFT waiting for its soft report, and preemption: the park ring registers and their lock, STAT_PREEMPT, STAT_PARKED and STAT_RESUMED from events, PREEMPTED and NO_PREEMPT, URGENT records ahead of older jobs at exact cycles, with the FIFO full, across the slot wrap and under quiesce
+``regs``                         every register, RW1C, the meeting cases of the interface chapter, ignored writes to read-only, unmapped and unaligned offsets, the ring indices after RING_SIZE and ENABLE writes, FIFO full, quiesce, TIME against the testbench's own count (write, a read meeting a write, wrap, reset), the governor counters with STAT_CLEAR meeting an increment, word 3 of every record, STAT_SOFT with the record of a job with SOFT waiting for its soft report, and preemption: the park ring registers and their lock, STAT_PREEMPT, STAT_PARKED and STAT_RESUMED from events, PREEMPTED and NO_PREEMPT, URGENT records ahead of older jobs at exact cycles, with the FIFO full, across the slot wrap and under quiesce, and a random run of 410 jobs against the record rules
+``frontend_urgent``              160 descriptors with URGENT jobs, each NO_PREEMPT rule and the same bases 16 jobs apart, slots freed out of order, and park events from a scheduler model with every rcmd and rblk record against the block's first ecmd and hblk record, quiesce and reset with records owed
 ``cb_sched_e1``, ``_e2``         one and two engines finishing out of order, in-order retirement, every dispatch against the engine choice rules with governed blocks by ``start_eta``, stop reasons and CAPPED in the retirement report, the two-engine review case (L1), soft packets in block order under random backpressure and gaps, blocks retiring while the soft stream is held, quiesce with a soft packet open, the soft reports, and idle in the first cycle after each reset
-``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3)
+``cb_sched_preempt_*``           the same bench with URGENT and HARQ4 jobs, urgent pulses, parks, resumed commands in park order from a front end stand-in, lines in lord order from a HARQ stand-in, a park ring of two slots and stalled decision streams: every pbit, lord bit and dispatch against the park rules from the counts before the edge, TID on every beat, retirement in the order sent, review case P1, a HARQ4 job behind a one-slot ring, reset with blocks parked and quiesce with blocks parked
+``crc_deseg``                    83 jobs with C up to 12, bit errors, reset in a packet, quiesce, against py3gpp's CRCs; block status words, DL_STOPS and EARLY_STOPS per stop reason, CAPPED and MIN_CAP, and LATE at the status beat's transfer under backpressure, at, just before and after the deadline, across the wrap of TIME and half its range away (the unit's share of L2 and L3); then URGENT jobs (TID 1) of one and many blocks between the blocks of jobs without URGENT, CBS and GOV on both sides, each TID's packets checked on their own, a reset and quiesce windows with both TIDs open
 ``model``                        the model against py3gpp, the model's decoders, the schedule search and the BLER statistics
 ``mutant_draw``                  the mutant draw's operator list, and every row of the mutant table against the tree (below, under Mutants)
 ===============================  ================================================================
@@ -1091,8 +1121,8 @@ Proofs
      - the HARQ combine with mutant M37 applied equals the combine from reset, at two values a line, with every output compared when it is taken
      - unbounded (PDR), about 1 min
    * - ``cb_sched``
-     - blocks retire in order within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, and again with any command governed and free start estimates
-     - unbounded (PDR) for ungoverned commands, bounded at 24 steps for governed ones
+     - blocks retire in the order sent within their iteration budget plus 7 cycles, with two abstract engines; with ungoverned commands, again with any command governed and free start estimates, and again with URGENT, HARQ4, urgent pulses, resumed commands, park ring sizes and decision stalls free
+     - unbounded (PDR) for ungoverned commands and for preemption, bounded at 24 steps for governed ones
    * - ``sched_equiv_M64``, ``sched_equiv_M65``
      - the scheduler with mutant M64 or M65 applied equals the scheduler, with one and with two engines: by induction over the signals that match by name, which holds from any state both share, and for M64 with one engine by a miter from reset, with every ready, valid and report compared in every cycle and every data output while its valid is set
      - unbounded: induction, 20 s a run; M64 with one engine by PDR from reset, which was still open after 30 min and is not a formal job (known issues)
@@ -1549,20 +1579,20 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 4,701
-     - 13,372
+     - 5,040
+     - 14,596
      - 0
-     - +419.0 / +30.5
-     - +968.7 / +10.6
+     - +187.0 / +30.4
+     - +854.4 / +10.0
      - 0
      - proved
-     - passed (``cb_sched_e2``)
+     - passed (``cb_sched_e2`` without and with ``+preempt``)
    * - ``pud_regs``
-     - 14,744
-     - 25,156
+     - 17,512
+     - 27,972
      - 0
-     - +802.7 / +57.5
-     - +1135.7 / +9.4
+     - +921.4 / +78.8
+     - +1227.7 / +9.1
      - 0
      - proved
      - passed (``regs``)
@@ -1603,14 +1633,14 @@ row register at all.
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 30,018
-     - 47,128
+     - 48,680
+     - 75,233
      - 5
-     - +487.3 / +20.5
-     - +1048.2 / +7.7
+     - +409.2 / +14.3
+     - +971.0 / +8.3
      - 0
      - proved
-     - passed (``frontend``)
+     - passed (``frontend``, ``frontend_urgent``)
    * - ``pud_uci_rr``
      - 71,605
      - 120,520
@@ -1648,8 +1678,11 @@ register file end hold repair at the fast corner with 5.5 to 9.5 ps, short of
 the 10 ps that the repair aims at, and ``pud_uci_rr`` with 2.5 ps against its
 30 ps, but none is negative. ``pud_harq``'s row is its run after the read
 issue spacing (HARQ chapter, Prefetch), with 5.5 ps at the fast corner. The
-rows of ``pud_cb_sched`` and ``pud_regs`` are their runs with the soft output, the soft order queue,
-STAT_SOFT and the soft part of the completion record. The scheduler's 2,524
+row of ``pud_regs`` is its run with the park ring registers, the preemption
+counters and URGENT records ahead of older jobs (``make pnr-regs``), and the
+row of ``pud_cb_sched`` its run with the soft order queue and the park
+decisions of ``pud_cb_decide``. Before the park decisions the scheduler had
+4,701 cells and 13,372 routed, with +419.0 and +968.7 ps of setup slack. The scheduler's 2,524
 ports need a die edge of about 250 um, so it is laid out at 14% utilization
 (``syn/config.mk``), where the 1,655 ports before the soft lines needed 20%.
 The engine (``pud_ldpc_engine``, about 517,000 cells at 384 lanes) is laid
@@ -1870,6 +1903,29 @@ macros, the output FIFO and the copy's data register, and its wires grew with
 it. The hold minimum at BC, 14.0 ps, is on a write data pin of a soft buffer
 macro, fed from the copy's data register.
 
+Runs of the front end's part of preemption
+------------------------------------------
+
+The front end's URGENT bit, region check and resume records, on main with
+the other units' preemption ports still tied off, at seed 7 unless the row
+says otherwise.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean
+the three earlier front-end tests              ``frontend``, ``frontend_rate`` and ``frontend_random`` pass, the rate run at 64.0 cycles a job as before
+``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 11 without preemption, and 105 park events in 44 runs bring 95 records on each stream, 8 more dropped by quiesce
+coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 17 of 17 cover points, under Verilator, in a partial run that is not the coverage figure
+``make synth`` of ``pud_frontend``             48,680 cells against 30,018, +356 ps before buffering and +343 ps by the estimate (README). The slot tables, the region check's bases and the runs add about 5,300 registers
+``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout)
+``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL
+=============================================  ==========================================================================
+
+Not run for this part: the top-level URGENT tests, which need the other
+units' parts, ``make coverage`` and ``make mutants`` as a whole, and no
+mutant row was drawn in the new front-end files.
+
 Known issues
 ------------
 
@@ -1896,11 +1952,11 @@ BG2 at Zc = 2                                          A PUSCH TB cannot segment
 governor arithmetic proof (``engine_gov``)             Every lemma is proved unbounded on both builds, but for the governor alone and with the block count formed for one or two engines only. The engine proofs (``engine_stop``, ``engine_bound``) still take the cap and the backstop time as free values between MIN_ITER and ITER_LIMIT, so the chain from the formula to a decision is closed by composing the proofs on paper, and in simulation by ``pud_engine_gov_chk``. Yices did not decide lemma 27 (the last partial product) in 240 s, Bitwuzla did in 43 s, so that lemma depends on one solver.
 governor engine count                                  The engine forms ``ceil((C - r) / ENGINES)`` for one or two engines only. A build with a third engine needs that step extended.
 governed engine choice                                 The scheduler's choice by ``start_eta`` is checked in its unit test against a behavioural engine that reports the sum of its own drawn decode times, and its proof runs with free estimates. Whether the real engine's ``start_eta`` makes the choice good is left to the engine's tests and the top-level overload runs, which these units' tests do not include.
-release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of six top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
+release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of eight top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``dv/tb/stall_bound.py`` bounds the input for a held TB stream and for a held UCI stream of every class, on runs without error flags. It writes no bound for an oldest job whose polar payload has two segments, because the testbench counts only the beats of the packet at the head of the stream and cannot tell segment 0 from segment 1. A stall with such a job oldest would fail for want of a bound, and no test holds one. The interface chapter adds up the places of a held TB stream and a held polar stream only. For payloads of 1 to 11 bits they come from the UCI rate recovery chapter, which does not say outright whether the job in the accumulators counts against the two result entries. The bound takes it that it does, and every run so far takes exactly that many beats. No test holds a stream that mixes polar and fold jobs or has jobs without a payload of the class, so those parts of the bound have not run.
 mutant M64 with one engine                             M64 sets the last flag of the scheduler's padding engine. With two engines that line is not built, and the induction run proves the mutant equal. With one engine it is equal only from reset, because the soft order queue's entries are not reset, and the miter from reset (``make formal-sched_equiv_M64``) was still open after 30 minutes of PDR. No test can tell it apart, so it is listed in ``dv/mutants/known.tsv`` until a proof from reset finishes.
 held soft stream bound                                 The interface chapter says which units stop behind a held ``m_axis_soft`` and that the HARQ-ACK bound holds, but gives no table of places and no LLR beat count for it, as it does for a held TB stream, and ``dv/tb/stall_bound.py`` does not cover it. The scheduler bench checks that blocks retire while the soft stream is held, and the soft output's own depth (2 beats) is fixed, but how many LLR beats the input takes before it stops has no figure and no test.
-release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the six listed tests reach, and a change in the testbench's own timing moves both runs alike, so it cannot show one.
+release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the eight listed tests reach (the two smallest lifting sizes among them, added with preemption because the scheduler's park decision meets the HARQ combine soonest on blocks of one or two lines), and a change in the testbench's own timing moves both runs alike, so it cannot show one.
 CI time                                                The closing ``.ci/run`` before the cuts under Check times took about 48 minutes on 8 cores. On the merged tree, with the cuts and the new tests of the soft output, the retransmission variants and the held UCI streams, a fresh-clone run took 36 minutes for every check but coverage (the small build's tests last, at 2,153 s), and coverage's run stage then needs up to about 8 minutes more at six jobs (Runs of the merged tree). That misses the aim of about half an hour. The proofs (2,074 s, ``harq_quiesce`` alone 1,654 s) and each build's tests are now of one length, so a further cut needs shorter proofs or fewer long random runs, and no mutant row or cover point has been checked against shorter random runs yet.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 8-bit retransmission trains (``top_retx_train``)       Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes meet the keep-up figure exactly, at full memory rate because input and combine both take 792 cycles a block, and at 70% (``top_retx_train_mem70``) because the combine then runs at the memory's rate. A read burst that the testbench memory returns later than the reorder buffer allows (HARQ chapter, Sizes and rates) therefore costs input stall cycles that nothing makes up. On the large build at seed 7 the jobs after the first stall 0, 2 and 42 cycles at full rate against 4 each, and 0, 245 and 401 at 70% against 4, 344 and 344. At seed 1 they stall 0, 2 and 31 at full rate, and 0, 207 and 295 at 70%, which passes. The read issue and the combine lose no cycle at block or job boundaries, so the cost depends on the memory's latency spread alone, for which the figure gives no bound. Keeping up at these rates needs a larger reorder buffer, whose slots are no longer tied to the read IDs, and that is an architecture change. The small build's input is twice as long and keeps up (0, 0 and 1 cycles). The 4-bit trains keep up in both cases.
@@ -1911,8 +1967,13 @@ TIME after reset                                       The testbench reads the i
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 preemption tests (``top_preempt``, ``_p1``, ``_p3``)   The units of this tree take URGENT from the descriptor but serve every URGENT job as one without it, so the TB packets of URGENT jobs go on TID 0 in ring order, no block parks, and the three tests fail on their TID, PREEMPTED and latency checks while every value matches the model. They are listed in ``KNOWN_ISSUE_TESTS`` until preemption is built in every unit.
-SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume.
+SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
+front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
+front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
 completion after the last soft packet                  The testbench checks that every soft packet of a job has been taken when its record is read, not when the record enters the FIFO, which the ports do not show. A record written a few cycles before the last soft beat is taken can pass when software reads it later.
+pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back would lose cycles that they did not lose before. Found by reasoning; not run, because the HARQ manager still ignores the bits.
+retire-order proof with parking                        The preemption run of ``make formal-cb_sched`` proves that blocks retire in the order sent within their bound with parks, resumes and decision stalls free, but its lines carry no block identity and ``quiesce`` is held low. It does not prove the park rules, or that lines reach the engine that holds their command (lord order against route order). The scheduler bench checks both in simulation, every pbit, lord bit and dispatch against its own model of the rules, and every decoded beat against the lines its block was given.
+an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
 =====================================================  ==================================================================================
