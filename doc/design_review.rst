@@ -347,8 +347,8 @@ to V4. The review of preemption and soft outputs added P1 to P5.
        re-issued L0 command shifts every later block by one.
      - high
      - The scheduler decides park or stream once per block, when its
-       command enters the decision queue and before any engine sees it, and
-       passes one bit per block in block order to the HARQ manager, which
+       command reaches the head of its queue and before any engine sees it,
+       and passes one bit per block in block order to the HARQ manager, which
        acts on block ``r`` only after its bit. A parked command is dropped
        and re-issued at resume. A command that an engine accepted is never
        recalled.

@@ -255,40 +255,45 @@ rule. NO_PREEMPT depends on which earlier jobs are in flight when the URGENT
 job ends its parameter calculation, and the model gives it only where the
 run makes that certain.
 
-An URGENT job ``u`` gets NO_PREEMPT by the three rules of the preemption
-chapter, applied to the jobs ``u - 15`` to ``u - 1``, the only ones that can
-still hold a job slot when ``u`` is fetched. An earlier job counts as
-*certainly* in flight when the testbench posts every descriptor at once,
-``u`` is below 16, and the LLR beats of the run up to that job's last one
-(at 16 lanes) number at least ``2048 + 512 (u + 1)``. The job cannot
-complete before its last beat, which comes no sooner than that many cycles
-after ENABLE, while ``u`` has been fetched and calculated by then: that
-allows every descriptor up to ``u`` 512 cycles, 64 beats at one in eight
-cycles, and 2,048 cycles of latency and calculation, about twice what the
-slowest memory setting of the testbench gives. A job that a staged post
-(below) leaves out is certainly done, and every other earlier job may or may
-not be in flight. A job without code blocks (UCI-only, a part-1 pass or a
-rejected job) may or may not take part in the comparison, since the chapter
-does not say.
+An URGENT job ``u`` is checked against the three rules of the preemption
+chapter over the jobs ``u - 15`` to ``u - 1``, the only ones that can still
+hold a job slot when ``u`` is fetched, and of those only the jobs with code
+blocks, as the chapter says. An earlier job counts as *certainly* in flight
+when the testbench posts every descriptor at once, ``u`` is below 16, and the
+LLR beats of the run up to that job's last one (at 16 lanes) number at least
+``2048 + 512 (u + 1)``. The job cannot complete before its last beat, which
+comes no sooner than that many cycles after ENABLE, while ``u`` has been
+fetched and calculated by then: that allows every descriptor up to ``u`` 512
+cycles, 64 beats at one in eight cycles, and 2,048 cycles of latency and
+calculation, about twice what the slowest memory setting of the testbench
+gives. A job that a staged post (below) leaves out is certainly done, and
+every other earlier job may or may not be in flight.
 
 Rule 2 is checked the way the front end keeps it, by a conflict bit that a
 job sets at its own calculation, so a pair of jobs on one base counts even
-when the older one may have completed before ``u``. With these the model
-gives NO_PREEMPT 1 when a rule holds with jobs that certainly take part and
-are certainly in flight, 0 when no rule can hold, and leaves it free
-otherwise. For example, in a run of a 4-block job and an URGENT job on the
-same process (``--cbs-seq 4,1 --process-seq 0,0``) the first job has about
-4,000 beats, so the URGENT job gets NO_PREEMPT, while behind a job of one
-short BG2 block it is left free. An URGENT job without code blocks is always
-left free, because the chapter does not say whether the front end looks at
-its region. The model gives the third rule for ``--park-blocks`` (16), which
-the testbench programs.
+when the older one may have completed before ``u``. Rule 3 adds up the code
+blocks of the HARQ4 jobs ahead, the certain ones and the possible ones apart,
+against ``--park-blocks`` (16), which the testbench programs. A rule holds
+for certain when it holds with the jobs certainly in flight, may hold when it
+holds with the possible ones, and otherwise does not hold.
 
-The expected TID of a job's TB packet follows: 1 for an URGENT job without
-NO_PREEMPT, 0 for a job without URGENT or with NO_PREEMPT, and free where
-NO_PREEMPT is free. ``preempt.txt`` gives URGENT, the TID and NO_PREEMPT of
-every job, with F for free, and NO_PREEMPT is set in ``comp.txt`` where it
-is 1.
+From that the model gives each URGENT job three expectations, each 0, 1 or
+free where a rule only may hold:
+
+* served as URGENT, when no rule holds. A rejected job is never served as
+  URGENT.
+* NO_PREEMPT, when a rule holds and the job has code blocks. A job without
+  them (UCI-only or a part-1 pass) never gets it, but only its record's
+  order shows how it was served.
+* the TID of its TB packet, 1 when it is served as URGENT.
+
+Every job without URGENT has 0 for all three. For example, in a run of a
+4-block job and an URGENT job on the same process (``--bg 1 --zc 384 --qm 4
+--layers 2 --rate 0.5 --cbs-seq 4,1 --process-seq 0,0``) the first job has
+about 4,200 beats, so the URGENT job gets NO_PREEMPT, while behind a job of
+one short BG2 block all three are left free. ``preempt.txt`` gives URGENT and
+the three expectations of every job, with F for free, and NO_PREEMPT is set
+in ``comp.txt`` where it is 1.
 
 The park ring is placed on the second 1 MiB boundary above the highest
 region of the run, so that it lies in the HARQ memory model clear of every
@@ -405,7 +410,7 @@ file                      line
 ``soft_mask.txt``         the soft beat compare mask in the order of ``soft.txt`` (64 digits), when a packet is left to the post-check
 ``soft.json``             every soft block's code parameters, ITERS, stop reason, decoded bits and sign-changed positions, for ``dv/tb/soft_check.py``
 ``soft_info.txt``         every soft block's TAG, CB, stop reason (F when the run decides it) and lifting-size set, for the cover points
-``preempt.txt``           URGENT, expected TID and NO_PREEMPT of a job (1, 1, 1 digits, F when free), with URGENT
+``preempt.txt``           URGENT, served as URGENT, TID and NO_PREEMPT of a job (1 digit each, F when free), with URGENT
 ``timing.txt``            T_in at 16 and 8 lanes and T_blk of a job, 0 without code blocks (8 digits each)
 ========================  ===========================================================================
 

@@ -15,9 +15,11 @@
   localparam SINK_ORDER_TID = 1;
   localparam SINK_ORDER_TAG = 2;
 
-  // preempt.txt: URGENT, expected TID and NO_PREEMPT of each job
+  // preempt.txt: URGENT, and whether each job is served as URGENT, its TID
+  // and NO_PREEMPT, each 0, 1 or TID_FREE
   bit urgent_run = 1'b0;
   int job_urgent[$];
+  int job_served[$];
   int job_tid[$];
   int job_no_preempt[$];
 
@@ -108,16 +110,18 @@
 
   function automatic void urgent_read_files();
     int fd;
-    int urgent, tid, no_preempt;
+    int urgent, served, tid, no_preempt;
     longint t_in16, t_in8, t_blk;
     job_urgent.delete();
+    job_served.delete();
     job_tid.delete();
     job_no_preempt.delete();
     fd = $fopen(path("preempt.txt"), "r");
     if (fd != 0) begin
       urgent_run = 1'b1;
-      while ($fscanf(fd, "%h %h %h", urgent, tid, no_preempt) == 3) begin
+      while ($fscanf(fd, "%h %h %h %h", urgent, served, tid, no_preempt) == 4) begin
         job_urgent.push_back(urgent);
+        job_served.push_back(served);
         job_tid.push_back(tid);
         job_no_preempt.push_back(no_preempt);
       end
@@ -127,6 +131,7 @@
       for (int j = 0; j < jobs; j++) begin
         if (desc_word(j, 6)[DESC_URGENT_BIT]) $fatal(1, "job %0d has URGENT, but the vectors have no preempt.txt", j);
         job_urgent.push_back(0);
+        job_served.push_back(0);
         job_tid.push_back(0);
         job_no_preempt.push_back(0);
       end
@@ -299,8 +304,11 @@
       $error("completion of job %0d without URGENT carries NO_PREEMPT", job);
     end
 
-    // Records of jobs served without URGENT keep ring order among themselves
-    record_served_urgent[job] = job_urgent[job] && !record[0][COMP0_NO_PREEMPT];
+    // Records of jobs served without URGENT keep ring order among themselves.
+    // The record of a job with code blocks shows how it was served, and one
+    // without them is taken as the model gives it.
+    if (has_tb(job)) record_served_urgent[job] = job_urgent[job] && !record[0][COMP0_NO_PREEMPT];
+    else record_served_urgent[job] = job_served[job] != 0;
     if (must_serve_urgent[job] && !record_served_urgent[job]) begin
       errors++;
       $error("completion of job %0d is served without preemption, but a later job without URGENT completed ahead of it",
@@ -309,7 +317,7 @@
     if (!record_served_urgent[job]) begin
       for (int i = 0; i < job; i++) begin
         if (record_taken[i]) continue;
-        if (!job_urgent[i] || job_no_preempt[i] == 1) begin
+        if (job_served[i] == 0) begin
           errors++;
           $error("completion of job %0d, served without URGENT, is read ahead of job %0d, which is also served without URGENT",
                  job, i);

@@ -60,52 +60,60 @@ def _flight(session, u, j, ends):
     return CERTAIN if ends[j] >= IN_FLIGHT_BASE + IN_FLIGHT_PER_JOB * (u + 1) else MAYBE
 
 
-def _weight(job):
-    """A job without code blocks may or may not take part in the comparison."""
-    return CERTAIN if has_blocks(job) else MAYBE
-
-
 def no_preempt(session, u, ends):
-    """NO_PREEMPT of URGENT job u: 0, 1 or FREE where the run does not decide it."""
+    """Whether URGENT job u meets a rule: 0, 1 or FREE where the run does not
+    decide it. Only jobs with code blocks are ever in flight for the rules."""
     jobs = session.jobs
-    if not has_blocks(jobs[u]):
-        return FREE
     park_blocks = session.settings.park_blocks
     base = process_base(jobs[u].desc)
+    first = session.settings.post_after_records
     found = NO
+    harq4_certain = 0
+    harq4_maybe = 0
     ahead = range(max(0, u - SLOTS + 1), u)
     for j in ahead:
-        flight = _flight(session, u, j, ends)
+        flight = _flight(session, u, j, ends) if has_blocks(jobs[j]) else NO
         if flight == NO:
             continue
-        weight = min(flight, _weight(jobs[j]))
         if process_base(jobs[j].desc) == base:
-            found = max(found, weight)
-        if park_blocks == 0 and jobs[j].desc.harq4:
-            found = max(found, weight)
+            found = max(found, flight)
+        if jobs[j].desc.harq4:
+            c = jobs[j].result.setup.ulsch.c
+            harq4_maybe += c
+            harq4_certain += c if flight == CERTAIN else 0
 
         # The front end marks job j when it met a job in flight on its own
         # base at its own calculation, which may be a job already done by u
-        first = session.settings.post_after_records
         for y in range(max(0, j - SLOTS + 1), j):
-            if process_base(jobs[y].desc) != process_base(jobs[j].desc) or (first and y < first <= j):
+            if not has_blocks(jobs[y]) or process_base(jobs[y].desc) != process_base(jobs[j].desc):
                 continue
-            pair = min(weight, _weight(jobs[y]))
+            if first and y < first <= j:
+                continue
+            pair = flight
             if y not in ahead or _flight(session, u, y, ends) != CERTAIN:
                 pair = min(pair, MAYBE)
             found = max(found, pair)
+    if harq4_certain > park_blocks:
+        found = CERTAIN
+    elif harq4_maybe > park_blocks:
+        found = max(found, MAYBE)
     return {NO: 0, MAYBE: FREE, CERTAIN: 1}[found]
 
 
 def apply(session):
-    """Expected TID and NO_PREEMPT of every job, and NO_PREEMPT in the records."""
+    """Whether each job is served as URGENT, its TID and NO_PREEMPT, each 0, 1
+    or FREE. A rejected job is never served as URGENT, and one without code
+    blocks never gets NO_PREEMPT."""
     ends = last_beats(session.streams[16], len(session.jobs))
     for index, job in enumerate(session.jobs):
-        if not job.desc.urgent:
-            job.tid, job.no_preempt = 0, 0
+        job.served, job.tid, job.no_preempt = 0, 0, 0
+        if not job.desc.urgent or job.result.setup.errors:
             continue
-        job.no_preempt = no_preempt(session, index, ends)
-        job.tid = {0: 1, 1: 0, FREE: FREE}[job.no_preempt]
+        rule = no_preempt(session, index, ends)
+        job.served = {0: 1, 1: 0, FREE: FREE}[rule]
+        if has_blocks(job):
+            job.no_preempt = rule
+            job.tid = job.served
 
 
 def set_record(session):

@@ -116,6 +116,7 @@ class Job:
     n_prb: int = None
     betas: tuple = None
     deadline_mode: str = "far"
+    served: int = 0
     tid: int = 0
     no_preempt: int = 0
 
@@ -182,7 +183,7 @@ class Session:
                 f"# job {index} tag {d.tag:#06x}: A {d.a} BG{d.bg} Qm {d.qm} NL {d.nl} rv {d.rv}"
                 f" combine {int(d.combine)} part1 {int(d.part1)} process {d.process}"
                 + (" harq4 1" if d.harq4 else "") + (" soft 1" if d.soft else "") +
-                (f" urgent 1 tid {job.tid:x} no_preempt {job.no_preempt:x}" if d.urgent else "") +
+                (f" urgent 1 served {job.served:x} tid {job.tid:x} no_preempt {job.no_preempt:x}" if d.urgent else "") +
                 f" O ack/csi1/csi2 {d.o_ack}/{d.o_csi1}/{d.o_csi2}"
                 f" G ack/csi1/csi2/ulsch {d.g_ack}/{d.g_csi1}/{d.g_csi2}/{d.g_ulsch}"
                 f" symbols {len(d.symbols)} PRB {self.n_prb if job.n_prb is None else job.n_prb}"

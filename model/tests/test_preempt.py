@@ -41,6 +41,7 @@ def test_own_region_in_flight_gives_no_preempt():
 def test_short_job_ahead_leaves_no_preempt_free():
     run = small_run(jobs=2, combine_seq=[0], process_seq=[0, 0], urgent_seq=[0, 1])
     assert run.jobs[1].no_preempt == preempt.FREE and run.jobs[1].tid == preempt.FREE
+    assert run.jobs[1].served == preempt.FREE
     assert not run.jobs[1].result.record[0] >> preempt.COMP0_NO_PREEMPT & 1
 
 
@@ -58,18 +59,24 @@ def test_shared_base_ahead_is_rule_two():
     assert run.jobs[2].no_preempt == 1
 
 
-def test_harq4_ahead_without_a_park_ring():
+def test_harq4_blocks_ahead_beyond_the_park_ring():
     settings = session.Settings(bg=1, zc=384, qm=4, layers=2, rate=0.5, seed=3, decode=False, jobs=2,
                                 combine_seq=[0], cbs_seq=[4, 1], process_seq=[0, 1], urgent_seq=[0, 1],
                                 harq4_seq=[1, 0], park_blocks=0)
     assert session.build(settings).jobs[1].no_preempt == 1
-    settings = dataclasses.replace(settings, park_blocks=4)
-    assert session.build(settings).jobs[1].no_preempt == 0
+    assert session.build(dataclasses.replace(settings, park_blocks=3)).jobs[1].no_preempt == 1
+    assert session.build(dataclasses.replace(settings, park_blocks=4)).jobs[1].no_preempt == 0
 
 
-def test_uci_only_urgent_job_is_left_free():
-    run = small_run(jobs=2, tbs=0, ack=4, csi1=12, prb=4, process_seq=[0, 1], urgent_seq=[1])
-    assert all(job.no_preempt == preempt.FREE for job in run.jobs)
+def test_jobs_without_code_blocks():
+    # A UCI-only URGENT job is served as URGENT and never gets NO_PREEMPT, and
+    # a UCI-only job ahead takes no part in the rules
+    run = small_run(jobs=2, tbs=0, ack=4, csi1=12, prb=4, process_seq=[0, 0], urgent_seq=[1])
+    assert [(job.served, job.no_preempt) for job in run.jobs] == [(1, 0), (1, 0)]
+    # A rejected URGENT job is never served as URGENT
+    run = small_run(jobs=2, combine_seq=[0], process_seq=[0, 1], urgent_seq=[1], bad_desc=[0])
+    assert (run.jobs[0].served, run.jobs[0].no_preempt, run.jobs[0].tid) == (0, 0, 0)
+    assert (run.jobs[1].served, run.jobs[1].no_preempt, run.jobs[1].tid) == (1, 0, 1)
 
 
 def test_timing_terms_follow_the_interface_chapter():
