@@ -202,8 +202,8 @@ def parse(argv):
                      help="PARK_BLOCKS that the testbench programs")
     pre.add_argument("--post-after-records", type=int, default=0, metavar="N",
                      help="post jobs 0 to N-1, and the rest once their N records are popped")
-    pre.add_argument("--post-at-beat", type=post_at_beat, metavar="JOB:BEATS",
-                     help="post the jobs from JOB on once BEATS LLR beats are taken")
+    pre.add_argument("--post-at-beat", type=post_at_beat, action="append", default=[], metavar="JOB:BEATS",
+                     help="post the jobs from JOB on once BEATS LLR beats are taken; may be given again for later jobs")
 
     rand = ap.add_argument_group("random mix")
     rand.add_argument("--random", type=int, default=0, metavar="JOBS",

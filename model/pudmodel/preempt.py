@@ -54,7 +54,7 @@ def _flight(session, u, j, ends):
     if s.post_after_records and j < s.post_after_records <= u:
         return NO
     staged = bool(s.post_after_records and s.post_after_records <= u)
-    staged = staged or bool(s.post_at_beat and s.post_at_beat[0] <= u)
+    staged = staged or any(job <= u for job, _ in s.post_at_beat or [])
     if staged or u >= SLOTS:
         return MAYBE
     return CERTAIN if ends[j] >= IN_FLIGHT_BASE + IN_FLIGHT_PER_JOB * (u + 1) else MAYBE

@@ -102,7 +102,7 @@ class Settings:
     snr_seq: list = None
     park_blocks: int = preempt.PARK_BLOCKS
     post_after_records: int = 0
-    post_at_beat: tuple = None
+    post_at_beat: list = None
 
 
 @dataclass
@@ -172,9 +172,9 @@ class Session:
             lines.append(f"park_blocks {self.settings.park_blocks:x}")
         if self.settings.post_after_records:
             lines.append(f"post_after_records {self.settings.post_after_records:x}")
-        if self.settings.post_at_beat:
-            lines.append(f"post_at_job {self.settings.post_at_beat[0]:x}")
-            lines.append(f"post_at_beat {self.settings.post_at_beat[1]:x}")
+        for job, beat in self.settings.post_at_beat or []:
+            lines.append(f"post_at_job {job:x}")
+            lines.append(f"post_at_beat {beat:x}")
         if not self.decoded:
             lines.append(f"# TB and completion expectations left out: {self.decode_error}")
         for index, job in enumerate(self.jobs):

@@ -98,3 +98,12 @@ def test_park_ring_clears_every_region():
     for job in run.jobs:
         top = preempt.process_base(job.desc) + job.result.setup.ulsch.c * 25600
         assert top <= base
+
+
+def test_staged_posts_in_job_text():
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[0, 1, 1],
+                    post_at_beat=[(1, 100), (2, 300)])
+    text = run.job_text()
+    assert "post_at_job 1\npost_at_beat 64\npost_at_job 2\npost_at_beat 12c\n" in text
+    # Staged jobs are never certainly in flight, but none here shares a region
+    assert [job.no_preempt for job in run.jobs] == [0, 0, 0]
