@@ -386,10 +386,13 @@ to V4. The review of preemption and soft outputs added P1 to P5.
        consumer, at about 0.64 lines a cycle each. Resume reads are
        prefetched one parked block ahead. With nothing parked, combines use
        all 32 IDs as before.
-     - ``top_preempt_p3`` on both builds under the cycle watchdog: two
-       URGENT jobs posted behind L at its LLR beat 3,000, the second a
-       retransmission that combines over its process's old contents, at
-       the memory's default 70% ready and up to 400 cycles of latency.
+     - ``top_preempt_p3`` on both builds under the cycle watchdog: an
+       URGENT job posted behind L at its LLR beat 3,000, so that L's later
+       blocks park, and an URGENT retransmission that combines over its
+       process's old contents, posted once the input of both is in, at the
+       memory's default 70% ready and up to 400 cycles of latency. The run
+       fails unless resume reads of L's regions and the retransmission's
+       combine reads are outstanding together.
    * - P4
      - L4 to L15 are parked and U has one block. The HARQ manager reports
        jobs as blocks leave its in-order block table at their last write

@@ -773,6 +773,46 @@ A record whose job sent no TB packet (a UCI-only job, a part-1 pass, a
 rejected job, or a job aborted before its TB packet started) has C,
 FAILED_CBS, MAX_ITERS, EARLY_STOPS, ITER_SUM and TB_CRC_OK at 0.
 
+Preemption latency
+------------------
+
+An URGENT job U that follows a long job L on the ring and on the LLR stream,
+and is served with preemption, leaves its TB status beat within
+
+::
+
+    T_in + 2 T_blk + T_alone
+
+cycles of the RING_TAIL write that posts it. T_in is L's input at the rate
+that its write-back allows, the sum over its blocks of ``max(ceil(E /
+LLR_LANES), NLINES)``. T_blk is one block of L at its limit, ``T_LOAD +
+ITER_LIMIT x T_ITER`` with T_ITER of the block's row count (`Iteration
+timing`_), and T_alone is U's own latency on an idle block. U's completion
+record enters the FIFO within the HARQ write latency of that beat. The bound
+assumes an LLR stream without gaps and a HARQ memory that takes a beat every
+cycle, since T_in counts one line a cycle.
+
+We measure the bound on the target case of ``make test-top_preempt`` at seed
+7. L is a new transmission of 16 BG1 blocks at Zc = 384, 16QAM on two
+layers, E of 16,920 or 16,928 (25 rows), ITER_LIMIT 25 at an Es/N0 of -2 dB,
+so every block runs to the limit. U is one block of the same size at 15 dB.
+T_alone comes from a copy of U run alone just before, and L and U are then
+posted together. Every output stream is always ready, and the HARQ memory
+answers within 400 cycles. The same three jobs without URGENT give the
+last column.
+
+=====  ======  =====  =======  ======  ===========================  ==================  ============================
+build  T_in    T_blk  T_alone  bound   U with URGENT (margin)       U's record          U without URGENT (miss)
+=====  ======  =====  =======  ======  ===========================  ==================  ============================
+large  16,928  5,685  2,640    30,938  20,450 (10,488, 1.84 T_blk)  4 cycles after it   48,747 (17,783, 3.13 T_blk)
+small  33,852  5,685  3,731    48,953  37,605 (11,348, 2.00 T_blk)  4 cycles after it   94,227 (45,248, 7.96 T_blk)
+=====  ======  =====  =======  ======  ===========================  ==================  ============================
+
+Latencies are in cycles from the post. In the runs with URGENT, 13 of L's
+16 blocks parked on the large build and 14 on the small one. The run
+without URGENT has its own T_alone (2,666 and 3,757 cycles), because the
+descriptor memory's latency is drawn again.
+
 Slot-deadline governor
 ----------------------
 

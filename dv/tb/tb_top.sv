@@ -1470,6 +1470,7 @@ module tb_top;
     longint last_tb_cycle;
     longint bits_after_first;
     longint bits_all;
+    longint first_a;
     int tb_jobs;
     int ack_jobs;
     longint ack_worst;
@@ -1480,17 +1481,23 @@ module tb_top;
     ack_jobs = 0;
     ack_worst = 0;
 
-    // Throughput of decoded information bits
+    // Throughput of decoded information bits, from the first TB to leave to
+    // the last, which URGENT jobs can take out of ring order
     for (int j = 0; j < jobs; j++) begin
       int tag;
       int a;
       tag = desc_word(j, 0) & 32'hFFFF;
       a = desc_word(j, 1) & 32'h1F_FFFF;
       if (a == 0 || desc_word(j, 0) & (1 << 16) || !u_tb.last_cycle.exists(tag)) continue;
-      if (tb_jobs == 0) first_tb_cycle = u_tb.last_cycle[tag];
-      else bits_after_first += a;
+      if (tb_jobs == 0 || u_tb.last_cycle[tag] < first_tb_cycle) begin
+        if (tb_jobs > 0) bits_after_first += first_a;
+        first_tb_cycle = u_tb.last_cycle[tag];
+        first_a = a;
+      end else begin
+        bits_after_first += a;
+      end
       bits_all += a;
-      last_tb_cycle = u_tb.last_cycle[tag];
+      if (tb_jobs == 0 || u_tb.last_cycle[tag] > last_tb_cycle) last_tb_cycle = u_tb.last_cycle[tag];
       tb_jobs++;
     end
     if (tb_jobs > 0 && u_llr.transfer_cycle.size() > 0) begin

@@ -33,10 +33,12 @@
   int park_blocks = 0;
 
   // Staged posts: jobs from post_first on once post_first records are
-  // popped, or jobs from post_job on once post_beats LLR beats are taken
+  // popped, or from each post_jobs entry on once its post_beats LLR beats
+  // are taken
   int post_first = 0;
-  int post_job = -1;
-  int post_beats = 0;
+  int post_jobs[$];
+  int post_beats[$];
+  int post_stage = 0;
   int first_tail;
   bit rest_posted = 1'b1;
   bit urgent_llr_held = 1'b0;
@@ -57,6 +59,49 @@
   int latency_urgent = -1;
   int latency_miss = -1;
   int expect_preempted[$];
+
+  // With +read_overlap=J,K the run must have HARQ reads of job J's regions
+  // and of job K's regions outstanding in one cycle at least once
+  int overlap_first = -1;
+  int overlap_second = -1;
+  longint overlap_cycles = 0;
+  int read_job_of_id[2**`PUD_HARQ_ID_W];
+  int reads_of_job[int];
+
+  function automatic int region_job(input logic [`PUD_ADDR_W-1:0] addr);
+    for (int j = 0; j < jobs; j++) begin
+      logic [`PUD_ADDR_W-1:0] base;
+      longint size;
+      if (!has_tb(j)) continue;
+      base = `PUD_ADDR_W'({desc_word(j, 4)[7:0], desc_word(j, 3)[31:9], 9'h0} +
+                          longint'(desc_word(j, 2)[31:28]) * longint'({desc_word(j, 5)[31:9], 9'h0}));
+      size = longint'(comp_words[4*j+1][7:0]) * (desc_word(j, 0)[21] ? 12800 : 25600);
+      if (addr >= base && longint'(addr - base) < size) return j;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_job_of_id[i]) read_job_of_id[i] = -1;
+      reads_of_job.delete();
+    end else if (overlap_first >= 0) begin
+      if (m_axi_harq_arvalid && m_axi_harq_arready) begin
+        int j;
+        j = region_job(m_axi_harq_araddr);
+        read_job_of_id[m_axi_harq_arid] = j;
+        if (j >= 0) reads_of_job[j] = reads_of_job.exists(j) ? reads_of_job[j] + 1 : 1;
+      end
+      if (m_axi_harq_rvalid && m_axi_harq_rready && m_axi_harq_rlast &&
+          read_job_of_id[m_axi_harq_rid] >= 0) begin
+        reads_of_job[read_job_of_id[m_axi_harq_rid]]--;
+        read_job_of_id[m_axi_harq_rid] = -1;
+      end
+      if (reads_of_job.exists(overlap_first) && reads_of_job[overlap_first] > 0 &&
+          reads_of_job.exists(overlap_second) && reads_of_job[overlap_second] > 0)
+        overlap_cycles++;
+    end
+  end
 
   // Changes of irq, to time a record's entry into the FIFO
   longint irq_change_cycle[$];
@@ -100,8 +145,8 @@
         "park_base": park_base = `PUD_ADDR_W'(value);
         "park_blocks": park_blocks = int'(value);
         "post_after_records": post_first = int'(value);
-        "post_at_job": post_job = int'(value);
-        "post_at_beat": post_beats = int'(value);
+        "post_at_job": post_jobs.push_back(int'(value));
+        "post_at_beat": post_beats.push_back(int'(value));
         default: ;
       endcase
     end
@@ -182,13 +227,24 @@
       latency_urgent = int'(values[2]);
     end
     void'($value$plusargs("latency_miss=%d", latency_miss));
+    if ($value$plusargs("read_overlap=%s", text)) begin
+      parse_list("read_overlap", text, values);
+      if (values.size() != 2) $fatal(1, "+read_overlap=%s needs two jobs", text);
+      overlap_first = int'(values[0]);
+      overlap_second = int'(values[1]);
+    end
     if ($value$plusargs("expect_preempted=%s", text)) begin
       parse_list("expect_preempted", text, values);
       foreach (values[i]) expect_preempted.push_back(int'(values[i]));
     end
-    if ((post_first > 0 || post_job >= 0) && (reset_beats > 0 || ring_slots > 0))
+    if ((post_first > 0 || post_jobs.size() > 0) && (reset_beats > 0 || ring_slots > 0))
       $fatal(1, "a staged post needs a run without reset and without +ring_slots");
-    first_tail = post_first > 0 ? post_first : post_job >= 0 ? post_job : ring_tail;
+    if (post_jobs.size() != post_beats.size() || (post_first > 0 && post_jobs.size() > 0))
+      $fatal(1, "job.txt stages its posts by records or by beats, one job to each beat count");
+    foreach (post_jobs[i])
+      if (post_jobs[i] >= jobs || (i > 0 && (post_jobs[i] <= post_jobs[i-1] || post_beats[i] < post_beats[i-1])))
+        $fatal(1, "job.txt: staged posts must name later jobs at later beats within the run");
+    first_tail = post_first > 0 ? post_first : post_jobs.size() > 0 ? post_jobs[0] : ring_tail;
     rest_posted = first_tail == ring_tail;
     for (int j = 0; j < jobs; j++) post_cycle.push_back(-1);
     if (urgent_run) begin
@@ -226,8 +282,19 @@
   endtask
 
   task automatic urgent_poll();
-    if (!rest_posted && post_job >= 0 && u_llr.transfer_cycle.size() >= post_beats)
-      urgent_post_rest();
+    int from;
+    int to;
+    while (!rest_posted && post_stage < post_jobs.size() &&
+           u_llr.transfer_cycle.size() >= post_beats[post_stage]) begin
+      from = post_jobs[post_stage];
+      to = post_stage + 1 < post_jobs.size() ? post_jobs[post_stage+1] : ring_tail;
+      axil_write(REG_RING_TAIL, to);
+      urgent_posted(from, to);
+      $display("cycle %0d: jobs %0d to %0d posted after %0d LLR beats", cycle, from, to - 1,
+               u_llr.transfer_cycle.size());
+      post_stage++;
+      rest_posted = post_stage == post_jobs.size();
+    end
   endtask
 
   task automatic urgent_after_pop(input int taken);
@@ -409,6 +476,15 @@
     if (!any_served && parked != 0) begin
       errors++;
       $error("STAT_PARKED reads %0d in a run with no job served as URGENT", parked);
+    end
+    if (overlap_first >= 0) begin
+      $display("HARQ reads of jobs %0d and %0d outstanding together in %0d cycles", overlap_first,
+               overlap_second, overlap_cycles);
+      if (overlap_cycles == 0) begin
+        errors++;
+        $error("test set-up: the HARQ reads of jobs %0d and %0d never met", overlap_first,
+               overlap_second);
+      end
     end
     urgent_latency();
   endtask
