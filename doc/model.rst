@@ -302,7 +302,9 @@ region, and ``job.txt`` gives its base and PARK_BLOCKS.
 and the rest at once after their records have been popped, with the LLR
 stream held at the start of job ``N`` until then.
 ``--post-at-beat J:K`` posts jobs ``J`` on once the block has taken ``K``
-LLR beats, and may be given again for later jobs at more beats. ``timing.txt`` gives every job's terms of the preemption latency
+LLR beats, or with ``J:@N`` once it has taken every beat ahead of job
+``N`` in each build's stream, and may be given again for later jobs at
+more beats. ``timing.txt`` gives every job's terms of the preemption latency
 bound from the interface chapter, T_in at 16 and 8 lanes (the sum over its
 blocks of ``max(ceil(E / LLR_LANES), NLINES)``) and T_blk (``T_LOAD +
 ITER_LIMIT x T_ITER`` of its slowest block).
@@ -431,8 +433,9 @@ key                       value
 ``park_base``             PARK_BASE to program, in runs with URGENT
 ``park_blocks``           PARK_BLOCKS to program, in runs with URGENT
 ``post_after_records``    jobs to post first, the rest once their records are popped
-``post_at_job``           first job of a late post, once for each ``post_at_beat``
-``post_at_beat``          LLR beats taken before jobs ``post_at_job`` on are posted
+``post_at_job``           first job of a late post
+``post_at_beat16``        LLR beats taken before jobs ``post_at_job`` on are posted, for LLR_LANES = 16
+``post_at_beat8``         the same for LLR_LANES = 8
 ========================  ===========================================================
 
 The comment lines give each job's parameters (A, C, K', Zc, F, Ncb, k0, E,

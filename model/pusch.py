@@ -25,6 +25,8 @@ def float_list(text):
 
 def post_at_beat(text):
     job, beat = text.split(":")
+    if beat.startswith("@"):
+        return int(job, 0), beat
     return int(job, 0), int(beat, 0)
 
 
@@ -203,7 +205,8 @@ def parse(argv):
     pre.add_argument("--post-after-records", type=int, default=0, metavar="N",
                      help="post jobs 0 to N-1, and the rest once their N records are popped")
     pre.add_argument("--post-at-beat", type=post_at_beat, action="append", default=[], metavar="JOB:BEATS",
-                     help="post the jobs from JOB on once BEATS LLR beats are taken; may be given again for later jobs")
+                     help="post the jobs from JOB on once BEATS LLR beats are taken, or with @N once every beat ahead of job N is; "
+                     "may be given again for later jobs")
 
     rand = ap.add_argument_group("random mix")
     rand.add_argument("--random", type=int, default=0, metavar="JOBS",

@@ -146,7 +146,8 @@
         "park_blocks": park_blocks = int'(value);
         "post_after_records": post_first = int'(value);
         "post_at_job": post_jobs.push_back(int'(value));
-        "post_at_beat": post_beats.push_back(int'(value));
+        "post_at_beat16": if (LLR_LANES == 16) post_beats.push_back(int'(value));
+        "post_at_beat8": if (LLR_LANES == 8) post_beats.push_back(int'(value));
         default: ;
       endcase
     end

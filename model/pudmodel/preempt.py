@@ -48,6 +48,18 @@ def last_beats(stream, count):
     return ends
 
 
+def post_beat(session, beat, lanes):
+    """LLR beats of a staged post at one build's lanes. A beat count given as
+    @N is the first beat of job N in that build's stream."""
+    if not isinstance(beat, str):
+        return beat
+    job = int(beat[1:], 0)
+    starts = [index for index, b in enumerate(session.streams[lanes]) if b[0] & 2]
+    if not 0 <= job < len(starts):
+        raise ValueError(f"a post at the first beat of job {job}, but the stream has {len(starts)} jobs")
+    return starts[job]
+
+
 def _flight(session, u, j, ends):
     """How surely job j is in flight when job u ends its calculation."""
     s = session.settings

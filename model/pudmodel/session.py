@@ -174,7 +174,8 @@ class Session:
             lines.append(f"post_after_records {self.settings.post_after_records:x}")
         for job, beat in self.settings.post_at_beat or []:
             lines.append(f"post_at_job {job:x}")
-            lines.append(f"post_at_beat {beat:x}")
+            for lanes in (16, 8):
+                lines.append(f"post_at_beat{lanes} {preempt.post_beat(self, beat, lanes):x}")
         if not self.decoded:
             lines.append(f"# TB and completion expectations left out: {self.decode_error}")
         for index, job in enumerate(self.jobs):

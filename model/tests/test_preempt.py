@@ -104,6 +104,11 @@ def test_staged_posts_in_job_text():
     run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[0, 1, 1],
                     post_at_beat=[(1, 100), (2, 300)])
     text = run.job_text()
-    assert "post_at_job 1\npost_at_beat 64\npost_at_job 2\npost_at_beat 12c\n" in text
+    assert ("post_at_job 1\npost_at_beat16 64\npost_at_beat8 64\n"
+            "post_at_job 2\npost_at_beat16 12c\npost_at_beat8 12c\n") in text
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[0, 1, 1],
+                    post_at_beat=[(2, "@2")])
+    starts = [i for i, beat in enumerate(run.streams[8]) if beat[0] & 2]
+    assert f"post_at_beat8 {starts[2]:x}\n" in run.job_text()
     # Staged jobs are never certainly in flight, but none here shares a region
     assert [job.no_preempt for job in run.jobs] == [0, 0, 0]
