@@ -389,10 +389,11 @@ to V4. The review of preemption and soft outputs added P1 to P5.
      - ``top_preempt_p3`` on both builds under the cycle watchdog: an
        URGENT job posted behind L at its LLR beat 3,000, so that L's later
        blocks park, and an URGENT retransmission that combines over its
-       process's old contents, posted once the input of both is in, at the
-       memory's default 70% ready and up to 400 cycles of latency. The run
-       fails unless resume reads of L's regions and the retransmission's
-       combine reads are outstanding together.
+       process's old contents, posted once the first one's record has been
+       popped, while L's blocks resume, at the memory's default 70% ready
+       and up to 400 cycles of latency. The run fails unless resume reads
+       of L's regions and the retransmission's combine reads are outstanding
+       together.
    * - P4
      - L4 to L15 are parked and U has one block. The HARQ manager reports
        jobs as blocks leave its in-order block table at their last write

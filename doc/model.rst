@@ -303,8 +303,9 @@ and the rest at once after their records have been popped, with the LLR
 stream held at the start of job ``N`` until then.
 ``--post-at-beat J:K`` posts jobs ``J`` on once the block has taken ``K``
 LLR beats, or with ``J:@N`` once it has taken every beat ahead of job
-``N`` in each build's stream, and may be given again for later jobs at
-more beats. ``timing.txt`` gives every job's terms of the preemption latency
+``N`` in each build's stream, and ``--post-after-record J:R`` posts them once
+the record of job ``R`` has been popped. Both may be given several times,
+each for a later job. ``timing.txt`` gives every job's terms of the preemption latency
 bound from the interface chapter, T_in at 16 and 8 lanes (the sum over its
 blocks of ``max(ceil(E / LLR_LANES), NLINES)``) and T_blk (``T_LOAD +
 ITER_LIMIT x T_ITER`` of its slowest block).
@@ -433,9 +434,10 @@ key                       value
 ``park_base``             PARK_BASE to program, in runs with URGENT
 ``park_blocks``           PARK_BLOCKS to program, in runs with URGENT
 ``post_after_records``    jobs to post first, the rest once their records are popped
-``post_at_job``           first job of a late post
+``post_at_job``           first job of a late post, followed by its condition
 ``post_at_beat16``        LLR beats taken before jobs ``post_at_job`` on are posted, for LLR_LANES = 16
 ``post_at_beat8``         the same for LLR_LANES = 8
+``post_after_record``     the job whose record must be popped before jobs ``post_at_job`` on are posted
 ========================  ===========================================================
 
 The comment lines give each job's parameters (A, C, K', Zc, F, Ncb, k0, E,

@@ -566,7 +566,7 @@ test                         case
 ``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
 ``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 2 T_blk (Preemption checks)
 ``top_preempt_p1``           review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
-``top_preempt_p3``           review row P3: L, an URGENT one-block job posted at L's LLR beat 3,000, and an URGENT rv 2 retransmission of one block, combining over the old contents of its own process, posted once the LLR beats of both are in, under the cycle watchdog, with L preempted and reads of L's regions (resume reads, since L does not combine) outstanding together with the retransmission's combine reads
+``top_preempt_p3``           review row P3: L, an URGENT one-block job posted at L's LLR beat 3,000, and an URGENT rv 2 retransmission of one block, combining over the old contents of its own process, posted once the first one's record has been popped, under the cycle watchdog, with L preempted and reads of L's regions (resume reads, since L does not combine) outstanding together with the retransmission's combine reads
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -642,6 +642,14 @@ same URGENT job run alone on the idle block just before, and each job's
 post time is the response to its RING_TAIL write. The record's entry into
 the FIFO is taken at the next rise of ``irq`` after the status beat, which
 the test makes unambiguous by popping every earlier record first.
+
+On the RTL from before the units' preemption, which serves every URGENT job
+as one without it, ``top_preempt`` and ``top_preempt_p1`` fail at seed 7 on
+the large build, as they must: the URGENT packets go on TID 0, no record
+carries PREEMPTED, STAT_PARKED stays 0 against the 9 that ``top_preempt``
+needs, the status beat misses the bound by 3.13 T_blk, and the first record
+after the post is not the URGENT job's. Every value still matched the model
+there.
 
 What these checks leave open:
 

@@ -30,6 +30,11 @@ def post_at_beat(text):
     return int(job, 0), int(beat, 0)
 
 
+def post_after_record(text):
+    job, record = text.split(":")
+    return int(job, 0), int(record, 0)
+
+
 def frame_error(text):
     job, kind, symbol = text.split(":")
     if kind not in FRAME_ERRORS:
@@ -204,6 +209,8 @@ def parse(argv):
                      help="PARK_BLOCKS that the testbench programs")
     pre.add_argument("--post-after-records", type=int, default=0, metavar="N",
                      help="post jobs 0 to N-1, and the rest once their N records are popped")
+    pre.add_argument("--post-after-record", type=post_after_record, action="append", default=[],
+                     metavar="JOB:RECORD", help="post the jobs from JOB on once the record of job RECORD is popped")
     pre.add_argument("--post-at-beat", type=post_at_beat, action="append", default=[], metavar="JOB:BEATS",
                      help="post the jobs from JOB on once BEATS LLR beats are taken, or with @N once every beat ahead of job N is; "
                      "may be given again for later jobs")
@@ -257,6 +264,7 @@ def main(argv=None):
         soft=args.soft, soft_seq=args.soft_seq, urgent_seq=args.urgent_seq, cbs_seq=args.cbs_seq,
         prb_seq=args.prb_seq, snr_seq=args.snr_seq, park_blocks=args.park_blocks,
         post_after_records=args.post_after_records, post_at_beat=args.post_at_beat,
+        post_after_record=args.post_after_record,
     )
     try:
         if args.random:

@@ -38,6 +38,7 @@
   int post_first = 0;
   int post_jobs[$];
   int post_beats[$];
+  int post_records[$];
   int post_stage = 0;
   int first_tail;
   bit rest_posted = 1'b1;
@@ -145,9 +146,14 @@
         "park_base": park_base = `PUD_ADDR_W'(value);
         "park_blocks": park_blocks = int'(value);
         "post_after_records": post_first = int'(value);
-        "post_at_job": post_jobs.push_back(int'(value));
-        "post_at_beat16": if (LLR_LANES == 16) post_beats.push_back(int'(value));
-        "post_at_beat8": if (LLR_LANES == 8) post_beats.push_back(int'(value));
+        "post_at_job": begin
+          post_jobs.push_back(int'(value));
+          post_beats.push_back(-1);
+          post_records.push_back(-1);
+        end
+        "post_at_beat16": if (LLR_LANES == 16) post_beats[post_beats.size()-1] = int'(value);
+        "post_at_beat8": if (LLR_LANES == 8) post_beats[post_beats.size()-1] = int'(value);
+        "post_after_record": post_records[post_records.size()-1] = int'(value);
         default: ;
       endcase
     end
@@ -240,11 +246,12 @@
     end
     if ((post_first > 0 || post_jobs.size() > 0) && (reset_beats > 0 || ring_slots > 0))
       $fatal(1, "a staged post needs a run without reset and without +ring_slots");
-    if (post_jobs.size() != post_beats.size() || (post_first > 0 && post_jobs.size() > 0))
-      $fatal(1, "job.txt stages its posts by records or by beats, one job to each beat count");
+    if (post_first > 0 && post_jobs.size() > 0)
+      $fatal(1, "job.txt stages its posts either after the first records or job by job");
     foreach (post_jobs[i])
-      if (post_jobs[i] >= jobs || (i > 0 && (post_jobs[i] <= post_jobs[i-1] || post_beats[i] < post_beats[i-1])))
-        $fatal(1, "job.txt: staged posts must name later jobs at later beats within the run");
+      if (post_jobs[i] >= jobs || (i > 0 && post_jobs[i] <= post_jobs[i-1]) ||
+          (post_beats[i] < 0) == (post_records[i] < 0) || post_records[i] >= post_jobs[i])
+        $fatal(1, "job.txt: each staged post needs a later job and either a beat count or an earlier job's record");
     first_tail = post_first > 0 ? post_first : post_jobs.size() > 0 ? post_jobs[0] : ring_tail;
     rest_posted = first_tail == ring_tail;
     for (int j = 0; j < jobs; j++) post_cycle.push_back(-1);
@@ -282,17 +289,23 @@
     if (urgent_llr_held) llr_enable = 1'b1;
   endtask
 
+  // A stage is due once its beats are taken or its record has been popped
+  function automatic bit post_due(input int stage);
+    if (post_records[stage] >= 0)
+      return post_records[stage] < record_taken.size() && record_taken[post_records[stage]];
+    return u_llr.transfer_cycle.size() >= post_beats[stage];
+  endfunction
+
   task automatic urgent_poll();
     int from;
     int to;
-    while (!rest_posted && post_stage < post_jobs.size() &&
-           u_llr.transfer_cycle.size() >= post_beats[post_stage]) begin
+    while (!rest_posted && post_stage < post_jobs.size() && post_due(post_stage)) begin
       from = post_jobs[post_stage];
       to = post_stage + 1 < post_jobs.size() ? post_jobs[post_stage+1] : ring_tail;
       axil_write(REG_RING_TAIL, to);
       urgent_posted(from, to);
-      $display("cycle %0d: jobs %0d to %0d posted after %0d LLR beats", cycle, from, to - 1,
-               u_llr.transfer_cycle.size());
+      $display("cycle %0d: jobs %0d to %0d posted after %0d LLR beats and %0d records", cycle,
+               from, to - 1, u_llr.transfer_cycle.size(), record_sequence.size());
       post_stage++;
       rest_posted = post_stage == post_jobs.size();
     end
@@ -300,6 +313,7 @@
 
   task automatic urgent_after_pop(input int taken);
     if (!rest_posted && post_first > 0 && taken == post_first) urgent_post_rest();
+    urgent_poll();
   endtask
 
   function automatic void urgent_reset();

@@ -581,12 +581,12 @@ $(eval $(call top_test,preempt_p1,$(TB_PREEMPT_P1),+check_stats +expect_preempte
 
 # Review row P3. An URGENT job is posted early behind L, so that L's later
 # blocks park, and a second one, a retransmission that combines over the old
-# contents of its own process, once the LLR beats of L and the first URGENT
-# job are all in, so that its combine reads meet the resume reads of L's
-# parked blocks, which the run must show at the HARQ port. The cycle
-# watchdog catches a hang.
+# contents of its own process, once the first one's record has been popped,
+# when L's parked blocks resume. Its combine reads must then meet the resume
+# reads of L's blocks at the HARQ port, and the cycle watchdog catches a
+# hang.
 TB_PREEMPT_P3 := $(TB_PREEMPT_BASE) --jobs 3 --cbs-seq 16,1,1 --combine-seq 0,0,1 --rv-seq 0,0,2 \
-  --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000 --post-at-beat 2:@2
+  --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000 --post-after-record 2:1
 TB_PREEMPT_P3_OPTS := +check_stats +expect_preempted=0 +read_overlap=0,2 +timeout=1500000
 $(eval $(call top_test,preempt_p3,$(TB_PREEMPT_P3),$$(TB_PREEMPT_P3_OPTS)))
 

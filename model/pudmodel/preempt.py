@@ -67,6 +67,9 @@ def _flight(session, u, j, ends):
         return NO
     staged = bool(s.post_after_records and s.post_after_records <= u)
     staged = staged or any(job <= u for job, _ in s.post_at_beat or [])
+    if any(job <= u and record == j for job, record in s.post_after_record or []):
+        return NO
+    staged = staged or any(job <= u for job, _ in s.post_after_record or [])
     if staged or u >= SLOTS:
         return MAYBE
     return CERTAIN if ends[j] >= IN_FLIGHT_BASE + IN_FLIGHT_PER_JOB * (u + 1) else MAYBE

@@ -103,6 +103,7 @@ class Settings:
     park_blocks: int = preempt.PARK_BLOCKS
     post_after_records: int = 0
     post_at_beat: list = None
+    post_after_record: list = None
 
 
 @dataclass
@@ -172,10 +173,15 @@ class Session:
             lines.append(f"park_blocks {self.settings.park_blocks:x}")
         if self.settings.post_after_records:
             lines.append(f"post_after_records {self.settings.post_after_records:x}")
-        for job, beat in self.settings.post_at_beat or []:
+        stages = [(job, "beat", beat) for job, beat in self.settings.post_at_beat or []]
+        stages += [(job, "record", record) for job, record in self.settings.post_after_record or []]
+        for job, kind, value in sorted(stages):
             lines.append(f"post_at_job {job:x}")
+            if kind == "record":
+                lines.append(f"post_after_record {value:x}")
+                continue
             for lanes in (16, 8):
-                lines.append(f"post_at_beat{lanes} {preempt.post_beat(self, beat, lanes):x}")
+                lines.append(f"post_at_beat{lanes} {preempt.post_beat(self, value, lanes):x}")
         if not self.decoded:
             lines.append(f"# TB and completion expectations left out: {self.decode_error}")
         for index, job in enumerate(self.jobs):

@@ -112,3 +112,11 @@ def test_staged_posts_in_job_text():
     assert f"post_at_beat8 {starts[2]:x}\n" in run.job_text()
     # Staged jobs are never certainly in flight, but none here shares a region
     assert [job.no_preempt for job in run.jobs] == [0, 0, 0]
+
+
+def test_post_after_a_record():
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 1], urgent_seq=[0, 0, 1],
+                    post_at_beat=[(1, 10)], post_after_record=[(2, 1)])
+    assert "post_at_job 1\npost_at_beat16 a\npost_at_beat8 a\npost_at_job 2\npost_after_record 1\n" in run.job_text()
+    # Job 1 shares job 2's region but is done before job 2 is posted
+    assert run.jobs[2].no_preempt == 0
