@@ -483,14 +483,15 @@ URGENT jobs
 -----------
 
 URGENT is descriptor word 6 bit 25. A job is served as URGENT when its
-descriptor has URGENT, it is not rejected, and none of the NO_PREEMPT rules
-of the preemption chapter holds at the end of its calculation. Such a job
+descriptor has URGENT and none of the NO_PREEMPT rules of the preemption
+chapter holds at the end of its calculation. Such a job
 gets URGENT in every ecmd record, ``job_urgent`` with its report and, when it
 has code blocks, one ``urgent_valid`` pulse in the cycle of its report, so
-always before its first ecmd record is offered. A job without UL-SCH (a
-UCI-only job or a part-1 pass) can be served as URGENT, which lets its
-completion record overtake, but it sends no ``urgent_valid``. A rejected job
-is never served as URGENT, since its contents are not trusted. An URGENT job
+always before its first ecmd record is offered. A job without code
+blocks (a UCI-only job, a part-1 pass or a rejected job) is always served as
+URGENT when it has the flag, which lets its completion record overtake, but
+it sends no ``urgent_valid``. Like every header field, URGENT reads as 0 when
+its beat (beat 3) came with an error response. An URGENT job
 with UL-SCH that meets a rule gets ``job_no_preempt`` and is otherwise
 exactly a job without URGENT: URGENT is clear in its ecmd records and it
 sends no ``urgent_valid``.
@@ -545,10 +546,12 @@ in flight, which a job with parked blocks always is.
 
 Park events are registered at the input and noted in a queue of 16 runs,
 each a slot, a first block and a last block. An event that continues the
-newest run (same slot, next block) extends it, as long as neither record
-stream has left that run yet. Any other event opens a run. The rcmd and rblk
-streams read the runs in order with pointers of their own, each one block at
-a time, and a run leaves the queue when both have passed it. For each block
+newest run (same slot, next block) extends it, and any other event opens a
+run. The rcmd and rblk streams read the runs in order with pointers of their
+own, each one block at a time. A stream that has issued the last block of
+the newest run waits on it, so the run can still grow, and it moves on only
+once a newer run exists. A run leaves the queue when both streams have moved
+past it. For each block
 the stream reads the run and its slot's table entry in one cycle, builds the
 record in the next, and puts it into a two-entry output queue, so each
 stream issues up to one record every two cycles, at its consumer's pace. The
@@ -569,15 +572,16 @@ HARQ4) and adds the base.
 
 For example, with job L in slot 3 of 16 blocks and park events for blocks 4,
 5, ... 15 of slot 3, the queue holds the single run (3, 4, 15), and both
-streams issue blocks 4 to 15. If the rblk stream has already passed block 15
-when the scheduler parks blocks of slot 3 again, the new ones open a run of
-their own behind it.
+streams issue blocks 4 to 15, also when the HARQ manager takes block 4's
+rblk record before block 5 parks. If L streams block 16 and parks blocks 17
+to 20 later, those open a run of their own.
 
-A job's blocks open a second run only after all its earlier parked blocks
-have been sent to the engines, and the URGENT job that made it park again
-then holds a slot without a run until those blocks are decoded, so the runs
-never outnumber the 16 slots. ``pud_frontend_chk`` asserts that no run opens
-with the queue full.
+So a run is one stretch of parked blocks of one job. A job starts a second
+stretch only after all its earlier parked blocks have been sent to the
+engines, and the URGENT job that made it park again then holds a slot
+without a run until those blocks are decoded, so the runs never outnumber
+the 16 slots. ``pud_frontend_chk`` asserts that no run opens with the queue
+full.
 
 Reset and quiesce
 -----------------
@@ -652,7 +656,8 @@ goes idle, and then clears QUIESCE and runs the rest of the ring.
 
 ``make test-frontend_urgent`` runs the same bench on 160 descriptors of the
 main test's kinds, with URGENT on about 15% of them and on a job without
-UL-SCH, a part-1 pass and a rejected job in each half, and with directed
+UL-SCH, a part-1 pass and a rejected job in each half, error responses on a
+first beat and on beat 3 and a later beat of two URGENT jobs, and directed
 cases in each half: each NO_PREEMPT rule (the rule 1 case with the same base
 from different fields), two URGENT jobs with a job without URGENT between
 them, and in the second half the same base 16 jobs apart for rules 1 and 2,
@@ -673,7 +678,9 @@ order before the job's first ecmd record is offered, that the front end is
 never idle with a record owed, and that at most two records of each stream
 leave under QUIESCE. Before the reset the last jobs park every block and no
 resume record is taken, so the reset comes with records owed, and three
-quiesces come while three or more are owed.
+quiesces come while three or more are owed. After the reset rcmd is held
+and rblk always taken for a stretch in which every block parks, so the rblk
+stream waits at the end of the newest run while it grows.
 
 ``pud_frontend_chk`` checks the stream rules on every output, that a fetch
 starts only when it is allowed and into a free slot, that no more reads are

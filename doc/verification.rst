@@ -25,7 +25,7 @@ make target        what it runs
 ``formal``         the SymbiYosys proofs below
 ``mutants``        the one-line faults of ``dv/mutants/mutants.tsv`` on copies of the tree
 ``coverage``       line and branch coverage of ``rtl/`` and the cover points, over the benches of ``dv/coverage/benches.tsv`` under Verilator
-``model``          the Murphi models of the HARQ ordering (outside CI)
+``model``          the Murphi models of the HARQ ordering and of parking (outside CI)
 ``ber``            fixed-point BLER against the floating-point layered decoder (outside CI)
 ``ber-harq``       loss of 4-bit against 8-bit HARQ storage after combining, on the model (outside CI)
 ``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
@@ -389,14 +389,17 @@ says otherwise.
 =============================================  ==========================================================================
 run                                            result
 =============================================  ==========================================================================
+``make lint``, ``make elab``                   both builds clean before ``urgent_pending``; with it, lint reports the output's missing pin in ``pud_top`` (Verilator PINMISSING) until the top connects it to the HARQ manager, and elab stays clean
 ``make test-cb_sched_e1``, ``_e2``             pass, also at seeds 1, 2 and 3
 ``make test-cb_sched_preempt_e1``, ``_e2``     pass, also at seeds 1, 2 and 3; at seed 7 on two engines 16 URGENT jobs and 56 URGENT blocks, 250 blocks parked and 239 resumed (the rest were lost to the reset and the quiesce cases), 12,239 cycles of HARQ4 blocks waiting for the park ring
 scheduler bench traces without ``+preempt``    equal, cycle for cycle, with this design and with the scheduler before it, at seeds 7 and 1 on one and two engines, at seed 3 with ``+ungoverned`` on two and ``+nosoft`` on one (no make target, as above)
-``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL, from 462 transfers (``smoke``, large) to 24,923 (``random_s1``, small)
-``make formal-cb_sched``                       all six runs as expected: the ungoverned proof (305 s) and the preemption proof (533 s) pass unbounded, the governed run passes to 24 steps (232 s), and the three weakened runs fail
+``make trace-release``                         all sixteen pairs of traces (eight tests, both builds, with main's two smallest lifting sizes) equal those of the release 1.0 RTL, from 219 transfers to 24,923 (``random_s1``, small), on the final RTL with ``urgent_pending``
+``make formal-cb_sched``                       all six runs as expected on the final RTL: the ungoverned proof (401 s) and the preemption proof (229 s) pass unbounded, the governed run passes to 24 steps (334 s), and the three weakened runs fail at step 9
 ``make formal-sched_equiv_M65``                M65 still proved equal with one and with two engines
-``make synth SYNTH_TOP=pud_cb_sched``          5,040 cells, +377.8 ps before buffering and +163 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``)
-``make pnr-cb_sched``                          closes at WC (+187.0 ps setup, +30.4 ps hold) and BC (+854.4, +10.0), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 209 s on three cores (table under Layout)
+``make synth SYNTH_TOP=pud_cb_sched``          5,042 cells, +421.2 ps before buffering and +142 ps by the layout estimate (``SYNTH_F=rtl/sched/sched.f``), after the counts' neighbours were formed ahead of the dispatch nets (before that, +54.8 ps and +21 ps)
+``make pnr-cb_sched``                          closes at WC (+303.9 ps setup, +30.4 ps hold) and BC (+898.2, +9.6), every net routed, no router DRC violation, equivalence proved, both netlist tests (with and without ``+preempt``) pass; layout 104 s on three cores, with ``urgent_pending`` (table under Layout)
+coverage of the four scheduler benches         ``python3 dv/coverage/run.py --only cb_sched_e1 cb_sched_e2 cb_sched_preempt_e1 cb_sched_preempt_e2``: every line and branch of ``pud_cb_decide``, ``pud_cb_sched`` and ``pud_soft_out`` hit, 10 of 10 cover points, under Verilator; a partial run, not the coverage figure
+mutants M69 to M72                             drawn over the new lines and committed before the run, all killed by ``cb_sched_preempt_e2``; the moved rows M10, M11 and M49 to M51 killed again, M65 proved equal again (Mutants, below)
 faults planted by hand                         ten one-line faults of ``pud_cb_decide`` and of the retire queue's TID, each on a copy, all caught by the bench of ``make test-cb_sched_preempt_e2`` or its checkers (park rule, resume order, ring compare, lord data, quiesce, decided head, park event, TID, ring give-back, URGENT count); not mutant rows, because rows are drawn by the script
 =============================================  ==========================================================================
 
@@ -1420,6 +1423,18 @@ output moved (M07, M10 to M13, M32, M34, M36, M43 and M49 to M51) now give
 their new line numbers, and M35 follows its line, which now ends the
 statistics range at STAT_SOFT.
 
+The scheduler's part of preemption added rows M69 to M72, drawn over its
+changed lines (``draw.py --unit sched --test cb_sched_preempt_e2 --control 2
+--data 2 --since`` the tree before it). ``cb_sched_preempt_e2`` kills all
+four (``python3 dv/mutants/run.py --only M69 M70 M71 M72``). The scheduler
+rows on lines that ``pud_cb_decide`` moved (M10, M11, M49 to M51, M64 and
+M65) give their new line numbers. M10, M11 and M49 to M51 are killed again
+on them, and M65 is proved equal again with one and with two engines
+(``make formal-sched_equiv_M65``). The rows of ``pud_regs`` and
+``pud_crc_deseg`` that the preemption ports moved (M12, M13, M34 to M36 and
+M52 to M54) still give their old line numbers, so ``make test-mutant_draw``
+fails on them until those units renumber them.
+
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. The list is matched against
 whole operators, outside part selects and comments, so a ``>`` is never taken
@@ -1587,11 +1602,11 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 5,040
-     - 14,596
+     - 5,042
+     - 14,823
      - 0
-     - +187.0 / +30.4
-     - +854.4 / +10.0
+     - +303.9 / +30.4
+     - +898.2 / +9.6
      - 0
      - proved
      - passed (``cb_sched_e2`` without and with ``+preempt``)
@@ -1632,20 +1647,20 @@ row register at all.
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 7,776
-     - 14,080
-     - 2
-     - +296.2 / +74.2
-     - +956.8 / +5.0
+     - 8,779
+     - 16,152
+     - 4
+     - +232.4 / +72.5
+     - +936.6 / +9.3
      - 0
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 48,680
-     - 75,233
+     - 48,476
+     - 74,577
      - 5
-     - +409.2 / +14.3
-     - +971.0 / +8.3
+     - +308.0 / +23.6
+     - +950.4 / +8.9
      - 0
      - proved
      - passed (``frontend``, ``frontend_urgent``)
@@ -1918,21 +1933,43 @@ The front end's URGENT bit, region check and resume records, on main with
 the other units' preemption ports still tied off, at seed 7 unless the row
 says otherwise.
 
-=============================================  ==========================================================================
 run                                            result
 =============================================  ==========================================================================
 ``make lint``, ``make elab``                   both builds clean
 the three earlier front-end tests              ``frontend``, ``frontend_rate`` and ``frontend_random`` pass, the rate run at 64.0 cycles a job as before
-``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 11 without preemption, and 105 park events in 44 runs bring 95 records on each stream, 8 more dropped by quiesce
-coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 17 of 17 cover points, under Verilator, in a partial run that is not the coverage figure
-``make synth`` of ``pud_frontend``             48,680 cells against 30,018, +356 ps before buffering and +343 ps by the estimate (README). The slot tables, the region check's bases and the runs add about 5,300 registers
-``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout)
-``make trace-release``                         all twelve pairs of traces equal those of the release 1.0 RTL
+``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 12 without preemption, and 148 park events, 19 of them while rcmd is held, bring 103 rcmd and 121 rblk records, 20 more dropped by quiesce
+coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 19 of 19 cover points, under Verilator, in a partial run that is not the coverage figure
+``make synth`` of ``pud_frontend``             48,476 cells and 12,224 registers, against 30,334 and 6,862 with the preemption ports tied off. Worst setup slack +260 ps before buffering (+285 ps before) on the same path, the process offset product, which preemption did not change, and +275 ps by the estimate (README). The slot tables hold about 3,800 of the new registers
+``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout). The worst WC setup path runs from the ``ring_head`` input to the descriptor read address, through logic that preemption did not change
+``make trace-release``                         all sixteen pairs of traces equal those of the release 1.0 RTL, from 219 transfers to 24,923
 =============================================  ==========================================================================
-
 Not run for this part: the top-level URGENT tests, which need the other
 units' parts, ``make coverage`` and ``make mutants`` as a whole, and no
 mutant row was drawn in the new front-end files.
+=======
+Murphi models
+-------------
+``make model-harq`` runs the three Murphi models of ``model/murphi``, whose
+README gives what each one holds and leaves out. The pipeline model of the
+HARQ ordering now also parks a job, pins it and resumes it, clock by clock,
+with a younger job on the same lines. The parking model follows whole code
+blocks through the front end, the scheduler and the HARQ manager, with three jobs,
+two HARQ regions, two read IDs, one engine and a park ring of up to one
+slot. Each rule that the preemption chapter needs against a deadlock or a
+lost write-back is a constant of the model, and the target also runs a copy
+with each rule weakened, which must fail with the error it names.
+==================================================  ===========================================================================
+run                                                 result
+==================================================  ===========================================================================
+``harq_msg``, ``harq_pipe``                         pass, 2,360 and 1,934 states
+``harq_park``, every rule on                        passes, 969,610 states in 35 s on two threads
+``harq_park`` without a NO_PREEMPT rule             each of the three deadlocks: same process base, two jobs on one base
+``harq_msg``                                        passes, 2,360 states
+``harq_pipe`` with parking                          passes, 16,340 states in 41 s. Pinned at the last B response instead,
+                                                    the resume read returns the younger job's values
+                                                    one base ahead, HARQ4 blocks ahead with no park slot
+``harq_park`` with the chapter's earlier rules      park ring rule only for PARK_BLOCKS of 0, and read IDs split only while
+==================================================  ===========================================================================
 
 Known issues
 ------------
@@ -1984,4 +2021,8 @@ completion after the last soft packet                  The testbench checks that
 pbit lead at the head of ``ecmd``                      The scheduler decides a block when its command is at the head of ``ecmd``, not in a queue of four that takes commands early, because such a queue moves the front end's job pushes in runs without URGENT (scheduler chapter, Park decisions). A block's pbit therefore comes at the earliest one cycle after the previous block's command went to an engine. The HARQ combine runs up to its line queue (4 lines) ahead of the scheduler, so after a block of at most 3 lines whose command still waits for an engine it can reach the next block's first line before that block's pbit. If the HARQ manager waits for the pbit there, two one-block jobs of such small blocks back to back would lose cycles that they did not lose before. Found by reasoning; not run, because the HARQ manager still ignores the bits.
 retire-order proof with parking                        The preemption run of ``make formal-cb_sched`` proves that blocks retire in the order sent within their bound with parks, resumes and decision stalls free, but its lines carry no block identity and ``quiesce`` is held low. It does not prove the park rules, or that lines reach the engine that holds their command (lord order against route order). The scheduler bench checks both in simulation, every pbit, lord bit and dispatch against its own model of the rules, and every decoded beat against the lines its block was given.
 an announced URGENT job without blocks                 The URGENT count falls only when the LAST_CB block of an URGENT job is taken from ``ecmd``. A ``urgent_valid`` whose job never sends that block would keep every later block of a job without URGENT parking until reset. The preemption chapter rules this out at the front end (UCI-only, part-1 and rejected URGENT jobs send none), and ``pud_cb_decide_chk`` catches only the opposite fault, a LAST_CB with no job announced.
+HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
+HARQ parking proof                                     ``formal-harq_park`` proves the order and source of streamed lines with free park decisions, resumes, resume records and ``urgent_pending``, to depth 16, with 8-bit blocks only, quiesce held low and a memory that returns address tags. No resumed line reaches ``m_ld`` within 16 steps (the write-back, resume read and stream come first), so the order and source of resumed lines, which write-back a resume read sees, the pins and the park ring are checked only in simulation (``harq_park_*``, ``harq4_park``, ``a_ld_resume`` and the other checkers). ``formal-harq`` and ``formal-harq_quiesce`` keep every block streamed.
+pin range with a gap                                   A job's pinned blocks can leave a gap when its first block parks only because another job's block waits (not for an URGENT count), the block is resumed, the next block streams while the resume read is open, and a later URGENT job parks a block after it. A younger write of the streamed block's lines then waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and it needs five jobs, which the parking model does not reach.
+parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs of which only the first has two blocks, and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. Its rules are those of the preemption chapter, and nothing but review ties them to the RTL of the front end, the scheduler and the HARQ manager.
 =====================================================  ==================================================================================

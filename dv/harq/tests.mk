@@ -49,7 +49,7 @@ harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=1
 
 # Parking and resuming, with a behavioural scheduler side
 HARQ_PARK_TESTS := harq_park harq_park_ooo harq_park_error harq_park_pin harq_park_big harq4_park \
-	harq_park_backpressure harq_park_quiesce harq_park_reset
+	harq_park_backpressure harq_park_quiesce harq_park_reset harq_park_restart
 HARQ_TESTS += $(HARQ_PARK_TESTS)
 TESTS += $(HARQ_PARK_TESTS)
 
@@ -58,11 +58,13 @@ harq_park_ooo_ARGS := park normal +lat_min=1 +lat_max=40 +ready=100 +ld_ready=10
 	+event_valid=100 +rblk_valid=100
 harq_park_error_ARGS := park_error normal +lat_min=1 +lat_max=200
 harq_park_pin_ARGS := park_pin normal +lat_min=1 +lat_max=400 +resume=0 +expect_pin_wait
-harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 +cbl_valid=100
+harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_ready=100 +cbl_valid=100 \
+	+resume_late +min_resume_rate=55
 harq4_park_ARGS := park_h4 normal +lat_min=1 +lat_max=400 +resume=5 +expect_ring_wait
 harq_park_backpressure_ARGS := park normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
 harq_park_quiesce_ARGS := park_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
 harq_park_reset_ARGS := park_reset reset_keep +lat_min=100 +lat_max=400
+harq_park_restart_ARGS := park_restart normal +lat_min=100 +lat_max=400 +resume=0 +expect_restart
 
 # Extra options for every unit test, such as +trace=trace.txt for a port trace
 HARQ_PLUSARGS ?=
@@ -89,40 +91,73 @@ test-harq_random_init:
 	$(call sim_test,harq_random_init,$(HARQ_TB_F),tb_harq,+dir=$(CURDIR)/$(HARQ_BUILD)/harq_random_init \
 	  +mode=normal +lat_min=1 +lat_max=400 $(call sim_random_init,pud_harq))
 
-# Murphi models of the HARQ ordering
+# Murphi models of the HARQ ordering and of parking
 MODEL_JOBS += harq
-HARQ_MODELS := harq_msg harq_pipe
+HARQ_MODELS := harq_msg harq_pipe harq_park
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_THREADS ?= 2
+
+# Copies of a model with one rule weakened (model, name, constant, value, the
+# start of the error that the copy must report, a pattern without spaces)
+HARQ_MODEL_WEAK := harq_park:same_base:RULE_SAME_BASE:false:deadlock \
+  harq_park:shared_base:RULE_SHARED_BASE:false:deadlock \
+  harq_park:no_ring_rule:RULE_PARK_RING:0:deadlock \
+  harq_park:empty_ring_rule:RULE_PARK_RING:1:deadlock \
+  harq_park:no_split:RULE_SPLIT_IDS:0:deadlock \
+  harq_park:split_when_parked:RULE_SPLIT_IDS:1:deadlock \
+  harq_park:pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*own.write-back \
+  harq_park:pin_range_fixed:RULE_PIN_ADVANCE:false:invariant..a.write.waits \
+  harq_pipe:pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*parked.job.s.write-back
+
+define run_model
+$(RUMUR) --threads $(MODEL_THREADS) --output $(HARQ_BUILD)/model/$(1).c $(2) > /dev/null || exit 1; \
+$(MODEL_CC) $(MODEL_CFLAGS) -o $(HARQ_BUILD)/model/$(1) $(HARQ_BUILD)/model/$(1).c -lpthread || exit 1; \
+timeout 300 $(HARQ_BUILD)/model/$(1) > $(HARQ_BUILD)/model/$(1).log 2>&1; \
+status=$$?; [ $$status -ne 124 ] || { echo "model $(1) ran past 5 minutes"; exit 1; }; \
+grep "states, .* rules fired in" $(HARQ_BUILD)/model/$(1).log
+endef
 
 .PHONY: model-harq formal-harq
 model-harq:
 	@mkdir -p $(HARQ_BUILD)/model
 	@for m in $(HARQ_MODELS); do \
-	  $(RUMUR) --output $(HARQ_BUILD)/model/$$m.c model/murphi/$$m.m || exit 1; \
-	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(HARQ_BUILD)/model/$$m $(HARQ_BUILD)/model/$$m.c \
-	    -lpthread || exit 1; \
-	  timeout 300 $(HARQ_BUILD)/model/$$m > $(HARQ_BUILD)/model/$$m.log 2>&1; \
-	  status=$$?; grep "rules fired" $(HARQ_BUILD)/model/$$m.log; \
+	  $(call run_model,$$m,model/murphi/$$m.m); \
 	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(HARQ_BUILD)/model/$$m.log; then \
 	    echo "model $$m failed, see $(HARQ_BUILD)/model/$$m.log"; exit 1; \
 	  fi; \
 	  echo "model $$m passed"; \
 	done
+	@for w in $(HARQ_MODEL_WEAK); do \
+	  model=$${w%%:*}; rest=$${w#*:}; name=$${model}_$${rest%%:*}; rest=$${rest#*:}; \
+	  const=$${rest%%:*}; rest=$${rest#*:}; value=$${rest%%:*}; expect=$${rest#*:}; \
+	  sed "s/^\(  $$const:\).*;/\1 $$value;/" model/murphi/$$model.m > $(HARQ_BUILD)/model/$$name.m; \
+	  grep -q "^  $$const: $$value;" $(HARQ_BUILD)/model/$$name.m || { echo "no constant $$const"; exit 1; }; \
+	  $(call run_model,$$name,$(HARQ_BUILD)/model/$$name.m); \
+	  if grep -A2 "error trace for the error" $(HARQ_BUILD)/model/$$name.log | tail -1 | \
+	     grep -q "^[[:space:]]*$$expect"; then \
+	    echo "model $$name failed as it must ($$const = $$value)"; \
+	  else \
+	    echo "model $$name did not fail with $$expect, see $(HARQ_BUILD)/model/$$name.log"; exit 1; \
+	  fi; \
+	done
 
 # Bounded proofs of combine order, with quiesce held low and with quiesce
-# free, and the smallest collision, which must show up within the same depth
-FORMAL_JOBS += harq harq_quiesce harq_collision
+# free, the smallest collision, which must show up within the same depth,
+# and combine and resume order with free parking
+FORMAL_JOBS += harq harq_quiesce harq_collision harq_park
 HARQ_FORMAL_TASK_harq := prove
 HARQ_FORMAL_TASK_harq_quiesce := quiesce
 HARQ_FORMAL_TASK_harq_collision := collision
+HARQ_FORMAL_TASK_harq_park := park
 HARQ_FORMAL_DONE_harq := DONE (PASS, rc=0)
 HARQ_FORMAL_DONE_harq_quiesce := DONE (PASS, rc=0)
 HARQ_FORMAL_DONE_harq_collision := DONE (FAIL, rc=0)
+HARQ_FORMAL_DONE_harq_park := DONE (PASS, rc=0)
 
-.PHONY: formal-harq_quiesce formal-harq_collision
-formal-harq formal-harq_quiesce formal-harq_collision:
+.PHONY: formal-harq_quiesce formal-harq_collision formal-harq_park
+formal-harq formal-harq_quiesce formal-harq_collision formal-harq_park:
 	@mkdir -p $(HARQ_BUILD)/formal
 	@task=$(HARQ_FORMAL_TASK_$(@:formal-%=%)); \
 	  sby -f -d $(HARQ_BUILD)/formal/$$task formal/harq/harq.sby $$task > $(HARQ_BUILD)/formal/$$task.log 2>&1; \
