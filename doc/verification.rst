@@ -2011,7 +2011,8 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
-preemption tests (``top_preempt``, ``_p1``, ``_p3``)   The units of this tree take URGENT from the descriptor but serve every URGENT job as one without it, so the TB packets of URGENT jobs go on TID 0 in ring order, no block parks, and the three tests fail on their TID, PREEMPTED and latency checks while every value matches the model. They are listed in ``KNOWN_ISSUE_TESTS`` until preemption is built in every unit.
+preemption target's miss                               The preemption chapter asks that the run without URGENT miss the bound by several T_blk, and ``top_preempt`` takes that as more than 2 T_blk. With two engines the miss is about 8 T_blk of decoding less T_in + 2 T_blk, so at most about 3 T_blk whatever the rate, and the large build misses by 3.13 T_blk at seed 7 and at seed 1 (the small build by 7.96 at seed 7), so a threshold of 3 would pass with little margin.
+preemption check strength                              The TID, PREEMPTED, counter, latency and first-record checks failed on the RTL from before preemption, as the Preemption checks say. The ring order of records served without URGENT, the resolution of a free TID and the block order of soft packets within a job have not been seen to fail on a faulty design, because the tests are written without reading the RTL and no fault was planted for them.
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
 front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.

@@ -589,7 +589,3 @@ TB_PREEMPT_P3 := $(TB_PREEMPT_BASE) --jobs 3 --cbs-seq 16,1,1 --combine-seq 0,0,
   --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000 --post-after-record 2:1
 TB_PREEMPT_P3_OPTS := +check_stats +expect_preempted=0 +read_overlap=0,2 +timeout=1500000
 $(eval $(call top_test,preempt_p3,$(TB_PREEMPT_P3),$$(TB_PREEMPT_P3_OPTS)))
-
-# Fail while the RTL serves every URGENT job as one without it, for the
-# reason that the known issues give
-KNOWN_ISSUE_TESTS += top_preempt top_preempt_p1 top_preempt_p3
