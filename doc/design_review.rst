@@ -357,7 +357,10 @@ to V4. The review of preemption and soft outputs added P1 to P5.
        build and 2.8 on the small one), so that L's next commands already
        wait in the queues when U is fetched. Both jobs have SOFT, so every
        block's TAG, index and soft values are checked on ``m_axis_soft``,
-       and both TBs and every record bit for bit.
+       and both TBs bit for bit. At seed 7, 7 of L's blocks streamed on the
+       large build and 4 on the small one (STAT_PARKED 9 and 12), more than
+       the blocks whose lines were in, so streamed commands were waiting
+       ahead of their lines when U was fetched.
    * - P2
      - At ITER_LIMIT 8 and rate 0.8 blocks run 8 rows (T_blk about 1,024),
        and the large build's input is set by the 792-line write-back, so
