@@ -129,7 +129,7 @@ def parse(argv):
     seq.add_argument("--harq4-seq", type=int_list, metavar="LIST",
                      help="1 keeps the transmission's HARQ regions in 4-bit codes (default --harq4)")
     seq.add_argument("--cbs-seq", type=int_list, metavar="LIST",
-                     help="code blocks per TB of each transmission; a new size starts a new TB")
+                     help="code blocks per TB of each transmission, 0 for a UCI-only job; a new size starts a new TB")
     seq.add_argument("--prb-seq", type=int_list, metavar="LIST", help="PRB count of each transmission")
     seq.add_argument("--snr-seq", type=float_list, metavar="LIST", help="Es/N0 in dB of each transmission")
     seq.add_argument("--part1", action="store_true",

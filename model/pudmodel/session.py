@@ -276,7 +276,8 @@ def build(settings):
 
     def sizing(blocks, prb):
         if (blocks, prb) not in sizes:
-            a = s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, blocks)
+            # 0 blocks makes a UCI-only job
+            a = 0 if blocks == 0 else s.tbs if s.tbs >= 0 else transmitter.choose_tb_size(s.bg, s.zc, blocks)
             betas = tuple(s.betas) if s.betas is not None else plan.BETAS
             if prb:
                 n_prb = prb
