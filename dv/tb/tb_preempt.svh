@@ -47,6 +47,7 @@
   // Options
   bit preempt_reset_on_park = 1'b0;
   int preempt_min_parked = 0;
+  int preempt_max_parked = -1;
   int preempt_min_park_slots = 0;
   bit preempt_expect_full = 1'b0;
   int preempt_abort_job = -1;
@@ -391,6 +392,7 @@
       reset_beats = u_llr.job_first_beat[job] + 1;
     end
     void'($value$plusargs("min_parked=%d", preempt_min_parked));
+    void'($value$plusargs("max_parked=%d", preempt_max_parked));
     void'($value$plusargs("min_park_slots=%d", preempt_min_park_slots));
     preempt_expect_full = $test$plusargs("expect_park_full");
     void'($value$plusargs("expect_abort_job=%d", preempt_abort_job));
@@ -427,6 +429,10 @@
     if (parked < preempt_min_parked) begin
       errors++;
       $error("STAT_PARKED reads %0d, the run must park at least %0d blocks", parked, preempt_min_parked);
+    end
+    if (preempt_max_parked >= 0 && parked > preempt_max_parked) begin
+      errors++;
+      $error("STAT_PARKED reads %0d, the run may park at most %0d blocks", parked, preempt_max_parked);
     end
     if (preempt_parks_seen > parked) begin
       errors++;

@@ -543,3 +543,82 @@ ifeq ($(BUILD),large)
 TB_SOFT_RATE := $(TB_BG1_Z384) --cbs 2 --jobs 9 --combine-seq 0 --qm 6 --rate 0.9 --snr 30 --soft
 $(eval $(call top_test,soft_rate,$(TB_SOFT_RATE),+min_gbps=4.237 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats))
 endif
+
+# Preemption: errors, mode changes and random mixes. A long job L of 12 BG1
+# blocks at Zc = 384 (rate 0.8, N_ref 12,000, 375 lines a block) is followed
+# at once by an URGENT job U. U is fetched while L's first blocks fill the
+# scheduler's decision and route queues (8 commands), so at least L8 to L11
+# park on both builds. L is a new transmission, so its lines from 332 on are
+# 0, and an injected read error there changes only the job's HARQ_AXI flag
+# and STAT_AXI_ERR (dv/tb/tb_preempt.svh).
+TB_PRE := --bg 1 --zc 384 --qm 6 --layers 2 --rate 0.8 --nref 12000 --snr 20
+TB_PRE_LU := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
+TB_PRE_LU_H4 := $(TB_PRE_LU) --harq4-seq 1,0
+TB_PRE_QUIESCE := +quiesce +quiesce_limit=200000 +expect_abort_job=0 +min_parked=1
+
+# Quiesce with L's blocks parked, at U's first LLR beat (8-bit) and at the
+# first write to the park ring (HARQ4). L must close with ABORT, nothing may
+# hang, and the run after the reset must match the model.
+$(eval $(call top_test,preempt_quiesce,$(TB_PRE_LU),+reset_at_job=1 $(TB_PRE_QUIESCE)))
+$(eval $(call top_test,preempt_quiesce_h4,$(TB_PRE_LU_H4),+reset_on_park $(TB_PRE_QUIESCE)))
+
+# Reset at the same points, memories reset too, with a register read
+# offered in reset and so taken in the first cycle after it
+$(eval $(call top_test,preempt_reset,$(TB_PRE_LU),+reset_at_job=1 +min_parked=1))
+$(eval $(call top_test,preempt_reset_h4,$(TB_PRE_LU_H4),+reset_on_park +min_parked=1))
+
+# Error responses: on a resume read of L11's region (SLVERR), on a read of
+# park slot 0 (DECERR) and on a write to park slot 1 (SLVERR)
+$(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU),+resume_read_error=0:11:370 +min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_park_read_err,$(TB_PRE_LU_H4),+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
+$(eval $(call top_test,preempt_park_write_err,$(TB_PRE_LU_H4),+park_write_error=0:1:3 +min_park_slots=2 +check_stats))
+
+# A park ring of two slots for at least four HARQ4 parks: a block that must
+# park waits, with the input behind it, until a resume frees a slot
+$(eval $(call top_test,preempt_ring_full,$(TB_PRE_LU_H4) --park-blocks 2,+expect_park_full +min_park_slots=3 +check_stats))
+
+# Served without preemption, so nothing parks: U on L's process, U behind a
+# job X on L's process, and PARK_BLOCKS of 0 with L in HARQ4
+TB_PRE_NONE := +max_parked=0 +check_stats
+$(eval $(call top_test,preempt_region,$(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,0 --urgent-seq 0,1,$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_region_pair,$(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --process-seq 0,0,1 --urgent-seq 0,0,1,$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_region_h4,$(TB_PRE_LU_H4) --park-blocks 0,$(TB_PRE_NONE)))
+
+# U with COMBINE on a region that the run has not written, so it combines
+# with old contents, and U in HARQ4
+$(eval $(call top_test,preempt_combine,$(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0,1 --rv-seq 0,2 --process-seq 0,1 --urgent-seq 0,1,+min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_harq4,$(TB_PRE_LU) --harq4-seq 0,1,+min_parked=4 +check_stats))
+
+# URGENT jobs without code blocks: a part-1 pass (each job has one), a
+# UCI-only job and a rejected job. Each completes long before L, so its
+# record must come first.
+$(eval $(call top_test,preempt_part1,$(TB_PRE_LU) --part1 --ack 4 --csi1 12 --csi2 20,+record_ahead=2:1 +check_stats))
+$(eval $(call top_test,preempt_uci_only,$(TB_PRE) --jobs 2 --cbs-seq 12,0 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1 --ack 4 --csi1 12,+record_ahead=1:0 +max_parked=0 +check_stats))
+$(eval $(call top_test,preempt_rejected,$(TB_PRE_LU) --bad-desc 1,+record_ahead=1:0 +max_parked=0 +check_stats))
+
+# Two URGENT jobs with a job X without URGENT between them. X parks behind
+# L's parked blocks, so U2's record comes ahead of X's.
+$(eval $(call top_test,preempt_two_urgent,$(TB_PRE) --jobs 4 --cbs-seq 12,1,1,1 --combine-seq 0 --process-seq 0,1,2,3 --urgent-seq 0,1,0,1,+record_ahead=3:2 +min_parked=5 +check_stats))
+
+# More parked blocks than the HARQ manager's block table (8): L of 18 blocks
+$(eval $(call top_test,preempt_backlog,$(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1,+min_parked=9 +check_stats))
+
+# URGENT with GOV and with CBS, where the governor's post-check replays
+# every block from its status word
+$(eval $(call gov_test,preempt_gov,$(TB_PRE_LU) --gov --block-status --min-iter 2 --deadline mid,+min_parked=4 +check_stats,))
+$(eval $(call gov_test,preempt_cbs,$(TB_PRE_LU) --block-status,+min_parked=4 +check_stats,))
+
+# Random mixes with URGENT on an eighth of the jobs, with and without AXI
+# errors, each required to park
+TOP_RANDOM_URGENT_SHARE := 0.125
+define top_random_urgent_test
+TESTS += top_random_urgent$(2)_s$(1)
+.PHONY: test-top_random_urgent$(2)_s$(1)
+test-top_random_urgent$(2)_s$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)
+	$(TB_MODEL) --random $(TOP_RANDOM_JOBS) --urgent-share $(TOP_RANDOM_URGENT_SHARE) $(3) --seed $(1) --out $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/vec > $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/model.log; exit 1; }
+	$$(call sim_test,top_random_urgent$(2)_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/vec) +seed=$(1) +min_parked=1 $(TOP_RANDOM_OPTS) $(TB_OPTS))
+endef
+$(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),,)))
+$(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),_err,--axi-errors)))
+$(foreach s,1 2,$(eval test-top_random_urgent_s$(s) test-top_random_urgent_err_s$(s): override SEED := $(s)))
