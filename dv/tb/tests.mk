@@ -568,9 +568,11 @@ $(eval $(call top_test,preempt_reset,$(TB_PRE_LU),+reset_at_job=1 +min_parked=1)
 $(eval $(call top_test,preempt_reset_h4,$(TB_PRE_LU_H4),+reset_on_park +min_parked=1))
 
 # Error responses: on a resume read of L11's region (SLVERR), on a read of
-# park slot 0 (DECERR) and on a write to park slot 1 (SLVERR)
-$(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU),+resume_read_error=0:11:370 +min_parked=4 +check_stats))
-$(eval $(call top_test,preempt_park_read_err,$(TB_PRE_LU_H4),+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
+# park slot 0 (DECERR) and on a write to park slot 1 (SLVERR). An error beat
+# carries random data, and L has SOFT in the read cases, so a resumed block
+# that took that data instead of zeros would show in its soft values.
+$(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU) --soft-seq 1,0,+resume_read_error=0:11:370 +min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_park_read_err,$(TB_PRE_LU_H4) --soft-seq 1,0,+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
 $(eval $(call top_test,preempt_park_write_err,$(TB_PRE_LU_H4),+park_write_error=0:1:3 +min_park_slots=2 +check_stats))
 
 # A park ring of two slots for at least four HARQ4 parks: a block that must
