@@ -13,6 +13,8 @@ rtl/frontend/pud_fe_srec_out.v
 rtl/frontend/pud_fe_hblk_out.v
 rtl/frontend/pud_fe_iter_rom.v
 rtl/frontend/pud_fe_ecmd_out.v
+rtl/frontend/pud_fe_region.v
+rtl/frontend/pud_fe_resume.v
 rtl/frontend/pud_frontend.v
 rtl/regs/pud_regs_comp.v
 rtl/regs/pud_regs.v
@@ -42,8 +44,12 @@ rtl/harq/pud_harq_rd.v
 rtl/harq/pud_harq_rob.v
 rtl/harq/pud_harq_cmb.v
 rtl/harq/pud_harq_wr.v
+rtl/harq/pud_harq_resume.v
+rtl/harq/pud_harq_pin.v
+rtl/harq/pud_harq_jobs.v
 rtl/harq/pud_harq.v
 rtl/sched/pud_soft_out.v
+rtl/sched/pud_cb_decide.v
 rtl/sched/pud_cb_sched.v
 rtl/engine/pud_bg_entry_rom.v
 rtl/engine/pud_bg_layer_rom.v
