@@ -537,6 +537,29 @@ test                         case
 ``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 2 T_blk (Preemption checks)
 ``top_preempt_p1``           review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
 ``top_preempt_p3``           review row P3: L, then two URGENT one-block jobs posted at L's LLR beat 3,000, the second an rv 2 retransmission combining over the old contents of its own process, under the cycle watchdog, with L preempted
+``top_preempt_quiesce``      L of 12 blocks and URGENT U (Preemption errors and mixes), quiesced at U's first LLR beat with L's blocks parked: L's record carries ABORT, STATUS.QUIESCED within 200,000 cycles, then reset and a bit-exact rerun that parks
+``top_preempt_quiesce_h4``   the same with L in HARQ4, quiesced at the first write to the park ring
+``top_preempt_reset``        L and U reset at U's first LLR beat with the memories, a register read taken in the first cycle after it, then a bit-exact rerun that parks
+``top_preempt_reset_h4``     the same with L in HARQ4, reset at the first write to the park ring
+``top_preempt_resume_err``   SLVERR on a resume read of L11's region, with SOFT on L: HARQ_AXI on L, every output, soft value and counter as the model says otherwise, at least 4 blocks parked
+``top_preempt_park_read``    DECERR on a read of park slot 0, L in HARQ4 with SOFT
+``top_preempt_park_write``   SLVERR on a write to park slot 1, L in HARQ4
+``top_preempt_ring_full``    L in HARQ4 against a park ring of 2 slots: both slots in use at once and at least 3 blocks through the ring, every output as the model says
+``top_preempt_region``       U on L's HARQ process: NO_PREEMPT, TID 0, nothing parked
+``top_preempt_region_pair``  U behind a job on L's process: the same
+``top_preempt_region_h4``    L in HARQ4 with PARK_BLOCKS 0: the same
+``top_preempt_combine``      U with COMBINE (rv 2) over old contents of its own region
+``top_preempt_harq4``        U in HARQ4 behind an 8-bit L
+``top_preempt_part1``        L and U each with a part-1 pass, all four URGENT where U's are: U's part-1 record ahead of L's
+``top_preempt_uci_only``     an URGENT UCI-only job behind L: nothing parks, its record ahead of L's
+``top_preempt_rejected``     an URGENT job with a wrong MAGIC behind L: DESC record ahead of L's, nothing parks
+``top_preempt_two_urgent``   L, U1, a job X without URGENT, U2: at least 5 blocks parked, U2's record ahead of X's
+``top_preempt_backlog``      L of 18 blocks and U: at least 9 blocks parked, more than the HARQ manager's block table holds
+``top_preempt_gov``          L and U with GOV, CBS and deadlines near the middle, with the governor's post-check
+``top_preempt_cbs``          L and U with CBS, with the governor's post-check
+``top_random_urgent_s1``     the random mix of seed 1 with URGENT on an eighth of the jobs (``--urgent-share 0.125``), each TB on a region of its own, required to park (``+min_parked=1``)
+``top_random_urgent_s2``     the same on seed 2
+``top_random_urgent_axi_*``   the same two mixes with AXI error responses, cut back to those whose outcome does not depend on which blocks park
 ===========================  ======================================================================
 
 Each corner case and test obligation of the requirements maps to these tests.
@@ -624,6 +647,70 @@ What these checks leave open:
   of two candidate jobs, passes as long as the rules hold.
 * The order of records of jobs served as URGENT among themselves is not
   checked, since the specification states it for TB packets only.
+
+Preemption errors and mixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error and mode-change tests share one pair of jobs. A long job L of 12
+BG1 blocks at Zc = 384 (64QAM on two layers, rate 0.8 and N_ref 12,000, so
+375 lines and about 660 LLR beats a block on the large build) is followed at
+once by an URGENT job U of one block. U is fetched while L's first blocks
+still fill the scheduler's decision queue (4 commands) and route queue (4),
+so at least L8 to L11 park on both builds and a run takes about 10,000
+cycles. Each test names the least STAT_PARKED it must read, or at most 0 for
+the cases served without preemption, so none passes without parking.
+``dv/tb/README.rst`` gives the plusargs.
+
+Besides the checks of every URGENT run, ``dv/tb/tb_preempt.svh`` follows the
+park ring at the HARQ port in every run: slots are opened in rotation, a
+slot is never written again until every line written to it has come back,
+never read before its writes are answered, and every slot is read back by
+the end. A HARQ4 block that waits for a slot cannot be seen at the ports,
+so ``top_preempt_ring_full`` shows the full ring by both slots holding a
+block at once and the rest of its effect by every output matching the model.
+
+The model knows nothing of resume reads or the park ring, so the error tests
+inject their faults from the testbench, on transfers that the test fixes
+rather than timing: a line of the region of L11, which always parks, read
+after L's write-back (L is a new transmission, so that read can only be the
+resume read), the first read of a line of park slot 0 and the first write
+of a burst of park slot 1. The testbench sets HARQ_AXI in L's expected
+record and adds one to the expected STAT_AXI_ERR. L's lines from 332 on are
+0 in every block, because the transmission reaches only 10,608 of its
+12,000 positions, and the failing lines lie there, so the zeros that the
+design must use leave the decoder input as the model has it. An error beat
+carries random data, and L has SOFT in both read tests, so a resumed block
+that used that data would show in its soft values.
+
+The random mixes with URGENT draw it on an eighth of the jobs, from a
+generator of their own, only where the model can be sure that the job
+overtakes: no job from the 15 ahead of it, which may be in flight, up to
+the job itself has a job of its own region within the 15 before it. So
+every URGENT job with code blocks goes on TID 1 without NO_PREEMPT. Each TB
+and each UCI-only draw gets a region of its own, and a job inside such a
+window retransmits only a TB whose last job lies more than 15 places back.
+Which blocks park is left to timing, and a resume read reads a parked 8-bit
+block's region again, so the errors of these mixes are cut back: a failing
+HARQ read stays only where every earlier job of its TB is URGENT or has no
+blocks, and a DECERR write on an 8-bit job that can park becomes SLVERR, so
+the resume reads back what the model wrote. The mixes must park at least
+one block.
+
+What these tests leave open:
+
+* The failing lines of the injected read errors hold 0, so a design that
+  marked the job but passed the line's old value on cannot be told from one
+  that used zeros. A line with values would need the model to know which
+  block resumes, which depends on timing.
+* A DECERR park write is not tested. The memory then keeps the slot's old
+  contents, which the interface chapter leaves undefined, and the resumed
+  block decodes them.
+* In the 8-bit quiesce and reset tests the ports do not show which blocks
+  have parked at the reset point, only that U's first beat has been taken.
+  The HARQ4 variants reset at the first park write.
+* The random mixes have no NO_PREEMPT case and fewer HARQ read errors than
+  the mixes without URGENT (the directed ``top_preempt_region*`` tests
+  cover the three NO_PREEMPT rules).
 
 Input stall limits
 ~~~~~~~~~~~~~~~~~~

@@ -618,9 +618,10 @@ $(eval $(call top_test,preempt_reset_h4,$(TB_PRE_LU_H4),+reset_on_park +min_park
 # park slot 0 (DECERR) and on a write to park slot 1 (SLVERR). An error beat
 # carries random data, and L has SOFT in the read cases, so a resumed block
 # that took that data instead of zeros would show in its soft values.
-$(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU) --soft-seq 1,0,+resume_read_error=0:11:370 +min_parked=4 +check_stats))
-$(eval $(call top_test,preempt_park_read_err,$(TB_PRE_LU_H4) --soft-seq 1,0,+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
-$(eval $(call top_test,preempt_park_write_err,$(TB_PRE_LU_H4),+park_write_error=0:1:3 +min_park_slots=2 +check_stats))
+TB_PRE_SOFT_L := --soft-seq 1,0
+$(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU) $(TB_PRE_SOFT_L),+resume_read_error=0:11:370 +min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_park_read,$(TB_PRE_LU_H4) $(TB_PRE_SOFT_L),+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
+$(eval $(call top_test,preempt_park_write,$(TB_PRE_LU_H4),+park_write_error=0:1:3 +min_park_slots=2 +check_stats))
 
 # A park ring of two slots for at least four HARQ4 parks: a block that must
 # park waits, with the input behind it, until a resume frees a slot
@@ -629,28 +630,35 @@ $(eval $(call top_test,preempt_ring_full,$(TB_PRE_LU_H4) --park-blocks 2,+expect
 # Served without preemption, so nothing parks: U on L's process, U behind a
 # job X on L's process, and PARK_BLOCKS of 0 with L in HARQ4
 TB_PRE_NONE := +max_parked=0 +check_stats
-$(eval $(call top_test,preempt_region,$(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,0 --urgent-seq 0,1,$(TB_PRE_NONE)))
-$(eval $(call top_test,preempt_region_pair,$(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --process-seq 0,0,1 --urgent-seq 0,0,1,$(TB_PRE_NONE)))
+TB_PRE_REGION := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,0 --urgent-seq 0,1
+TB_PRE_REGION_PAIR := $(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --process-seq 0,0,1 --urgent-seq 0,0,1
+$(eval $(call top_test,preempt_region,$(TB_PRE_REGION),$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_region_pair,$(TB_PRE_REGION_PAIR),$(TB_PRE_NONE)))
 $(eval $(call top_test,preempt_region_h4,$(TB_PRE_LU_H4) --park-blocks 0,$(TB_PRE_NONE)))
 
 # U with COMBINE on a region that the run has not written, so it combines
 # with old contents, and U in HARQ4
-$(eval $(call top_test,preempt_combine,$(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0,1 --rv-seq 0,2 --process-seq 0,1 --urgent-seq 0,1,+min_parked=4 +check_stats))
-$(eval $(call top_test,preempt_harq4,$(TB_PRE_LU) --harq4-seq 0,1,+min_parked=4 +check_stats))
+TB_PRE_COMBINE := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0,1 --rv-seq 0,2 --process-seq 0,1 --urgent-seq 0,1
+TB_PRE_HARQ4 := $(TB_PRE_LU) --harq4-seq 0,1
+$(eval $(call top_test,preempt_combine,$(TB_PRE_COMBINE),+min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_harq4,$(TB_PRE_HARQ4),+min_parked=4 +check_stats))
 
 # URGENT jobs without code blocks: a part-1 pass (each job has one), a
 # UCI-only job and a rejected job. Each completes long before L, so its
 # record must come first.
+TB_PRE_UCI_ONLY := $(TB_PRE) --jobs 2 --cbs-seq 12,0 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1 --ack 4 --csi1 12
 $(eval $(call top_test,preempt_part1,$(TB_PRE_LU) --part1 --ack 4 --csi1 12 --csi2 20,+record_ahead=2:1 +check_stats))
-$(eval $(call top_test,preempt_uci_only,$(TB_PRE) --jobs 2 --cbs-seq 12,0 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1 --ack 4 --csi1 12,+record_ahead=1:0 +max_parked=0 +check_stats))
+$(eval $(call top_test,preempt_uci_only,$(TB_PRE_UCI_ONLY),+record_ahead=1:0 +max_parked=0 +check_stats))
 $(eval $(call top_test,preempt_rejected,$(TB_PRE_LU) --bad-desc 1,+record_ahead=1:0 +max_parked=0 +check_stats))
 
 # Two URGENT jobs with a job X without URGENT between them. X parks behind
 # L's parked blocks, so U2's record comes ahead of X's.
-$(eval $(call top_test,preempt_two_urgent,$(TB_PRE) --jobs 4 --cbs-seq 12,1,1,1 --combine-seq 0 --process-seq 0,1,2,3 --urgent-seq 0,1,0,1,+record_ahead=3:2 +min_parked=5 +check_stats))
+TB_PRE_TWO := $(TB_PRE) --jobs 4 --cbs-seq 12,1,1,1 --combine-seq 0 --process-seq 0,1,2,3 --urgent-seq 0,1,0,1
+$(eval $(call top_test,preempt_two_urgent,$(TB_PRE_TWO),+record_ahead=3:2 +min_parked=5 +check_stats))
 
 # More parked blocks than the HARQ manager's block table (8): L of 18 blocks
-$(eval $(call top_test,preempt_backlog,$(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1,+min_parked=9 +check_stats))
+TB_PRE_BACKLOG := $(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
+$(eval $(call top_test,preempt_backlog,$(TB_PRE_BACKLOG),+min_parked=9 +check_stats))
 
 # URGENT with GOV and with CBS, where the governor's post-check replays
 # every block from its status word
@@ -669,5 +677,5 @@ test-top_random_urgent$(2)_s$(1): $(TB_TOP_F)
 	$$(call sim_test,top_random_urgent$(2)_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/vec) +seed=$(1) +min_parked=1 $(TOP_RANDOM_OPTS) $(TB_OPTS))
 endef
 $(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),,)))
-$(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),_err,--axi-errors)))
-$(foreach s,1 2,$(eval test-top_random_urgent_s$(s) test-top_random_urgent_err_s$(s): override SEED := $(s)))
+$(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),_axi,--axi-errors)))
+$(foreach s,1 2,$(eval test-top_random_urgent_s$(s) test-top_random_urgent_axi_s$(s): override SEED := $(s)))
