@@ -544,10 +544,10 @@ test                         case
 ``top_preempt_resume_err``   SLVERR on a resume read of L11's region, with SOFT on L: HARQ_AXI on L, every output, soft value and counter as the model says otherwise, at least 4 blocks parked
 ``top_preempt_park_read``    DECERR on a read of park slot 0, L in HARQ4 with SOFT
 ``top_preempt_park_write``   SLVERR on a write to park slot 1, L in HARQ4
-``top_preempt_ring_full``    L in HARQ4 against a park ring of 2 slots: both slots in use at once and at least 3 blocks through the ring, every output as the model says
+``top_preempt_ring_full``    L, U and a HARQ4 job X of 4 blocks behind U, against a park ring of 2 slots: X parks behind L's parked blocks, both slots in use at once and at least 3 blocks through the ring, every output as the model says
 ``top_preempt_region``       U on L's HARQ process: NO_PREEMPT, TID 0, nothing parked
 ``top_preempt_region_pair``  U behind a job on L's process: the same
-``top_preempt_region_h4``    L in HARQ4 with PARK_BLOCKS 0: the same
+``top_preempt_region_h4``    L's 12 HARQ4 blocks ahead of U with PARK_BLOCKS 0: the same
 ``top_preempt_combine``      U with COMBINE (rv 2) over old contents of its own region
 ``top_preempt_harq4``        U in HARQ4 behind an 8-bit L
 ``top_preempt_part1``        L and U each with a part-1 pass, all four URGENT where U's are: U's part-1 record ahead of L's
@@ -685,7 +685,8 @@ that used that data would show in its soft values.
 The random mixes with URGENT draw it on an eighth of the jobs, from a
 generator of their own, only where the model can be sure that the job
 overtakes: no job from the 15 ahead of it, which may be in flight, up to
-the job itself has a job of its own region within the 15 before it. So
+the job itself has a job of its own region within the 15 before it, and the
+HARQ4 code blocks of those 15 fit in the park ring of 16 slots. So
 every URGENT job with code blocks goes on TID 1 without NO_PREEMPT. Each TB
 and each UCI-only draw gets a region of its own, and a job inside such a
 window retransmits only a TB whose last job lies more than 15 places back.

@@ -623,12 +623,17 @@ $(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU) $(TB_PRE_SOFT_L),+resume_
 $(eval $(call top_test,preempt_park_read,$(TB_PRE_LU_H4) $(TB_PRE_SOFT_L),+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
 $(eval $(call top_test,preempt_park_write,$(TB_PRE_LU_H4),+park_write_error=0:1:3 +min_park_slots=2 +check_stats))
 
-# A park ring of two slots for at least four HARQ4 parks: a block that must
-# park waits, with the input behind it, until a resume frees a slot
-$(eval $(call top_test,preempt_ring_full,$(TB_PRE_LU_H4) --park-blocks 2,+expect_park_full +min_park_slots=3 +check_stats))
+# A park ring of two slots and a HARQ4 job X of four blocks behind U. X's
+# blocks park while L's parked blocks wait, and one that finds the ring full
+# waits, with the input behind it, until a resume frees a slot. X lies
+# behind U, since HARQ4 blocks ahead of U beyond PARK_BLOCKS would serve U
+# without preemption.
+TB_PRE_RING := $(TB_PRE) --jobs 3 --cbs-seq 12,1,4 --combine-seq 0 --process-seq 0,1,2 --urgent-seq 0,1,0 \
+  --harq4-seq 0,0,1 --park-blocks 2
+$(eval $(call top_test,preempt_ring_full,$(TB_PRE_RING),+expect_park_full +min_park_slots=3 +check_stats))
 
 # Served without preemption, so nothing parks: U on L's process, U behind a
-# job X on L's process, and PARK_BLOCKS of 0 with L in HARQ4
+# job X on L's process, and L's 12 HARQ4 blocks against a park ring of 0
 TB_PRE_NONE := +max_parked=0 +check_stats
 TB_PRE_REGION := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,0 --urgent-seq 0,1
 TB_PRE_REGION_PAIR := $(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --process-seq 0,0,1 --urgent-seq 0,0,1

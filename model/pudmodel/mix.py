@@ -367,20 +367,31 @@ def _guarded(urgent, index):
     return any(index <= u <= index + FLIGHT_WINDOW for u in urgent)
 
 
-def _mark_urgent(run, groups, urgent):
+def _mark_urgent(run, groups, urgent, park_blocks):
     """URGENT on the chosen jobs that no job in flight ahead of them can
     send to NO_PREEMPT. The front end compares an URGENT job with the jobs in
     flight, and it marks each of those that met a job of its own region at
     its own calculation, so no job from the window before the URGENT job up
     to the job itself may have a job of its group within the window before
-    it. The window holds every job that can still be in flight, whatever
+    it, and the HARQ4 blocks of the window must fit in the park ring. The
+    window holds every job that can still be in flight, whatever
     the timing, so the model knows that each of them overtakes."""
     def alone(index):
         return groups[index] not in groups[max(0, index - FLIGHT_WINDOW):index]
 
+    # The HARQ4 blocks ahead must also fit in the park ring. A part-1 pass
+    # or a job rejected later counts with the C of its TB, which the front
+    # end may or may not add.
+    def harq4_blocks(index):
+        desc = run.jobs[index].desc
+        setup = receiver.derive(desc)
+        return setup.ulsch.c if desc.harq4 and setup.ulsch is not None else 0
+
     marked = []
     for index in sorted(urgent):
-        if index < len(run.jobs) and all(alone(j) for j in range(max(0, index - FLIGHT_WINDOW), index + 1)):
+        ahead = range(max(0, index - FLIGHT_WINDOW), index)
+        if (index < len(run.jobs) and all(alone(j) for j in list(ahead) + [index]) and
+                sum(harq4_blocks(j) for j in ahead) <= park_blocks):
             run.jobs[index].desc.urgent = True
             marked.append(index)
     return marked
@@ -496,7 +507,7 @@ def build(seed, count, profile="mix", decode=True, axi_errors=False, chosen=(), 
 
     if urgent_share > 0:
         _separate_regions(run, groups)
-        urgent = _mark_urgent(run, groups, urgent)
+        urgent = _mark_urgent(run, groups, urgent, settings.park_blocks)
         notes.append(f"URGENT jobs {' '.join(str(index) for index in urgent) or 'none'}")
 
     # Errors, one kind a job and never on the last one

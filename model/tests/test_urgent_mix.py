@@ -33,6 +33,9 @@ def test_every_urgent_job_overtakes(runs):
         for index in urgent:
             for j in range(max(0, index - mix.FLIGHT_WINDOW), index + 1):
                 assert bases[j] not in bases[max(0, j - mix.FLIGHT_WINDOW):j], (index, j)
+            harq4_blocks = sum(receiver.derive(job.desc).ulsch.c for job in run.jobs[max(0, index - mix.FLIGHT_WINDOW):index]
+                               if job.desc.harq4 and receiver.derive(job.desc).ulsch is not None)
+            assert harq4_blocks <= run.settings.park_blocks
             if preempt.has_blocks(run.jobs[index]):
                 assert (run.jobs[index].tid, run.jobs[index].no_preempt) == (1, 0)
 
