@@ -38,7 +38,7 @@
   int preempt_open_slot = -1;
   int preempt_slots_busy = 0;
   int preempt_slots_peak = 0;
-  int preempt_parks_seen = 0;
+  int preempt_parks_seen = 0;  // since the last reset, as the counters
   bit preempt_ring_full = 1'b0;
   bit preempt_ring_wrapped = 1'b0;
   int preempt_write_slot[$];
@@ -174,6 +174,7 @@
       preempt_park_blocks <= 0;
       preempt_aw_seen <= 1'b0;
       preempt_w_seen <= 1'b0;
+      preempt_parks_seen <= 0;
       preempt_clear_ring();
     end else begin
       bit aw_now;
