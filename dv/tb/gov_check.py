@@ -16,6 +16,7 @@ sys.path.insert(0, ROOT)
 
 from pudmodel import governor, receiver, vectors  # noqa: E402
 from pudmodel.governor import MASK32, signed32  # noqa: E402
+from pudmodel.preempt import COMP0_NO_PREEMPT, COMP0_PREEMPTED  # noqa: E402
 
 STOP_NAMES = ("limit", "syndrome", "crc", "deadline")
 
@@ -71,19 +72,42 @@ class Clock:
         return found
 
 
+def in_ring_order(records, jobs):
+    """Records of a run with URGENT jobs, which come in completion order, put
+    back in ring order by their TAG, each to the oldest job of that TAG not
+    yet matched. When a job finds no record they stay as they came, and the
+    count check fails the run."""
+    placed = [None] * len(jobs)
+    extra = []
+    for record in records:
+        match = next((i for i, job in enumerate(jobs) if placed[i] is None and job["tag"] == record[0] & 0xFFFF),
+                     None)
+        if match is None:
+            extra.append(record)
+        else:
+            placed[match] = record
+    if None in placed:
+        return records
+    return placed + extra
+
+
 def packets_of(lines):
+    """TB packets in the order they closed, each put together from the beats
+    of its TAG, since the packets of URGENT jobs interleave with others, and
+    the beats of packets that never closed."""
     out = []
-    current = []
+    current = {}
     for f in lines:
         if f[0] != "tb":
             continue
         beat = dict(cycle=int(f[1]), time=int(f[2], 16), user=int(f[3], 16), last=int(f[4], 2),
                     keep=int(f[5], 16), data=int(f[6], 16))
-        current.append(beat)
+        packet = current.setdefault(beat["user"] & 0xFFFF, [])
+        packet.append(beat)
         if beat["last"]:
-            out.append(current)
-            current = []
-    return out, current
+            out.append(packet)
+            del current[beat["user"] & 0xFFFF]
+    return out, [beat for packet in current.values() for beat in packet]
 
 
 def expected_stop(trace, job, rule, s, time_at):
@@ -398,6 +422,9 @@ def main(argv=None):
     records = [[int(x, 16) for x in f[1:5]] for f in lines if f[0] == "rec"]
     popped = [int(f[5]) for f in lines if f[0] == "rec" and len(f) > 5]
     posted = {int(f[1]): int(f[3], 16) for f in lines if f[0] == "post"}
+    urgent_run = os.path.exists(os.path.join(args.vec, "preempt.txt"))
+    if urgent_run:
+        records = in_ring_order(records, meta["jobs"])
     counters = {f[1]: int(f[2]) for f in lines if f[0] == "stat"}
     tb_packets, open_packet = packets_of(lines)
     if open_packet:
@@ -410,6 +437,10 @@ def main(argv=None):
     with_tb = [i for i, j in enumerate(jobs) if j["tb"]]
     if len(tb_packets) != len(with_tb):
         fail(f"{len(tb_packets)} TB packets, the model has {len(with_tb)}")
+    tb_of_tag = {packet[-1]["user"] & 0xFFFF: packet for packet in tb_packets}
+    for index in with_tb:
+        if jobs[index]["tag"] not in tb_of_tag:
+            fail(f"job {index} tag {jobs[index]['tag']:#06x}: no TB packet")
     if len(records) != len(jobs):
         fail(f"{len(records)} records, the model has {len(jobs)}")
 
@@ -418,9 +449,9 @@ def main(argv=None):
     windows = {}
     repeated = 0
     for index, job in enumerate(jobs):
-        if not (job["tb"] and job["cbs"]) or index not in llr_first or with_tb.index(index) >= len(tb_packets):
+        if not (job["tb"] and job["cbs"]) or index not in llr_first or job["tag"] not in tb_of_tag:
             continue
-        packet = tb_packets[with_tb.index(index)]
+        packet = tb_of_tag[job["tag"]]
         data_beats = -(-job["a"] // 64)
         if len(packet) != data_beats + job["c"] + 1:
             continue
@@ -452,8 +483,8 @@ def main(argv=None):
         expect_record = list(job["record"])
         tag = job["tag"]
         where = f"job {index} tag {tag:#06x}"
-        if job["tb"] and index in with_tb and with_tb.index(index) < len(tb_packets):
-            packet = tb_packets[with_tb.index(index)]
+        if job["tb"] and tag in tb_of_tag:
+            packet = tb_of_tag[tag]
             p = argparse.Namespace(bg=job["bg"], zc=job["zc"], kp=job["kp"], f=job["f"], ncb=job["ncb"],
                                    c=job["c"], rows=job["rows"], crc_sel=job["crc_sel"], a=job["a"])
             data_beats = -(-job["a"] // 64)
@@ -565,6 +596,11 @@ def main(argv=None):
             expect_record[3] = (expect_record[3] & ~0xFFFF) | (records[index][3] & 0xFFFF)
         if index < len(records) and job["gov"]:
             governed_records += 1
+        if urgent_run and index < len(records):
+            # PREEMPTED and NO_PREEMPT depend on timing, and the testbench
+            # checks them by rule
+            preemption = 1 << COMP0_PREEMPTED | 1 << COMP0_NO_PREEMPT
+            expect_record[0] = (expect_record[0] & ~preemption) | (records[index][0] & preemption)
         if index < len(records) and records[index] != expect_record:
             fail(f"{where}: record {' '.join(f'{w:08x}' for w in records[index])}, expected "
                  f"{' '.join(f'{w:08x}' for w in expect_record)}")
