@@ -662,6 +662,12 @@ $(eval $(call top_test,preempt_rejected,$(TB_PRE_LU) --bad-desc 1,+max_parked=0 
 TB_PRE_TWO := $(TB_PRE) --jobs 4 --cbs-seq 12,1,1,1 --combine-seq 0 --process-seq 0,1,2,3 --urgent-seq 0,1,0,1
 $(eval $(call top_test,preempt_two_urgent,$(TB_PRE_TWO),+record_ahead=3:2 +min_parked=5 +check_stats))
 
+# A new transmission X of 12 blocks on L's process behind U. X parks while
+# L's blocks wait, and its write-backs of blocks 3 on must wait for the pins
+# of L's parked blocks, or L's resume reads would return X's values.
+TB_PRE_PIN := $(TB_PRE) --jobs 3 --cbs-seq 12,1,12 --combine-seq 0 --process-seq 0,1,0 --urgent-seq 0,1,0
+$(eval $(call top_test,preempt_pin,$(TB_PRE_PIN),+min_parked=12 +check_stats))
+
 # More parked blocks than the HARQ manager's block table (8): L of 18 blocks
 TB_PRE_BACKLOG := $(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
 $(eval $(call top_test,preempt_backlog,$(TB_PRE_BACKLOG),+min_parked=9 +check_stats))
