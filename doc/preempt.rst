@@ -110,6 +110,7 @@ signal                                       from, to              meaning
 ``job_urgent``, ``job_no_preempt``           frontend, regs        with ``job_valid``: URGENT served, URGENT
                                                                    served without preemption
 ``m_dec_tid``                                cb_sched, crc_deseg   with ``m_dec_*``: the block's job is URGENT
+``urgent_pending``                           cb_sched, harq        level: the URGENT count is above 0
 ===========================================  ====================  ===============================================
 
 ``urgent_valid`` comes for every job that the front end serves as URGENT and
@@ -136,7 +137,8 @@ of it:
 #. one of them has the same HARQ process base (HARQ_BASE + PROCESS x
    PROC_STRIDE) as the URGENT job,
 #. two of them share a process base,
-#. PARK_BLOCKS is 0 and one of them has HARQ4.
+#. the code blocks of the HARQ4 jobs among them add up to more than
+   PARK_BLOCKS (which includes PARK_BLOCKS 0 with any HARQ4 job).
 
 Such a job is handled exactly like a job without URGENT in every unit, its
 TB packet goes out on TID 0 in ring order, and its completion record has
@@ -146,13 +148,32 @@ behind the URGENT job. In the second case a job X between a parked job L and
 the URGENT job U shares L's region. X parks, its write-back waits on L's pin,
 so the input stops before U's lines, while U's commands already hold the
 engines and L's resume waits behind U's lines on the ld stream. In the third
-case a HARQ4 block that must park can never get a slot. The front end keeps
+case a HARQ4 block that must park waits for a slot that only the resume
+read of an earlier parked block frees, while that resume read waits for a
+read ID held by the waiting block's own combine read, issued before the
+URGENT job was fetched. When every HARQ4 block ahead fits in the ring, no
+such block ever waits for a slot. The front end keeps
 a conflict bit per slot, set when a job's process base matches a job in
 flight at its own calculation, so the second rule costs no pairwise compare.
 The comparison runs one slot per cycle during the calculation.
 
 Job slots now free out of order. The front end still allocates slots in
 rotation and waits for the next slot to be free.
+
+The jobs in flight ahead of a job are the jobs with UL-SCH whose records have
+been pushed and whose slot has not come back. A slot freed after the scan has
+read it still counts, and a conflict bit stays set while its job is in
+flight, so the rules can hold a little longer than strictly needed, never
+shorter. An URGENT job without code blocks (UCI-only, a part-1 pass or
+rejected) is served as URGENT, so its completion record may overtake, and it
+sends no ``urgent_valid``. The front end's
+chapter gives the region check, the slot tables and the runs in detail.
+
+Park events are registered before they reach the runs, so a resume record
+is offered four cycles after its park event at the earliest. Under quiesce
+up to two records of each resume stream that were built before QUIESCE rose
+are still offered, and the scheduler and the HARQ manager drop them like any
+record taken under quiesce.
 
 Scheduler
 ---------
@@ -163,6 +184,18 @@ whether its job is URGENT and gives it as ``m_dec_tid``. Resumed blocks are
 otherwise ordinary blocks: the engine choice, the retire queue, the soft
 order queue and the governor's placement treat them like any other.
 
+The decision queue is one command deep, and that command is the one the
+front end offers at the head of ecmd. The scheduler decides it there and
+takes a streaming command only when an engine takes it, so the rules above
+hold as written with ``DECIDE_DEPTH`` of 1, and ``PUD_DECIDE_DEPTH`` is not
+used. A deeper queue would take commands before any engine does, which lets
+the front end push its next job earlier in a run without URGENT and so moves
+the HARQ prefetch and the ingest's job records. The scheduler chapter gives
+the case. A block's pbit and lord bit of 0 therefore reach the HARQ manager
+in the first cycle its command is at the head of ecmd (when the previous bits
+have been taken), which within a job is at most one cycle after the previous
+block's command went to an engine.
+
 HARQ manager
 ------------
 
@@ -170,17 +203,24 @@ Parking. A block whose pbit is 1 is combined and written back as usual, but
 its lines do not go to ``m_ld``. A parked HARQ4 block also writes each
 combined 8-bit line to the head slot of the park ring, at ``PARK_BASE + 25600
 x slot + 32 x line``, slots used in rotation modulo PARK_BLOCKS. A HARQ4 block
-waits for its park slot if the slot's resume read has not completed.
+waits for its park slot if the slot's resume read has not completed. That
+wait holds the block's combine reads, which a resume read may need, so it
+must never happen ahead of an URGENT job: the front end gives an URGENT job
+NO_PREEMPT when the HARQ4 jobs in flight ahead of it have more code blocks
+than PARK_BLOCKS, not only when PARK_BLOCKS is 0.
 
 Pins. A parked 8-bit block must not hold the block table, or an URGENT job's
 HARQ report, its record and its slot would wait behind every parked block,
-and the 8-entry table would fill. At the last B response of its write-back a
-parked block leaves the table as any block does and is pinned instead. The
-pin list has one entry per job slot, holding the address range from the
-job's first pinned block to the end of its last one and a count of its
-pinned blocks. A write of a younger block whose lines overlap a pinned range
-waits until the pin is released. A block's pin is released when its resume
-read completes. Reads never wait for a pin, because a pinned region already
+and the 8-entry table would fill. A parked block is pinned when the combine takes its
+first line, and it leaves the table at the last B response of its write-back
+as any block does. The pin must start at the combine and not at the last B,
+because a younger block's write on the same write ID could otherwise follow
+the park write-back before the pin exists and land ahead of the resume read.
+The pin list has one entry per job slot, holding the address range from the
+job's oldest pinned block to the end of its newest one. A write of a younger
+block whose lines overlap a pinned range waits. Resume reads complete in
+block order within a job, so each completion releases one block and moves
+the start of the range on by one block. Reads never wait for a pin, because a pinned region already
 holds its final values. A parked HARQ4 block pins only its park slot, which
 the ring's own pointers protect.
 
@@ -194,10 +234,15 @@ memory latency for each resumed block. An error response gives a line of
 zeros and marks the job with HARQ_AXI, as for combine reads.
 
 Read IDs. While any block is parked (a pbit of 1 taken whose resume read has
-not completed), combine reads use IDs and reorder slots 0 to 15 and resume
+not completed) or ``urgent_pending`` is high, combine reads use IDs and reorder slots 0 to 15 and resume
 reads 16 to 31, each share freed by its own consumer. Otherwise a resumed
 block on the ld stream could wait for slots that an URGENT combine holds,
-while the URGENT block waits for the ld stream. With nothing parked,
+while the URGENT block waits for the ld stream. The split starts with
+``urgent_pending`` and not with the first park, because a combine read issued
+before the first park on an ID of the resume share would otherwise hold it
+while its block waits on the ld stream behind a resume. Reads already
+outstanding on the other share when the split starts keep their IDs until
+their combine frees them. With nothing parked and nothing pending,
 combines use all 32 IDs as before. Each share has 256 lines against 400
 cycles of latency, so while parking lasts each runs at about 0.64 lines a
 cycle.
@@ -208,6 +253,27 @@ streamed block's write-back completes or a parked block's resume read
 completes. A job is reported (``err_valid`` with its slot) when its LAST_CB
 record has been taken and its count reaches 0. Without parking this is the
 same cycle as the in-order report of release 1.0.
+
+As built, the HARQ manager differs from the text above in two places, each
+described in the HARQ chapter under Parking and resuming:
+
+* Jobs are still reported as their LAST_CB block leaves the block table, and
+  each slot counts only its parked blocks, from write-back to resume read.
+  This gives the same reports as a count of every outstanding block, and it
+  keeps the order of reports of jobs without parked blocks even where a test
+  reuses a slot before the report.
+* When the split starts while the combine's read issue is in the upper half
+  of the IDs, the issue stops until the combine holds no slot and then
+  restarts at ID 0, so that the combine's consumer can follow.
+
+The split leaves one case open. A block whose prefetch took upper IDs before
+``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit
+then comes after a resumed block's, holds those IDs while it waits for
+``m_ld``, and the resume reads wait for them. The scheduler decides a block
+as soon as its command is at the head of ecmd, so this needs the block's
+ecmd record to arrive after the front end has re-issued a resume record,
+while its block record already sits in the HARQ block table. The
+verification chapter lists it.
 
 CRC and desegmentation
 ----------------------

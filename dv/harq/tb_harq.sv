@@ -46,6 +46,7 @@ module tb_harq;
   logic [`PUD_HBLK_W-1:0] s_rblk_data;
   logic [ADDR_W-1:0] park_base;
   logic [`PUD_PARK_BLOCKS_W-1:0] park_blocks;
+  logic urgent_pending;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
   logic arvalid, arready, rvalid, rready, rlast;
@@ -128,7 +129,8 @@ module tb_harq;
       .s_rblk_ready      (s_rblk_ready),
       .s_rblk_data       (s_rblk_data),
       .park_base         (park_base),
-      .park_blocks       (park_blocks)
+      .park_blocks       (park_blocks),
+      .urgent_pending    (urgent_pending)
   );
 
   // Memory behaviour
@@ -389,6 +391,7 @@ module tb_harq;
   // as the scheduler counts it, or the backlog is long. A block without
   // URGENT streams only once every parked block has been resumed. Resume
   // records follow once their block has parked.
+  int cbl_index;
   int pbit_index;
   int parks_sent;
   int resumes_sent;
@@ -398,6 +401,7 @@ module tb_harq;
   bit resume_show;
   int event_pct = 50;
   int resume_pct = 20;
+  bit resume_late;
   int rblk_index;
   bit rblk_show;
   int rblk_pct = 50;
@@ -420,13 +424,21 @@ module tb_harq;
     pbit_want = blk_enable && pbit_show && (pbit_index < blk_park.size()) && !next_waits;
     resume_force = (pbit_index >= blk_park.size()) || (pbit_stalled > 40) || next_waits ||
         (parks_sent - resumes_sent > 12);
-    resume_want = blk_enable && (resumes_sent < parks_sent) && (resume_show || resume_force);
+    resume_want = blk_enable && (resumes_sent < parks_sent) && (resume_show || resume_force) &&
+        !(resume_late && cbl_index < cbl_data.size());
     do_stream = pbit_want && !next_park && s_pbit_ready && s_lord_ready;
     do_resume = resume_want && !do_stream;
     s_pbit_valid = do_stream || (pbit_want && next_park);
     s_pbit_park = next_park;
     s_lord_valid = do_stream || do_resume;
     s_lord_resume = !do_stream;
+
+    // An URGENT job counts from its fetch, taken here as eight blocks ahead
+    // of its first undecided block, until its last block is decided
+    urgent_pending = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (pbit_index + i < blk_urgent.size() && blk_urgent[pbit_index+i]) urgent_pending = 1'b1;
+    end
   end
 
   assign s_rblk_valid = blk_enable && rblk_show && rblk_index < rblk_addr.size() && rblk_index < parks_sent;
@@ -475,7 +487,6 @@ module tb_harq;
   end
 
   // Line driver
-  int cbl_index;
   bit cbl_show;
   bit cbl_enable;
   int cbl_line;
@@ -517,6 +528,8 @@ module tb_harq;
   longint cycle;
   longint first_fire;
   longint last_fire;
+  longint first_resumed;
+  longint last_resumed;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -546,6 +559,8 @@ module tb_harq;
           errors++;
         end
         ldr_index <= ldr_index + 1;
+        if (first_resumed < 0) first_resumed <= cycle;
+        last_resumed <= cycle;
       end else begin
         if (ld_stream_index >= ld_data.size()) begin
           $error("extra line on m_ld");
@@ -754,10 +769,13 @@ module tb_harq;
     void'($value$plusargs("cbl_delay=%d", cbl_delay));
     void'($value$plusargs("event_valid=%d", event_pct));
     void'($value$plusargs("resume=%d", resume_pct));
+    resume_late = $test$plusargs("resume_late");
     void'($value$plusargs("rblk_valid=%d", rblk_pct));
     cycle = 0;
     first_fire = -1;
     last_fire = 0;
+    first_resumed = -1;
+    last_resumed = 0;
     blk_enable <= 1'b1;
     cbl_enable <= 1'b1;
     wait_cycles(4);
@@ -946,9 +964,19 @@ module tb_harq;
     end
     if (blk_park.size() > 0) begin
       automatic int parked = 0;
+      automatic int min_rate;
       foreach (blk_park[i]) parked += int'(blk_park[i]);
       $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
                ldr_index, pin_waits, ring_waits);
+      if ($value$plusargs("min_resume_rate=%d", min_rate) && ldr_index > 0) begin
+        automatic real rate = real'(ldr_index) / real'(last_resumed - first_resumed + 1);
+        $display("resume rate: %0d lines in %0d cycles, %0.3f lines per cycle", ldr_index,
+                 last_resumed - first_resumed + 1, rate);
+        if (rate * 100.0 < real'(min_rate)) begin
+          $error("resume rate below 0.%0d lines per cycle", min_rate);
+          errors++;
+        end
+      end
       if ($test$plusargs("expect_pin_wait") && pin_waits == 0) begin
         $error("no write waited for a pin");
         errors++;

@@ -342,7 +342,7 @@ module pud_frontend (
       .scan_base      (region_base),
       .urgent         (urgent),
       .harq4          (harq4),
-      .accepted       (accepted),
+      .blocks         (code_blocks),
       .has_ulsch      (has_ulsch),
       .push           (push),
       .push_slot      (calc_slot),
