@@ -583,7 +583,7 @@ test                         case
 ``top_preempt_harq4``        U in HARQ4 behind an 8-bit L
 ``top_preempt_part1``        L and U each with a part-1 pass, all four URGENT where U's are: U's part-1 record ahead of L's
 ``top_preempt_uci_only``     an URGENT UCI-only job behind L: nothing parks, its record ahead of L's
-``top_preempt_rejected``     an URGENT job with a wrong MAGIC behind L: its DESC record as the model says, nothing parks
+``top_preempt_rejected``     an URGENT job with a wrong MAGIC behind L: DESC record ahead of L's, nothing parks
 ``top_preempt_two_urgent``   L, U1, a job X without URGENT, U2: at least 5 blocks parked, U2's record ahead of X's
 ``top_preempt_pin``          L, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins, so L's resume reads return L's values
 ``top_preempt_backlog``      L of 18 blocks and U: at least 9 blocks parked, more than the HARQ manager's block table holds
@@ -741,9 +741,6 @@ What these tests leave open:
 * In the 8-bit quiesce and reset tests the ports do not show which blocks
   have parked at the reset point, only that U's first beat has been taken.
   The HARQ4 variants reset at the first park write.
-* Whether a job rejected for its MAGIC counts as URGENT is not stated, so
-  ``top_preempt_rejected`` leaves the place of its record free. On the
-  large build at seed 7 it came after L's.
 * The random mixes have no NO_PREEMPT case and fewer HARQ read errors than
   the mixes without URGENT (the directed ``top_preempt_region*`` tests
   cover the three NO_PREEMPT rules).

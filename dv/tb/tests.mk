@@ -649,13 +649,12 @@ $(eval $(call top_test,preempt_combine,$(TB_PRE_COMBINE),+min_parked=4 +check_st
 $(eval $(call top_test,preempt_harq4,$(TB_PRE_HARQ4),+min_parked=4 +check_stats))
 
 # URGENT jobs without code blocks: a part-1 pass (each job has one), a
-# UCI-only job and a rejected job. The first two complete long before L, so
-# their records must come first. The chapters do not say whether a job
-# rejected for its MAGIC counts as URGENT, so its record may come either way.
+# UCI-only job and a job rejected for its MAGIC. Each is served as URGENT and
+# completes long before L, so its record must come first.
 TB_PRE_UCI_ONLY := $(TB_PRE) --jobs 2 --cbs-seq 12,0 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1 --ack 4 --csi1 12
 $(eval $(call top_test,preempt_part1,$(TB_PRE_LU) --part1 --ack 4 --csi1 12 --csi2 20,+record_ahead=2:1 +check_stats))
 $(eval $(call top_test,preempt_uci_only,$(TB_PRE_UCI_ONLY),+record_ahead=1:0 +max_parked=0 +check_stats))
-$(eval $(call top_test,preempt_rejected,$(TB_PRE_LU) --bad-desc 1,+max_parked=0 +check_stats))
+$(eval $(call top_test,preempt_rejected,$(TB_PRE_LU) --bad-desc 1,+record_ahead=1:0 +max_parked=0 +check_stats))
 
 # Two URGENT jobs with a job X without URGENT between them. X parks behind
 # L's parked blocks, so U2's record comes ahead of X's.
