@@ -280,14 +280,16 @@ holds with the possible ones, and otherwise does not hold.
 From that the model gives each URGENT job three expectations, each 0, 1 or
 free where a rule only may hold:
 
-* served as URGENT, when no rule holds. A rejected job is never served as
-  URGENT.
+* served as URGENT, when no rule holds. A rejected URGENT job is served as
+  URGENT, as the preemption chapter says, and a job whose descriptor read
+  failed is left free, since a failed beat brings URGENT in with random
+  data.
 * NO_PREEMPT, when a rule holds and the job has code blocks. A job without
   them (UCI-only or a part-1 pass) never gets it, but only its record's
   order shows how it was served.
 * the TID of its TB packet, 1 when it is served as URGENT.
 
-Every job without URGENT has 0 for all three. For example, in a run of a
+Every other job without URGENT has 0 for all three. For example, in a run of a
 4-block job and an URGENT job on the same process (``--bg 1 --zc 384 --qm 4
 --layers 2 --rate 0.5 --cbs-seq 4,1 --process-seq 0,0``) the first job has
 about 4,200 beats, so the URGENT job gets NO_PREEMPT, while behind a job of

@@ -102,12 +102,21 @@ def no_preempt(session, u, ends):
 
 def apply(session):
     """Whether each job is served as URGENT, its TID and NO_PREEMPT, each 0, 1
-    or FREE. A rejected job is never served as URGENT, and one without code
-    blocks never gets NO_PREEMPT."""
+    or FREE. One without code blocks never gets NO_PREEMPT. A rejected URGENT
+    job is served as URGENT, as the preemption chapter says, and a job whose
+    descriptor read failed is left free, because a failed beat brings URGENT
+    in with random data."""
     ends = last_beats(session.streams[16], len(session.jobs))
+    fetch_failed = {e.job for e in session.settings.axi_errors or [] if e.kind == "desc"}
     for index, job in enumerate(session.jobs):
         job.served, job.tid, job.no_preempt = 0, 0, 0
-        if not job.desc.urgent or job.result.setup.errors:
+        if index in fetch_failed:
+            job.served = FREE
+            continue
+        if not job.desc.urgent:
+            continue
+        if job.result.setup.errors:
+            job.served = 1
             continue
         rule = no_preempt(session, index, ends)
         job.served = {0: 1, 1: 0, FREE: FREE}[rule]

@@ -73,9 +73,9 @@ def test_jobs_without_code_blocks():
     # a UCI-only job ahead takes no part in the rules
     run = small_run(jobs=2, tbs=0, ack=4, csi1=12, prb=4, process_seq=[0, 0], urgent_seq=[1])
     assert [(job.served, job.no_preempt) for job in run.jobs] == [(1, 0), (1, 0)]
-    # A rejected URGENT job is never served as URGENT
+    # A rejected URGENT job is served as URGENT, with no TB packet
     run = small_run(jobs=2, combine_seq=[0], process_seq=[0, 1], urgent_seq=[1], bad_desc=[0])
-    assert (run.jobs[0].served, run.jobs[0].no_preempt, run.jobs[0].tid) == (0, 0, 0)
+    assert (run.jobs[0].served, run.jobs[0].no_preempt, run.jobs[0].tid) == (1, 0, 0)
     assert (run.jobs[1].served, run.jobs[1].no_preempt, run.jobs[1].tid) == (1, 0, 1)
 
 
