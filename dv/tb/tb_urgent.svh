@@ -353,8 +353,9 @@
   endfunction
 
   // PREEMPTED only on a job with code blocks served without URGENT that has a
-  // job served URGENT with code blocks within the 15 jobs behind it. The
-  // statistics then follow from the records.
+  // job served URGENT with code blocks within the 15 jobs behind it, or a
+  // PREEMPTED job within the 15 ahead of it, whose parked blocks make it
+  // park by the second rule. The statistics then follow from the records.
   task automatic urgent_finish(input bit quiesced);
     logic [31:0] preempt_count;
     logic [31:0] parked;
@@ -378,11 +379,14 @@
       behind = 1'b0;
       for (int k = j + 1; k < jobs && k < j + 16; k++)
         if (record_served_urgent[k] && has_tb(k)) behind = 1'b1;
+      for (int k = j > 15 ? j - 15 : 0; k < j; k++)
+        if (record_preempted[k]) behind = 1'b1;
       if (record_served_urgent[j] || !has_tb(j) || !behind) begin
         errors++;
         $error("completion of job %0d carries PREEMPTED, but it is %s", j,
                record_served_urgent[j] ? "served as URGENT" :
-               !has_tb(j) ? "a job without code blocks" : "not followed by a job served as URGENT");
+               !has_tb(j) ? "a job without code blocks" :
+               "neither followed by a job served as URGENT nor behind a preempted job");
       end
     end
     foreach (expect_preempted[i]) begin
