@@ -2076,6 +2076,7 @@ governed quiesce                                       ``top_gov_quiesce_mid`` r
 preemption tests (``top_preempt``, ``_p1``, ``_p3``)   The units of this tree take URGENT from the descriptor but serve every URGENT job as one without it, so the TB packets of URGENT jobs go on TID 0 in ring order, no block parks, and the three tests fail on their TID, PREEMPTED and latency checks while every value matches the model. They are listed in ``KNOWN_ISSUE_TESTS`` until preemption is built in every unit.
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
+quiesce with parked blocks (``top_preempt_quiesce``)   Data corruption is not at stake, but the block hangs. Quiesced at the URGENT job's first LLR beat, with 9 of the long job's 12 blocks parked, the URGENT job's record comes with ABORT and then STATUS stays at one job in flight, neither IDLE nor QUIESCED, for the 200,000 cycles of the limit. One unit's idle level never rises. The same quiesce with the long job in HARQ4, set at the first write to the park ring (``top_preempt_quiesce_h4``), completes and gives the long job its ABORT record. The run after the reset matches the model.
 front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.

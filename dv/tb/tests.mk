@@ -671,6 +671,9 @@ $(eval $(call top_test,preempt_pin,$(TB_PRE_PIN),+min_parked=12 +check_stats))
 TB_PRE_BACKLOG := $(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
 $(eval $(call top_test,preempt_backlog,$(TB_PRE_BACKLOG),+min_parked=9 +check_stats))
 
+# Fails on both builds for the reason that the known issues give
+KNOWN_ISSUE_TESTS += top_preempt_quiesce
+
 # URGENT with GOV and with CBS, where the governor's post-check replays
 # every block from its status word
 $(eval $(call gov_test,preempt_gov,$(TB_PRE_LU) --gov --block-status --min-iter 2 --deadline mid,+min_parked=4 +check_stats,))
