@@ -729,6 +729,25 @@ blocks, and a DECERR write on an 8-bit job that can park becomes SLVERR, so
 the resume reads back what the model wrote. The mixes must park at least
 one block.
 
+At seed 7 every one of these tests passes on both builds except
+``top_preempt_quiesce``, which hangs (known issues). The long job parks 9 of
+its 12 blocks on the large build and 10 on the small one, and
+``top_preempt_backlog`` parks 16 of 18 on the small build. The mixes (48
+jobs each) park these blocks, each HARQ-ACK within 64 cycles:
+
+=================================  =====  ===========  ===========  ================  ==============
+make target                        build  URGENT jobs  STAT_PARKED  park ring blocks  worst HARQ-ACK
+=================================  =====  ===========  ===========  ================  ==============
+``test-top_random_urgent_s1``      large  7            28           10                58 cycles
+``test-top_random_urgent_s2``      large  5            36           13                54 cycles
+``test-top_random_urgent_axi_s1``  large  7            26           10                58 cycles
+``test-top_random_urgent_axi_s2``  large  5            32           13                52 cycles
+``test-top_random_urgent_s1``      small  7            33           13                52 cycles
+``test-top_random_urgent_s2``      small  5            37           14                53 cycles
+``test-top_random_urgent_axi_s1``  small  7            31           13                52 cycles
+``test-top_random_urgent_axi_s2``  small  5            34           14                52 cycles
+=================================  =====  ===========  ===========  ================  ==============
+
 What these tests leave open:
 
 * The failing lines of the injected read errors hold 0, so a design that
