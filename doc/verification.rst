@@ -732,7 +732,7 @@ one block.
 At seed 7 every one of these tests passes on both builds except
 ``top_preempt_quiesce``, which hangs (known issues). The long job parks 9 of
 its 12 blocks on the large build and 10 on the small one, and
-``top_preempt_backlog`` parks 16 of 18 on the small build. The mixes (48
+``top_preempt_backlog`` parks 15 of 18 on the large build and 16 on the small one. The mixes (48
 jobs each) park these blocks, each HARQ-ACK within 64 cycles:
 
 =================================  =====  ===========  ===========  ================  ==============
