@@ -372,6 +372,27 @@ and the old memory contents are those of the same seed without the option.
 Errors that ``--axi-error`` gives are added first, and the draw passes over
 their jobs.
 
+``--urgent-share F`` sets URGENT on the jobs at positions drawn with odds F
+from a generator of their own, but only where the model is sure that the
+front end serves the job as URGENT. The 15 jobs ahead of an URGENT job are
+all that can be in flight when its calculation ends, since slots are
+allocated in rotation, so no job from those 15 up to the URGENT job itself
+may have a job of its own region among the 15 before it, and the HARQ4 code
+blocks of those 15 must fit in PARK_BLOCKS (16). To keep such windows clear,
+every TB and every UCI-only draw gets a region of its own (UE index in draw
+order), a job inside a window retransmits only a TB whose last job lies
+more than 15 places back, and no part-1 pass is drawn whose full job would
+fall inside a window. An URGENT job with code blocks then goes on TID 1
+without NO_PREEMPT. Which blocks park is left to timing, so the errors are
+cut back to those whose outcome does not depend on it: a HARQ read error
+stays only where every earlier job of its TB is URGENT or has no blocks,
+since a resume read reads a parked 8-bit block's region again and shifts
+the count by which the testbench names a failing read, and a DECERR write
+on an 8-bit job that can park becomes SLVERR, since its resume would read
+back the old lines that a dropped write leaves. For example, seed 1 with F
+= 0.125 draws URGENT at jobs 1, 9, 15, 17, 25, 37 and 39 of 48. Without the
+option every mix is as before.
+
 ``--profile short`` writes back-to-back UCI-only jobs and one-PRB UL-SCH jobs
 of BG2 at lifting sizes 3 to 8, half of each, at high SNR.
 
