@@ -46,6 +46,7 @@
 
   // Options
   bit preempt_reset_on_park = 1'b0;
+  bit preempt_reset_on_urgent_tb = 1'b0;
   int preempt_min_parked = 0;
   int preempt_max_parked = -1;
   int preempt_min_park_slots = 0;
@@ -217,6 +218,11 @@
         end
       end
 
+      // The first TB beat of an URGENT job, while an older packet waits
+      if (preempt_reset_on_urgent_tb && !reset_done && m_axis_tb_tvalid && m_axis_tb_tready &&
+          m_axis_tb_tid)
+        reset_beats = u_llr.transfer_cycle.size() > 0 ? u_llr.transfer_cycle.size() : 1;
+
       // Park ring traffic
       if (m_axi_harq_awvalid && m_axi_harq_awready) begin
         if (preempt_in_ring(m_axi_harq_awaddr))
@@ -386,7 +392,8 @@
     @(posedge clk);
     preempt_clear_ring();
     preempt_reset_on_park = $test$plusargs("reset_on_park");
-    if (preempt_reset_on_park) reset_beats = 32'h7FFF_FFFF;
+    preempt_reset_on_urgent_tb = $test$plusargs("reset_on_urgent_tb");
+    if (preempt_reset_on_park || preempt_reset_on_urgent_tb) reset_beats = 32'h7FFF_FFFF;
     if ($value$plusargs("reset_at_job=%d", job)) begin
       if (job <= 0 || job >= u_llr.job_first_beat.size())
         $fatal(1, "+reset_at_job=%0d: the run has %0d jobs", job, u_llr.job_first_beat.size());

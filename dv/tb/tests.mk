@@ -609,6 +609,10 @@ TB_PRE_QUIESCE := +quiesce +quiesce_limit=200000 +expect_abort_job=0 +min_parked
 $(eval $(call top_test,preempt_quiesce,$(TB_PRE_LU),+reset_at_job=1 $(TB_PRE_QUIESCE)))
 $(eval $(call top_test,preempt_quiesce_h4,$(TB_PRE_LU_H4),+reset_on_park $(TB_PRE_QUIESCE)))
 
+# The same once U's TB packet has started on TID 1, so the CRC unit holds
+# L's context suspended when the quiesce comes
+$(eval $(call top_test,preempt_quiesce_tid,$(TB_PRE_LU_H4),+reset_on_urgent_tb $(TB_PRE_QUIESCE)))
+
 # Reset at the same points, memories reset too, with a register read
 # offered in reset and so taken in the first cycle after it
 $(eval $(call top_test,preempt_reset,$(TB_PRE_LU),+reset_at_job=1 +min_parked=1))
@@ -634,12 +638,14 @@ $(eval $(call top_test,preempt_ring_full,$(TB_PRE_RING),+expect_park_full +min_p
 
 # Served without preemption, so nothing parks: U on L's process, U behind a
 # job X on L's process, and L's 12 HARQ4 blocks against a park ring of 0
+# and of 4 slots
 TB_PRE_NONE := +max_parked=0 +check_stats
 TB_PRE_REGION := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,0 --urgent-seq 0,1
 TB_PRE_REGION_PAIR := $(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --process-seq 0,0,1 --urgent-seq 0,0,1
 $(eval $(call top_test,preempt_region,$(TB_PRE_REGION),$(TB_PRE_NONE)))
 $(eval $(call top_test,preempt_region_pair,$(TB_PRE_REGION_PAIR),$(TB_PRE_NONE)))
 $(eval $(call top_test,preempt_region_h4,$(TB_PRE_LU_H4) --park-blocks 0,$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_region_h4_ring,$(TB_PRE_LU_H4) --park-blocks 4,$(TB_PRE_NONE)))
 
 # U with COMBINE on a region that the run has not written, so it combines
 # with old contents, and U in HARQ4
@@ -662,9 +668,11 @@ TB_PRE_TWO := $(TB_PRE) --jobs 4 --cbs-seq 12,1,1,1 --combine-seq 0 --process-se
 $(eval $(call top_test,preempt_two_urgent,$(TB_PRE_TWO),+record_ahead=3:2 +min_parked=5 +check_stats))
 
 # A new transmission X of 12 blocks on L's process behind U. X parks while
-# L's blocks wait, and its write-backs of blocks 3 on must wait for the pins
-# of L's parked blocks, or L's resume reads would return X's values.
-TB_PRE_PIN := $(TB_PRE) --jobs 3 --cbs-seq 12,1,12 --combine-seq 0 --process-seq 0,1,0 --urgent-seq 0,1,0
+# L's blocks wait, and its write-backs must wait for the pins of L's parked
+# blocks, or L's resume reads would return X's values. L runs at 8 dB, where
+# its blocks decode to ITER_LIMIT 25, so its pins last while X's lines come.
+TB_PRE_PIN := $(TB_PRE) --jobs 3 --cbs-seq 12,1,12 --combine-seq 0 --process-seq 0,1,0 --urgent-seq 0,1,0 \
+  --snr-seq 8,20,20 --iter-limit 25
 $(eval $(call top_test,preempt_pin,$(TB_PRE_PIN),+min_parked=12 +check_stats))
 
 # More parked blocks than the HARQ manager's block table (8): L of 18 blocks
