@@ -570,6 +570,7 @@ test                         case
 ``top_preempt_p3``           review row P3: L, then two URGENT one-block jobs posted at L's LLR beat 3,000, the second an rv 2 retransmission combining over the old contents of its own process, under the cycle watchdog, with L preempted
 ``top_preempt_quiesce``      L of 12 blocks and URGENT U (Preemption errors and mixes), quiesced at U's first LLR beat with L's blocks parked: L's record carries ABORT, STATUS.QUIESCED within 200,000 cycles, then reset and a bit-exact rerun that parks
 ``top_preempt_quiesce_h4``   the same with L in HARQ4, quiesced at the first write to the park ring
+``top_preempt_quiesce_tid``  the quiesce of ``top_preempt_quiesce_h4`` set at U's first TB beat, while the CRC unit holds L's context suspended
 ``top_preempt_reset``        L and U reset at U's first LLR beat with the memories, a register read taken in the first cycle after it, then a bit-exact rerun that parks
 ``top_preempt_reset_h4``     the same with L in HARQ4, reset at the first write to the park ring
 ``top_preempt_resume_err``   SLVERR on a resume read of L11's region, with SOFT on L: HARQ_AXI on L, every output, soft value and counter as the model says otherwise, at least 4 blocks parked
@@ -579,13 +580,14 @@ test                         case
 ``top_preempt_region``       U on L's HARQ process: NO_PREEMPT, TID 0, nothing parked
 ``top_preempt_region_pair``  U behind a job on L's process: the same
 ``top_preempt_region_h4``    L's 12 HARQ4 blocks ahead of U with PARK_BLOCKS 0: the same
+``top_preempt_ring_short``   the same with PARK_BLOCKS 4
 ``top_preempt_combine``      U with COMBINE (rv 2) over old contents of its own region
 ``top_preempt_harq4``        U in HARQ4 behind an 8-bit L
 ``top_preempt_part1``        L and U each with a part-1 pass, all four URGENT where U's are: U's part-1 record ahead of L's
 ``top_preempt_uci_only``     an URGENT UCI-only job behind L: nothing parks, its record ahead of L's
 ``top_preempt_rejected``     an URGENT job with a wrong MAGIC behind L: DESC record ahead of L's, nothing parks
 ``top_preempt_two_urgent``   L, U1, a job X without URGENT, U2: at least 5 blocks parked, U2's record ahead of X's
-``top_preempt_pin``          L, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins, so L's resume reads return L's values
+``top_preempt_pin``          L at 8 dB and ITER_LIMIT 25, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins, so L's resume reads return L's values
 ``top_preempt_backlog``      L of 18 blocks and U: at least 9 blocks parked, more than the HARQ manager's block table holds
 ``top_preempt_gov``          L and U with GOV, CBS and deadlines near the middle, with the governor's post-check
 ``top_preempt_cbs``          L and U with CBS, with the governor's post-check
@@ -730,7 +732,8 @@ the resume reads back what the model wrote. The mixes must park at least
 one block.
 
 At seed 7 every one of these tests passes on both builds except
-``top_preempt_quiesce``, which hangs (known issues). The long job parks 9 of
+``top_preempt_quiesce`` and ``top_preempt_quiesce_tid``, which hang (known
+issues). The long job parks 9 of
 its 12 blocks on the large build and 10 on the small one, and
 ``top_preempt_backlog`` parks 15 of 18 on the large build and 16 on the small one. The mixes (48
 jobs each) park these blocks, each HARQ-ACK within 64 cycles:
@@ -2095,7 +2098,7 @@ governed quiesce                                       ``top_gov_quiesce_mid`` r
 preemption tests (``top_preempt``, ``_p1``, ``_p3``)   The units of this tree take URGENT from the descriptor but serve every URGENT job as one without it, so the TB packets of URGENT jobs go on TID 0 in ring order, no block parks, and the three tests fail on their TID, PREEMPTED and latency checks while every value matches the model. They are listed in ``KNOWN_ISSUE_TESTS`` until preemption is built in every unit.
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
-quiesce with parked blocks (``top_preempt_quiesce``)   Data corruption is not at stake, but the block hangs. Quiesced at the URGENT job's first LLR beat, with 9 of the long job's 12 blocks parked, the URGENT job's record comes with ABORT and then STATUS stays at one job in flight, neither IDLE nor QUIESCED, for the 200,000 cycles of the limit. One unit's idle level never rises. The same quiesce with the long job in HARQ4, set at the first write to the park ring (``top_preempt_quiesce_h4``), completes and gives the long job its ABORT record. The run after the reset matches the model.
+quiesce with parked blocks (``top_preempt_quiesce``)   The block hangs. Quiesced at the URGENT job's first LLR beat, with 9 of the long job's 12 blocks parked (10 on the small build), the URGENT job's record comes with ABORT and then STATUS stays at one job in flight, neither IDLE nor QUIESCED, for the 200,000 cycles of the limit, because one unit's idle level never rises. ``top_preempt_quiesce_tid`` hangs the same way with the long job in HARQ4, quiesced at the URGENT job's first TB beat while the long job's blocks resume. Quiesced at the first write to the park ring, before any block has resumed (``top_preempt_quiesce_h4``), the block completes the quiesce and gives the long job its ABORT record. Each run after the reset matches the model. Until this is fixed no passing test reaches the CRC unit's cover point of a quiesce with a suspended context, so ``top_preempt_quiesce_tid`` is not a coverage bench.
 front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.

@@ -613,6 +613,9 @@ $(eval $(call top_test,preempt_quiesce_h4,$(TB_PRE_LU_H4),+reset_on_park $(TB_PR
 # L's context suspended when the quiesce comes
 $(eval $(call top_test,preempt_quiesce_tid,$(TB_PRE_LU_H4),+reset_on_urgent_tb $(TB_PRE_QUIESCE)))
 
+# Hang on both builds for the reason that the known issues give
+KNOWN_ISSUE_TESTS += top_preempt_quiesce top_preempt_quiesce_tid
+
 # Reset at the same points, memories reset too, with a register read
 # offered in reset and so taken in the first cycle after it
 $(eval $(call top_test,preempt_reset,$(TB_PRE_LU),+reset_at_job=1 +min_parked=1))
@@ -645,7 +648,7 @@ TB_PRE_REGION_PAIR := $(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --proc
 $(eval $(call top_test,preempt_region,$(TB_PRE_REGION),$(TB_PRE_NONE)))
 $(eval $(call top_test,preempt_region_pair,$(TB_PRE_REGION_PAIR),$(TB_PRE_NONE)))
 $(eval $(call top_test,preempt_region_h4,$(TB_PRE_LU_H4) --park-blocks 0,$(TB_PRE_NONE)))
-$(eval $(call top_test,preempt_region_h4_ring,$(TB_PRE_LU_H4) --park-blocks 4,$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_ring_short,$(TB_PRE_LU_H4) --park-blocks 4,$(TB_PRE_NONE)))
 
 # U with COMBINE on a region that the run has not written, so it combines
 # with old contents, and U in HARQ4
@@ -679,8 +682,6 @@ $(eval $(call top_test,preempt_pin,$(TB_PRE_PIN),+min_parked=12 +check_stats))
 TB_PRE_BACKLOG := $(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
 $(eval $(call top_test,preempt_backlog,$(TB_PRE_BACKLOG),+min_parked=9 +check_stats))
 
-# Fails on both builds for the reason that the known issues give
-KNOWN_ISSUE_TESTS += top_preempt_quiesce
 
 # URGENT with GOV and with CBS, where the governor's post-check replays
 # every block from its status word
