@@ -280,14 +280,16 @@ holds with the possible ones, and otherwise does not hold.
 From that the model gives each URGENT job three expectations, each 0, 1 or
 free where a rule only may hold:
 
-* served as URGENT, when no rule holds. A rejected job is never served as
-  URGENT.
+* served as URGENT, when no rule holds. A rejected URGENT job is served as
+  URGENT, as the preemption chapter says, and a job whose descriptor read
+  failed is left free, since a failed beat brings URGENT in with random
+  data.
 * NO_PREEMPT, when a rule holds and the job has code blocks. A job without
   them (UCI-only or a part-1 pass) never gets it, but only its record's
   order shows how it was served.
 * the TID of its TB packet, 1 when it is served as URGENT.
 
-Every job without URGENT has 0 for all three. For example, in a run of a
+Every other job without URGENT has 0 for all three. For example, in a run of a
 4-block job and an URGENT job on the same process (``--bg 1 --zc 384 --qm 4
 --layers 2 --rate 0.5 --cbs-seq 4,1 --process-seq 0,0``) the first job has
 about 4,200 beats, so the URGENT job gets NO_PREEMPT, while behind a job of
@@ -372,6 +374,27 @@ These come from a generator of their own, so the jobs, their other errors
 and the old memory contents are those of the same seed without the option.
 Errors that ``--axi-error`` gives are added first, and the draw passes over
 their jobs.
+
+``--urgent-share F`` sets URGENT on the jobs at positions drawn with odds F
+from a generator of their own, but only where the model is sure that the
+front end serves the job as URGENT. The 15 jobs ahead of an URGENT job are
+all that can be in flight when its calculation ends, since slots are
+allocated in rotation, so no job from those 15 up to the URGENT job itself
+may have a job of its own region among the 15 before it, and the HARQ4 code
+blocks of those 15 must fit in PARK_BLOCKS (16). To keep such windows clear,
+every TB and every UCI-only draw gets a region of its own (UE index in draw
+order), a job inside a window retransmits only a TB whose last job lies
+more than 15 places back, and no part-1 pass is drawn whose full job would
+fall inside a window. An URGENT job with code blocks then goes on TID 1
+without NO_PREEMPT. Which blocks park is left to timing, so the errors are
+cut back to those whose outcome does not depend on it: a HARQ read error
+stays only where every earlier job of its TB is URGENT or has no blocks,
+since a resume read reads a parked 8-bit block's region again and shifts
+the count by which the testbench names a failing read, and a DECERR write
+on an 8-bit job that can park becomes SLVERR, since its resume would read
+back the old lines that a dropped write leaves. For example, seed 1 with F
+= 0.125 draws URGENT at jobs 1, 9, 15, 17, 25, 37 and 39 of 48. Without the
+option every mix is as before.
 
 ``--profile short`` writes back-to-back UCI-only jobs and one-PRB UL-SCH jobs
 of BG2 at lifting sizes 3 to 8, half of each, at high SNR.

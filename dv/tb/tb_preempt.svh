@@ -38,7 +38,7 @@
   int preempt_open_slot = -1;
   int preempt_slots_busy = 0;
   int preempt_slots_peak = 0;
-  int preempt_parks_seen = 0;
+  int preempt_parks_seen = 0;  // since the last reset, as the counters
   bit preempt_ring_full = 1'b0;
   bit preempt_ring_wrapped = 1'b0;
   int preempt_write_slot[$];
@@ -46,7 +46,9 @@
 
   // Options
   bit preempt_reset_on_park = 1'b0;
+  bit preempt_reset_on_urgent_tb = 1'b0;
   int preempt_min_parked = 0;
+  int preempt_max_parked = -1;
   int preempt_min_park_slots = 0;
   bit preempt_expect_full = 1'b0;
   int preempt_abort_job = -1;
@@ -173,6 +175,7 @@
       preempt_park_blocks <= 0;
       preempt_aw_seen <= 1'b0;
       preempt_w_seen <= 1'b0;
+      preempt_parks_seen <= 0;
       preempt_clear_ring();
     end else begin
       bit aw_now;
@@ -214,6 +217,11 @@
           preempt_record_phase.push_back(preempt_resets);
         end
       end
+
+      // The first TB beat of an URGENT job, while an older packet waits
+      if (preempt_reset_on_urgent_tb && !reset_done && m_axis_tb_tvalid && m_axis_tb_tready &&
+          m_axis_tb_tid)
+        reset_beats = u_llr.transfer_cycle.size() > 0 ? u_llr.transfer_cycle.size() : 1;
 
       // Park ring traffic
       if (m_axi_harq_awvalid && m_axi_harq_awready) begin
@@ -384,13 +392,15 @@
     @(posedge clk);
     preempt_clear_ring();
     preempt_reset_on_park = $test$plusargs("reset_on_park");
-    if (preempt_reset_on_park) reset_beats = 32'h7FFF_FFFF;
+    preempt_reset_on_urgent_tb = $test$plusargs("reset_on_urgent_tb");
+    if (preempt_reset_on_park || preempt_reset_on_urgent_tb) reset_beats = 32'h7FFF_FFFF;
     if ($value$plusargs("reset_at_job=%d", job)) begin
       if (job <= 0 || job >= u_llr.job_first_beat.size())
         $fatal(1, "+reset_at_job=%0d: the run has %0d jobs", job, u_llr.job_first_beat.size());
       reset_beats = u_llr.job_first_beat[job] + 1;
     end
     void'($value$plusargs("min_parked=%d", preempt_min_parked));
+    void'($value$plusargs("max_parked=%d", preempt_max_parked));
     void'($value$plusargs("min_park_slots=%d", preempt_min_park_slots));
     preempt_expect_full = $test$plusargs("expect_park_full");
     void'($value$plusargs("expect_abort_job=%d", preempt_abort_job));
@@ -427,6 +437,10 @@
     if (parked < preempt_min_parked) begin
       errors++;
       $error("STAT_PARKED reads %0d, the run must park at least %0d blocks", parked, preempt_min_parked);
+    end
+    if (preempt_max_parked >= 0 && parked > preempt_max_parked) begin
+      errors++;
+      $error("STAT_PARKED reads %0d, the run may park at most %0d blocks", parked, preempt_max_parked);
     end
     if (preempt_parks_seen > parked) begin
       errors++;
