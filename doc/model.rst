@@ -280,22 +280,24 @@ holds with the possible ones, and otherwise does not hold.
 From that the model gives each URGENT job three expectations, each 0, 1 or
 free where a rule only may hold:
 
-* served as URGENT, when no rule holds. A rejected URGENT job is served as
-  URGENT, as the preemption chapter says, and a job whose descriptor read
-  failed is left free, since a failed beat brings URGENT in with random
-  data.
+* served as URGENT, when no rule holds. A job without code blocks
+  (UCI-only, a part-1 pass or a rejected job) is always served as URGENT,
+  as the preemption chapter says.
 * NO_PREEMPT, when a rule holds and the job has code blocks. A job without
-  them (UCI-only or a part-1 pass) never gets it, but only its record's
-  order shows how it was served.
+  them never gets it, so only its record's order shows how it was served.
 * the TID of its TB packet, 1 when it is served as URGENT.
 
-Every other job without URGENT has 0 for all three. For example, in a run of a
-4-block job and an URGENT job on the same process (``--bg 1 --zc 384 --qm 4
---layers 2 --rate 0.5 --cbs-seq 4,1 --process-seq 0,0``) the first job has
-about 4,200 beats, so the URGENT job gets NO_PREEMPT, while behind a job of
-one short BG2 block all three are left free. ``preempt.txt`` gives URGENT and
-the three expectations of every job, with F for free, and NO_PREEMPT is set
-in ``comp.txt`` where it is 1.
+URGENT reads as 0 when the descriptor beat that carries it (beat 3) came
+with an error response, as every header field does, so such a job counts
+as one without URGENT, and a failed read of another beat rejects the job
+with URGENT as written. Every job without URGENT has 0 for all three. For
+example, in a run of a 4-block job and an URGENT job on the same process
+(``--bg 1 --zc 384 --qm 4 --layers 2 --rate 0.5 --cbs-seq 4,1
+--process-seq 0,0``) the first job has about 4,200 beats, so the URGENT job
+gets NO_PREEMPT, while behind a job of one short BG2 block all three are
+left free. ``preempt.txt`` gives URGENT as the block reads it and the three
+expectations of every job, with F for free, and NO_PREEMPT is set in
+``comp.txt`` where it is 1.
 
 The park ring is placed on the second 1 MiB boundary above the highest
 region of the run, so that it lies in the HARQ memory model clear of every

@@ -10,6 +10,7 @@ COMP0_PREEMPTED = 27
 COMP0_NO_PREEMPT = 28
 PARK_SLOT_BYTES = 25600
 PARK_BLOCKS = 16
+URGENT_BEAT = 3
 
 # An earlier job counts as certainly in flight at the end of an URGENT job's
 # parameter calculation only when the LLR beats up to its own last beat
@@ -117,32 +118,29 @@ def no_preempt(session, u, ends):
 
 def apply(session):
     """Whether each job is served as URGENT, its TID and NO_PREEMPT, each 0, 1
-    or FREE. One without code blocks never gets NO_PREEMPT. A rejected URGENT
-    job is served as URGENT, as the preemption chapter says, and a job whose
-    descriptor read failed is left free, because a failed beat brings URGENT
-    in with random data."""
+    or FREE. URGENT reads as 0 when its descriptor beat (beat 3) failed, as
+    every header field does. A job without code blocks (UCI-only, a part-1
+    pass or a rejected job) is always served as URGENT when it has the flag
+    and never gets NO_PREEMPT."""
     ends = last_beats(session.streams[16], len(session.jobs))
-    fetch_failed = {e.job for e in session.settings.axi_errors or [] if e.kind == "desc"}
+    lost = {e.job for e in session.settings.axi_errors or [] if e.kind == "desc" and e.index == URGENT_BEAT}
     for index, job in enumerate(session.jobs):
+        job.urgent_seen = job.desc.urgent and index not in lost
         job.served, job.tid, job.no_preempt = 0, 0, 0
-        if index in fetch_failed:
-            job.served = FREE
+        if not job.urgent_seen:
             continue
-        if not job.desc.urgent:
-            continue
-        if job.result.setup.errors:
+        if not has_blocks(job):
             job.served = 1
             continue
         rule = no_preempt(session, index, ends)
         job.served = {0: 1, 1: 0, FREE: FREE}[rule]
-        if has_blocks(job):
-            job.no_preempt = rule
-            job.tid = job.served
+        job.no_preempt = rule
+        job.tid = job.served
 
 
 def set_record(session):
     for job in session.jobs:
-        if job.desc.urgent and job.no_preempt == 1:
+        if job.urgent_seen and job.no_preempt == 1:
             job.result.record[0] |= 1 << COMP0_NO_PREEMPT
 
 

@@ -117,6 +117,7 @@ class Job:
     n_prb: int = None
     betas: tuple = None
     deadline_mode: str = "far"
+    urgent_seen: bool = False
     served: int = 0
     tid: int = 0
     no_preempt: int = 0

@@ -168,7 +168,7 @@ def write_preempt(folder, session):
     if preempt.any_urgent(session):
         with open(path, "w") as out:
             for job in session.jobs:
-                out.write(f"{int(job.desc.urgent):x} {job.served:x} {job.tid:x} {job.no_preempt:x}\n")
+                out.write(f"{int(job.urgent_seen):x} {job.served:x} {job.tid:x} {job.no_preempt:x}\n")
     with open(os.path.join(folder, "timing.txt"), "w") as out:
         for job in session.jobs:
             out.write(" ".join(f"{value:08x}" for value in preempt.timing(job)) + "\n")

@@ -120,3 +120,13 @@ def test_post_after_a_record():
     assert "post_at_job 1\npost_at_beat16 a\npost_at_beat8 a\npost_at_job 2\npost_after_record 1\n" in run.job_text()
     # Job 1 shares job 2's region but is done before job 2 is posted
     assert run.jobs[2].no_preempt == 0
+
+
+def test_urgent_lost_with_its_descriptor_beat():
+    # Beat 3 carries word 6, so an error there reads URGENT as 0, while an
+    # error on another beat rejects the job with URGENT intact
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[1],
+                    axi_errors=[session.AxiError(0, "desc", 3), session.AxiError(1, "desc", 5)])
+    assert (run.jobs[0].urgent_seen, run.jobs[0].served) == (False, 0)
+    assert (run.jobs[1].urgent_seen, run.jobs[1].served, run.jobs[1].tid) == (True, 1, 0)
+    assert (run.jobs[2].served, run.jobs[2].tid, run.jobs[2].no_preempt) == (1, 1, 0)
