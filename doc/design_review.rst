@@ -396,7 +396,8 @@ to V4. The review of preemption and soft outputs added P1 to P5.
        popped, while L's blocks resume, at the memory's default 70% ready
        and up to 400 cycles of latency. The run fails unless resume reads
        of L's regions and the retransmission's combine reads are outstanding
-       together.
+       together. ``top_preempt_combine`` and the URGENT random mixes
+       (``top_random_urgent_*``) add URGENT combining jobs.
    * - P4
      - L4 to L15 are parked and U has one block. The HARQ manager reports
        jobs as blocks leave its in-order block table at their last write
@@ -411,7 +412,7 @@ to V4. The review of preemption and soft outputs added P1 to P5.
      - ``make test-top_preempt``: U's record must enter the FIFO within
        the HARQ write latency (``+harq_latency``, 400 cycles) of its status
        beat, and the run must park at least 9 blocks, more than the block
-       table holds.
+       table holds, as ``top_preempt_backlog`` must too.
    * - P5
      - A BG1 block is decided ``Kb + 8`` cycles after its last write of
        iteration ``i``, while up to about 29 writes of iteration ``i + 1``
