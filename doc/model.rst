@@ -31,6 +31,7 @@ file                                  contents
 ``model/pudmodel/records.py``         front-end records packed by the shared include
 ``model/pudmodel/session.py``         job sequences and HARQ memory
 ``model/pudmodel/harq4.py``           4-bit HARQ storage: level table, compression, line packing, combine
+``model/pudmodel/preempt.py``         URGENT jobs: NO_PREEMPT, TB stream IDs, the park ring and the latency terms
 ``model/pudmodel/vectors.py``         vector file writers
 ``model/ldpc_decoder.py``             bit-exact engine decoder and the floating-point layered decoder
 ``model/ldpc_schedule.py``            base graphs, the engine's layer schedule and its search, the ROM generator
@@ -108,7 +109,12 @@ options                                                    run
 =========================================================  ====================================================
 
 Every job keeps the PRB count of the first one, so a retransmission at
-another modulation order has another G and E.
+another modulation order has another G and E. ``--cbs-seq`` gives each
+transmission its own block count, and a transmission whose TB size differs
+from the one before starts a new TB even with COMBINE, which then combines
+over old memory. Each block count gets its own allocation unless
+``--prb-seq`` gives the PRB counts. ``--snr-seq`` gives each transmission
+its own Es/N0.
 
 ``--harq4`` sets HARQ4 on every job, and ``--harq4-seq`` sets it job by job.
 When every job of a run has HARQ4, the process stride is C x 12800 bytes,
@@ -237,6 +243,77 @@ ungoverned iterations with a data mask of 0 in ``soft_mask.txt``, and
 ``dv/tb/soft_check.py`` replays it at the ITERS that its block status word
 reports.
 
+Preemption
+~~~~~~~~~~
+
+``--urgent-seq`` sets URGENT job by job. URGENT changes the order and timing
+of decoding, TB packets and completion records, never a value, so every
+packet, record field and HARQ line is the one the job would have without
+it. Two fields of the record word 0 are the exception. PREEMPTED depends on
+the timing alone, so the model writes it as 0 and the testbench checks it by
+rule. NO_PREEMPT depends on which earlier jobs are in flight when the URGENT
+job ends its parameter calculation, and the model gives it only where the
+run makes that certain.
+
+An URGENT job ``u`` is checked against the three rules of the preemption
+chapter over the jobs ``u - 15`` to ``u - 1``, the only ones that can still
+hold a job slot when ``u`` is fetched, and of those only the jobs with code
+blocks, as the chapter says. An earlier job counts as *certainly* in flight
+when the testbench posts every descriptor at once, ``u`` is below 16, and the
+LLR beats of the run up to that job's last one (at 16 lanes) number at least
+``2048 + 512 (u + 1)``. The job cannot complete before its last beat, which
+comes no sooner than that many cycles after ENABLE, while ``u`` has been
+fetched and calculated by then: that allows every descriptor up to ``u`` 512
+cycles, 64 beats at one in eight cycles, and 2,048 cycles of latency and
+calculation, about twice what the slowest memory setting of the testbench
+gives. A job that a staged post (below) leaves out is certainly done, and
+every other earlier job may or may not be in flight.
+
+Rule 2 is checked the way the front end keeps it, by a conflict bit that a
+job sets at its own calculation, so a pair of jobs on one base counts even
+when the older one may have completed before ``u``. Rule 3 adds up the code
+blocks of the HARQ4 jobs ahead, the certain ones and the possible ones apart,
+against ``--park-blocks`` (16), which the testbench programs. A rule holds
+for certain when it holds with the jobs certainly in flight, may hold when it
+holds with the possible ones, and otherwise does not hold.
+
+From that the model gives each URGENT job three expectations, each 0, 1 or
+free where a rule only may hold:
+
+* served as URGENT, when no rule holds. A job without code blocks
+  (UCI-only, a part-1 pass or a rejected job) is always served as URGENT,
+  as the preemption chapter says.
+* NO_PREEMPT, when a rule holds and the job has code blocks. A job without
+  them never gets it, so only its record's order shows how it was served.
+* the TID of its TB packet, 1 when it is served as URGENT.
+
+URGENT reads as 0 when the descriptor beat that carries it (beat 3) came
+with an error response, as every header field does, so such a job counts
+as one without URGENT, and a failed read of another beat rejects the job
+with URGENT as written. Every job without URGENT has 0 for all three. For
+example, in a run of a 4-block job and an URGENT job on the same process
+(``--bg 1 --zc 384 --qm 4 --layers 2 --rate 0.5 --cbs-seq 4,1
+--process-seq 0,0``) the first job has about 4,200 beats, so the URGENT job
+gets NO_PREEMPT, while behind a job of one short BG2 block all three are
+left free. ``preempt.txt`` gives URGENT as the block reads it and the three
+expectations of every job, with F for free, and NO_PREEMPT is set in
+``comp.txt`` where it is 1.
+
+The park ring is placed on the second 1 MiB boundary above the highest
+region of the run, so that it lies in the HARQ memory model clear of every
+region, and ``job.txt`` gives its base and PARK_BLOCKS.
+``--post-after-records N`` has the testbench post jobs 0 to ``N - 1`` first
+and the rest at once after their records have been popped, with the LLR
+stream held at the start of job ``N`` until then.
+``--post-at-beat J:K`` posts jobs ``J`` on once the block has taken ``K``
+LLR beats, or with ``J:@N`` once it has taken every beat ahead of job
+``N`` in each build's stream, and ``--post-after-record J:R`` posts them once
+the record of job ``R`` has been popped. Both may be given several times,
+each for a later job. ``timing.txt`` gives every job's terms of the preemption latency
+bound from the interface chapter, T_in at 16 and 8 lanes (the sum over its
+blocks of ``max(ceil(E / LLR_LANES), NLINES)``) and T_blk (``T_LOAD +
+ITER_LIMIT x T_ITER`` of its slowest block).
+
 Random mixes
 ~~~~~~~~~~~~
 
@@ -300,6 +377,27 @@ and the old memory contents are those of the same seed without the option.
 Errors that ``--axi-error`` gives are added first, and the draw passes over
 their jobs.
 
+``--urgent-share F`` sets URGENT on the jobs at positions drawn with odds F
+from a generator of their own, but only where the model is sure that the
+front end serves the job as URGENT. The 15 jobs ahead of an URGENT job are
+all that can be in flight when its calculation ends, since slots are
+allocated in rotation, so no job from those 15 up to the URGENT job itself
+may have a job of its own region among the 15 before it, and the HARQ4 code
+blocks of those 15 must fit in PARK_BLOCKS (16). To keep such windows clear,
+every TB and every UCI-only draw gets a region of its own (UE index in draw
+order), a job inside a window retransmits only a TB whose last job lies
+more than 15 places back, and no part-1 pass is drawn whose full job would
+fall inside a window. An URGENT job with code blocks then goes on TID 1
+without NO_PREEMPT. Which blocks park is left to timing, so the errors are
+cut back to those whose outcome does not depend on it: a HARQ read error
+stays only where every earlier job of its TB is URGENT or has no blocks,
+since a resume read reads a parked 8-bit block's region again and shifts
+the count by which the testbench names a failing read, and a DECERR write
+on an 8-bit job that can park becomes SLVERR, since its resume would read
+back the old lines that a dropped write leaves. For example, seed 1 with F
+= 0.125 draws URGENT at jobs 1, 9, 15, 17, 25, 37 and 39 of 48. Without the
+option every mix is as before.
+
 ``--profile short`` writes back-to-back UCI-only jobs and one-PRB UL-SCH jobs
 of BG2 at lifting sizes 3 to 8, half of each, at high SNR.
 
@@ -340,23 +438,32 @@ file                      line
 ``soft_mask.txt``         the soft beat compare mask in the order of ``soft.txt`` (64 digits), when a packet is left to the post-check
 ``soft.json``             every soft block's code parameters, ITERS, stop reason, decoded bits and sign-changed positions, for ``dv/tb/soft_check.py``
 ``soft_info.txt``         every soft block's TAG, CB, stop reason (F when the run decides it) and lifting-size set, for the cover points
+``preempt.txt``           URGENT, served as URGENT, TID and NO_PREEMPT of a job (1 digit each, F when free), with URGENT
+``timing.txt``            T_in at 16 and 8 lanes and T_blk of a job, 0 without code blocks (8 digits each)
 ========================  ===========================================================================
 
 The keys of ``job.txt`` come in this order:
 
-==================  ===========================================================
-key                 value
-==================  ===========================================================
-``ring_base``       RING_BASE, descriptor ``i`` of ``desc.txt`` sits at ``ring_base + 512 i``
-``ring_size``       RING_SIZE to program
-``ring_tail``       RING_TAIL to write once the descriptors are in memory
-``jobs``            descriptors in ``desc.txt``
-``llr_beats16``     lines of ``llr16.txt``
-``llr_beats8``      lines of ``llr8.txt``
-``expect_tb``       1 when ``tb.txt`` and ``comp.txt`` were written
-``frame_drops16``   beats dropped while no job was open, for LLR_LANES = 16
-``frame_drops8``    the same for LLR_LANES = 8
-==================  ===========================================================
+========================  ===========================================================
+key                       value
+========================  ===========================================================
+``ring_base``             RING_BASE, descriptor ``i`` of ``desc.txt`` sits at ``ring_base + 512 i``
+``ring_size``             RING_SIZE to program
+``ring_tail``             RING_TAIL to write once the descriptors are in memory
+``jobs``                  descriptors in ``desc.txt``
+``llr_beats16``           lines of ``llr16.txt``
+``llr_beats8``            lines of ``llr8.txt``
+``expect_tb``             1 when ``tb.txt`` and ``comp.txt`` were written
+``frame_drops16``         beats dropped while no job was open, for LLR_LANES = 16
+``frame_drops8``          the same for LLR_LANES = 8
+``park_base``             PARK_BASE to program, in runs with URGENT
+``park_blocks``           PARK_BLOCKS to program, in runs with URGENT
+``post_after_records``    jobs to post first, the rest once their records are popped
+``post_at_job``           first job of a late post, followed by its condition
+``post_at_beat16``        LLR beats taken before jobs ``post_at_job`` on are posted, for LLR_LANES = 16
+``post_at_beat8``         the same for LLR_LANES = 8
+``post_after_record``     the job whose record must be popped before jobs ``post_at_job`` on are posted
+========================  ===========================================================
 
 The comment lines give each job's parameters (A, C, K', Zc, F, Ncb, k0, E,
 rows, class sizes), whether it is rejected or has a framing error, and

@@ -19,6 +19,22 @@ def int_list(text):
     return [int(v, 0) for v in text.split(",") if v.strip()]
 
 
+def float_list(text):
+    return [float(v) for v in text.split(",") if v.strip()]
+
+
+def post_at_beat(text):
+    job, beat = text.split(":")
+    if beat.startswith("@"):
+        return int(job, 0), beat
+    return int(job, 0), int(beat, 0)
+
+
+def post_after_record(text):
+    job, record = text.split(":")
+    return int(job, 0), int(record, 0)
+
+
 def frame_error(text):
     job, kind, symbol = text.split(":")
     if kind not in FRAME_ERRORS:
@@ -119,6 +135,10 @@ def parse(argv):
                      help="HARQ process of each transmission (default 0)")
     seq.add_argument("--harq4-seq", type=int_list, metavar="LIST",
                      help="1 keeps the transmission's HARQ regions in 4-bit codes (default --harq4)")
+    seq.add_argument("--cbs-seq", type=int_list, metavar="LIST",
+                     help="code blocks per TB of each transmission, 0 for a UCI-only job; a new size starts a new TB")
+    seq.add_argument("--prb-seq", type=int_list, metavar="LIST", help="PRB count of each transmission")
+    seq.add_argument("--snr-seq", type=float_list, metavar="LIST", help="Es/N0 in dB of each transmission")
     seq.add_argument("--part1", action="store_true",
                      help="precede every job by a part-1 pass over the same LLRs")
 
@@ -133,6 +153,8 @@ def parse(argv):
                      help="set SOFT, a soft packet per code block on m_axis_soft, on every job")
     dec.add_argument("--soft-seq", type=int_list, metavar="LIST",
                      help="1 sets SOFT on the transmission (default --soft)")
+    dec.add_argument("--urgent-seq", type=int_list, metavar="LIST",
+                     help="1 sets URGENT, so the job may overtake earlier jobs at the engines")
     dec.add_argument("--rnti", type=lambda v: int(v, 0), default="0x4601", help="RNTI of the scrambling")
     dec.add_argument("--nid", type=lambda v: int(v, 0), default="0x155", help="data scrambling identity")
     dec.add_argument("--records", action="store_true",
@@ -182,6 +204,17 @@ def parse(argv):
                      "decerr, where a DECERR write leaves the memory unchanged; also used with --random; "
                      "may be given more than once")
 
+    pre = ap.add_argument_group("preemption")
+    pre.add_argument("--park-blocks", type=int, default=session_module.preempt.PARK_BLOCKS,
+                     help="PARK_BLOCKS that the testbench programs")
+    pre.add_argument("--post-after-records", type=int, default=0, metavar="N",
+                     help="post jobs 0 to N-1, and the rest once their N records are popped")
+    pre.add_argument("--post-after-record", type=post_after_record, action="append", default=[],
+                     metavar="JOB:RECORD", help="post the jobs from JOB on once the record of job RECORD is popped")
+    pre.add_argument("--post-at-beat", type=post_at_beat, action="append", default=[], metavar="JOB:BEATS",
+                     help="post the jobs from JOB on once BEATS LLR beats are taken, or with @N once every beat ahead of job N is; "
+                     "may be given again for later jobs")
+
     rand = ap.add_argument_group("random mix")
     rand.add_argument("--random", type=int, default=0, metavar="JOBS",
                       help="write one run of JOBS jobs whose parameters are drawn job by job from --seed; "
@@ -200,6 +233,10 @@ def parse(argv):
     rand.add_argument("--soft-share", type=float, default=0.0, metavar="FRACTION",
                       help="with --random: share of jobs drawn with SOFT, from a generator of their own, "
                       "so the jobs are those of the seed without the option")
+    rand.add_argument("--urgent-share", type=float, default=0.0, metavar="FRACTION",
+                      help="with --random: share of jobs drawn with URGENT where no job that can be in flight "
+                           "ahead shares a HARQ region with them, each TB on a region of its own; errors whose "
+                           "outcome depends on which blocks park are left out")
     rand.add_argument("--gov-mix", action="store_true",
                       help="with --random: also draw GOV, CBS, MIN_ITER and the deadline of every job from a "
                       "generator of their own, so the jobs are those of the seed without the option")
@@ -224,13 +261,17 @@ def main(argv=None):
         axi_errors=args.axi_error, betas=args.beta, alpha=args.alpha,
         gov=args.gov, block_status=args.block_status, min_iter=args.min_iter, deadline=args.deadline, build=args.build,
         time_base=args.time_base, time_write=args.time_write, load=args.load, no_gov_jobs=args.no_gov_jobs,
-        soft=args.soft, soft_seq=args.soft_seq,
+        soft=args.soft, soft_seq=args.soft_seq, urgent_seq=args.urgent_seq, cbs_seq=args.cbs_seq,
+        prb_seq=args.prb_seq, snr_seq=args.snr_seq, park_blocks=args.park_blocks,
+        post_after_records=args.post_after_records, post_at_beat=args.post_at_beat,
+        post_after_record=args.post_after_record,
     )
     try:
         if args.random:
             run = mix.build(args.seed, args.random, args.profile, decode=not args.no_decode,
                             axi_errors=args.axi_errors, chosen=args.axi_error, governed=args.gov_mix,
-                            harq4_share=args.harq4_share, build=args.build, soft_share=args.soft_share)
+                            harq4_share=args.harq4_share, build=args.build, soft_share=args.soft_share,
+                            urgent_share=args.urgent_share)
         else:
             run = session_module.build(settings)
     except ValueError as exc:

@@ -543,3 +543,161 @@ ifeq ($(BUILD),large)
 TB_SOFT_RATE := $(TB_BG1_Z384) --cbs 2 --jobs 9 --combine-seq 0 --qm 6 --rate 0.9 --snr 30 --soft
 $(eval $(call top_test,soft_rate,$(TB_SOFT_RATE),+min_gbps=4.237 +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats))
 endif
+
+# Preemption at code-block boundaries. In the target case a new transmission
+# L of 16 BG1 blocks at Zc = 384, ITER_LIMIT 25, whose blocks all run to the
+# limit, is followed at once on the ring and the stream by an URGENT job U of
+# one block. A copy of U runs first on an idle block and gives T_alone, and L
+# and U are posted together once its record has been popped. U's status beat
+# must leave within T_in + 2 T_blk + T_alone of its post and its record
+# within the HARQ write latency after it, with T_in and T_blk of L from the
+# interface chapter. The same run without URGENT must miss the bound by 2
+# T_blk. Every output of both runs is checked against the model as always.
+# The URGENT run must also park more blocks than the HARQ block table holds
+# (review row P4).
+TB_PREEMPT_BASE := --bg 1 --zc 384 --qm 4 --layers 2 --rate 0.5 --iter-limit 25
+TB_PREEMPT := $(TB_PREEMPT_BASE) --jobs 3 --combine-seq 0 --cbs-seq 1,16,1 --process-seq 1,0,2 \
+  --snr-seq=15,-2,15 --post-after-records 1
+TB_PREEMPT_OPTS := +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats +latency_jobs=0,1,2
+PREEMPT_MISS_BLOCKS := 2
+
+TESTS += top_preempt
+.PHONY: test-top_preempt
+test-top_preempt: $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/preempt $(BUILD_DIR)/tb/preempt_off
+	$(TB_MODEL) $(TB_PREEMPT) --urgent-seq 1,0,1 --seed $(SEED) --out $(BUILD_DIR)/tb/preempt/vec > $(BUILD_DIR)/tb/preempt/model.log 2>&1 || { cat $(BUILD_DIR)/tb/preempt/model.log; exit 1; }
+	$(TB_MODEL) $(TB_PREEMPT) --seed $(SEED) --out $(BUILD_DIR)/tb/preempt_off/vec > $(BUILD_DIR)/tb/preempt_off/model.log 2>&1 || { cat $(BUILD_DIR)/tb/preempt_off/model.log; exit 1; }
+	$(call sim_test,top_preempt,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/preempt/vec) +seed=$(SEED) $(TB_PREEMPT_OPTS) +expect_preempted=1 +min_parked=9 $(TB_OPTS))
+	$(call sim_test,top_preempt_off,$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/preempt_off/vec) +seed=$(SEED) $(TB_PREEMPT_OPTS) +latency_miss=$(PREEMPT_MISS_BLOCKS) $(TB_OPTS))
+	@grep -h "preemption latency" $(BUILD_DIR)/sim/top_preempt/sim.log $(BUILD_DIR)/sim/top_preempt_off/sim.log
+
+# Review row P1. U is posted once L's first blocks are in, so that L's next
+# commands already wait in the engine queues when U is fetched. Both jobs
+# have SOFT, so every block's TAG, index and soft values are checked on
+# m_axis_soft, besides L's TB bit for bit.
+TB_PREEMPT_P1 := $(TB_PREEMPT_BASE) --jobs 2 --combine-seq 0 --cbs-seq 16,1 --process-seq 0,1 --snr-seq=-2,15 \
+  --urgent-seq 0,1 --soft --post-at-beat 1:6000
+$(eval $(call top_test,preempt_p1,$(TB_PREEMPT_P1),+check_stats +expect_preempted=0))
+
+# Review row P3. An URGENT job is posted early behind L, so that L's later
+# blocks park, and a second one, a retransmission that combines over the old
+# contents of its own process, once the first one's record has been popped,
+# when L's parked blocks resume. Its combine reads must then meet the resume
+# reads of L's blocks at the HARQ port, and the cycle watchdog catches a
+# hang.
+TB_PREEMPT_P3 := $(TB_PREEMPT_BASE) --jobs 3 --cbs-seq 16,1,1 --combine-seq 0,0,1 --rv-seq 0,0,2 \
+  --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000 --post-after-record 2:1
+TB_PREEMPT_P3_OPTS := +check_stats +expect_preempted=0 +read_overlap=0,2 +timeout=1500000
+$(eval $(call top_test,preempt_p3,$(TB_PREEMPT_P3),$$(TB_PREEMPT_P3_OPTS)))
+
+# Preemption: errors, mode changes and random mixes. A long job L of 12 BG1
+# blocks at Zc = 384 (rate 0.8, N_ref 12,000, 375 lines a block) is followed
+# at once by an URGENT job U. U is fetched while L's first blocks fill the
+# scheduler's decision and route queues (8 commands), so at least L8 to L11
+# park on both builds. L is a new transmission, so its lines from 332 on are
+# 0, and an injected read error there changes only the job's HARQ_AXI flag
+# and STAT_AXI_ERR (dv/tb/tb_preempt.svh).
+TB_PRE := --bg 1 --zc 384 --qm 6 --layers 2 --rate 0.8 --nref 12000 --snr 20
+TB_PRE_LU := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
+TB_PRE_LU_H4 := $(TB_PRE_LU) --harq4-seq 1,0
+TB_PRE_QUIESCE := +quiesce +quiesce_limit=200000 +expect_abort_job=0 +min_parked=1
+
+# Quiesce with L's blocks parked, at U's first LLR beat (8-bit) and at the
+# first write to the park ring (HARQ4). L must close with ABORT, nothing may
+# hang, and the run after the reset must match the model.
+$(eval $(call top_test,preempt_quiesce,$(TB_PRE_LU),+reset_at_job=1 $(TB_PRE_QUIESCE)))
+$(eval $(call top_test,preempt_quiesce_h4,$(TB_PRE_LU_H4),+reset_on_park $(TB_PRE_QUIESCE)))
+
+# The same once U's TB packet has started on TID 1, so the CRC unit holds
+# L's context suspended when the quiesce comes
+$(eval $(call top_test,preempt_quiesce_tid,$(TB_PRE_LU_H4),+reset_on_urgent_tb $(TB_PRE_QUIESCE)))
+
+# Hang on both builds for the reason that the known issues give
+KNOWN_ISSUE_TESTS += top_preempt_quiesce top_preempt_quiesce_tid
+
+# Reset at the same points, memories reset too, with a register read
+# offered in reset and so taken in the first cycle after it
+$(eval $(call top_test,preempt_reset,$(TB_PRE_LU),+reset_at_job=1 +min_parked=1))
+$(eval $(call top_test,preempt_reset_h4,$(TB_PRE_LU_H4),+reset_on_park +min_parked=1))
+
+# Error responses: on a resume read of L11's region (SLVERR), on a read of
+# park slot 0 (DECERR) and on a write to park slot 1 (SLVERR). An error beat
+# carries random data, and L has SOFT in the read cases, so a resumed block
+# that took that data instead of zeros would show in its soft values.
+TB_PRE_SOFT_L := --soft-seq 1,0
+$(eval $(call top_test,preempt_resume_err,$(TB_PRE_LU) $(TB_PRE_SOFT_L),+resume_read_error=0:11:370 +min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_park_read,$(TB_PRE_LU_H4) $(TB_PRE_SOFT_L),+park_read_error=0:0:370:decerr +min_park_slots=1 +check_stats))
+$(eval $(call top_test,preempt_park_write,$(TB_PRE_LU_H4),+park_write_error=0:1:3 +min_park_slots=2 +check_stats))
+
+# A park ring of two slots and a HARQ4 job X of four blocks behind U. X's
+# blocks park while L's parked blocks wait, and one that finds the ring full
+# waits, with the input behind it, until a resume frees a slot. X lies
+# behind U, since HARQ4 blocks ahead of U beyond PARK_BLOCKS would serve U
+# without preemption.
+TB_PRE_RING := $(TB_PRE) --jobs 3 --cbs-seq 12,1,4 --combine-seq 0 --process-seq 0,1,2 --urgent-seq 0,1,0 \
+  --harq4-seq 0,0,1 --park-blocks 2
+$(eval $(call top_test,preempt_ring_full,$(TB_PRE_RING),+expect_park_full +min_park_slots=3 +check_stats))
+
+# Served without preemption, so nothing parks: U on L's process, U behind a
+# job X on L's process, and L's 12 HARQ4 blocks against a park ring of 0
+# and of 4 slots
+TB_PRE_NONE := +max_parked=0 +check_stats
+TB_PRE_REGION := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0 --process-seq 0,0 --urgent-seq 0,1
+TB_PRE_REGION_PAIR := $(TB_PRE) --jobs 3 --cbs-seq 12,1,1 --combine-seq 0 --process-seq 0,0,1 --urgent-seq 0,0,1
+$(eval $(call top_test,preempt_region,$(TB_PRE_REGION),$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_region_pair,$(TB_PRE_REGION_PAIR),$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_region_h4,$(TB_PRE_LU_H4) --park-blocks 0,$(TB_PRE_NONE)))
+$(eval $(call top_test,preempt_ring_short,$(TB_PRE_LU_H4) --park-blocks 4,$(TB_PRE_NONE)))
+
+# U with COMBINE on a region that the run has not written, so it combines
+# with old contents, and U in HARQ4
+TB_PRE_COMBINE := $(TB_PRE) --jobs 2 --cbs-seq 12,1 --combine-seq 0,1 --rv-seq 0,2 --process-seq 0,1 --urgent-seq 0,1
+TB_PRE_HARQ4 := $(TB_PRE_LU) --harq4-seq 0,1
+$(eval $(call top_test,preempt_combine,$(TB_PRE_COMBINE),+min_parked=4 +check_stats))
+$(eval $(call top_test,preempt_harq4,$(TB_PRE_HARQ4),+min_parked=4 +check_stats))
+
+# URGENT jobs without code blocks: a part-1 pass (each job has one), a
+# UCI-only job and a job rejected for its MAGIC. Each is served as URGENT and
+# completes long before L, so its record must come first.
+TB_PRE_UCI_ONLY := $(TB_PRE) --jobs 2 --cbs-seq 12,0 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1 --ack 4 --csi1 12
+$(eval $(call top_test,preempt_part1,$(TB_PRE_LU) --part1 --ack 4 --csi1 12 --csi2 20,+record_ahead=2:1 +check_stats))
+$(eval $(call top_test,preempt_uci_only,$(TB_PRE_UCI_ONLY),+record_ahead=1:0 +max_parked=0 +check_stats))
+$(eval $(call top_test,preempt_rejected,$(TB_PRE_LU) --bad-desc 1,+record_ahead=1:0 +max_parked=0 +check_stats))
+
+# Two URGENT jobs with a job X without URGENT between them. X parks behind
+# L's parked blocks, so U2's record comes ahead of X's.
+TB_PRE_TWO := $(TB_PRE) --jobs 4 --cbs-seq 12,1,1,1 --combine-seq 0 --process-seq 0,1,2,3 --urgent-seq 0,1,0,1
+$(eval $(call top_test,preempt_two_urgent,$(TB_PRE_TWO),+record_ahead=3:2 +min_parked=5 +check_stats))
+
+# A new transmission X of 12 blocks on L's process behind U. X parks while
+# L's blocks wait, and its write-backs must wait for the pins of L's parked
+# blocks, or L's resume reads would return X's values. L runs at 8 dB, where
+# its blocks decode to ITER_LIMIT 25, so its pins last while X's lines come.
+TB_PRE_PIN := $(TB_PRE) --jobs 3 --cbs-seq 12,1,12 --combine-seq 0 --process-seq 0,1,0 --urgent-seq 0,1,0 \
+  --snr-seq 8,20,20 --iter-limit 25
+$(eval $(call top_test,preempt_pin,$(TB_PRE_PIN),+min_parked=12 +check_stats))
+
+# More parked blocks than the HARQ manager's block table (8): L of 18 blocks
+TB_PRE_BACKLOG := $(TB_PRE) --jobs 2 --cbs-seq 18,1 --combine-seq 0 --process-seq 0,1 --urgent-seq 0,1
+$(eval $(call top_test,preempt_backlog,$(TB_PRE_BACKLOG),+min_parked=9 +check_stats))
+
+
+# URGENT with GOV and with CBS, where the governor's post-check replays
+# every block from its status word
+$(eval $(call gov_test,preempt_gov,$(TB_PRE_LU) --gov --block-status --min-iter 2 --deadline mid,+min_parked=4 +check_stats,))
+$(eval $(call gov_test,preempt_cbs,$(TB_PRE_LU) --block-status,+min_parked=4 +check_stats,))
+
+# Random mixes with URGENT on an eighth of the jobs, with and without AXI
+# errors, each required to park
+TOP_RANDOM_URGENT_SHARE := 0.125
+define top_random_urgent_test
+TESTS += top_random_urgent$(2)_s$(1)
+.PHONY: test-top_random_urgent$(2)_s$(1)
+test-top_random_urgent$(2)_s$(1): $(TB_TOP_F)
+	@mkdir -p $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)
+	$(TB_MODEL) --random $(TOP_RANDOM_JOBS) --urgent-share $(TOP_RANDOM_URGENT_SHARE) $(3) --seed $(1) --out $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/vec > $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/model.log 2>&1 || { cat $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/model.log; exit 1; }
+	$$(call sim_test,top_random_urgent$(2)_s$(1),$(TB_TOP_F),tb_top,+vec=$(abspath $(BUILD_DIR)/tb/random_urgent$(2)_s$(1)/vec) +seed=$(1) +min_parked=1 $(TOP_RANDOM_OPTS) $(TB_OPTS))
+endef
+$(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),,)))
+$(foreach s,1 2,$(eval $(call top_random_urgent_test,$(s),_axi,--axi-errors)))
+$(foreach s,1 2,$(eval test-top_random_urgent_s$(s) test-top_random_urgent_axi_s$(s): override SEED := $(s)))
