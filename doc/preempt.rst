@@ -203,11 +203,7 @@ Parking. A block whose pbit is 1 is combined and written back as usual, but
 its lines do not go to ``m_ld``. A parked HARQ4 block also writes each
 combined 8-bit line to the head slot of the park ring, at ``PARK_BASE + 25600
 x slot + 32 x line``, slots used in rotation modulo PARK_BLOCKS. A HARQ4 block
-waits for its park slot if the slot's resume read has not completed. That
-wait holds the block's combine reads, which a resume read may need, so it
-must never happen ahead of an URGENT job: the front end gives an URGENT job
-NO_PREEMPT when the HARQ4 jobs in flight ahead of it have more code blocks
-than PARK_BLOCKS, not only when PARK_BLOCKS is 0.
+waits for its park slot if the slot's resume read has not completed.
 
 Pins. A parked 8-bit block must not hold the block table, or an URGENT job's
 HARQ report, its record and its slot would wait behind every parked block,

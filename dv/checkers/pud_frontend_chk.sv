@@ -83,6 +83,11 @@ module pud_frontend_chk (
     input wire [                   4:0] run_blk_head,
     input wire                          run_open,
     input wire                          run_extend,
+    input wire                          cmd_busy,
+    input wire                          blk_busy,
+    input wire                          cmd_pending,
+    input wire                          resume_idle,
+    input wire                          resume_held,
     input wire                          cmd_fire,
     input wire                          blk_fire,
     input wire                          cmd_stage_valid,
@@ -252,11 +257,13 @@ module pud_frontend_chk (
   c_urgent_beside_harq4 :
   cover property (@(posedge clk) disable iff (!rst_n) urgent_valid && harq4_sum != 0);
 
-  // Runs of parked blocks. A run leaves once both record streams have passed it.
+  // Runs of parked blocks. A run leaves once both record streams have moved
+  // past it, and the newest one stays until another opens.
   wire [4:0] cmd_runs = run_wr_ptr - run_cmd_head;
   wire [4:0] blk_runs = run_wr_ptr - run_blk_head;
   wire [4:0] runs_held = (cmd_runs > blk_runs) ? cmd_runs : blk_runs;
   wire runs_pending = runs_held != 5'd0;
+  wire records_owed = cmd_busy || blk_busy;
 
   a_runs_within_slots :
   assert property (@(posedge clk) disable iff (!rst_n) runs_held <= `PUD_SLOTS)
@@ -283,8 +290,13 @@ module pud_frontend_chk (
   else $error("frontend: runs of parked blocks kept under quiesce");
 
   a_idle_with_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) runs_pending |-> !idle)
+  assert property (@(posedge clk) disable iff (!rst_n) records_owed |-> !idle)
   else $error("frontend: idle with parked blocks to resume");
+
+  // The resume state's registered idle equals its emptiness in every cycle
+  a_resume_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) resume_idle == !(records_owed || resume_held))
+  else $error("frontend: registered resume idle differs from the resume state");
 
   c_rcmd_issued :
   cover property (@(posedge clk) disable iff (!rst_n) m_rcmd_valid && m_rcmd_ready);
@@ -295,14 +307,17 @@ module pud_frontend_chk (
   c_run_extended :
   cover property (@(posedge clk) disable iff (!rst_n) run_extend);
 
+  c_run_grown_after_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) run_extend && runs_held == 5'd1 && !cmd_pending);
+
   c_run_behind_run :
-  cover property (@(posedge clk) disable iff (!rst_n) run_open && runs_pending);
+  cover property (@(posedge clk) disable iff (!rst_n) run_open && records_owed);
 
   c_quiesce_with_runs :
-  cover property (@(posedge clk) disable iff (!rst_n) quiesce && !$past(quiesce) && $past(runs_pending));
+  cover property (@(posedge clk) disable iff (!rst_n) quiesce && !$past(quiesce) && $past(records_owed));
 
   c_reset_with_runs :
-  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(runs_pending));
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(records_owed));
 
 endmodule
 
@@ -386,6 +401,12 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
     .run_blk_head      (u_resume.blk_head_reg),
     .run_open          (u_resume.open_run),
     .run_extend        (u_resume.extend),
+    .cmd_busy          (u_resume.cmd_pending || u_resume.cmd_next),
+    .blk_busy          (u_resume.blk_pending || u_resume.blk_next),
+    .cmd_pending       (u_resume.cmd_pending),
+    .resume_idle       (u_resume.idle),
+    .resume_held       (u_resume.park_valid_reg || u_resume.cmd_stage_valid_reg || u_resume.blk_stage_valid_reg ||
+                        m_rcmd_valid || m_rblk_valid),
     .cmd_fire          (u_resume.cmd_fire),
     .blk_fire          (u_resume.blk_fire),
     .cmd_stage_valid   (u_resume.cmd_stage_valid_reg),

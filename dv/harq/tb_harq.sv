@@ -685,6 +685,7 @@ module tb_harq;
   int command_waits;
   int pin_waits;
   int ring_waits;
+  int restarts;
 
 `ifndef PUD_NETLIST
   always @(posedge clk) begin
@@ -693,6 +694,7 @@ module tb_harq;
     if (rst_n && u_dut.u_wr.cmd_valid && u_dut.u_wr.pinned) pin_waits <= pin_waits + 1;
     if (rst_n && u_dut.u_cmb.cmb_valid && u_dut.u_cmb.decided && !u_dut.u_cmb.ring_ok)
       ring_waits <= ring_waits + 1;
+    if (rst_n && u_dut.cmb_restart) restarts <= restarts + 1;
   end
 `endif
 
@@ -756,7 +758,8 @@ module tb_harq;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir= is required");
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
 `ifdef PUD_NETLIST
-    if (mode == "write_wait") $fatal(1, "mode %s counts the write queue's internal state", mode);
+    if (mode == "write_wait" || mode == "quiesce_resume")
+      $fatal(1, "mode %s reads the unit's internal state", mode);
 `endif
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
@@ -797,18 +800,32 @@ module tb_harq;
       end
       reset_dut(mode == "reset_mem");
       cbl_enable <= 1'b1;
-    end else if (mode == "quiesce") begin
+    end else if (mode == "quiesce" || mode == "quiesce_resume") begin
       load("pre_", 1'b1);
       release_reset();
       waited = 0;
-      // Quiesce in the middle of a write burst with reads outstanding
-      while (!(wvalid && wready && !wlast && rob_outstanding) && waited < 20000) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (waited >= 20000) begin
-        $error("no partial write burst with reads outstanding");
-        errors++;
+      if (mode == "quiesce_resume") begin
+        // Quiesce while a resume read has bursts left to issue
+`ifndef PUD_NETLIST
+        while (!(u_dut.u_resume.issue_active_reg && u_dut.u_resume.issue_burst_reg != 0) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+`endif
+        if (waited >= 20000) begin
+          $error("no resume read under way");
+          errors++;
+        end
+      end else begin
+        // Quiesce in the middle of a write burst with reads outstanding
+        while (!(wvalid && wready && !wlast && rob_outstanding) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 20000) begin
+          $error("no partial write burst with reads outstanding");
+          errors++;
+        end
       end
       quiesce <= 1'b1;
       waited = 0;
@@ -920,7 +937,7 @@ module tb_harq;
     end
 
     load("", mode != "reset_keep" && mode != "reset_mem" && mode != "quiesce" &&
-         mode != "quiesce_write" && mode != "quiesce_read");
+         mode != "quiesce_write" && mode != "quiesce_read" && mode != "quiesce_resume");
     if (mode != "normal" && mode != "perf" && mode != "write_wait") begin
       // main-phase memory was not preloaded above
       int fd;
@@ -966,8 +983,9 @@ module tb_harq;
       automatic int parked = 0;
       automatic int min_rate;
       foreach (blk_park[i]) parked += int'(blk_park[i]);
-      $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
-               ldr_index, pin_waits, ring_waits);
+      if (parked > 0)
+        $display("parked blocks %0d, resumed lines %0d, pin waits %0d cycles, ring waits %0d cycles", parked,
+                 ldr_index, pin_waits, ring_waits);
       if ($value$plusargs("min_resume_rate=%d", min_rate) && ldr_index > 0) begin
         automatic real rate = real'(ldr_index) / real'(last_resumed - first_resumed + 1);
         $display("resume rate: %0d lines in %0d cycles, %0.3f lines per cycle", ldr_index,
@@ -976,6 +994,10 @@ module tb_harq;
           $error("resume rate below 0.%0d lines per cycle", min_rate);
           errors++;
         end
+      end
+      if ($test$plusargs("expect_restart") && restarts == 0) begin
+        $error("the combine's read IDs never restarted at the split");
+        errors++;
       end
       if ($test$plusargs("expect_pin_wait") && pin_waits == 0) begin
         $error("no write waited for a pin");

@@ -49,7 +49,7 @@ harq4_perf_ARGS := h4_perf perf +lat_min=380 +lat_max=400 +ready=100 +ld_ready=1
 
 # Parking and resuming, with a behavioural scheduler side
 HARQ_PARK_TESTS := harq_park harq_park_ooo harq_park_error harq_park_pin harq_park_big harq4_park \
-	harq_park_backpressure harq_park_quiesce harq_park_reset
+	harq_park_backpressure harq_park_quiesce harq_park_quiesce_resume harq_park_reset harq_park_restart
 HARQ_TESTS += $(HARQ_PARK_TESTS)
 TESTS += $(HARQ_PARK_TESTS)
 
@@ -63,7 +63,9 @@ harq_park_big_ARGS := park_big normal +lat_min=380 +lat_max=400 +ready=100 +ld_r
 harq4_park_ARGS := park_h4 normal +lat_min=1 +lat_max=400 +resume=5 +expect_ring_wait
 harq_park_backpressure_ARGS := park normal +lat_min=1 +lat_max=400 +ready=30 +ld_ready=25
 harq_park_quiesce_ARGS := park_quiesce quiesce +lat_min=50 +lat_max=400 +ready=40
+harq_park_quiesce_resume_ARGS := park_quiesce_resume quiesce_resume +lat_min=100 +lat_max=400 +resume=0
 harq_park_reset_ARGS := park_reset reset_keep +lat_min=100 +lat_max=400
+harq_park_restart_ARGS := park_restart normal +lat_min=100 +lat_max=400 +resume=0 +expect_restart
 
 # Extra options for every unit test, such as +trace=trace.txt for a port trace
 HARQ_PLUSARGS ?=
@@ -98,16 +100,17 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 2
 
-# Copies of harq_park with one rule weakened (name, constant, value, the
+# Copies of a model with one rule weakened (model, name, constant, value, the
 # start of the error that the copy must report, a pattern without spaces)
-HARQ_PARK_WEAK := same_base:RULE_SAME_BASE:false:deadlock \
-  shared_base:RULE_SHARED_BASE:false:deadlock \
-  no_ring_rule:RULE_PARK_RING:0:deadlock \
-  empty_ring_rule:RULE_PARK_RING:1:deadlock \
-  no_split:RULE_SPLIT_IDS:0:deadlock \
-  split_when_parked:RULE_SPLIT_IDS:1:deadlock \
-  pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*own.write-back \
-  pin_range_fixed:RULE_PIN_ADVANCE:false:invariant..a.write.waits
+HARQ_MODEL_WEAK := harq_park:same_base:RULE_SAME_BASE:false:deadlock \
+  harq_park:shared_base:RULE_SHARED_BASE:false:deadlock \
+  harq_park:no_ring_rule:RULE_PARK_RING:0:deadlock \
+  harq_park:empty_ring_rule:RULE_PARK_RING:1:deadlock \
+  harq_park:no_split:RULE_SPLIT_IDS:0:deadlock \
+  harq_park:split_when_parked:RULE_SPLIT_IDS:1:deadlock \
+  harq_park:pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*own.write-back \
+  harq_park:pin_range_fixed:RULE_PIN_ADVANCE:false:invariant..a.write.waits \
+  harq_pipe:pin_at_b:RULE_PIN_AT_COMBINE:false:Assertion.*parked.job.s.write-back
 
 define run_model
 $(RUMUR) --threads $(MODEL_THREADS) --output $(HARQ_BUILD)/model/$(1).c $(2) > /dev/null || exit 1; \
@@ -127,10 +130,10 @@ model-harq:
 	  fi; \
 	  echo "model $$m passed"; \
 	done
-	@for w in $(HARQ_PARK_WEAK); do \
-	  name=harq_park_$${w%%:*}; rest=$${w#*:}; const=$${rest%%:*}; rest=$${rest#*:}; \
-	  value=$${rest%%:*}; expect=$${rest#*:}; \
-	  sed "s/^\(  $$const:\).*;/\1 $$value;/" model/murphi/harq_park.m > $(HARQ_BUILD)/model/$$name.m; \
+	@for w in $(HARQ_MODEL_WEAK); do \
+	  model=$${w%%:*}; rest=$${w#*:}; name=$${model}_$${rest%%:*}; rest=$${rest#*:}; \
+	  const=$${rest%%:*}; rest=$${rest#*:}; value=$${rest%%:*}; expect=$${rest#*:}; \
+	  sed "s/^\(  $$const:\).*;/\1 $$value;/" model/murphi/$$model.m > $(HARQ_BUILD)/model/$$name.m; \
 	  grep -q "^  $$const: $$value;" $(HARQ_BUILD)/model/$$name.m || { echo "no constant $$const"; exit 1; }; \
 	  $(call run_model,$$name,$(HARQ_BUILD)/model/$$name.m); \
 	  if grep -A2 "error trace for the error" $(HARQ_BUILD)/model/$$name.log | tail -1 | \

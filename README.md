@@ -176,12 +176,12 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 48,731 | 5 | +260 ps |
+| `pud_frontend` | 48,476 | 5 | +260 ps |
 | `pud_harq` | 23,941 | 21 | +336 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` | 14,744 | 0 | +188 ps |
 | `pud_crc_deseg` | 7,776 | 2 | +489 ps |
-| `pud_cb_sched` (with the soft output and the park decisions) | 5,040 | 0 | +378 ps |
+| `pud_cb_sched` (with the soft output and the park decisions) | 5,042 | 0 | +421 ps |
 
 Each engine's soft buffer places 48 `fakeregfile_128x64` (12 banks of 68
 words by 256 bits, using 68 of 128 words), 13,209 um2 of macro area per
@@ -205,13 +205,13 @@ routed:
 
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
-| `pud_cb_sched` (with the soft output and the park decisions) | 14,596 | 0 | +187.0 / +30.4 | +854.4 / +10.0 | 0 | proved |
+| `pud_cb_sched` (with the soft output and the park decisions) | 14,823 | 0 | +303.9 / +30.4 | +898.2 / +9.6 | 0 | proved |
 | `pud_regs` | 25,156 | 0 | +802.7 / +57.5 | +1135.7 / +9.4 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
 | `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
 | `pud_crc_deseg` | 14,080 | 2 | +296.2 / +74.2 | +956.8 / +5.0 | 0 | proved |
-| `pud_frontend` | 76,516 | 5 | +413.4 / +13.6 | +977.3 / +9.0 | 0 | proved |
+| `pud_frontend` | 74,577 | 5 | +308.0 / +23.6 | +950.4 / +8.9 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 149,250 | 53 | +184.8 / +66.3 | +933.7 / +14.0 | 0 | proved |
