@@ -357,7 +357,10 @@ to V4. The review of preemption and soft outputs added P1 to P5.
        build and 2.8 on the small one), so that L's next commands already
        wait in the queues when U is fetched. Both jobs have SOFT, so every
        block's TAG, index and soft values are checked on ``m_axis_soft``,
-       and both TBs and every record bit for bit.
+       and both TBs bit for bit. At seed 7, 7 of L's blocks streamed on the
+       large build and 4 on the small one (STAT_PARKED 9 and 12), more than
+       the blocks whose lines were in, so streamed commands were waiting
+       ahead of their lines when U was fetched.
    * - P2
      - At ITER_LIMIT 8 and rate 0.8 blocks run 8 rows (T_blk about 1,024),
        and the large build's input is set by the 792-line write-back, so
@@ -386,10 +389,14 @@ to V4. The review of preemption and soft outputs added P1 to P5.
        consumer, at about 0.64 lines a cycle each. Resume reads are
        prefetched one parked block ahead. With nothing parked, combines use
        all 32 IDs as before.
-     - ``top_preempt_p3`` on both builds under the cycle watchdog: two
-       URGENT jobs posted behind L at its LLR beat 3,000, the second a
-       retransmission that combines over its process's old contents, at
-       the memory's default 70% ready and up to 400 cycles of latency.
+     - ``top_preempt_p3`` on both builds under the cycle watchdog: an
+       URGENT job posted behind L at its LLR beat 3,000, so that L's later
+       blocks park, and an URGENT retransmission that combines over its
+       process's old contents, posted once the first one's record has been
+       popped, while L's blocks resume, at the memory's default 70% ready
+       and up to 400 cycles of latency. The run fails unless resume reads
+       of L's regions and the retransmission's combine reads are outstanding
+       together.
    * - P4
      - L4 to L15 are parked and U has one block. The HARQ manager reports
        jobs as blocks leave its in-order block table at their last write

@@ -588,7 +588,7 @@ test                         case
 ``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
 ``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 2 T_blk (Preemption checks)
 ``top_preempt_p1``           review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
-``top_preempt_p3``           review row P3: L, then two URGENT one-block jobs posted at L's LLR beat 3,000, the second an rv 2 retransmission combining over the old contents of its own process, under the cycle watchdog, with L preempted
+``top_preempt_p3``           review row P3: L, an URGENT one-block job posted at L's LLR beat 3,000, and an URGENT rv 2 retransmission of one block, combining over the old contents of its own process, posted once the first one's record has been popped, under the cycle watchdog, with L preempted and reads of L's regions (resume reads, since L does not combine) outstanding together with the retransmission's combine reads
 ``top_preempt_quiesce``      L of 12 blocks and URGENT U (Preemption errors and mixes), quiesced at U's first LLR beat with L's blocks parked: L's record carries ABORT, STATUS.QUIESCED within 200,000 cycles, then reset and a bit-exact rerun that parks
 ``top_preempt_quiesce_h4``   the same with L in HARQ4, quiesced at the first write to the park ring
 ``top_preempt_quiesce_tid``  the quiesce of ``top_preempt_quiesce_h4`` set at U's first TB beat, while the CRC unit holds L's context suspended
@@ -690,6 +690,14 @@ same URGENT job run alone on the idle block just before, and each job's
 post time is the response to its RING_TAIL write. The record's entry into
 the FIFO is taken at the next rise of ``irq`` after the status beat, which
 the test makes unambiguous by popping every earlier record first.
+
+On the RTL from before the units' preemption, which serves every URGENT job
+as one without it, ``top_preempt`` and ``top_preempt_p1`` fail at seed 7 on
+the large build, as they must: the URGENT packets go on TID 0, no record
+carries PREEMPTED, STAT_PARKED stays 0 against the 9 that ``top_preempt``
+needs, the status beat misses the bound by 3.13 T_blk, and the first record
+after the post is not the URGENT job's. Every value still matched the model
+there.
 
 What these checks leave open:
 
@@ -2133,7 +2141,8 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
-preemption tests (``top_preempt``, ``_p1``, ``_p3``)   The units of this tree take URGENT from the descriptor but serve every URGENT job as one without it, so the TB packets of URGENT jobs go on TID 0 in ring order, no block parks, and the three tests fail on their TID, PREEMPTED and latency checks while every value matches the model. They are listed in ``KNOWN_ISSUE_TESTS`` until preemption is built in every unit.
+preemption target's miss                               The preemption chapter asks that the run without URGENT miss the bound by several T_blk, and ``top_preempt`` takes that as more than 2 T_blk. With two engines the miss is about 8 T_blk of decoding less T_in + 2 T_blk, so at most about 3 T_blk whatever the rate, and the large build misses by 3.13 T_blk at seed 7 and at seed 1 (the small build by 7.96 at seed 7), so a threshold of 3 would pass with little margin.
+preemption check strength                              The TID, PREEMPTED, counter, latency and first-record checks failed on the RTL from before preemption, as the Preemption checks say. The ring order of records served without URGENT, the resolution of a free TID and the block order of soft packets within a job have not been seen to fail on a faulty design, because the tests are written without reading the RTL and no fault was planted for them.
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
 quiesce with parked blocks (``top_preempt_quiesce``)   The block hangs. Quiesced at the URGENT job's first LLR beat, with 9 of the long job's 12 blocks parked (10 on the small build), the URGENT job's record comes with ABORT and then STATUS stays at one job in flight, neither IDLE nor QUIESCED, for the 200,000 cycles of the limit, because one unit's idle level never rises. ``top_preempt_quiesce_tid`` hangs the same way with the long job in HARQ4, quiesced at the URGENT job's first TB beat while the long job's blocks resume. Quiesced at the first write to the park ring, before any block has resumed (``top_preempt_quiesce_h4``), the block completes the quiesce and gives the long job its ABORT record. Each run after the reset matches the model. Until this is fixed no passing test reaches the CRC unit's cover point of a quiesce with a suspended context, so ``top_preempt_quiesce_tid`` is not a coverage bench.

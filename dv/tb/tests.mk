@@ -579,17 +579,16 @@ TB_PREEMPT_P1 := $(TB_PREEMPT_BASE) --jobs 2 --combine-seq 0 --cbs-seq 16,1 --pr
   --urgent-seq 0,1 --soft --post-at-beat 1:6000
 $(eval $(call top_test,preempt_p1,$(TB_PREEMPT_P1),+check_stats +expect_preempted=0))
 
-# Review row P3. Two URGENT jobs are posted early behind L, the second a
-# retransmission that combines over the old contents of its own process, so
-# that its combine reads meet the resume reads of L's parked blocks. The
-# cycle watchdog catches a hang.
+# Review row P3. An URGENT job is posted early behind L, so that L's later
+# blocks park, and a second one, a retransmission that combines over the old
+# contents of its own process, once the first one's record has been popped,
+# when L's parked blocks resume. Its combine reads must then meet the resume
+# reads of L's blocks at the HARQ port, and the cycle watchdog catches a
+# hang.
 TB_PREEMPT_P3 := $(TB_PREEMPT_BASE) --jobs 3 --cbs-seq 16,1,1 --combine-seq 0,0,1 --rv-seq 0,0,2 \
-  --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000
-$(eval $(call top_test,preempt_p3,$(TB_PREEMPT_P3),+check_stats +expect_preempted=0 +timeout=1500000))
-
-# Fail while the RTL serves every URGENT job as one without it, for the
-# reason that the known issues give
-KNOWN_ISSUE_TESTS += top_preempt top_preempt_p1 top_preempt_p3
+  --process-seq 0,1,2 --snr-seq=-2,15,10 --urgent-seq 0,1,1 --post-at-beat 1:3000 --post-after-record 2:1
+TB_PREEMPT_P3_OPTS := +check_stats +expect_preempted=0 +read_overlap=0,2 +timeout=1500000
+$(eval $(call top_test,preempt_p3,$(TB_PREEMPT_P3),$$(TB_PREEMPT_P3_OPTS)))
 
 # Preemption: errors, mode changes and random mixes. A long job L of 12 BG1
 # blocks at Zc = 384 (rate 0.8, N_ref 12,000, 375 lines a block) is followed

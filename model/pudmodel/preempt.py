@@ -48,13 +48,28 @@ def last_beats(stream, count):
     return ends
 
 
+def post_beat(session, beat, lanes):
+    """LLR beats of a staged post at one build's lanes. A beat count given as
+    @N is the first beat of job N in that build's stream."""
+    if not isinstance(beat, str):
+        return beat
+    job = int(beat[1:], 0)
+    starts = [index for index, b in enumerate(session.streams[lanes]) if b[0] & 2]
+    if not 0 <= job < len(starts):
+        raise ValueError(f"a post at the first beat of job {job}, but the stream has {len(starts)} jobs")
+    return starts[job]
+
+
 def _flight(session, u, j, ends):
     """How surely job j is in flight when job u ends its calculation."""
     s = session.settings
     if s.post_after_records and j < s.post_after_records <= u:
         return NO
     staged = bool(s.post_after_records and s.post_after_records <= u)
-    staged = staged or bool(s.post_at_beat and s.post_at_beat[0] <= u)
+    staged = staged or any(job <= u for job, _ in s.post_at_beat or [])
+    if any(job <= u and record == j for job, record in s.post_after_record or []):
+        return NO
+    staged = staged or any(job <= u for job, _ in s.post_after_record or [])
     if staged or u >= SLOTS:
         return MAYBE
     return CERTAIN if ends[j] >= IN_FLIGHT_BASE + IN_FLIGHT_PER_JOB * (u + 1) else MAYBE

@@ -98,3 +98,25 @@ def test_park_ring_clears_every_region():
     for job in run.jobs:
         top = preempt.process_base(job.desc) + job.result.setup.ulsch.c * 25600
         assert top <= base
+
+
+def test_staged_posts_in_job_text():
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[0, 1, 1],
+                    post_at_beat=[(1, 100), (2, 300)])
+    text = run.job_text()
+    assert ("post_at_job 1\npost_at_beat16 64\npost_at_beat8 64\n"
+            "post_at_job 2\npost_at_beat16 12c\npost_at_beat8 12c\n") in text
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 2], urgent_seq=[0, 1, 1],
+                    post_at_beat=[(2, "@2")])
+    starts = [i for i, beat in enumerate(run.streams[8]) if beat[0] & 2]
+    assert f"post_at_beat8 {starts[2]:x}\n" in run.job_text()
+    # Staged jobs are never certainly in flight, but none here shares a region
+    assert [job.no_preempt for job in run.jobs] == [0, 0, 0]
+
+
+def test_post_after_a_record():
+    run = small_run(jobs=3, combine_seq=[0], process_seq=[0, 1, 1], urgent_seq=[0, 0, 1],
+                    post_at_beat=[(1, 10)], post_after_record=[(2, 1)])
+    assert "post_at_job 1\npost_at_beat16 a\npost_at_beat8 a\npost_at_job 2\npost_after_record 1\n" in run.job_text()
+    # Job 1 shares job 2's region but is done before job 2 is posted
+    assert run.jobs[2].no_preempt == 0
