@@ -97,8 +97,8 @@ U's whole packet on TID 1, and the rest of L's packet on TID 0. Each
 TID's packets are whole and in ring order, and the packets of the two TIDs
 may interleave at any block boundary.
 
-The scheduler sends a resumed block to an engine whenever its decision queue
-is empty, which can happen between two blocks of an URGENT job, so the order
+The scheduler sends a resumed block to an engine whenever no streaming
+command waits at the head of ecmd, which can happen between two blocks of an URGENT job, so the order
 L0 to L3, U0, L4, U1, L5 to L15 is also possible. L4 then restores L while U
 is still open, U1 restores U while L is open, and both contexts stay open
 through those swaps. Only one job per TID can be open, so a third context is

@@ -24,19 +24,19 @@ them. Each unit's chapter gives its own part in detail.
 Which blocks park
 -----------------
 
-The scheduler decides once per block, when the block's command enters its
-decision queue (``DECIDE_DEPTH``, 4 commands), before any engine has seen
-it. A block of a job without URGENT is parked when
+The scheduler decides once per block, when the block's command is at the
+head of the ecmd input, before any engine has seen it. A block of a job
+without URGENT is parked when
 
 * an URGENT job has been fetched behind it and not all of that job's blocks
   have been sent to an engine, or
 * any parked block is still waiting, that is, has not yet been sent to an
   engine as a resumed block.
 
-Every other block streams. The blocks of an URGENT job never park. Because
-the decision is taken at entry, a block that streams may still wait in the
-decision queue for an engine, and one that parks never enters it. Blocks
-whose commands an engine has accepted are never recalled.
+Every other block streams. The blocks of an URGENT job never park. A block
+that streams may still wait at the head for an engine, and one that parks is
+taken and dropped at once. Blocks whose commands an engine has accepted are
+never recalled.
 
 Once a block of a job has parked, every later block of that job parks too
 (the second rule), so a job's parked blocks always run from its first parked
@@ -45,21 +45,21 @@ block to its end, or to the block before an URGENT job was fetched again.
 A HARQ4 block parks only while the park ring has a free slot. The scheduler
 counts slots itself: a slot is taken when a HARQ4 block is decided to park
 and given back when a resumed HARQ4 block is sent to an engine. While the
-count equals PARK_BLOCKS, a HARQ4 block that must park stays at the input of
-the decision queue, and the HARQ combine, and so the LLR input, wait behind
+count equals PARK_BLOCKS, a HARQ4 block that must park stays at the head of
+ecmd, and the HARQ combine, and so the LLR input, wait behind
 it until a resume gives a slot back. The slot itself frees in the HARQ
 manager when its resume read completes, shortly after.
 
 Dispatch order
 --------------
 
-A command leaves the decision queue for an engine by the engine choice of
-the scheduler chapter. Resumed blocks come from a second command input and
-go to an engine only while the decision queue is empty. This gives exactly
+A streaming command goes to an engine by the engine choice of the
+scheduler chapter. Resumed blocks come from a second command input and go
+to an engine only while no streaming command waits at the head of ecmd. This gives exactly
 the order the architecture asks for: blocks of URGENT jobs first, then
 resumed blocks in ring and block order, and no block of a job without URGENT
 goes live while a parked block waits. A streaming block of a job without
-URGENT in the decision queue was decided while nothing was parked, so it is
+URGENT at the head was decided while nothing was parked, so it is
 older than every parked block and rightly goes first.
 
 Blocks retire in the order they were sent to the engines, which is no longer
@@ -95,7 +95,7 @@ engine. The ld stream carries the lines of exactly the lord blocks, in lord
 order: a 0 takes the next streaming block of the combine, a 1 the next
 resumed block. The combine needs a block's pbit before it takes the block's
 first line. Since a streaming block's pbit and lord bit are pushed when its
-command enters the decision queue, and the front end sends commands well
+command reaches the head of ecmd, and the front end sends commands well
 ahead of the lines, this costs nothing in a run without URGENT.
 
 Single-cycle events without ready:
@@ -178,17 +178,15 @@ record taken under quiesce.
 Scheduler
 ---------
 
-Beyond the decision queue, the park rules, the dispatch order and the
+Beyond the decision at the head of ecmd, the park rules, the dispatch order and the
 events above, the scheduler keeps for every block in its retire queue
 whether its job is URGENT and gives it as ``m_dec_tid``. Resumed blocks are
 otherwise ordinary blocks: the engine choice, the retire queue, the soft
 order queue and the governor's placement treat them like any other.
 
-The decision queue is one command deep, and that command is the one the
-front end offers at the head of ecmd. The scheduler decides it there and
-takes a streaming command only when an engine takes it, so the rules above
-hold as written with ``DECIDE_DEPTH`` of 1, and ``PUD_DECIDE_DEPTH`` is not
-used. A deeper queue would take commands before any engine does, which lets
+The scheduler decides the command that the front end offers at the head of
+ecmd and takes a streaming command only when an engine takes it. A queue of
+decided commands would take commands before any engine does, which lets
 the front end push its next job earlier in a run without URGENT and so moves
 the HARQ prefetch and the ingest's job records. The scheduler chapter gives
 the case. A block's pbit and lord bit of 0 therefore reach the HARQ manager
@@ -289,8 +287,8 @@ jobs without URGENT park, and once one parks every later block of a job
 without URGENT parks until the parked blocks resume.
 
 A block of the suspended job can also arrive while the URGENT job is still
-open. The scheduler sends a resumed block whenever its decision queue is
-empty, and that can happen between two blocks of an URGENT job when the
+open. The scheduler sends a resumed block whenever no streaming command waits at
+the head of ecmd, and that can happen between two blocks of an URGENT job when the
 second one's command has not yet reached the queue. The unit then swaps the
 two open contexts, and swaps them back at the URGENT job's next block. This
 needs no third context, because each TID has at most one job open. A block

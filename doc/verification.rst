@@ -718,7 +718,7 @@ The error and mode-change tests share one pair of jobs. A long job L of 12
 BG1 blocks at Zc = 384 (64QAM on two layers, rate 0.8 and N_ref 12,000, so
 375 lines and about 660 LLR beats a block on the large build) is followed at
 once by an URGENT job U of one block. U is fetched while L's first blocks
-still fill the scheduler's decision queue (4 commands) and route queue (4),
+still fill the engines' command queues and the scheduler's route queue (4),
 so at least L8 to L11 park on both builds and a run takes about 10,000
 cycles. Each test names the least STAT_PARKED it must read, or at most 0 for
 the cases served without preemption, so none passes without parking.
