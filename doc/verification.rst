@@ -1562,8 +1562,41 @@ M65) give their new line numbers. M10, M11 and M49 to M51 are killed again
 on them, and M65 is proved equal again with one and with two engines
 (``make formal-sched_equiv_M65``). The rows of ``pud_regs`` and
 ``pud_crc_deseg`` that the preemption ports moved (M12, M13, M34 to M36 and
-M52 to M54) still give their old line numbers, so ``make test-mutant_draw``
-fails on them until those units renumber them.
+M52 to M54) give their new line numbers on the merged tree, where ``make
+test-mutant_draw`` passes.
+
+Preemption then added rows M73 to M80 over the changed lines of the five
+units (``draw.py --since`` the tree before preemption, random source
+``obihiro-preempt``): one control and one data line each of the HARQ
+manager, the scheduler and the front end, and one control line each of CRC
+and desegmentation and of the register file. M74 runs ``harq4_park``
+instead of ``harq_park``, because its line forms the park ring address,
+which only HARQ4 blocks use. Each test passed on the unchanged tree first,
+and seven rows are killed (``python3 dv/mutants/run.py --only M73 M74 M75
+M76 M77 M78 M79 M80``):
+
+=====  ==========================================================  ============================================================
+row    fault                                                       how it fails
+=====  ==========================================================  ============================================================
+M73    write line queue pushed without a burst command             ``pud_harq_wr_chk`` sees unknown lines held in the queue
+M74    park ring address with its upper bits set                   resumed HARQ4 lines come back as zeros
+M75    reset of the decision unit inverted                         ``urgent_pending`` unknown, then not following the count
+M76    pbit queue room inverted                                    pbits and lord bits differ from the park rules
+M78    front end resume record never marked fresh                  ``pud_frontend_chk``: resume idle differs from its state
+M79    TB packet abort raised outside a quiesce                    the bench sees an abort outside a quiesce
+M80    reset of the completion record unit inverted                URGENT records out of order and slots freed wrongly
+=====  ==========================================================  ============================================================
+
+M77 survives ``frontend_urgent``. It makes the region check write the entry
+of the calculator's slot whenever the job has UL-SCH, not only at its push.
+Before the push that slot is not in flight, and every read of an entry is
+gated by its in-flight bit. After the push the entry is written again with
+the values of the push until the next job starts, because the scan has
+ended and the descriptor words and the block count change only after that
+start. So no test can see it, but it has only been reviewed, not proved,
+and a proof needs the whole front end, because ``pud_fe_region`` alone with
+free inputs can be given a slot in flight. It is listed in
+``dv/mutants/known.tsv``.
 
 ``dv/mutants/draw.py`` draws lines with ``shuf`` from a unit's RTL and takes
 the first operator of a fixed list that applies. The list is matched against
@@ -2079,26 +2112,30 @@ mutant row was drawn in the new front-end files.
 =======
 Murphi models
 -------------
+
 ``make model-harq`` runs the three Murphi models of ``model/murphi``, whose
 README gives what each one holds and leaves out. The pipeline model of the
 HARQ ordering now also parks a job, pins it and resumes it, clock by clock,
 with a younger job on the same lines. The parking model follows whole code
-blocks through the front end, the scheduler and the HARQ manager, with three jobs,
-two HARQ regions, two read IDs, one engine and a park ring of up to one
-slot. Each rule that the preemption chapter needs against a deadlock or a
-lost write-back is a constant of the model, and the target also runs a copy
-with each rule weakened, which must fail with the error it names.
+blocks through the front end, the scheduler and the HARQ manager, with three
+jobs, two HARQ regions, two read IDs, one engine and a park ring of up to
+one slot. Each rule that the preemption chapter needs against a deadlock or
+a lost write-back is a constant of the model, and the target also runs a
+copy with each rule weakened, which must fail with the error it names.
+
 ==================================================  ===========================================================================
 run                                                 result
 ==================================================  ===========================================================================
-``harq_msg``, ``harq_pipe``                         pass, 2,360 and 1,934 states
-``harq_park``, every rule on                        passes, 969,610 states in 35 s on two threads
-``harq_park`` without a NO_PREEMPT rule             each of the three deadlocks: same process base, two jobs on one base
 ``harq_msg``                                        passes, 2,360 states
 ``harq_pipe`` with parking                          passes, 16,340 states in 41 s. Pinned at the last B response instead,
                                                     the resume read returns the younger job's values
+``harq_park``, every rule on                        passes, 969,610 states in 35 to 56 s on two threads
+``harq_park`` without a NO_PREEMPT rule             deadlocks, for each of the three rules: same process base, two jobs on
                                                     one base ahead, HARQ4 blocks ahead with no park slot
 ``harq_park`` with the chapter's earlier rules      park ring rule only for PARK_BLOCKS of 0, and read IDs split only while
+                                                    parked: each deadlocks. Pin at the last B: the resume read returns a
+                                                    younger job's values. Fixed pin range: a younger write waits for
+                                                    another block's resume
 ==================================================  ===========================================================================
 
 Known issues
@@ -2107,7 +2144,7 @@ Known issues
 Each line is a target that is missed or a weakness found by a probe or by
 review. ``KNOWN_ISSUE_TESTS`` names the two tests that fail today, both on
 the large build (``top_retx_train`` and ``top_retx_train_mem70``),
-``FORMAL_KNOWN_ISSUES`` names no proof job, and ``dv/mutants/known.tsv`` holds one survivor (M64).
+``FORMAL_KNOWN_ISSUES`` names no proof job, and ``dv/mutants/known.tsv`` holds two survivors (M64 and M77).
 
 =====================================================  ==================================================================================
 item                                                   reason
@@ -2156,5 +2193,6 @@ an announced URGENT job without blocks                 The URGENT count falls on
 HARQ read IDs at the start of parking                  A block whose prefetch took upper read IDs before ``urgent_pending`` rose or the first pbit of 1 arrived, and whose lord bit then comes after a resumed block's, holds those IDs while it waits for ``m_ld``, and the resume reads wait for them, so the line stream stops. It needs the block's ecmd record to reach the scheduler after the front end has re-issued a resume record, while the block's record already sits in the HARQ block table. No test reaches it: the unit bench sends park decisions as early as the queue takes them, and the preemption chapter (HARQ manager, as built) describes the case. A scheduler that resumes nothing while a block record is ahead of its ecmd record, or a front end that never sends a block record ahead of its ecmd record, would close it.
 HARQ parking proof                                     ``formal-harq_park`` proves the order and source of streamed lines with free park decisions, resumes, resume records and ``urgent_pending``, to depth 16, with 8-bit blocks only, quiesce held low and a memory that returns address tags. No resumed line reaches ``m_ld`` within 16 steps (the write-back, resume read and stream come first), so the order and source of resumed lines, which write-back a resume read sees, the pins and the park ring are checked only in simulation (``harq_park_*``, ``harq4_park``, ``a_ld_resume`` and the other checkers). ``formal-harq`` and ``formal-harq_quiesce`` keep every block streamed.
 pin range with a gap                                   A job's pinned blocks can leave a gap when its first block parks only because another job's block waits (not for an URGENT count), the block is resumed, the next block streams while the resume read is open, and a later URGENT job parks a block after it. A younger write of the streamed block's lines then waits for the later block's resume. This costs time and cannot deadlock (the younger job is without URGENT or gets NO_PREEMPT), and it needs five jobs, which the parking model does not reach.
+mutant M77 in the front end                            M77 writes the region entry of the calculator's slot whenever the job has UL-SCH. By review it cannot change an entry that a scan reads (Mutants), so no test can catch it, but no proof has been run. It is listed in ``dv/mutants/known.tsv`` until a proof over the whole front end shows it equal.
 parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs of which only the first has two blocks, and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. Its rules are those of the preemption chapter, and nothing but review ties them to the RTL of the front end, the scheduler and the HARQ manager.
 =====================================================  ==================================================================================
