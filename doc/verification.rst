@@ -1593,7 +1593,10 @@ Before the push that slot is not in flight, and every read of an entry is
 gated by its in-flight bit. After the push the entry is written again with
 the values of the push until the next job starts, because the scan has
 ended and the descriptor words and the block count change only after that
-start. So no test can see it, but it has only been reviewed, not proved,
+start. So no test can see it. A probe on a copy of the tree, an assertion
+that such a write never changes the entry of a slot in flight, held in the
+6,955 cycles of ``frontend_urgent`` and the 416 of ``frontend_random`` where
+the mutant writes a slot in flight. That is review and a probe, not a proof,
 and a proof needs the whole front end, because ``pud_fe_region`` alone with
 free inputs can be given a slot in flight. It is listed in
 ``dv/mutants/known.tsv``.
