@@ -687,8 +687,8 @@ run                                                 result
 ==================================================  ==============================================================================
 ``make test-top_preempt``, seed 7                   pass on both builds, figures in the interface chapter (Preemption latency). 13 of 16 blocks parked (large), 14 (small)
 ``make test-top_preempt``, seed 1                   pass on both builds: 20,489 cycles against a bound of 30,940 (large), 37,621 against 48,955 (small), each record 4 cycles after its status beat, and without URGENT 48,753 and 94,308 (3.13 and 7.98 T_blk over the bound)
-``make test-top_preempt_p1``, seeds 7 and 2         pass on the large build (9 blocks parked at both seeds), seed 7 on the small build (12 parked), 17 soft packets each
-``make test-top_preempt_p3``, seeds 7 and 2         pass on the large build (11 parked, resume and combine reads together for 1,475 and 1,271 cycles), seed 7 on the small build (13 parked, 899 cycles)
+``make test-top_preempt_p1``, seeds 7 and 2         pass on both builds, 9 blocks parked at both seeds on the large build and 12 on the small one, 17 soft packets each
+``make test-top_preempt_p3``, seeds 7 and 2         pass on both builds: 11 parked with resume and combine reads together for 1,475 and 1,271 cycles (large), 13 parked with 899 and 883 cycles (small)
 ``make test-top_random_urgent_s1``, ``_axi_s1``     pass on the large build with these checks, 26 and 24 records with PREEMPTED
 ``make test-top_random_urgent_s2``                  pass on the small build
 earlier top-level tests, seed 7                     ``top_smoke``, ``top_quiesce`` and ``top_soft_quiesce`` pass on both builds with the testbench's changes, and ``top_random_s1``, ``top_stall_tb``, ``top_ring_wrap``, ``top_gov_mid`` and ``top_reset_alone`` on the large build
