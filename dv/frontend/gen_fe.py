@@ -476,9 +476,15 @@ def urgent_descs(rng, count, reset_job):
     # URGENT on a job without UL-SCH, on a part-1 pass and on a rejected job in each half
     for lo, hi in ((0, reset_job), (reset_job, total)):
         free = [p for p in range(lo, hi) if p not in placed]
-        for pick in (lambda d: d["A"] == 0 and not d["PART1"], lambda d: d["PART1"],
-                     lambda d: d["TAG"] >= 0x4000 and d["TAG"] < 0x6000):
-            p = next(p for p in free if pick(descs[p]))
+        for pick, make in ((lambda d: d["A"] == 0 and not d["PART1"],
+                            lambda: make_desc(rng, 0x3000, A=0, PART1=0, O=[2, 5, 0])),
+                           (lambda d: d["PART1"],
+                            lambda: make_desc(rng, 0x3001, A=5000, PART1=1, O=[2, 30, 40])),
+                           (lambda d: 0x4000 <= d["TAG"] < 0x6000, None)):
+            p = next((p for p in free if pick(descs[p])), None)
+            if p is None:
+                p = free.pop()
+                descs[p] = make() if make else dict(make_desc(rng, 0x4fff), MAGIC=0x5A)
             descs[p]["URGENT"] = 1
     return descs, intent
 
