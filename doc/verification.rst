@@ -1898,6 +1898,7 @@ TIME after reset                                       The testbench reads the i
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. ``frontend_urgent`` holds rcmd while rblk is taken at once and every block parks, the case in which an earlier version opened a run per block and overran the queue, but its scheduler model parks by chance rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
+front-end reference at one polar LLR                   ``gen_fe.py`` stops at seed 10 (``make test-frontend SEED=10``), where a random descriptor has a polar payload of 246 bits over a single LLR (G = 1). The front end chapter's rule for n1 takes ``2^(e - 1)`` with ``e = ceil(log2(E_UCI)) = 0``, which is not defined, so ``fe_ref.py`` cannot give the expected record, and no check rejects such a job. Seed 7, which the tests use, does not draw it. Found while running other seeds of the URGENT test, and not changed, because the rule must first be settled in the chapter.
 front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 SOFT with URGENT                                       Preemption (URGENT) is not built, so no test runs SOFT with URGENT, and the order of soft packets of overtaking jobs is untested.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
