@@ -1846,7 +1846,7 @@ run                                            result
 =============================================  ==========================================================================
 ``make lint``, ``make elab``                   both builds clean
 the three earlier front-end tests              ``frontend``, ``frontend_rate`` and ``frontend_random`` pass, the rate run at 64.0 cycles a job as before
-``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 12 without preemption, and 148 park events, 19 of them while rcmd is held, bring 103 rcmd and 121 rblk records, 20 more dropped by quiesce
+``make test-frontend_urgent``                  passes at seeds 1 to 9, 11 and 12 (seed 10 stops in the generator, see the known issues). At seed 7, 11 URGENT jobs with blocks are served as URGENT and 12 without preemption, and 148 park events, 19 of them while rcmd is held, bring 103 rcmd and 121 rblk records, 20 more dropped by quiesce
 coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 19 of 19 cover points, under Verilator, in a partial run that is not the coverage figure
 ``make synth`` of ``pud_frontend``             48,749 cells and 12,249 registers, against 30,334 and 6,862 with the preemption ports tied off. Worst setup slack +280 ps before buffering (+285 ps before), on a path from the calculator's AXI error flag into the ljob queue, which preemption did not change, and +320 ps by the estimate (README). The slot tables hold about 3,800 of the new registers
 ``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout). The worst WC setup path runs from the ``ring_head`` input to the descriptor read address, through logic that preemption did not change
