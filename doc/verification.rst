@@ -2122,7 +2122,7 @@ run                                            result
 =============================================  ==========================================================================
 ``make lint``, ``make elab``                   both builds clean
 the three earlier front-end tests              ``frontend``, ``frontend_rate`` and ``frontend_random`` pass, the rate run at 64.0 cycles a job as before
-``make test-frontend_urgent``                  passes at seeds 1, 2, 3 and 7. At seed 7, 11 URGENT jobs with blocks are served as URGENT and 12 without preemption, and 148 park events, 19 of them while rcmd is held, bring 103 rcmd and 121 rblk records, 20 more dropped by quiesce
+``make test-frontend_urgent``                  passes at seeds 1 to 9, 11 and 12 (seed 10 stops in the generator, see the known issues). At seed 7, 11 URGENT jobs with blocks are served as URGENT and 12 without preemption, and 148 park events, 19 of them while rcmd is held, bring 103 rcmd and 121 rblk records, 20 more dropped by quiesce
 coverage of the two front-end benches          ``python3 dv/coverage/run.py --only frontend frontend_urgent``: every line and branch of ``pud_fe_region`` and ``pud_fe_resume``, 19 of 19 cover points, under Verilator, in a partial run that is not the coverage figure
 ``make synth`` of ``pud_frontend``             48,749 cells and 12,249 registers, against 30,334 and 6,862 with the preemption ports tied off. Worst setup slack +280 ps before buffering (+285 ps before), on a path from the calculator's AXI error flag into the ljob queue, which preemption did not change, and +320 ps by the estimate (README). The slot tables hold about 3,800 of the new registers
 ``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout). The worst WC setup path runs from the ``ring_head`` input to the descriptor read address, through logic that preemption did not change
@@ -2205,6 +2205,7 @@ preemption check strength                              The TID, PREEMPTED, count
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
 quiesce with parked blocks (``top_preempt_quiesce``)   The block hangs. Quiesced at the URGENT job's first LLR beat, with 9 of the long job's 12 blocks parked (10 on the small build), the URGENT job's record comes with ABORT and then STATUS stays at one job in flight, neither IDLE nor QUIESCED, for the 200,000 cycles of the limit, because one unit's idle level never rises. ``top_preempt_quiesce_tid`` hangs the same way with the long job in HARQ4, quiesced at the URGENT job's first TB beat while the long job's blocks resume. Quiesced at the first write to the park ring, before any block has resumed (``top_preempt_quiesce_h4``), the block completes the quiesce and gives the long job its ABORT record. Each run after the reset matches the model. Until this is fixed no passing test reaches the CRC unit's cover point of a quiesce with a suspended context, so ``top_preempt_quiesce_tid`` is not a coverage bench.
+front-end reference at one polar LLR                   ``gen_fe.py`` stops at seed 10 (``make test-frontend SEED=10``), where a random descriptor has a polar payload of 246 bits over a single LLR (G = 1). The front end chapter's rule for n1 takes ``2^(e - 1)`` with ``e = ceil(log2(E_UCI)) = 0``, which is not defined, so ``fe_ref.py`` cannot give the expected record, and no check rejects such a job. Seed 7, which the tests use, does not draw it. Found while running other seeds of the URGENT test, and not changed, because the rule must first be settled in the chapter.
 front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.
