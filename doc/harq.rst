@@ -130,6 +130,13 @@ high whenever the unit is out of reset. Each beat is registered and written
 into its slot in the next cycle, and whether it belongs to an open burst is
 decided from the state of its ID in the cycle it arrives.
 
+The AR address comes from registers alone. The block table keeps the
+address of the block at the prefetch pointer in a register of its own,
+loaded like the combine pointer's fields (see `Combine`_), and each burst
+after a block's first takes the address that the burst before it left, 512
+bytes on. The table decode and the address adder therefore stay out of the
+path into the AR register, which set the whole top's timing otherwise.
+
 The spacing of the ARs matches the R channel, which carries one beat a cycle.
 Reads that start into an empty reorder buffer would otherwise raise 32 ARs in
 32 cycles. The memory then holds all of them at once and may return their
@@ -730,35 +737,32 @@ run                                                 result
 ``make test-harq_perf``                             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq4_perf``, seeds 7 and 1             792 lines in 792 cycles, 1.00 lines per cycle
 ``make test-harq_park_big``, seeds 7 and 1          resume stream 0.609 and 0.616 lines per cycle
-``make trace-release``                              with the scheduler's park decisions merged, all 16
-                                                    traces (8 tests, both builds) equal to the
-                                                    release RTL
+``make trace-release``                              on the tree with every unit's preemption work
+                                                    merged, all 16 traces (8 tests, both builds)
+                                                    equal to the release RTL
 ``make formal-harq``                                passed to depth 20 in 33 minutes on the shared
                                                     machine (14 minutes of CPU), every pbit 0
 ``make formal-harq_quiesce``                        passed to depth 20 in 15 minutes, every pbit 0
 ``make formal-harq_park``                           passed to depth 16 in 95 s
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,378 cells,
-                                                    309 ps of setup slack at 2.5 ns before buffering
-                                                    and 311 ps by the layout estimate
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,958 cells,
+                                                    367 ps of setup slack at 2.5 ns before buffering
+                                                    and 283 ps by the layout estimate
 ``dv/coverage/run.py --only`` (HARQ benches)        478 of 478 lines and 314 of 314 branches of
                                                     ``rtl/harq``, 10 of 10 cover points, over the 36
                                                     HARQ benches (a partial run, not the coverage
                                                     figure)
-``make pnr-harq``                                   66,602 routed cells, 25 macros, setup and hold
-                                                    met at WC (+220.6 / +23.2 ps) and BC
-                                                    (+995.7 / +7.6 ps), no DRC violation,
+``make pnr-harq``                                   66,043 routed cells, 25 macros, setup and hold
+                                                    met at WC (+677.1 / +66.5 ps) and BC
+                                                    (+1144.8 / +2.6 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on ten
                                                     cases, two of them with parking
 ==================================================  ====================================================
 
 The models and the proof of M37 were last run before the read issue spacing
 and were not repeated for it or for parking. The layout grew from
-46,416 to 66,602 routed cells with parking, and its setup slack at WC fell
-from +405 to +221 ps. An earlier layout of the same design but for the stop
-of a resume read at a quiesce gave +173 ps, with the worst path from the
-write issue's copy flag to the copy queue's read pointer, so the figure
-moves by some 50 ps between synthesis runs.
+46,416 to 66,043 routed cells with parking. Two earlier layouts, before the
+AR address came from registers, met WC setup by only +173 and +221 ps.
 
 Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
 issue spacing, which we checked by tracing every output port of the unit in
