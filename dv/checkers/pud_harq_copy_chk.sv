@@ -54,3 +54,15 @@ bind pud_harq_cmb pud_harq_copy_chk #(
     .original({id_reg, line_reg[BURST_W:0]}),
     .copy    ({ram_id_reg, ram_line_reg})
 );
+
+// Write issue's line data pick against its copy flag
+bind pud_harq_wr pud_harq_copy_chk #(
+    .WIDTH(1),
+    .NAME ("write line pick")
+) u_wcopy_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .check   (1'b1),
+    .original(wcopy_reg[0]),
+    .copy    (wcopy_data_reg)
+);

@@ -191,13 +191,24 @@ module pud_harq_wr #(
   // not from the queue's read mux, ahead of the line queues' late pop
   reg [CMD_DEPTH-1:0] wcopy_reg;
   wire wcmd_copy = wcopy_reg[0];
+
+  // The line data pick has a flag of its own, so the pops of the two line
+  // queues see a flag without the load of 258 data selects
+  (* keep *) reg wcopy_data_reg;
   wire [CMD_DEPTH-1:0] wcopy_shifted = wcmd_pop ? (wcopy_reg >> 1) : wcopy_reg;
   wire [CMD_LEVEL_W-1:0] wcopy_slot = wcmd_level - {{(CMD_LEVEL_W - 1) {1'b0}}, wcmd_pop};
   wire [CMD_DEPTH-1:0] wcopy_bit = {{(CMD_DEPTH - 1) {1'b0}}, head_copy} << wcopy_slot;
 
+  wire [CMD_DEPTH-1:0] wcopy_next = (cmd_pop && wcmd_ready) ? (wcopy_shifted | wcopy_bit) : wcopy_shifted;
+
   always @(posedge clk) begin
-    if (!rst_n) wcopy_reg <= {CMD_DEPTH{1'b0}};
-    else wcopy_reg <= (cmd_pop && wcmd_ready) ? (wcopy_shifted | wcopy_bit) : wcopy_shifted;
+    if (!rst_n) begin
+      wcopy_reg      <= {CMD_DEPTH{1'b0}};
+      wcopy_data_reg <= 1'b0;
+    end else begin
+      wcopy_reg      <= wcopy_next;
+      wcopy_data_reg <= wcopy_next[0];
+    end
   end
 
   // Completions in burst order
@@ -268,15 +279,17 @@ module pud_harq_wr #(
   wire line_drop = wcmd_valid && wcmd_drop && source_valid;
   wire line_done = out_push || line_drop;
   wire [1:0] source_strobe = wcmd_copy ? 2'b11 : wq_strobe;
-  wire [LINE_W-1:0] source_data = wcmd_copy ? cq_data : wq_data;
+  wire [LINE_W-1:0] source_data = wcopy_data_reg ? cq_data : wq_data;
   wire [LINE_W/16-1:0] strobe_lower = (source_strobe[0] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
   wire [LINE_W/16-1:0] strobe_upper = (source_strobe[1] && !quiesce) ? {(LINE_W / 16) {1'b1}} : {(LINE_W / 16) {1'b0}};
   wire [LINE_W/8-1:0] strobe = {strobe_upper, strobe_lower};
 
-  assign wq_pop   = line_done && !wcmd_copy;
-  assign wl_free  = line_done && !wcmd_copy;
-  assign cq_pop   = line_done && wcmd_copy;
-  assign cp_free  = line_done && wcmd_copy;
+  // Each queue's pop is formed on its own, without the shared line_done
+  wire line_go = wcmd_valid && (wcmd_drop || out_ready);
+  assign wq_pop   = line_go && !wcmd_copy && wq_valid;
+  assign wl_free  = wq_pop;
+  assign cq_pop   = line_go && wcmd_copy && cq_valid;
+  assign cp_free  = cq_pop;
   assign wcmd_pop = line_done && beat_last;
 
   always @(posedge clk) begin
