@@ -760,9 +760,9 @@ blocks, and a DECERR write on an 8-bit job that can park becomes SLVERR, so
 the resume reads back what the model wrote. The mixes must park at least
 one block.
 
-At seed 7 every one of these tests passes on both builds except
-``top_preempt_quiesce`` and ``top_preempt_quiesce_tid``, which hang (known
-issues). The long job parks 9 of
+At seed 7 every one of these tests passes on both builds. The quiesce
+tests hung until the HARQ manager stopped a resume read at a quiesce, so
+that it reaches idle with parked 8-bit blocks. The long job parks 9 of
 its 12 blocks on the large build and 10 on the small one, and
 ``top_preempt_backlog`` parks 15 of 18 on the large build and 16 on the small one. The mixes (48
 jobs each) park these blocks, each HARQ-ACK within 64 cycles:
@@ -2145,7 +2145,6 @@ preemption target's miss                               The preemption chapter as
 preemption check strength                              The TID, PREEMPTED, counter, latency and first-record checks failed on the RTL from before preemption, as the Preemption checks say. The ring order of records served without URGENT, the resolution of a free TID and the block order of soft packets within a job have not been seen to fail on a faulty design, because the tests are written without reading the RTL and no fault was planted for them.
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).
-quiesce with parked blocks (``top_preempt_quiesce``)   The block hangs. Quiesced at the URGENT job's first LLR beat, with 9 of the long job's 12 blocks parked (10 on the small build), the URGENT job's record comes with ABORT and then STATUS stays at one job in flight, neither IDLE nor QUIESCED, for the 200,000 cycles of the limit, because one unit's idle level never rises. ``top_preempt_quiesce_tid`` hangs the same way with the long job in HARQ4, quiesced at the URGENT job's first TB beat while the long job's blocks resume. Quiesced at the first write to the park ring, before any block has resumed (``top_preempt_quiesce_h4``), the block completes the quiesce and gives the long job its ABORT record. Each run after the reset matches the model. Until this is fixed no passing test reaches the CRC unit's cover point of a quiesce with a suspended context, so ``top_preempt_quiesce_tid`` is not a coverage bench.
 front-end region decisions                             ``frontend_urgent`` holds the 15 jobs before each URGENT job in flight, so that the reference's decision is exact. A decision in which a slot comes back while the scan runs, or in which some of those jobs have already completed, is not compared with the reference. The jobs 16 places back, which must not count, are.
 soft signs after a syndrome stop                       The exemption of positions whose sign changed after the syndrome window is checked by the model's tests and by ``soft_check.py`` on planted cases, but no top-level test has such a position. The 56 syndrome-stopped blocks of the soft tests on each build at seed 7 had none, and neither had any syndrome-stopped block of a model sweep over BG1 at Zc = 52, 104 and 384 and BG2 at Zc = 52 and 104, at four SNRs near the knee and three seeds each. After a clean syndrome the next iteration's first writes tend to push values away from zero.
 held soft stream bound                                 ``top_soft_stall`` holds the input to the job slots' bound and requires it to stop, as for the other streams, but ``dv/tb/stall_bound.py`` does not add up the places that the interface chapter lists for a held ``m_axis_soft`` (the engines' soft buffers and the blocks waiting behind them), so the tighter bound of the units' buffers is not checked for the soft stream.

@@ -612,9 +612,6 @@ $(eval $(call top_test,preempt_quiesce_h4,$(TB_PRE_LU_H4),+reset_on_park $(TB_PR
 # L's context suspended when the quiesce comes
 $(eval $(call top_test,preempt_quiesce_tid,$(TB_PRE_LU_H4),+reset_on_urgent_tb $(TB_PRE_QUIESCE)))
 
-# Hang on both builds for the reason that the known issues give
-KNOWN_ISSUE_TESTS += top_preempt_quiesce top_preempt_quiesce_tid
-
 # Reset at the same points, memories reset too, with a register read
 # offered in reset and so taken in the first cycle after it
 $(eval $(call top_test,preempt_reset,$(TB_PRE_LU),+reset_at_job=1 +min_parked=1))
