@@ -779,9 +779,9 @@ blocks, and a DECERR write on an 8-bit job that can park becomes SLVERR, so
 the resume reads back what the model wrote. The mixes must park at least
 one block.
 
-At seed 7 every one of these tests passes on both builds except
-``top_preempt_quiesce`` and ``top_preempt_quiesce_tid``, which hang (known
-issues). The long job parks 9 of
+At seed 7 every one of these tests passes on both builds. The quiesce
+tests hung until the HARQ manager stopped a resume read at a quiesce, so
+that it reaches idle with parked 8-bit blocks. The long job parks 9 of
 its 12 blocks on the large build and 10 on the small one, and
 ``top_preempt_backlog`` parks 15 of 18 on the large build and 16 on the small one. The mixes (48
 jobs each) park these blocks, each HARQ-ACK within 64 cycles:
