@@ -1667,6 +1667,26 @@ module tb_regs;
     expect_frees('{4'd3}, "the job between them");
     expect_tags('{16'hC601, 16'hC603, 16'hC602}, "URGENT oldest first");
 
+    // Under quiesce a complete URGENT job that waited for room still goes
+    // ahead of the incomplete oldest job, which is then forced
+    for (k = 0; k < 16; k = k + 1) report_job(4'(5 + k), 16'(16'hC700 + k), 1'b0, 8'd0, 5'd0);
+    report_job(4'd5, 16'hC801, 1'b0, 8'd0, 5'b11000);
+    report_urgent(4'd6, 16'hC802, 5'b00001, 1'b1);
+    uci_done(0, 4'd6);
+    axil_write(CTRL, 32'h2);
+    repeat (4) @(posedge clk);
+    free_slots.delete();
+    free_cycles.delete();
+    for (k = 0; k < 16; k = k + 1) axil_write(POP, 32'h1);
+    repeat (4) @(posedge clk);
+    expect_frees('{4'd6, 4'd5}, "URGENT job ahead of the forced oldest");
+    expect_record(word0(16'hC802, 8'h00, 1'b0, 1'b0), 32'd0, 32'd0, "URGENT record under quiesce");
+    axil_write(POP, 32'h1);
+    expect_record(word0(16'hC801, 8'h10, 1'b0, 1'b0), 32'd0, 32'd0, "forced oldest after it");
+    axil_write(POP, 32'h1);
+    expect_reg(STATUS, 32'h3, "quiesced after the forced record");
+    axil_write(CTRL, 32'h0);
+
     // Random completion run from reset, records read and popped by a reader
     // of its own at its own pace, then a quiesce with parked jobs in flight
     @(negedge clk);

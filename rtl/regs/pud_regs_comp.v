@@ -91,12 +91,15 @@ module pud_regs_comp (
   wire fifo_ready;
   wire fifo_valid;
 
-  // Oldest job first, then the URGENT pick of the cycle before
+  // Complete oldest job first, then the URGENT pick of the cycle before, then
+  // the oldest job forced by a quiesce. The force only enables the write,
+  // because the idle levels behind it come from every unit and must stay off
+  // the record mux.
   wire [`PUD_SLOT_W-1:0] head = head_reg;
   wire head_known = known_reg[head];
   wire head_complete = (got_reg[head] & expect_reg[head]) == expect_reg[head];
-  wire head_go = head_known && (head_complete || force_abort);
-  wire take_pick = pick_valid_reg && known_reg[pick_slot_reg] && !head_go;
+  wire take_pick = pick_valid_reg && known_reg[pick_slot_reg] && !(head_known && head_complete);
+  wire head_go = head_known && (head_complete || force_abort) && !take_pick;
   wire write = (head_go || take_pick) && fifo_ready;
   wire [`PUD_SLOT_W-1:0] chosen = take_pick ? pick_slot_reg : head;
 
@@ -104,7 +107,7 @@ module pud_regs_comp (
   wire [`PUD_TBST_W-1:0] chosen_status = status_reg[chosen];
   wire [`PUD_TBGOV_W-1:0] chosen_gov = gov_reg[chosen];
   wire [`PUD_ERR_W-1:0] chosen_flags = (flags_reg[chosen] |
-      (head_go && !head_complete ? 8'd1 << `PUD_ERR_ABORT : 8'd0) |
+      (!take_pick && !head_complete ? 8'd1 << `PUD_ERR_ABORT : 8'd0) |
       (chosen_tb && chosen_status[`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) & RECORD_FLAGS;
 
   wire unused_status = ^{chosen_status[63:56], chosen_status[31:30], chosen_status[7:2]};
