@@ -2128,10 +2128,11 @@ coverage of the two front-end benches          ``python3 dv/coverage/run.py --on
 ``make pnr-frontend``                          closes at WC and BC, equivalence proved, netlist test of the main and the URGENT case passed (table under Layout). The worst WC setup path runs from the ``ring_head`` input to the descriptor read address, through logic that preemption did not change
 ``make trace-release``                         all sixteen pairs of traces equal those of the release 1.0 RTL, from 219 transfers to 24,923
 =============================================  ==========================================================================
+
 Not run for this part: the top-level URGENT tests, which need the other
 units' parts, ``make coverage`` and ``make mutants`` as a whole, and no
 mutant row was drawn in the new front-end files.
-=======
+
 Murphi models
 -------------
 
