@@ -375,7 +375,7 @@ to V4. The review of preemption and soft outputs added P1 to P5.
      - ``make test-top_preempt`` on both builds, with and without URGENT,
        printing the bound and both latencies. The testbench fails the run
        unless L's record shows every block at ITER_LIMIT, and the run
-       without URGENT must miss the bound by more than 2 T_blk.
+       without URGENT must miss the bound by more than 3 T_blk.
    * - P3
      - L5 is resumed while U, an URGENT combining job, waits. L5 needs 50
        bursts through 32 reorder slots. If U's reads take the freed slots,

@@ -586,7 +586,7 @@ test                         case
 ``top_random_soft_err_s1``   the same on the mix of ``top_random_err_s1``
 ``top_throughput_soft``      the run of ``top_throughput`` with SOFT on every job, limit 2.0 Gb/s (large build only)
 ``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
-``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 2 T_blk (Preemption checks)
+``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 3 T_blk (Preemption checks)
 ``top_preempt_p1``           review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
 ``top_preempt_p3``           review row P3: L, an URGENT one-block job posted at L's LLR beat 3,000, and an URGENT rv 2 retransmission of one block, combining over the old contents of its own process, posted once the first one's record has been popped, under the cycle watchdog, with L preempted and reads of L's regions (resume reads, since L does not combine) outstanding together with the retransmission's combine reads
 ``top_preempt_quiesce``      L of 12 blocks and URGENT U (Preemption errors and mixes), quiesced at U's first LLR beat with L's blocks parked: L's record carries ABORT, STATUS.QUIESCED within 200,000 cycles, then reset and a bit-exact rerun that parks
@@ -2201,7 +2201,7 @@ backstop without a TIME write                          While TIME counts one a c
 TIME after reset                                       The testbench reads the interface chapter as TIME holding 0 in the first cycle after reset and counting from there. ``top_gov_*`` read TIME back right after each reset and would fail on a design that starts at 1.
 governed quiesce                                       ``top_gov_quiesce_mid`` replays the records and TB packets of the quiesced run, but an aborted job whose TB packet was cut after some data beats gets only range checks on CAPPED and MIN_CAP. The cut packet carries no status word, and which blocks reached the TB stream before the cut cannot be seen at the ports, so the model cannot give the two fields. At seed 7 the quiesce cut both aborted TB packets before their first data beat on the large build, and on the small build one such packet and one job without a TB packet, so the fields were checked to be 0 and the range case did not occur.
 4-bit loss intervals (``make ber-harq``)               The losses of 4-bit storage at BG2 Zc = 52 on seeds 1 and 2 (0.039 dB, 0.029 to 0.053, and 0.089 dB, 0.056 to 0.117) have intervals that do not overlap, because each interval leaves out the bias of interpolating between its own grid points. Both seeds and BG1 lie far below the 0.25 dB target, so the target stands as met, but an interval alone understates the spread.
-preemption target's miss                               The preemption chapter asks that the run without URGENT miss the bound by several T_blk, and ``top_preempt`` takes that as more than 2 T_blk. With two engines the miss is about 8 T_blk of decoding less T_in + 2 T_blk, so at most about 3 T_blk whatever the rate, and the large build misses by 3.13 T_blk at seed 7 and at seed 1 (the small build by 7.96 at seed 7), so a threshold of 3 would pass with little margin.
+preemption target's miss                               The preemption chapter asks that the run without URGENT miss the bound by several T_blk, and ``top_preempt`` takes that as more than 3 T_blk. With two engines the miss is about 8 T_blk of decoding less T_in + 2 T_blk, so at most about 3 T_blk whatever the rate, and the large build misses by 3.13 T_blk at seed 7 and at seed 1 (the small build by 7.96 at seed 7), so the large build passes with a margin of 0.13 T_blk (about 750 cycles). A longer job would widen it, but the target case is fixed at 16 blocks.
 preemption check strength                              The TID, PREEMPTED, counter, latency and first-record checks failed on the RTL from before preemption, as the Preemption checks say. The ring order of records served without URGENT, the resolution of a free TID and the block order of soft packets within a job have not been seen to fail on a faulty design, because the tests are written without reading the RTL and no fault was planted for them.
 SOFT with URGENT                                       ``top_preempt_p1`` runs SOFT on a long job and an URGENT job that overtakes it, with soft packets matched by TAG and block index. No test holds the soft stream while blocks park or resume. The scheduler's bench gives half of the blocks SOFT among parked and resumed ones and checks every soft packet against the order sent.
 front-end resume runs                                  The limit of 16 runs of parked blocks rests on the argument in the front end chapter and is asserted by ``pud_frontend_chk`` in every simulation, but not proved. The scheduler model of ``frontend_urgent`` parks blocks at random rather than by the park rules, so it does not build the case that the argument bounds (a job whose rblk records lag while it parks again).

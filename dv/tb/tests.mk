@@ -551,15 +551,15 @@ endif
 # and U are posted together once its record has been popped. U's status beat
 # must leave within T_in + 2 T_blk + T_alone of its post and its record
 # within the HARQ write latency after it, with T_in and T_blk of L from the
-# interface chapter. The same run without URGENT must miss the bound by 2
-# T_blk. Every output of both runs is checked against the model as always.
+# interface chapter. The same run without URGENT must miss the bound by 3
+# T_blk, which we take as several. Every output of both runs is checked against the model as always.
 # The URGENT run must also park more blocks than the HARQ block table holds
 # (review row P4).
 TB_PREEMPT_BASE := --bg 1 --zc 384 --qm 4 --layers 2 --rate 0.5 --iter-limit 25
 TB_PREEMPT := $(TB_PREEMPT_BASE) --jobs 3 --combine-seq 0 --cbs-seq 1,16,1 --process-seq 1,0,2 \
   --snr-seq=15,-2,15 --post-after-records 1
 TB_PREEMPT_OPTS := +llr_gap_pct=0 +ready_pct=100 +mem_ready_pct=100 +check_stats +latency_jobs=0,1,2
-PREEMPT_MISS_BLOCKS := 2
+PREEMPT_MISS_BLOCKS := 3
 
 TESTS += top_preempt
 .PHONY: test-top_preempt
