@@ -109,7 +109,7 @@ oldest slot, or failing that the first from slot 0. The pick is registered
 and checked against the slot table when it is taken, so an URGENT record
 enters the FIFO two cycles after its last part, and two URGENT records
 written ahead of the oldest leave at least two cycles apart. If the oldest
-becomes writable in the cycle a pick is due, the oldest goes first. The slot
+becomes complete in the cycle a pick is due, the oldest goes first. The slot
 of an URGENT record written this way is marked, and when the oldest pointer
 reaches a marked slot it steps over it in one cycle and clears the mark. The
 front end cannot reuse that slot before then, because it waits for the next
@@ -236,7 +236,11 @@ Jobs whose blocks were parked never get a TB status or a HARQ report once
 the units drop their parked blocks under quiesce, so they are among the jobs
 written here, with ABORT and PREEMPTED. An URGENT job that completed ahead of
 them has its record already, and its marked slot is stepped over, so the
-forced records follow in ring order after it.
+forced records follow in ring order after it. A complete URGENT job whose
+record is still due, for example because the FIFO was full, goes ahead of
+an incomplete oldest job here as well. The force only enables the write of
+the oldest job and never selects a record, which keeps the idle levels of
+the units off the record mux.
 
 The park ring registers PARK_BASE_LO, PARK_BASE_HI and PARK_BLOCKS take
 writes only while IDLE is set, and ignore them otherwise with an OKAY
@@ -300,9 +304,10 @@ without ``job_urgent``, an URGENT job waiting while the FIFO is full and
 entering on a pop with the oldest still in flight, slots reused after being
 freed out of order, the oldest completing one cycle after an URGENT job,
 complete URGENT jobs on both sides of the slot wrap, an URGENT oldest job with
-another URGENT job behind an incomplete one, and a quiesce that forces ABORT
+another URGENT job behind an incomplete one, a quiesce that forces ABORT
 records for two parked jobs and an incomplete URGENT job after an URGENT job
-already written. Every record's slot and cycle is logged and checked.
+already written, and a quiesce with the FIFO full in which a complete URGENT
+job must still go ahead of the forced oldest job. Every record's slot and cycle is logged and checked.
 
 The test ends with a random run from reset: 400 jobs reported in slot
 rotation, about a third of them URGENT and an eighth served without
@@ -316,8 +321,8 @@ forced, and all four words. It also fails a run in which a complete job that
 may be written (the oldest, or an URGENT one) waits 8 cycles with room in the
 FIFO while no record is written, and it checks STAT_JOBS, STAT_PARKED,
 STAT_RESUMED and STAT_PREEMPT at the end. At seed 7 the run writes 410
-records, 24 of them ahead of an older job and 9 forced by the quiesce, with
-the FIFO full for 6,873 cycles (``make test-regs``).
+records, 32 of them ahead of an older job and 6 forced by the quiesce, with
+the FIFO full for 6,537 cycles (``make test-regs``).
 
 ``pud_regs_chk`` checks the AXI4-Lite response rules, the interrupt level
 and the FIFO bound. From the job reports and events alone it checks that a

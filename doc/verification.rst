@@ -1521,11 +1521,11 @@ row register at all.
      - proved
      - passed (``cb_sched_e2``)
    * - ``pud_regs``
-     - 17,512
-     - 27,972
+     - 17,558
+     - 27,384
      - 0
-     - +921.4 / +78.8
-     - +1227.7 / +9.1
+     - +888.9 / +75.5
+     - +1176.2 / +8.8
      - 0
      - proved
      - passed (``regs``)
