@@ -745,24 +745,26 @@ run                                                 result
 ``make formal-harq_quiesce``                        passed to depth 20 in 15 minutes, every pbit 0
 ``make formal-harq_park``                           passed to depth 16 in 95 s
 ``make formal-harq_equiv_M37``                      proved (PDR) in under a minute
-``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 37,958 cells,
-                                                    367 ps of setup slack at 2.5 ns before buffering
-                                                    and 283 ps by the layout estimate
+``make synth SYNTH_TOP=pud_harq``                   with ``SYNTH_F=rtl/harq/harq.f``: 38,116 cells,
+                                                    253 ps of setup slack at 2.5 ns before buffering
+                                                    and 330 ps by the layout estimate
 ``dv/coverage/run.py --only`` (HARQ benches)        478 of 478 lines and 314 of 314 branches of
                                                     ``rtl/harq``, 10 of 10 cover points, over the 36
                                                     HARQ benches (a partial run, not the coverage
                                                     figure)
-``make pnr-harq``                                   66,043 routed cells, 25 macros, setup and hold
-                                                    met at WC (+677.1 / +66.5 ps) and BC
-                                                    (+1144.8 / +2.6 ps), no DRC violation,
+``make pnr-harq``                                   67,696 routed cells, 25 macros, setup and hold
+                                                    met at WC (+179.7 / +70.1 ps) and BC
+                                                    (+1065.9 / +5.2 ps), no DRC violation,
                                                     equivalence proved, netlist test passed on ten
                                                     cases, two of them with parking
 ==================================================  ====================================================
 
 The models and the proof of M37 were last run before the read issue spacing
 and were not repeated for it or for parking. The layout grew from
-46,416 to 66,043 routed cells with parking. Two earlier layouts, before the
-AR address came from registers, met WC setup by only +173 and +221 ps.
+46,416 to 67,696 routed cells with parking. WC setup slack moves a lot
+between layouts of nearly the same RTL: +173 and +221 ps before the AR
+address came from registers, +677 ps after it, and +179.7 ps with the write
+issue's own copy flags, the last RTL.
 
 Blocks without HARQ4 behaved as in release 1.0 cycle for cycle until the read
 issue spacing, which we checked by tracing every output port of the unit in
