@@ -65,6 +65,18 @@ module pud_fe_resume (
   // only while the queue is empty
   wire                   runs_held = cmd_head_reg != wr_ptr_reg;
 
+  // Resumed commands that went to an engine, less the HARQ block records
+  // built. A quiesce stops new parks and the command stream, but the HARQ
+  // manager still needs the block record of every resumed block whose command
+  // an engine took, or its lines never come. So the block stream runs on
+  // under quiesce while this count is positive, and only then are the runs
+  // dropped. The scheduler takes commands with quiesce low only to send them
+  // to an engine.
+  localparam NEED_W = OWED_W + 1;
+
+  reg signed [NEED_W-1:0] need_reg;
+  wire blk_catch_up = quiesce && (need_reg > 0);
+
   // Park events are registered first, which keeps the scheduler's decision
   // logic off the run queue
   reg                   park_valid_reg;
@@ -127,7 +139,7 @@ module pud_fe_resume (
   wire blk_next = (blk_head_reg != wr_ptr_reg) && !blk_pending && (blk_head_reg + 1'b1 != wr_ptr_reg);
 
   always @(posedge clk) begin
-    if (!rst_n || quiesce) begin
+    if (!rst_n || (quiesce && !blk_catch_up)) begin
       wr_ptr_reg    <= {PTR_W{1'b0}};
       cmd_head_reg  <= {PTR_W{1'b0}};
       blk_head_reg  <= {PTR_W{1'b0}};
@@ -199,7 +211,15 @@ module pud_fe_resume (
   wire blk_room = ({1'b0, blk_level} + {1'b0, blk_stage_valid_reg}) < OUT_DEPTH;
 
   assign cmd_fire = !quiesce && cmd_pending && cmd_room;
-  assign blk_fire = !quiesce && blk_pending && blk_room;
+  assign blk_fire = (!quiesce || blk_catch_up) && blk_pending && blk_room;
+
+  wire cmd_sent = m_rcmd_valid && m_rcmd_ready && !quiesce;
+
+  always @(posedge clk) begin
+    if (!rst_n) need_reg <= {NEED_W{1'b0}};
+    else need_reg <= need_reg + $signed({{(NEED_W - 1) {1'b0}}, cmd_sent}) -
+        $signed({{(NEED_W - 1) {1'b0}}, blk_fire});
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -324,7 +344,8 @@ module pud_fe_resume (
   wire [OWED_W-1:0] blk_built = {{(OWED_W - 2) {1'b0}}, blk_level} + {{(OWED_W - 1) {1'b0}}, blk_stage_valid_reg};
   wire [OWED_W-1:0] cmd_owed_next = (quiesce ? cmd_built : cmd_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
       {{(OWED_W - 1) {1'b0}}, cmd_taken};
-  wire [OWED_W-1:0] blk_owed_next = (quiesce ? blk_built : blk_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
+  wire [OWED_W-1:0] blk_still = blk_catch_up ? need_reg[OWED_W-1:0] : {OWED_W{1'b0}};
+  wire [OWED_W-1:0] blk_owed_next = (quiesce ? blk_built + blk_still : blk_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
       {{(OWED_W - 1) {1'b0}}, blk_taken};
 
   always @(posedge clk) begin
