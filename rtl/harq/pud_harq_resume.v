@@ -150,7 +150,18 @@ module pud_harq_resume #(
   wire issue_final = (issue_burst_reg == issue_burst_last);
   wire [ID_W-1:0] issue_id_next = (issue_id_reg == ID_LAST) ? ID_FIRST : issue_id_reg + 1'b1;
 
-  assign res_req = issue_active_reg && !slot_busy[issue_id_reg];
+  // The slot lookup is registered, because its ID mux and the read issue's
+  // choice behind it are too deep for one cycle. Only this issue takes IDs of
+  // the resume share, so a slot seen free stays free, and after a grant we
+  // skip a cycle to look up the next ID. ARs go out 16 cycles apart anyway.
+  reg res_req_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) res_req_reg <= 1'b0;
+    else res_req_reg <= issue_active_reg && !res_grant && !quiesce && !slot_busy[issue_id_reg];
+  end
+
+  assign res_req = issue_active_reg && res_req_reg;
   assign res_addr = issue_base_reg + {
     {(ADDR_W - NLINES_W - LINE_BYTES_W) {1'b0}}, issue_burst_reg, {(BURST_W + LINE_BYTES_W) {1'b0}}
   };
