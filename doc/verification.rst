@@ -608,7 +608,7 @@ test                         case
 ``top_preempt_uci_only``     an URGENT UCI-only job behind L: nothing parks, its record ahead of L's
 ``top_preempt_rejected``     an URGENT job with a wrong MAGIC behind L: DESC record ahead of L's, nothing parks
 ``top_preempt_two_urgent``   L, U1, a job X without URGENT, U2: at least 5 blocks parked, U2's record ahead of X's
-``top_preempt_pin``          L at 8 dB and ITER_LIMIT 25, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins, so L's resume reads return L's values
+``top_preempt_pin``          L combining over old contents at ITER_LIMIT 25, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins (X's input stalls 20,093 cycles on the large build), so L's resume reads return L's values
 ``top_preempt_backlog``      L of 18 blocks and U: at least 9 blocks parked, more than the HARQ manager's block table holds
 ``top_preempt_gov``          L and U with GOV, CBS and deadlines near the middle, with the governor's post-check
 ``top_preempt_cbs``          L and U with CBS, with the governor's post-check

@@ -668,9 +668,10 @@ $(eval $(call top_test,preempt_two_urgent,$(TB_PRE_TWO),+record_ahead=3:2 +min_p
 
 # A new transmission X of 12 blocks on L's process behind U. X parks while
 # L's blocks wait, and its write-backs must wait for the pins of L's parked
-# blocks, or L's resume reads would return X's values. L runs at 8 dB, where
-# its blocks decode to ITER_LIMIT 25, so its pins last while X's lines come.
-TB_PRE_PIN := $(TB_PRE) --jobs 3 --cbs-seq 12,1,12 --combine-seq 0 --process-seq 0,1,0 --urgent-seq 0,1,0 \
+# blocks, or L's resume reads would return X's values. L combines over old
+# contents, so its blocks run every row to ITER_LIMIT 25 and its pins last
+# while X's lines come.
+TB_PRE_PIN := $(TB_PRE) --jobs 3 --cbs-seq 12,1,12 --combine-seq 1,0,0 --process-seq 0,1,0 --urgent-seq 0,1,0 \
   --snr-seq 8,20,20 --iter-limit 25
 $(eval $(call top_test,preempt_pin,$(TB_PRE_PIN),+min_parked=12 +check_stats))
 
