@@ -584,57 +584,57 @@ of error beats on ``axi_err`` and the stray count, and
 offers a block record in the first cycle after reset. The bound checker
 ``pud_harq_chk`` runs in every test.
 
-======================  ===================================================================
-test                    case
-======================  ===================================================================
-``harq_r1``             new then combine, combine then combine, combine then new, C of 1 and 3
-``harq_random``         80 random blocks on six regions, latency up to 400
-``harq_ooo``            the same with short latency and no backpressure, so bursts overtake
-``harq_error``          error responses on R and B, job reports of jobs with 1 to 3 blocks
-``harq_stray``          40 stray R beats and 20 stray B responses
-``harq_reset_keep``     reset with reads open, memory not reset, late beats counted as strays
-``harq_reset_mem``      reset with reads open, memory reset too
-``harq_quiesce``        quiesce with reads open and a write burst half sent, then reset
-``harq_backpressure``   ready at 30 % on AXI and 25 % on ``m_ld``
-``harq_perf``           792-line retransmission, lines per cycle through the combine
-``harq_random_init``    ``harq_random`` with the unit started from a random state
-``harq4_r1``            4-bit new then combine, C of 1 and 3, blocks of 17 to 792 lines, and
-                        combining blocks that reach 30 % of their lines, so half lines go
-                        out with their strobes off
-``harq4_bursts``        4-bit blocks of 1 to 32 lines (every length of the last burst with
-                        both line parities) and of 791 and 792 lines, new then combine, and
-                        three adjacent 792-line blocks of one process up to the region end
-``harq4_random``        80 random blocks, 8-bit on one UE and 4-bit on the other, latency up
-                        to 400
-``harq4_ooo``           the same with short latency and no backpressure, so bursts overtake
-``harq4_error``         the same with error responses on 16 read lines and 10 write bursts
-``harq4_reset_keep``    reset with 4-bit reads open, memory not reset
-``harq4_reset_mem``     reset with 4-bit reads open, memory reset too
-``harq4_quiesce``       quiesce with 4-bit reads open and a write burst half sent, then reset
-``harq4_quiesce_read``  quiesce while an AR of a 4-bit block waits for ``arready``
-``harq4_backpressure``  ``harq4_random`` with ready at 30 % on AXI and 25 % on ``m_ld``
-``harq4_tail``          4-bit blocks that end inside their last line, on regions that hold
-                        old codes everywhere, combining or not, last line touched or not
-``harq4_write_stall``   mostly new transmissions of 100 to 300 lines against 8 % ready on
-                        AXI, so the write line queue fills in both formats
-``harq4_perf``          ``harq_perf`` with a 4-bit block
-``harq_park``           40 jobs, a quarter URGENT, blocks parked as the scheduler parks them
-``harq_park_ooo``       the same with short latency, no backpressure and no gaps in the bits
-``harq_park_error``     the same with error responses on 12 lines and 8 write bursts, which
-                        resume reads of those lines meet too
-``harq_park_pin``       four rounds of a parked job A, an URGENT job, and job B writing A's
-                        region, combining or new, so B's writes wait for A's pins
-``harq_park_big``       five parked 792-line blocks, resumed back to back, with the resume
-                        rate
-``harq4_park``          five 4-bit blocks parked at once into a ring of two slots, then 40
-                        jobs of both formats
-``harq_park_backpressure`` ``harq_park`` with ready at 30 % on AXI and 25 % on ``m_ld``
-``harq_park_quiesce``   quiesce with parked blocks, resume reads and a write burst open
-``harq_park_quiesce_resume`` quiesce while a resume read has bursts left to issue
-``harq_park_reset``     reset with parked blocks and reads open, memory not reset
-``harq_park_restart``   a 20-burst retransmission, 16 new transmissions and an URGENT job, so
-                        the split of the read IDs starts with the combine in the upper half
-======================  ===================================================================
+==============================  ===================================================================
+test                            case
+==============================  ===================================================================
+``harq_r1``                     new then combine, combine then combine, combine then new, C of 1 and 3
+``harq_random``                 80 random blocks on six regions, latency up to 400
+``harq_ooo``                    the same with short latency and no backpressure, so bursts overtake
+``harq_error``                  error responses on R and B, job reports of jobs with 1 to 3 blocks
+``harq_stray``                  40 stray R beats and 20 stray B responses
+``harq_reset_keep``             reset with reads open, memory not reset, late beats counted as strays
+``harq_reset_mem``              reset with reads open, memory reset too
+``harq_quiesce``                quiesce with reads open and a write burst half sent, then reset
+``harq_backpressure``           ready at 30 % on AXI and 25 % on ``m_ld``
+``harq_perf``                   792-line retransmission, lines per cycle through the combine
+``harq_random_init``            ``harq_random`` with the unit started from a random state
+``harq4_r1``                    4-bit new then combine, C of 1 and 3, blocks of 17 to 792 lines, and
+                                combining blocks that reach 30 % of their lines, so half lines go
+                                out with their strobes off
+``harq4_bursts``                4-bit blocks of 1 to 32 lines (every length of the last burst with
+                                both line parities) and of 791 and 792 lines, new then combine, and
+                                three adjacent 792-line blocks of one process up to the region end
+``harq4_random``                80 random blocks, 8-bit on one UE and 4-bit on the other, latency up
+                                to 400
+``harq4_ooo``                   the same with short latency and no backpressure, so bursts overtake
+``harq4_error``                 the same with error responses on 16 read lines and 10 write bursts
+``harq4_reset_keep``            reset with 4-bit reads open, memory not reset
+``harq4_reset_mem``             reset with 4-bit reads open, memory reset too
+``harq4_quiesce``               quiesce with 4-bit reads open and a write burst half sent, then reset
+``harq4_quiesce_read``          quiesce while an AR of a 4-bit block waits for ``arready``
+``harq4_backpressure``          ``harq4_random`` with ready at 30 % on AXI and 25 % on ``m_ld``
+``harq4_tail``                  4-bit blocks that end inside their last line, on regions that hold
+                                old codes everywhere, combining or not, last line touched or not
+``harq4_write_stall``           mostly new transmissions of 100 to 300 lines against 8 % ready on
+                                AXI, so the write line queue fills in both formats
+``harq4_perf``                  ``harq_perf`` with a 4-bit block
+``harq_park``                   40 jobs, a quarter URGENT, blocks parked as the scheduler parks them
+``harq_park_ooo``               the same with short latency, no backpressure and no gaps in the bits
+``harq_park_error``             the same with error responses on 12 lines and 8 write bursts, which
+                                resume reads of those lines meet too
+``harq_park_pin``               four rounds of a parked job A, an URGENT job, and job B writing A's
+                                region, combining or new, so B's writes wait for A's pins
+``harq_park_big``               five parked 792-line blocks, resumed back to back, with the resume
+                                rate
+``harq4_park``                  five 4-bit blocks parked at once into a ring of two slots, then 40
+                                jobs of both formats
+``harq_park_backpressure``      ``harq_park`` with ready at 30 % on AXI and 25 % on ``m_ld``
+``harq_park_quiesce``           quiesce with parked blocks, resume reads and a write burst open
+``harq_park_quiesce_resume``    quiesce while a resume read has bursts left to issue
+``harq_park_reset``             reset with parked blocks and reads open, memory not reset
+``harq_park_restart``           a 20-burst retransmission, 16 new transmissions and an URGENT job, so
+                                the split of the read IDs starts with the combine in the upper half
+==============================  ===================================================================
 
 The parking tests drive a behavioural scheduler side. It sends the pbits in
 block order, a 0 with its lord bit in the same cycle, and a resume (a lord

@@ -50,7 +50,14 @@ and an 8-LLR ingest, for a small-cell SoC.
   - SOFT, soft outputs for iterative receivers: the a-posteriori value of
     every non-filler circular-buffer position of each code block, saturated
     to 8 bits in the layout of the HARQ image, on a new 256-bit stream
-    `m_axis_soft` in retire order.
+    `m_axis_soft` in retire order;
+  - URGENT, preemption at code-block boundaries: an URGENT job overtakes
+    earlier jobs at the engines. Blocks of earlier jobs park (combined and
+    written back to their HARQ region, and for HARQ4 also to a park ring that
+    software provides) and resume from memory once the URGENT job's blocks
+    are out. The TB stream carries the two kinds of job's packets interleaved
+    by `m_axis_tb_tid`, completion records may overtake, and three counters
+    and two record flags show what happened.
 - Every completion record carries the ring index of its descriptor.
 
 ## Using it
@@ -75,7 +82,7 @@ model/pusch.py --random N` writes a run of N jobs drawn at random over the
 whole parameter range, and `--axi-errors` adds AXI error responses to it.
 `make ber` takes `BLOCKS=N` for a short trial run, and `make ber-harq` gives
 the loss of 4-bit against 8-bit HARQ storage after combining. `make
-trace-release` compares every port transfer of six top-level tests on both
+trace-release` compares every port transfer of eight top-level tests on both
 builds with the release 1.0 RTL, taken from the repository history. `make model` needs
 Debian's `rumur` package, and `make synth` of the large build takes about 10
 minutes and 9 GB.
@@ -121,7 +128,7 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | decoded throughput with SOFT on every job, BG1 Zc=384, every row, 8 full iterations | 2.0 Gb/s at 400 MHz | 2.115 Gb/s, as without SOFT | `make test-top_throughput_soft` |
 | SOFT rate with early stops, BG1 Zc=384 blocks of 9,828 LLRs that stop after two iterations | at most 794 soft port cycles a block (4.237 Gb/s of TB bits), the engine chapter's figure | 4.243 Gb/s | `make test-top_soft_rate` |
 | slot-deadline governor, 12 jobs of two BG1 blocks whose decoding needs 1.5 times the time before their deadlines at ITER_LIMIT and 0.19 times at MIN_ITER | every governed TB status beat by its deadline, and the same train without GOV late | small: 0 of 12 late with GOV (smallest slack 67 cycles), 12 of 12 late without (-40,769). Large: 0 of 12 late with GOV (smallest slack 35 cycles), 12 of 12 late without (-22,087) | `make test-top_governor`, both builds |
-| preemption, an URGENT job of one BG1 Zc=384 block behind a new transmission of 16 such blocks at ITER_LIMIT 25, from its post to its TB status beat | T_in + 2 T_blk + T_alone (interface chapter): 30,938 cycles (large), 48,953 (small) | 20,450 cycles (large), 37,605 (small), its record 4 cycles later; 48,747 and 94,227 without URGENT | `make test-top_preempt`, both builds |
+| preemption, an URGENT job of one BG1 Zc=384 block behind a new transmission of 16 such blocks at ITER_LIMIT 25, from its post to its TB status beat | T_in + 2 T_blk + T_alone (interface chapter): 30,938 cycles (large), 48,953 (small) | 20,450 cycles (large), 37,605 (small), its record 4 cycles later; 48,747 and 94,227 without URGENT, which the test requires to miss by 3 T_blk (3.13 and 7.96 T_blk). Seed 1: 20,489 and 37,621; 48,753 and 94,308 | `make test-top_preempt`, both builds |
 | read slots per iteration, every row active | 316 + 12 (BG1), 197 + 12 (BG2) | 324 (BG1), 206 (BG2) | `make test-engine` |
 | soft packet of an engine, BG1 Zc=384, blocks that stop after one iteration, soft stream ready | none in the requirements; the engine chapter's packer rate: at most the lines plus 2 cycles from first line to last | at most 2 cycles over the lines (5 packets of 792 lines); packets 912 cycles apart, the pace of the channel lines | `make test-engine_soft_rate` |
 | soft packer alone, Zc a multiple of 32 from 64 up, stream ready | the lines plus 2 cycles a packet | 31 packets, none over | `make test-engine_pack_rate` |
@@ -178,10 +185,10 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 48,749 | 5 | +280 ps |
-| `pud_harq` | 23,941 | 21 | +336 ps |
+| `pud_harq` (with parking and resuming) | 38,116 | 25 | +253 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
-| `pud_regs` | 14,744 | 0 | +188 ps |
-| `pud_crc_deseg` | 7,776 | 2 | +489 ps |
+| `pud_regs` | 17,558 | 0 | see `doc/verification.rst` |
+| `pud_crc_deseg` (with its second context) | 8,779 | 4 | +380 ps |
 | `pud_cb_sched` (with the soft output and the park decisions) | 5,042 | 0 | +421 ps |
 
 Each engine's soft buffer places 48 `fakeregfile_128x64` (12 banks of 68
@@ -207,11 +214,11 @@ routed:
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
 | `pud_cb_sched` (with the soft output and the park decisions) | 14,823 | 0 | +303.9 / +30.4 | +898.2 / +9.6 | 0 | proved |
-| `pud_regs` | 25,156 | 0 | +802.7 / +57.5 | +1135.7 / +9.4 | 0 | proved |
+| `pud_regs` | 27,384 | 0 | +888.9 / +75.5 | +1176.2 / +8.8 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
 | `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
-| `pud_crc_deseg` | 14,080 | 2 | +296.2 / +74.2 | +956.8 / +5.0 | 0 | proved |
+| `pud_crc_deseg` | 16,152 | 4 | +232.4 / +72.5 | +936.6 / +9.3 | 0 | proved |
 | `pud_frontend` | 74,933 | 5 | +326.7 / +11.1 | +987.6 / +8.5 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
