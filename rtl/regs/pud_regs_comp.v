@@ -96,47 +96,75 @@ module pud_regs_comp (
   // because the idle levels behind it come from every unit and must stay off
   // the record mux.
   wire [`PUD_SLOT_W-1:0] head = head_reg;
+
+  // Completeness of every slot from registers, so the oldest job's test is a
+  // one-bit lookup
+  reg [SLOTS-1:0] complete_vec;
+  integer part;
+  always @(*) begin
+    for (part = 0; part < SLOTS; part = part + 1)
+      complete_vec[part] = (got_reg[part] & expect_reg[part]) == expect_reg[part];
+  end
+
   wire head_known = known_reg[head];
-  wire head_complete = (got_reg[head] & expect_reg[head]) == expect_reg[head];
+  wire head_complete = complete_vec[head];
   wire take_pick = pick_valid_reg && known_reg[pick_slot_reg] && !(head_known && head_complete);
   wire head_go = head_known && (head_complete || force_abort) && !take_pick;
   wire write = (head_go || take_pick) && fifo_ready;
   wire [`PUD_SLOT_W-1:0] chosen = take_pick ? pick_slot_reg : head;
 
-  wire chosen_tb = got_reg[chosen][EXPECT_TB];
-  wire [`PUD_TBST_W-1:0] chosen_status = status_reg[chosen];
-  wire [`PUD_TBGOV_W-1:0] chosen_gov = gov_reg[chosen];
-  wire [`PUD_ERR_W-1:0] chosen_flags = (flags_reg[chosen] |
-      (!take_pick && !head_complete ? 8'd1 << `PUD_ERR_ABORT : 8'd0) |
-      (chosen_tb && chosen_status[`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) & RECORD_FLAGS;
-
-  wire unused_status = ^{chosen_status[63:56], chosen_status[31:30], chosen_status[7:2]};
-
-  reg [RECORD_W-1:0] record;
-  reg [31:0] word3;
-  always @(*) begin
-    record                        = {RECORD_W{1'b0}};
-    record[15:0]                  = tag_reg[chosen];
-    record[23:16]                 = chosen_flags;
-    record[24]                    = chosen_tb && chosen_status[`PUD_TBST_CRC_OK];
-    record[25]                    = chosen_tb;
-    record[26]                    = part1_reg[chosen];
-    record[`PUD_COMP0_PREEMPTED]  = preempted_reg[chosen];
-    record[`PUD_COMP0_NO_PREEMPT] = no_preempt_reg[chosen];
-    word3                         = 32'd0;
-    word3[`PUD_COMP3_RING_INDEX]  = ring_index_reg[chosen];
-    if (chosen_tb) begin
-      record[39:32] = chosen_status[`PUD_TBST_C];
-      record[47:40] = chosen_status[`PUD_TBST_FAILED_CBS];
-      record[53:48] = chosen_status[`PUD_TBST_MAX_ITERS];
-      record[63:56] = chosen_status[`PUD_TBST_EARLY_STOPS];
-      record[79:64] = chosen_status[`PUD_TBST_ITER_SUM];
-      word3[`PUD_COMP3_CAPPED] = chosen_gov[`PUD_TBGOV_CAPPED];
-      word3[`PUD_COMP3_MIN_CAP] = chosen_gov[`PUD_TBGOV_MIN_CAP];
-      word3[`PUD_COMP3_LATE] = chosen_gov[`PUD_TBGOV_LATE];
+  // Records of the oldest job and of the URGENT pick are formed side by side,
+  // and the pick between them is the last step before the FIFO and the
+  // interrupt, because the lookups behind them are too deep to follow it.
+  function [`PUD_ERR_W-1:0] flags_of;
+    input [`PUD_SLOT_W-1:0] slot;
+    input forced;
+    begin
+      flags_of = (flags_reg[slot] | (forced ? 8'd1 << `PUD_ERR_ABORT : 8'd0) |
+          (got_reg[slot][EXPECT_TB] && status_reg[slot][`PUD_TBST_ABORT] ? 8'd1 << `PUD_ERR_ABORT : 8'd0)) &
+          RECORD_FLAGS;
     end
-    record[127:96] = word3;
-  end
+  endfunction
+
+  function [RECORD_W-1:0] record_of;
+    input [`PUD_SLOT_W-1:0] slot;
+    input forced;
+    reg tb;
+    reg [31:0] word3;
+    begin
+      tb                              = got_reg[slot][EXPECT_TB];
+      record_of                       = {RECORD_W{1'b0}};
+      record_of[15:0]                 = tag_reg[slot];
+      record_of[23:16]                = flags_of(slot, forced);
+      record_of[24]                   = tb && status_reg[slot][`PUD_TBST_CRC_OK];
+      record_of[25]                   = tb;
+      record_of[26]                   = part1_reg[slot];
+      record_of[`PUD_COMP0_PREEMPTED] = preempted_reg[slot];
+      record_of[`PUD_COMP0_NO_PREEMPT] = no_preempt_reg[slot];
+      word3                           = 32'd0;
+      word3[`PUD_COMP3_RING_INDEX]    = ring_index_reg[slot];
+      if (tb) begin
+        record_of[39:32] = status_reg[slot][`PUD_TBST_C];
+        record_of[47:40] = status_reg[slot][`PUD_TBST_FAILED_CBS];
+        record_of[53:48] = status_reg[slot][`PUD_TBST_MAX_ITERS];
+        record_of[63:56] = status_reg[slot][`PUD_TBST_EARLY_STOPS];
+        record_of[79:64] = status_reg[slot][`PUD_TBST_ITER_SUM];
+        word3[`PUD_COMP3_CAPPED]  = gov_reg[slot][`PUD_TBGOV_CAPPED];
+        word3[`PUD_COMP3_MIN_CAP] = gov_reg[slot][`PUD_TBGOV_MIN_CAP];
+        word3[`PUD_COMP3_LATE]    = gov_reg[slot][`PUD_TBGOV_LATE];
+      end
+      record_of[127:96] = word3;
+    end
+  endfunction
+
+  wire [RECORD_W-1:0] head_record_w = record_of(head, !head_complete);
+  wire [RECORD_W-1:0] pick_record_w = record_of(pick_slot_reg, 1'b0);
+  wire [RECORD_W-1:0] record = take_pick ? pick_record_w : head_record_w;
+  wire [`PUD_ERR_W-1:0] chosen_flags = record[23:16];
+  wire chosen_tb = record[25];
+  wire chosen_crc_ok = take_pick ? status_reg[pick_slot_reg][`PUD_TBST_CRC_OK] : status_reg[head][`PUD_TBST_CRC_OK];
+  wire chosen_late = chosen_tb && (take_pick ? gov_reg[pick_slot_reg][`PUD_TBGOV_LATE] :
+      gov_reg[head][`PUD_TBGOV_LATE]);
 
   // URGENT pick, the first complete URGENT job above the oldest slot or else
   // from slot 0. It is registered to keep the scan off the record mux, and
@@ -266,7 +294,7 @@ module pud_regs_comp (
   assign written_slot = chosen;
   assign written_flags = chosen_flags;
   assign written_tb = chosen_tb;
-  assign written_crc_ok = chosen_status[`PUD_TBST_CRC_OK];
-  assign written_late = chosen_tb && chosen_gov[`PUD_TBGOV_LATE];
+  assign written_crc_ok = chosen_crc_ok;
+  assign written_late = chosen_late;
 
 endmodule
