@@ -90,6 +90,7 @@ module pud_frontend_chk (
     input wire                          resume_held,
     input wire                          cmd_fire,
     input wire                          blk_fire,
+    input wire                          blk_catch_up,
     input wire                          cmd_stage_valid,
     input wire                          blk_stage_valid,
     input wire                          cmd_queue_ready,
@@ -282,11 +283,11 @@ module pud_frontend_chk (
   else $error("frontend: rblk record with its queue full");
 
   a_no_resume_in_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) quiesce |-> !cmd_fire && !blk_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce |-> !cmd_fire && (!blk_fire || blk_catch_up))
   else $error("frontend: resume record started under quiesce");
 
   a_runs_dropped_in_quiesce :
-  assert property (@(posedge clk) disable iff (!rst_n) quiesce |=> !runs_pending)
+  assert property (@(posedge clk) disable iff (!rst_n) quiesce && !blk_catch_up |=> !runs_pending)
   else $error("frontend: runs of parked blocks kept under quiesce");
 
   a_idle_with_runs :
@@ -409,6 +410,7 @@ bind pud_frontend pud_frontend_chk u_frontend_chk (
                         m_rcmd_valid || m_rblk_valid),
     .cmd_fire          (u_resume.cmd_fire),
     .blk_fire          (u_resume.blk_fire),
+    .blk_catch_up      (u_resume.blk_catch_up),
     .cmd_stage_valid   (u_resume.cmd_stage_valid_reg),
     .blk_stage_valid   (u_resume.blk_stage_valid_reg),
     .cmd_queue_ready   (u_resume.unused_cmd_ready),

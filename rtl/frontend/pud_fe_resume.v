@@ -71,11 +71,15 @@ module pud_fe_resume (
   // an engine took, or its lines never come. So the block stream runs on
   // under quiesce while this count is positive, and only then are the runs
   // dropped. The scheduler takes commands with quiesce low only to send them
-  // to an engine.
+  // to an engine. The count takes a built record from the block stage a cycle
+  // after it fires, which keeps the run queue's compares off its adder, so
+  // under quiesce the stream fires at most every other cycle.
   localparam NEED_W = OWED_W + 1;
 
   reg signed [NEED_W-1:0] need_reg;
-  wire blk_catch_up = quiesce && (need_reg > 0);
+  reg blk_stage_valid_reg;
+  wire blk_catch_up = quiesce && ((need_reg > 0) || blk_stage_valid_reg);
+  wire blk_catch_fire = quiesce && (need_reg > 0) && !blk_stage_valid_reg;
 
   // Park events are registered first, which keeps the scheduler's decision
   // logic off the run queue
@@ -199,7 +203,6 @@ module pud_fe_resume (
   reg                     cmd_stage_valid_reg;
   reg [  `PUD_SLOT_W-1:0] cmd_stage_slot_reg;
   reg [     `PUD_C_W-1:0] cmd_stage_cb_reg;
-  reg                     blk_stage_valid_reg;
   reg [  `PUD_SLOT_W-1:0] blk_stage_slot_reg;
   reg [     `PUD_C_W-1:0] blk_stage_cb_reg;
   reg [     `PUD_C_W+4:0] blk_stage_cb25_reg;
@@ -211,14 +214,14 @@ module pud_fe_resume (
   wire blk_room = ({1'b0, blk_level} + {1'b0, blk_stage_valid_reg}) < OUT_DEPTH;
 
   assign cmd_fire = !quiesce && cmd_pending && cmd_room;
-  assign blk_fire = (!quiesce || blk_catch_up) && blk_pending && blk_room;
+  assign blk_fire = (!quiesce || blk_catch_fire) && blk_pending && blk_room;
 
   wire cmd_sent = m_rcmd_valid && m_rcmd_ready && !quiesce;
 
   always @(posedge clk) begin
     if (!rst_n) need_reg <= {NEED_W{1'b0}};
     else need_reg <= need_reg + $signed({{(NEED_W - 1) {1'b0}}, cmd_sent}) -
-        $signed({{(NEED_W - 1) {1'b0}}, blk_fire});
+        $signed({{(NEED_W - 1) {1'b0}}, blk_stage_valid_reg});
   end
 
   always @(posedge clk) begin
@@ -344,7 +347,7 @@ module pud_fe_resume (
   wire [OWED_W-1:0] blk_built = {{(OWED_W - 2) {1'b0}}, blk_level} + {{(OWED_W - 1) {1'b0}}, blk_stage_valid_reg};
   wire [OWED_W-1:0] cmd_owed_next = (quiesce ? cmd_built : cmd_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
       {{(OWED_W - 1) {1'b0}}, cmd_taken};
-  wire [OWED_W-1:0] blk_still = blk_catch_up ? need_reg[OWED_W-1:0] : {OWED_W{1'b0}};
+  wire [OWED_W-1:0] blk_still = (quiesce && (need_reg > 0)) ? need_reg[OWED_W-1:0] : {OWED_W{1'b0}};
   wire [OWED_W-1:0] blk_owed_next = (quiesce ? blk_built + blk_still : blk_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
       {{(OWED_W - 1) {1'b0}}, blk_taken};
 
