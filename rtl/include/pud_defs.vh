@@ -216,10 +216,9 @@
 `define PUD_SHDR_TAG 28:13
 `define PUD_SHDR_W 29
 
-// Preemption: park ring slots, decision queue and pin list
+// Preemption: park ring slots
 `define PUD_PARK_BLOCKS_W 8
 `define PUD_PARK_STRIDE_BYTES 25600
-`define PUD_DECIDE_DEPTH 4
 
 // Transport block status word: last beat of a TB packet and completion record
 `define PUD_TBST_CRC_OK 0
