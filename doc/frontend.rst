@@ -592,10 +592,16 @@ counted as strays. While QUIESCE is set no fetch starts (an address already
 presented stays valid until it is accepted, as AXI requires), but every fetch
 already issued completes and its job is derived and queued like any other.
 Records already queued keep being offered, so every consumer must keep taking
-records while it quiesces. While QUIESCE is set the front end also drops its
-runs and the park events it receives, and starts no resume record. Up to two
-records of each resume stream that were already built still leave, and their
-consumers drop them. Reset clears the runs, the region check and the record
+records while it quiesces. While QUIESCE is set the front end also ignores
+the park events it receives and starts no resume command. The HARQ manager
+still needs the block record of every resumed block whose command an engine
+took, because that block's lines must still stream, so the block stream goes
+on under QUIESCE until it has built as many records as the scheduler took
+commands before the quiesce, one every other cycle. A signed count of
+commands taken less block records built gives that number, and it takes each
+record from the block stage a cycle after it fires, which keeps the run
+queue's compares off its adder. Only then are the runs dropped. The records
+already built still leave, and the consumers drop those they do not need. Reset clears the runs, the region check and the record
 stages as well. The front end reports idle when no fetch is outstanding, no
 job is pending, the calculator is free, every queue is empty and no run,
 park event or resume record is held. The resume part of idle comes from a

@@ -118,7 +118,9 @@ that has at least one code block, no later than the cycle its first ecmd
 record is offered. The scheduler counts these jobs up and counts one down
 when it takes the last block (LAST_CB) of an URGENT job from ecmd, so the
 first park rule holds while the count is above 0. UCI-only, part-1 and
-rejected URGENT jobs have no blocks and send no ``urgent_valid``.
+rejected URGENT jobs have no blocks and send no ``urgent_valid``, but they are
+still URGENT in the register file, so their completion records may overtake
+older jobs.
 
 Front end
 ---------
@@ -335,7 +337,9 @@ Quiesce and reset
 Under quiesce the scheduler takes commands from both inputs and drops them
 as before, parks nothing and sends no park event, and pushes a pbit of 0 and
 a lord bit of 0 for every ecmd command, so the HARQ manager can drain. The
-front end drops its runs and issues no more resume records. The HARQ manager
+front end issues no more resume commands, builds the HARQ block records of
+the resumed blocks whose commands an engine took before the quiesce, and
+then drops its runs. The HARQ manager
 takes and drops rblk records without reading, and a resumed block whose lord
 bit is already queued streams zeros for every burst whose read was not
 issued, as a combine does, so the ld stream never waits on a read. Parked blocks are dropped, so
