@@ -377,6 +377,30 @@ checks took 36 minutes before coverage, so a whole run takes longer than
 that, above the aim of half an hour (known issues). Not run on this tree: ``make gates``,
 ``make ber`` and ``make model``.
 
+Runs of the merged preemption tree
+----------------------------------
+
+These runs were made on the tree that joins the five units' parts of
+preemption, with the scheduler's URGENT count wired to the HARQ manager, at
+seed 7 unless a row says otherwise. Most of them shared the machine with the
+other checks.
+
+=============================================  ==========================================================================
+run                                            result
+=============================================  ==========================================================================
+``make trace-release``                         all sixteen pairs of traces (eight tests, both builds) equal those of the release 1.0 RTL, on the final RTL; the testbench now takes the park slot size from the interface chapter, because the release comparison compiles it against the release's definitions
+``make synth BUILD=large``                     1,552,397 cells, 1,696 macros, +90.9 ps before buffering (a UCI staging address, as before), +29 ps by the layout estimate (an engine channel buffer path); the estimate misses its aim (known issues)
+``make synth BUILD=small``                     941,776 cells, 1,089 macros, +77.3 ps before buffering (the HARQ combine's park copy address), +79 ps by the estimate
+earlier whole-top runs of this tree            -198.6 ps before buffering on the HARQ read issue's address, then -90.0 ps (large) on the register file's record pick and -122.9 ps (small) on the front end's catch-up count, each fixed as the later rows of this table describe; the estimate's worst path was an engine or HARQ path at +15, +27, +150 and +37 ps in the other runs, with the engine RTL unchanged
+``make pnr-regs``                              closes at WC (+897.0 / +72.1 ps) and BC (+1183.8 / +9.1 ps), 27,460 routed cells, equivalence proved, netlist test passed, on the final RTL
+``make test-top_preempt``, seeds 7 and 1       pass on both builds (README)
+preemption tests on the final RTL              ``top_preempt_quiesce`` and ``_quiesce_tid`` (both builds), ``_p3``, ``_rejected``, ``_two_urgent``, ``top_preempt`` and ``top_random_urgent_axi_s1`` (large) pass after the last RTL changes; every other preemption test passed on the merged tree before them
+``make test-frontend_urgent``, seeds 7, 1, 2   pass with the catch-up of block records under quiesce; at seed 7 the bench's quiesce meets commands taken ahead of their block records, which the checker's earlier rule rejected
+``make test-regs``, ``regs_top``, ``_ulsch``   pass with the record pick formed side by side (``regs_top`` on both builds)
+HARQ parking tests                             the eleven ``harq_park*`` and ``harq4_park`` tests pass with the registered slot lookup of the resume read issue
+``make test-mutant_draw``                      passes after the rows whose lines moved were moved
+=============================================  ==========================================================================
+
 Runs of the scheduler's preemption
 ----------------------------------
 
@@ -2192,6 +2216,8 @@ output backpressure bound                              ``dv/tb/stall_bound.py`` 
 mutant M64 with one engine                             M64 sets the last flag of the scheduler's padding engine. With two engines that line is not built, and the induction run proves the mutant equal. With one engine it is equal only from reset, because the soft order queue's entries are not reset, and the miter from reset (``make formal-sched_equiv_M64``) was still open after 30 minutes of PDR. No test can tell it apart, so it is listed in ``dv/mutants/known.tsv`` until a proof from reset finishes.
 held soft stream bound                                 The interface chapter says which units stop behind a held ``m_axis_soft`` and that the HARQ-ACK bound holds, but gives no table of places and no LLR beat count for it, as it does for a held TB stream, and ``dv/tb/stall_bound.py`` does not cover it. The scheduler bench checks that blocks retire while the soft stream is held, and the soft output's own depth (2 beats) is fixed, but how many LLR beats the input takes before it stops has no figure and no test.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the eight listed tests reach (the two smallest lifting sizes among them, added with preemption because the scheduler's park decision meets the HARQ combine soonest on blocks of one or two lines), and a change in the testbench's own timing moves both runs alike, so it cannot show one.
+whole-top layout estimate (large)                      ``make synth BUILD=large`` gives +90.9 ps before buffering but only +29 ps by synthesis's layout estimate, against the aim of 50 ps for both. The estimate's worst path is in an engine (the channel buffer's line register), whose RTL preemption did not touch, and across the five whole-top runs of this tree it moved between engine and HARQ paths at +15, +27, +150, +37 and +29 ps, so it changes by more than the margin when other units change. Two rounds of fixes went into the paths that preemption added (the HARQ read address, the HARQ copy queue, the resume read's slot lookup, the register file's record pick and the front end's catch-up count), and the small build meets both figures (+77.3 and +79 ps). Per unit, ``make pnr`` of every changed unit closes at WC and BC. The large top's estimate is listed as missed.
+front-end catch-up under quiesce                       A resumed block whose command went to an engine before a quiesce still needs its HARQ block record, so the front end goes on building those records under quiesce (front end chapter). ``frontend_urgent`` meets that case at seed 7, but no top-level test quiesces with a resumed command ahead of its block record on purpose, so the HARQ manager's side of it (streaming zeros for that block) has run only in the HARQ unit bench.
 CI time                                                The closing ``.ci/run`` before the cuts under Check times took about 48 minutes on 8 cores. On the merged tree, with the cuts and the new tests of the soft output, the retransmission variants and the held UCI streams, a fresh-clone run took 36 minutes for every check but coverage (the small build's tests last, at 2,153 s), and coverage's run stage then needs up to about 8 minutes more at six jobs (Runs of the merged tree). That misses the aim of about half an hour. The proofs (2,074 s, ``harq_quiesce`` alone 1,654 s) and each build's tests are now of one length, so a further cut needs shorter proofs or fewer long random runs, and no mutant row or cover point has been checked against shorter random runs yet.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 8-bit retransmission trains (``top_retx_train``)       Four 8-bit combining retransmissions at BG1 Zc = 384 and E = 12672 back to back on four processes meet the keep-up figure exactly, at full memory rate because input and combine both take 792 cycles a block, and at 70% (``top_retx_train_mem70``) because the combine then runs at the memory's rate. A read burst that the testbench memory returns later than the reorder buffer allows (HARQ chapter, Sizes and rates) therefore costs input stall cycles that nothing makes up. On the large build at seed 7 the jobs after the first stall 0, 2 and 42 cycles at full rate against 4 each, and 0, 245 and 401 at 70% against 4, 344 and 344. At seed 1 they stall 0, 2 and 31 at full rate, and 0, 207 and 295 at 70%, which passes. The read issue and the combine lose no cycle at block or job boundaries, so the cost depends on the memory's latency spread alone, for which the figure gives no bound. Keeping up at these rates needs a larger reorder buffer, whose slots are no longer tied to the read IDs, and that is an architecture change. The small build's input is twice as long and keeps up (0, 0 and 1 cycles). The 4-bit trains keep up in both cases.

@@ -168,13 +168,14 @@ synthesis's layout estimate adds wires, the clock tree and port buffers.
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,521,544 | 1,690 | +90.9 ps before buffering (a UCI rate recovery staging address), +81 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
-| small | 907,679 | 1,083 | +68.0 ps before buffering, +139 ps by synthesis's layout estimate (an engine shift network path), no failing endpoint |
+| large | 1,552,397 | 1,696 | +90.9 ps before buffering (a UCI rate recovery staging address), +29 ps by synthesis's layout estimate (an engine channel buffer path), no failing endpoint; the estimate misses the aim of 50 ps (known issues) |
+| small | 941,776 | 1,089 | +77.3 ps before buffering (the HARQ combine's park copy address), +79 ps by synthesis's layout estimate, no failing endpoint |
 
-These are the runs with the soft path, the HARQ read pacing and the split
-files. Each engine's soft buffer adds 48 macros (96 on the large build).
-Before them the large build had 1,458,175 cells and 1,594 macros, and the
-small one 886,204 and 1,035.
+These are the runs with preemption. Its parts add 2 macros to CRC and
+desegmentation (a block-word bank per context) and 4 to the HARQ manager.
+Before preemption the large build had 1,521,544 cells and 1,690 macros, with
++90.9 ps before buffering and +81 ps by the estimate, and the small one
+907,679 and 1,083, with +68.0 and +139 ps.
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
@@ -187,7 +188,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_frontend` | 48,749 | 5 | +280 ps |
 | `pud_harq` (with parking and resuming) | 38,116 | 25 | +253 ps |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
-| `pud_regs` | 17,558 | 0 | see `doc/verification.rst` |
+| `pud_regs` (with the preemption registers and the URGENT record pick) | 17,561 | 0 | +529 ps |
 | `pud_crc_deseg` (with its second context) | 8,779 | 4 | +380 ps |
 | `pud_cb_sched` (with the soft output and the park decisions) | 5,042 | 0 | +421 ps |
 
@@ -214,7 +215,7 @@ routed:
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
 | `pud_cb_sched` (with the soft output and the park decisions) | 14,823 | 0 | +303.9 / +30.4 | +898.2 / +9.6 | 0 | proved |
-| `pud_regs` | 27,384 | 0 | +888.9 / +75.5 | +1176.2 / +8.8 | 0 | proved |
+| `pud_regs` | 27,460 | 0 | +897.0 / +72.1 | +1183.8 / +9.1 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
 | `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
