@@ -220,7 +220,7 @@ routed:
 | `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
 | `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
 | `pud_crc_deseg` | 16,152 | 4 | +232.4 / +72.5 | +936.6 / +9.3 | 0 | proved |
-| `pud_frontend` | 74,933 | 5 | +326.7 / +11.1 | +987.6 / +8.5 | 0 | proved |
+| `pud_frontend` | 75,366 | 5 | +430.9 / +23.4 | +1030.7 / +6.5 | 0 | proved |
 | `pud_uci_rr` | 120,520 | 128 | +393.9 / +63.0 | +949.4 / +2.5 | 0 | proved |
 | `pud_ulsch_rr` | 77,530 | 64 | +625.7 / +94.5 | +1090.5 / +9.8 | 0 | proved |
 | `pud_ldpc_engine`, 32 lanes | 149,250 | 53 | +184.8 / +66.3 | +933.7 / +14.0 | 0 | proved |
@@ -233,37 +233,44 @@ its shift networks and the soft path, whose soft buffer is 4 of its macros at
 
 ## Status
 
-Release 1.0 with four additions. HARQ4, GOV, CBS and SOFT are built in every
-unit they touch, specified in the interface chapter, followed by the model,
-and tested at the top level on both builds, in the random job mixes, by new
-mutant rows and by coverage. For SOFT each engine copies the APP memory of a
-SOFT block into a soft buffer and packs it into lines of the HARQ image, the
-scheduler sends the packets in retire order on `m_axis_soft`, STAT_SOFT
-counts them, and a job's completion record waits for its last packet. Every
-completion record carries its ring index.
+Release 1.0 with five additions. HARQ4, GOV, CBS, SOFT and URGENT are built
+in every unit they touch, specified in the interface chapter and, for
+URGENT, in its own chapter (`doc/preempt.rst`), followed by the model, and
+tested at the top level on both builds, in the random job mixes, by new
+mutant rows and by coverage. For URGENT the scheduler decides at the head of
+its block commands whether a block parks, the HARQ manager parks blocks
+(write-back only, with an 8-bit copy of HARQ4 blocks in the park ring), pins
+their regions and reads them back for their resume on a share of its read
+IDs of their own, the front end re-issues the records of parked blocks, CRC
+and desegmentation keep a second job context and interleave the TB stream by
+`m_axis_tb_tid`, and the register file writes an URGENT job's record ahead of
+older jobs. The target holds on both builds (`make test-top_preempt`, table
+above). Every completion record carries its ring index.
 
 A job that leaves the new options off runs as in release 1.0, bit for bit
 and cycle for cycle at every port, except record word 3 and the HARQ read
 issue, which now paces its ARs by the beats of each burst so that
 retransmissions stay ahead of a late read burst. `make trace-release` checks
-this outside CI against the release 1.0 RTL with that pacing applied.
-Preemption of long jobs at code-block boundaries (URGENT) and a third engine
-on a shared shift network are not built.
+this outside CI against the release 1.0 RTL with that pacing applied, on
+eight tests and both builds. A third engine on a shared shift network is not
+built.
 
-`make test` runs 184 unit and top-level tests on the large build and 180 on
-the small one, `make formal` twelve proof jobs (the governor's
-arithmetic as 30 lemmas on each build, all proved unbounded), and `make mutants` 67 one-line
-faults. Every unit closes `make pnr` with its equivalence proved.
+`make test` runs 228 unit and top-level tests on the large build and 224 on
+the small one, `make formal` thirteen proof jobs (the governor's
+arithmetic as 30 lemmas on each build, all proved unbounded), and `make
+mutants` 79 one-line faults. Every unit closes `make pnr` with its
+equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang.
 They list the thin BG2 margin, the UCI rate
 recovery's macro count above its aim, the 8-bit retransmission train that
 meets the keep-up figure exactly and has no margin for a late read burst
 (`top_retx_train` and `top_retx_train_mem70` fail on the large build), the
-engine's proof and netlist test at 32 lanes only, the
-governor's arithmetic proved for the governor alone, mutant M64 without a
-proof for one engine, CI's time above its aim, and weaknesses of some
-checks, each with its reason.
+large top's layout estimate below its aim, the engine's proof and netlist
+test at 32 lanes only, the governor's arithmetic proved for the governor
+alone, the parking proof's depth, one HARQ read-ID case of preemption that no
+test reaches, mutants M64 and M77 without a proof, CI's time above its aim,
+and weaknesses of some checks, each with its reason.
 
 py3gpp 0.6.0 from PyPI is the independent implementation that the model and
 the tests compare against.
