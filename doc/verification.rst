@@ -394,6 +394,7 @@ run                                            result
 earlier whole-top runs of this tree            -198.6 ps before buffering on the HARQ read issue's address, then -90.0 ps (large) on the register file's record pick and -122.9 ps (small) on the front end's catch-up count, each fixed as the later rows of this table describe; the estimate's worst path was an engine or HARQ path at +15, +27, +150 and +37 ps in the other runs, with the engine RTL unchanged
 ``make pnr-regs``                              closes at WC (+897.0 / +72.1 ps) and BC (+1183.8 / +9.1 ps), 27,460 routed cells, equivalence proved, netlist test passed, on the final RTL
 ``make pnr-frontend``                          closes at WC (+430.9 / +23.4 ps) and BC (+1030.7 / +6.5 ps), 48,824 synthesized and 75,366 routed cells, 5 macros, equivalence proved, netlist tests of the main and the URGENT vectors passed, on the final RTL
+``make pnr-harq``                              closes at WC (+114.1 / +18.1 ps) and BC (+1014.8 / +7.6 ps), 37,932 synthesized and 74,608 routed cells, 25 macros, equivalence proved, all ten netlist cases passed (two of them parking), on the final RTL
 ``make test-top_preempt``, seeds 7 and 1       pass on both builds (README)
 preemption tests on the final RTL              ``top_preempt_quiesce`` and ``_quiesce_tid`` (both builds), ``_p3``, ``_rejected``, ``_two_urgent``, ``top_preempt`` and ``top_random_urgent_axi_s1`` (large) pass after the last RTL changes; every other preemption test passed on the merged tree before them
 ``make test-frontend_urgent``, seeds 7, 1, 2   pass with the catch-up of block records under quiesce; at seed 7 the bench's quiesce meets commands taken ahead of their block records, which the checker's earlier rule rejected

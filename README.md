@@ -186,7 +186,7 @@ The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 | `pud_uci_demux` | 53,310 | 0 | +277 ps |
 | `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
 | `pud_frontend` | 48,749 | 5 | +280 ps |
-| `pud_harq` (with parking and resuming) | 38,116 | 25 | +253 ps |
+| `pud_harq` (with parking and resuming) | 37,932 | 25 | see `doc/verification.rst` |
 | `pud_ingest` | 16,161 | 0 | +370 ps |
 | `pud_regs` (with the preemption registers and the URGENT record pick) | 17,561 | 0 | +529 ps |
 | `pud_crc_deseg` (with its second context) | 8,779 | 4 | +380 ps |
@@ -217,7 +217,7 @@ routed:
 | `pud_cb_sched` (with the soft output and the park decisions) | 14,823 | 0 | +303.9 / +30.4 | +898.2 / +9.6 | 0 | proved |
 | `pud_regs` | 27,460 | 0 | +897.0 / +72.1 | +1183.8 / +9.1 | 0 | proved |
 | `pud_ingest` | 24,376 | 0 | +509.0 / +76.1 | +997.4 / +8.5 | 0 | proved |
-| `pud_harq` | 46,416 | 21 | +405.0 / +37.9 | +1084.5 / +5.5 | 0 | proved |
+| `pud_harq` (with parking and resuming) | 74,608 | 25 | +114.1 / +18.1 | +1014.8 / +7.6 | 0 | proved |
 | `pud_uci_demux` | 80,060 | 0 | +777.0 / +66.6 | +1125.7 / +7.1 | 0 | proved |
 | `pud_crc_deseg` | 16,152 | 4 | +232.4 / +72.5 | +936.6 / +9.3 | 0 | proved |
 | `pud_frontend` | 75,366 | 5 | +430.9 / +23.4 | +1030.7 / +6.5 | 0 | proved |
