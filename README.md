@@ -151,8 +151,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | fixed-point loss at 10% BLER, BG2 Zc=52 rate 1/3 | 0.2 dB | 0.176 dB (0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2, 0.178 dB (0.159 to 0.192) at seed 3; 1,000 blocks per point, 8,000 to 9,000 at the seven points from -0.6 to -0.1 dB | `make ber BG=2 ZC=52 SEED=1` |
 | 4-bit against 8-bit HARQ storage, loss at 10% BLER after combining rv 0 and rv 2 (QPSK, E = 1.5 K' each), BG1 Zc=384 | 0.25 dB, whole 95% interval below | 0.062 dB (95% interval 0.052 to 0.071) at seed 1, with 1,000 blocks per point and 2,000 at -0.8, -0.7 and -0.6 dB on a 0.05 dB grid; 0.047 dB (0.038 to 0.059) at seed 2, with 1,000 blocks at each of 6 points 0.1 dB apart | `make ber-harq BG=1 ZC=384 SEED=1`, `make ber-harq BG=1 ZC=384 SEED=2 REFINE=0` |
 | the same, BG2 Zc=52 | 0.25 dB, whole 95% interval below | 0.039 dB (0.029 to 0.053) at seed 1, with 4,000 or 5,000 blocks at the ten points from -0.5 to 0.4 dB; 0.089 dB (0.056 to 0.117) at seed 2, with 2,000 or 3,000 blocks at the five points from -0.6 to -0.2 dB; 1,000 blocks at every other point | `make ber-harq BG=2 ZC=52 SEED=1` (run beside the other candidate tables, see `doc/harq.rst`), `make ber-harq BG=2 ZC=52 SEED=2 REFINE=2000` |
-| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.7% lines (4231/4242), 99.6% branches (1678/1684), 51 of 51 points | `make coverage` (run by `make ci`) |
-| mutants killed | 30, at most two waived | 67 rows: 62 killed, 2 proved equivalent by formal runs (M37, M65), 2 waived as equivalent (M05, M22), and M64 a listed survivor that is equivalent with two engines and waits for a proof with one | `make mutants` (run by `make ci`) |
+| line and branch coverage of `rtl/`, and cover points | 90%, every point | before preemption: 99.7% lines (4231/4242), 99.6% branches (1678/1684), 51 of 51 points. Not yet run on this tree; the units' own benches hit every line and branch of the new preemption modules and every new cover point (`doc/verification.rst`) | `make coverage` (run by `make ci`) |
+| mutants killed | 30, at most two waived | 79 rows. The 12 drawn for preemption (M69 to M80): 11 killed, M77 a listed survivor equivalent by review; the rows whose lines the last changes moved were killed again. Before preemption the 67 rows gave 62 killed, M37 and M65 proved equivalent, M05 and M22 waived and M64 a listed survivor. The whole table has not run on this tree | `make mutants` (run by `make ci`) |
 | whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
 | synthesized top passes a top-level test | pass | pass on release 1.0's netlists, 1,367 cycles (large), 1,673 (small), bit for bit against the model, not run since | `make gates-top_smoke` |
 | control outputs known after a reset from unknown state | every valid, ready and irq known | pass on release 1.0's netlists, 4,405 cycles checked after reset, both builds, not run since | `make gates-top_reset` |
