@@ -10,7 +10,7 @@ a register FIFO.
 
 All ports are synchronous to ``clk``. ``rst_n`` is a synchronous active-low
 reset. While ``rst_n`` is low no ``valid`` or ``ready`` output is asserted and
-no transfer is accepted on any port. AXI byte order is little-endian. Soft
+no transfer is accepted on any port. A reset of one cycle is enough. AXI byte order is little-endian. Soft
 values are 8-bit two's complement numbers, positive for bit 0. An input LLR of
 -128 is read as -127, so every soft value inside and out of the block lies in
 [-127, 127].
@@ -364,7 +364,7 @@ polar-coded payload. Each value is the exact sum of every LLR that folds onto
 that position, saturated to [-127, 127]. Punctured polar positions are 0 and
 shortened ones are +127. A class whose payload is 0 has no packet. A part-1
 pass has no CSI part 2 packet. The HARQ-ACK class leaves within 64 cycles of
-the LLR beat that carries its last RE being accepted, while ``m_axis_ack`` is
+the LLR beat that carries the last LLR of its last HARQ-ACK RE being accepted, while ``m_axis_ack`` is
 ready, whatever the readiness of the other streams.
 
 Transport block stream
@@ -651,8 +651,9 @@ Lines move in bursts of 16, counted from the start of the region, so burst
 ``b`` of a block starts at byte ``512 b`` of its region and only the last
 burst of a block can be shorter. Up to 32 reads are outstanding under
 distinct IDs (0 to 31), and their responses may return in any order across
-IDs. Each AR follows the one before it by at least as many cycles as the
-earlier burst has beats. Every write uses ID 0, so writes reach memory in the
+IDs. Each AR is raised at least as many cycles after the AR before it was
+raised as that burst has beats, and only once the AR before it has been
+accepted. Every write uses ID 0, so writes reach memory in the
 order they were issued and their B responses return in that order. In a written burst of a
 job with COMBINE, the lines that the transmission did not reach are sent with
 every strobe off, and a burst with no line that it reached is not written.
@@ -922,6 +923,8 @@ Quiesce and reset
 
 AXI has no abort, so software quiesces the block before a reset. Setting
 CTRL.QUIESCE stops descriptor fetches and new HARQ requests (AR and AW).
+No AR or AW is raised later than the cycle after the one in which the write
+takes effect, and one already raised is held until it is accepted.
 Jobs already fetched still move through the block, so that every queue
 empties. The quiesce does not wait for the LLR stream: beats that arrive
 during it are accepted and dropped, and a job whose beats have not all
@@ -931,13 +934,14 @@ manager still takes every line. A burst whose read was issued combines as
 usual, and one whose read was not issued combines with old values of 0.
 Nothing more is written to the HARQ buffer. Write bursts whose address was
 accepted finish with every strobe off, and R and B responses are drained
-until nothing is outstanding. Open output packets close at once with
-``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT
-error flag. STATUS.QUIESCED is then set. It waits until the closing beat of
-every cut packet has been taken, so the stream partners must keep taking
-beats during a quiesce. On ``m_axis_soft`` the beats already in the output
-register and its skid entry (at most 2) leave as they are, and the next line
-of an open packet closes it with ``tlast`` and ABORT. Soft packets that have
+until nothing is outstanding. An open TB packet sends the 64-bit words already formed and closes with a
+status beat that has ``tlast`` and the ABORT flag, and jobs in flight complete with the ABORT error flag. On the
+three UCI streams and on ``m_axis_soft`` the beats already in the output
+register and its skid entry (at most 2) leave as they are, because a beat
+presented with TVALID cannot change before it is taken, and the next beat of
+an open packet closes it with ``tlast`` and ABORT. STATUS.QUIESCED is
+then set. It waits until the closing beat of every cut packet has been
+taken, so the stream partners must keep taking beats during a quiesce. Soft packets that have
 not started are dropped, and the engines' soft buffers are still read out
 and their lines dropped, so that every engine drains. It also waits until the record of every job in
 flight has entered the completion FIFO. While the FIFO holds 16 records and
@@ -993,5 +997,5 @@ TIME written while governed blocks decode        caps already granted stay; the 
 UCI, TB and completion of one job                free order between streams; each stream is in ring order
 TB and soft packets of one block                 free order; each stream is in retire order
 ``m_axis_soft`` held while blocks retire         blocks without SOFT and blocks ahead retire; each engine stops at its next block with SOFT
-quiesce with a soft packet open                  at most 2 more beats, then a closing beat with ``tlast`` and ABORT; later packets dropped
+quiesce with a UCI or soft packet open           at most 2 more beats, then a closing beat with ``tlast`` and ABORT; later packets dropped
 ===============================================  ================================================================

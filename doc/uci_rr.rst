@@ -435,14 +435,32 @@ polar, N = 1024, E = 8192 (T = 128)                         54
 polar, N = 1024, worst over every T from 16 to 128          56
 ==========================================================  ======
 
-With the 6 cycles in front, the worst case is 62 cycles. For N = 1024 the
-polar path needs 47 cycles once the last row is flushed: 1 in the input
+With the 6 cycles in front, the worst case of one segment is 62 cycles. For
+N = 1024 the polar path needs 47 cycles once the last row is flushed: 1 in the input
 slice, 1 for the chunk, 1 for the staging write, 1 to pick the rows, 1 for
 the staging read, 5 to accumulate and hand the buffer over, 32 readout
 cycles, 4 to sum, saturate and queue the beat, and 1 in the output slice. The other 7 to 9 cycles are
 the flush of the rows that are still open when the last group arrives: the
 full rows of the previous group and the short rows of the last one, at two
 rows per cycle. A smaller N shortens the readout to N / 32 cycles.
+
+A payload of two segments (1013 to 1706 bits of HARQ-ACK) whose REs end the
+job takes longer. Counted at the top level from the beat with the last LLR,
+it takes up to 63 cycles on the large build and up to 57 on the small one,
+so the worst case of the block is 63 cycles.
+
+==================================================================  ======  ======
+top level, two segments of N = 1024, UCI-only job                   large   small
+==================================================================  ======  ======
+1,013 or 1,100 bits (G = 2304)                                      61      54
+1,250 bits (G = 2592)                                               62      56
+1,400 bits (G = 2880), ``make test-top_ack_latency_2seg``           63      57
+1,550 bits (G = 3168)                                               62      57
+1,706 bits (G = 3456)                                               63      56
+==================================================================  ======  ======
+
+The sweep ran ``make test VEC=...`` on the model's vectors of two UCI-only
+jobs of each payload at seed 7.
 
 These figures hold when the port is not still busy with an earlier packet and
 when the job ends at least 32 cycles after reset (the segment buffer clear).
@@ -466,9 +484,11 @@ Quiesce, reset and idle
 
 While ``quiesce`` is high the unit keeps taking job records, because the
 ingest still runs every queued job (as erasures) and its LLRs must go
-somewhere. A packet that has already sent a beat ends with its next beat,
-which has ``tlast`` and the abort bit set (a beat that ends the packet anyway
-keeps the abort bit clear). Its remaining beats and every packet that has
+somewhere. The quiesce acts at the input of the output slice, so the
+beats of an open packet that are already in the slice's register and skid
+entry (at most 2) leave as they are. The next beat of the packet has
+``tlast`` and the abort bit set (a beat that ends the packet anyway keeps the
+abort bit clear). Its remaining beats and every packet that has
 not started are dropped, including the packets of records taken during the
 quiesce. Every job that was taken still gets its done pulse, in order. The
 class stream of a job that was taken is still consumed up to its last group,

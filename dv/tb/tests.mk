@@ -166,6 +166,10 @@ TB_ACK2_HOP_EDGE := --bg 2 --zc 20 --symbols 4 --ack 2 --hops 2 --csi1 6 --layer
 TB_ACK_LATENCY_BPSK := --bg 2 --zc 104 --qm 1 --ack 151 --jobs 2 --rv-seq 0,2
 TB_RESET_ALONE := $(TB_SMALL) --jobs 24 --combine-seq 0,1,1 --rv-seq 0,2,3
 $(eval $(call top_test,ack_latency_bpsk,$(TB_ACK_LATENCY_BPSK),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
+# A HARQ-ACK payload of two polar segments of N = 1024, whose REs are the
+# last of the job, so both readouts follow the last LLR
+TB_ACK_LATENCY_2SEG := --tbs 0 --ack 1400 --jobs 2
+$(eval $(call top_test,ack_latency_2seg,$(TB_ACK_LATENCY_2SEG),+max_ack_latency=64 +llr_gap_pct=0 +ack_ready_pct=100))
 $(eval $(call top_test,ack2_hop_edge,$(TB_ACK2_HOP_EDGE),+check_stats))
 $(eval $(call top_test,ring_wrap,$(TB_SHORT_RUN),+ring_slots=5 +check_stats))
 $(eval $(call top_test,comp_full,$(TB_SHORT_RUN),+comp_hold=4000 +check_stats))
