@@ -392,9 +392,7 @@ reads run at the same time, the two take turns at the AR channel and share
 the R channel's one line per cycle. ``harq_park_big`` resumes five parked
 792-line blocks once the input has ended, with a read latency of 380 to 400
 cycles, and fails below 0.55 lines per cycle. It measured 0.602 at seed 7
-and 0.605 at seed 1 (``make test-harq_park_big``). With the resumes
-overlapping the combine of a 792-line retransmission it gave 0.463, measured
-before the split was kept until the lord bits.
+and 0.605 at seed 1 (``make test-harq_park_big``).
 
 Resume hold
 ~~~~~~~~~~~

@@ -882,11 +882,9 @@ reads and resume reads each have 16 read IDs and 256 lines of the reorder
 buffer, so against 400 cycles of read latency each runs at about 0.64 lines
 a cycle, half the whole buffer's rate, for a memory that returns a beat a
 cycle. A slower memory scales both by its rate. ``make test-harq_park_big``
-measures the resume stream at 0.602 lines a cycle at seed 7 and 0.605 at
-seed 1 (limit 0.55). While it overlapped a 792-line combine it gave 0.463,
-measured before the split was kept until every parked block is resumed.
-With nothing parked and no URGENT job waiting, combines use all 32 IDs as
-before.
+measures the resume stream, once the input has ended, at 0.602 lines a cycle
+at seed 7 and 0.605 at seed 1 (limit 0.55). With nothing parked and no
+URGENT job waiting, combines use all 32 IDs as before.
 
 Slot-deadline governor
 ----------------------
