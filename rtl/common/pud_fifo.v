@@ -26,10 +26,16 @@ module pud_fifo #(
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [LEVEL_W-1:0] level_reg;
 
+  wire room = (level_reg != LEVEL_FULL);
   wire push = s_valid && s_ready;
   wire pop = m_valid && m_ready;
 
-  assign s_ready = rst_n && (level_reg != LEVEL_FULL);
+  // Both level steps come from the register, and the late handshake only
+  // picks one at the end
+  (* keep *) wire [LEVEL_W-1:0] level_up = level_reg + 1'b1;
+  (* keep *) wire [LEVEL_W-1:0] level_down = level_reg - 1'b1;
+
+  assign s_ready = rst_n && room;
   assign m_valid = rst_n && (level_reg != 0);
   assign m_data = read_word[rd_ptr_reg];
   assign level = level_reg;
@@ -67,8 +73,12 @@ module pud_fifo #(
     end
   endgenerate
 
+  // The free entry at the write pointer loads in every cycle with room, and a
+  // push only steps the pointer. The storage enables then come from registers,
+  // not from the handshake, which arrives late behind the reset gating. While
+  // empty, m_data therefore follows s_data with m_valid low.
   always @(posedge clk) begin
-    if (push) mem[wr_ptr_reg] <= s_data;
+    if (room) mem[wr_ptr_reg] <= s_data;
   end
 
   always @(posedge clk) begin
@@ -79,8 +89,8 @@ module pud_fifo #(
     end else begin
       if (push) wr_ptr_reg <= ptr_inc(wr_ptr_reg);
       if (pop) rd_ptr_reg <= ptr_inc(rd_ptr_reg);
-      if (push && !pop) level_reg <= level_reg + 1'b1;
-      else if (pop && !push) level_reg <= level_reg - 1'b1;
+      if (push && !pop) level_reg <= level_up;
+      else if (pop && !push) level_reg <= level_down;
     end
   end
 

@@ -18,8 +18,10 @@ module pud_skid #(
   reg [WIDTH-1:0] skid_data_reg;
   reg             s_ready_reg;
 
-  wire push = s_valid && s_ready;
-  wire pop = m_valid && m_ready;
+  // The state steps without the reset gating, because reset overrides them,
+  // and the data registers may load in reset
+  wire push = s_valid && s_ready_reg;
+  wire pop = main_valid_reg && m_ready;
 
   // Nothing is offered or taken while in reset
   assign s_ready = rst_n && s_ready_reg;
