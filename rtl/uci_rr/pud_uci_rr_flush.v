@@ -285,9 +285,13 @@ module pud_uci_rr_flush (
   // Staging reads go out a cycle after the decision, from registers of
   // their own, so the macro pins do not load the decision logic. Row a takes
   // the banks whose phase (bank index less column, modulo 4) is its row
-  // modulo 4, and row b the phase below.
+  // modulo 4, and row b the phase below. Each phase has four kept copies of
+  // its read address, one per column group of four banks, because one
+  // register cannot drive all sixteen macros of a phase in time.
+  localparam ADDR_COPIES = 4;
+
   reg [3:0] read_en_reg;
-  reg [5:0] read_addr_reg[0:3];
+  wire [6*4*ADDR_COPIES-1:0] read_addr;
   integer phase;
 
   always @(posedge clk) begin
@@ -301,12 +305,22 @@ module pud_uci_rr_flush (
     end
   end
 
-  always @(posedge clk) begin
-    for (phase = 0; phase < 4; phase = phase + 1) begin
-      read_addr_reg[phase] <= (row_a[1:0] == phase[1:0]) ? {fl_buf, row_a[6:2]} :
-          {fl_buf, row_b[6:2]};
+  genvar addr_copy;
+  genvar addr_phase;
+  generate
+    for (addr_copy = 0; addr_copy < ADDR_COPIES; addr_copy = addr_copy + 1) begin : g_addr_copy
+      for (addr_phase = 0; addr_phase < 4; addr_phase = addr_phase + 1) begin : g_addr_phase
+        (* keep *) reg [5:0] read_addr_reg;
+
+        always @(posedge clk) begin
+          read_addr_reg <= (row_a[1:0] == addr_phase) ? {fl_buf, row_a[6:2]} :
+              {fl_buf, row_b[6:2]};
+        end
+
+        assign read_addr[(addr_copy*4+addr_phase)*6+:6] = read_addr_reg;
+      end
     end
-  end
+  endgenerate
 
   reg [1:0] bank_phase;
   integer bank;
@@ -315,7 +329,7 @@ module pud_uci_rr_flush (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_phase = bank[1:0] - bank[5:4];
       bank_rd_en[bank] = read_en_reg[bank_phase];
-      bank_rd_addr[bank*6+:6] = read_addr_reg[bank_phase];
+      bank_rd_addr[bank*6+:6] = read_addr[({bank[3:2], bank_phase})*6+:6];
     end
   end
 

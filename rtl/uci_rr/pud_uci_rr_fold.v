@@ -46,12 +46,14 @@ module pud_uci_rr_fold #(
   localparam SUM_W = 13;
   localparam TAB_N = 64;
   localparam POS_W = 5;
+  localparam POS_N = 1 << POS_W;
+  localparam POS_COPIES = 4;
+  localparam CODE_N = POS_N + LLR_LANES;
   localparam CODE_C0 = 2'd0;
   localparam CODE_C1 = 2'd1;
   localparam CODE_C2 = 2'd2;
   localparam CODE_X = 2'd3;
   localparam LANE_W = (LLR_LANES > 1) ? $clog2(LLR_LANES) : 1;
-  localparam [7:0] LANES_WIDE = LLR_LANES[7:0];
   localparam RES_W = UCI_LANES * `PUD_LLR_W + 6 + `PUD_TAG_W + `PUD_SLOT_W;
 
   // Position tables
@@ -128,66 +130,61 @@ module pud_uci_rr_fold #(
   reg [`PUD_SLOT_W-1:0] slot_reg;
   reg [            1:0] pending_reg;
 
-  reg [    TAB_N*2-1:0] codes;
+  reg [   CODE_N*2-1:0] codes_reg;
   reg [TAB_N*POS_W-1:0] mods;
 
   always @(*) begin
-    codes = CODES_1B_Q1;
-    mods  = MOD_1;
+    mods = MOD_1;
     if (rm_reg) begin
       mods = MOD_1;
     end else if (two_bits_reg) begin
       case (qm_reg)
-        4'd2: begin
-          codes = CODES_2B_Q2;
-          mods  = MOD_6;
-        end
-        4'd4: begin
-          codes = CODES_2B_Q4;
-          mods  = MOD_12;
-        end
-        4'd6: begin
-          codes = CODES_2B_Q6;
-          mods  = MOD_18;
-        end
-        4'd8: begin
-          codes = CODES_2B_Q8;
-          mods  = MOD_24;
-        end
-        default: begin
-          codes = CODES_2B_Q1;
-          mods  = MOD_3;
-        end
+        4'd2: mods = MOD_6;
+        4'd4: mods = MOD_12;
+        4'd6: mods = MOD_18;
+        4'd8: mods = MOD_24;
+        default: mods = MOD_3;
       endcase
     end else begin
       case (qm_reg)
-        4'd2: begin
-          codes = CODES_1B_Q2;
-          mods  = MOD_2;
-        end
-        4'd4: begin
-          codes = CODES_1B_Q4;
-          mods  = MOD_4;
-        end
-        4'd6: begin
-          codes = CODES_1B_Q6;
-          mods  = MOD_6;
-        end
-        4'd8: begin
-          codes = CODES_1B_Q8;
-          mods  = MOD_8;
-        end
-        default: begin
-          codes = CODES_1B_Q1;
-          mods  = MOD_1;
-        end
+        4'd2: mods = MOD_2;
+        4'd4: mods = MOD_4;
+        4'd6: mods = MOD_6;
+        4'd8: mods = MOD_8;
+        default: mods = MOD_1;
+      endcase
+    end
+  end
+
+  // Code table of the next job, registered with its other fields. Entries
+  // past the last position plus the last lane are never read.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [TAB_N*2-1:0] start_codes;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin
+    if (start_two_bits) begin
+      case (start_qm)
+        4'd2: start_codes = CODES_2B_Q2;
+        4'd4: start_codes = CODES_2B_Q4;
+        4'd6: start_codes = CODES_2B_Q6;
+        4'd8: start_codes = CODES_2B_Q8;
+        default: start_codes = CODES_2B_Q1;
+      endcase
+    end else begin
+      case (start_qm)
+        4'd2: start_codes = CODES_1B_Q2;
+        4'd4: start_codes = CODES_1B_Q4;
+        4'd6: start_codes = CODES_1B_Q6;
+        4'd8: start_codes = CODES_1B_Q8;
+        default: start_codes = CODES_1B_Q1;
       endcase
     end
   end
 
   wire take = open_reg && s_valid;
-  wire [7:0] cnt_wide = {{(8 - CNT_W) {1'b0}}, s_cnt};
-  wire [POS_W:0] pos_sum = {1'b0, pos_reg} + cnt_wide[POS_W:0];
+  wire [POS_W:0] cnt_wide = {{(POS_W + 1 - CNT_W) {1'b0}}, s_cnt};
+  wire [POS_W:0] pos_sum = {1'b0, pos_reg} + cnt_wide;
   wire [POS_W-1:0] pos_after = rm_reg ? pos_sum[POS_W-1:0] : mods[pos_sum*POS_W+:POS_W];
   // verilator lint_off UNUSEDSIGNAL
   wire [CNT_W-1:0] last_lane = s_cnt - 1'b1;
@@ -196,39 +193,65 @@ module pud_uci_rr_fold #(
   assign s_ready = open_reg;
   assign job_in_done = take && s_last;
 
-  // Lane decode
+  // One-hot copies of the position, each serving a quarter of the lanes
+  wire [POS_N*POS_COPIES-1:0] pos_hot;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < POS_COPIES; copy = copy + 1) begin : g_pos_copy
+      (* keep *) reg [POS_N-1:0] hot_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) hot_reg <= {{(POS_N - 1) {1'b0}}, 1'b1};
+        else if (take && s_last) hot_reg <= {{(POS_N - 1) {1'b0}}, 1'b1};
+        else if (take) hot_reg <= {{(POS_N - 1) {1'b0}}, 1'b1} << pos_after;
+      end
+
+      assign pos_hot[copy*POS_N+:POS_N] = hot_reg;
+    end
+  endgenerate
+
+  // Lane decode. Data of lanes past the count is zeroed, and data of cycles
+  // without a beat is left as it falls, because only valid beats are summed.
   reg [1:0] lane_code[0:LLR_LANES-1];
   reg signed [`PUD_LLR_W:0] lane_value[0:LLR_LANES-1];
-  reg [5:0] code_index;
-  reg flip;
+  reg signed [`PUD_LLR_W:0] lane_negated[0:LLR_LANES-1];
+  reg lane_flip[0:LLR_LANES-1];
+  reg lane_used[0:LLR_LANES-1];
+  reg [POS_N-1:0] lane_hot;
   integer lane;
+  integer slot;
 
   always @(*) begin
     for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
-      code_index = rm_reg ? 6'd0 : pos_reg + lane[5:0];
-      lane_code[lane] = (take && lane < s_cnt) ? codes[code_index*2+:2] : CODE_X;
-      lane_value[lane] =
-          $signed({s_data[lane*`PUD_LLR_W+`PUD_LLR_W-1], s_data[lane*`PUD_LLR_W+:`PUD_LLR_W]});
-      flip = (lane == 0) ? (s_scr[0] ^ scr_prev_reg) : (s_scr[lane] ^ s_scr[(lane>0)?lane-1 : 0]);
-      // A y placeholder joins c0 with the sign of the two scrambling bits
-      if (!two_bits_reg && lane_code[lane] == CODE_C1) begin
-        if (flip) lane_value[lane] = -lane_value[lane];
-        lane_code[lane] = CODE_C0;
+      lane_hot = pos_hot[(lane%POS_COPIES)*POS_N+:POS_N];
+      lane_code[lane] = 2'd0;
+      for (slot = 0; slot < POS_N; slot = slot + 1) begin
+        lane_code[lane] = lane_code[lane] | ({2{lane_hot[slot]}} & codes_reg[(slot+lane)*2+:2]);
       end
+      lane_used[lane] = lane < s_cnt;
+      lane_value[lane] = lane_used[lane] ? $signed(
+          {s_data[lane*`PUD_LLR_W+`PUD_LLR_W-1], s_data[lane*`PUD_LLR_W+:`PUD_LLR_W]}
+      ) : 9'sd0;
+      lane_negated[lane] = -lane_value[lane];
+      lane_flip[lane] = (lane == 0) ? (s_scr[0] ^ scr_prev_reg) :
+          (s_scr[lane] ^ s_scr[(lane>0)?lane-1 : 0]);
     end
   end
 
   // Stage 1: rotate for Reed-Muller, mask per output for small payloads
   reg signed [`PUD_LLR_W:0] rotate_next[0:UCI_LANES-1];
-  reg [4:0] source_lane;
+  reg [POS_N-1:0] rotate_hot;
   integer target;
 
   always @(*) begin
     for (target = 0; target < UCI_LANES; target = target + 1) begin
-      source_lane = target[4:0] - pos_reg;
       rotate_next[target] = {(`PUD_LLR_W + 1) {1'b0}};
-      if (take && {3'd0, source_lane} < LANES_WIDE && {3'd0, source_lane} < cnt_wide)
-        rotate_next[target] = lane_value[source_lane[LANE_W-1:0]];
+      for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
+        rotate_hot = pos_hot[(lane%POS_COPIES)*POS_N+:POS_N];
+        rotate_next[target] = rotate_next[target] |
+            ({(`PUD_LLR_W + 1) {rotate_hot[(target-lane+POS_N)%POS_N]}} & lane_value[lane]);
+      end
     end
   end
 
@@ -260,9 +283,13 @@ module pud_uci_rr_fold #(
     for (target = 0; target < UCI_LANES; target = target + 1) begin
       st1_rotate_reg[target] <= rotate_next[target];
     end
+    // A y placeholder joins c0 with the sign of the two scrambling bits
     for (lane = 0; lane < LLR_LANES; lane = lane + 1) begin
-      st1_c0_reg[lane] <= (lane_code[lane] == CODE_C0) ? lane_value[lane] : 9'sd0;
-      st1_c1_reg[lane] <= (lane_code[lane] == CODE_C1) ? lane_value[lane] : 9'sd0;
+      if (lane_code[lane] == CODE_C0) st1_c0_reg[lane] <= lane_value[lane];
+      else if (lane_code[lane] == CODE_C1 && !two_bits_reg)
+        st1_c0_reg[lane] <= lane_flip[lane] ? lane_negated[lane] : lane_value[lane];
+      else st1_c0_reg[lane] <= 9'sd0;
+      st1_c1_reg[lane] <= (lane_code[lane] == CODE_C1 && two_bits_reg) ? lane_value[lane] : 9'sd0;
       st1_c2_reg[lane] <= (lane_code[lane] == CODE_C2) ? lane_value[lane] : 9'sd0;
     end
   end
@@ -443,8 +470,13 @@ module pud_uci_rr_fold #(
       .level  ()
   );
 
-  // Job control
+  // Job control. The job fields follow the queue head while the fold and
+  // its pipeline are empty, so they hold the started job's fields without
+  // waiting on the late start. The position returns to zero with the job's
+  // last beat for the same reason.
   wire result_pop = m_valid && m_ready;
+  wire fold_empty = !open_reg && !st1_valid_reg && !st2_valid_reg && !result_wait_reg &&
+      !result_load_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -456,33 +488,34 @@ module pud_uci_rr_fold #(
       first_pending_reg <= 1'b0;
       pending_reg <= 2'd0;
     end else begin
-      if (start) begin
-        open_reg <= 1'b1;
+      if (start) open_reg <= 1'b1;
+      else if (take && s_last) open_reg <= 1'b0;
+      if (fold_empty) begin
         rm_reg <= start_rm;
         two_bits_reg <= start_two_bits;
-        pos_reg <= {POS_W{1'b0}};
+      end
+      if (!open_reg) begin
         first_pending_reg <= 1'b1;
       end else if (take) begin
-        pos_reg <= pos_after;
+        pos_reg <= s_last ? {POS_W{1'b0}} : pos_after;
         scr_prev_reg <= s_scr[last_lane[LANE_W-1:0]];
         first_pending_reg <= 1'b0;
-        if (s_last) open_reg <= 1'b0;
       end
       pending_reg <= pending_reg + start - result_pop;
     end
   end
 
   always @(posedge clk) begin
-    if (start) begin
-      qm_reg   <= start_qm;
-      tag_reg  <= start_tag;
-      slot_reg <= start_slot;
+    if (fold_empty) begin
+      qm_reg    <= start_qm;
+      tag_reg   <= start_tag;
+      slot_reg  <= start_slot;
+      codes_reg <= start_codes[CODE_N*2-1:0];
     end
   end
 
   // A job may start only while its result has a queue entry
-  assign credit = (pending_reg < 2'd2) && !open_reg && !st1_valid_reg &&
-      !st2_valid_reg && !result_wait_reg && !result_load_reg;
+  assign credit = (pending_reg < 2'd2) && fold_empty;
   assign busy = open_reg || (pending_reg != 2'd0);
 
 endmodule
