@@ -257,7 +257,17 @@ table, and the position of the next group is read from the second at ``pos +
 cnt``, so no divider is needed. The Reed-Muller mode uses ``(pos + k) mod 32``
 directly. The lane values are masked per output (or rotated onto the 32
 outputs for Reed-Muller), summed by a balanced adder tree and added to the
-accumulators. Each accumulator is split at bit 16, and the carry into the
+accumulators.
+
+The first stage does not read the binary position. Four copies of it are
+kept one-hot, each serving a quarter of the lanes, and the job's output table
+is registered when the job starts. The output of lane ``k`` is then an AND-OR
+of the one-hot position with the table, and the rotation puts lane ``k`` on
+output ``t`` where bit ``(t - k) mod 32`` is set. The negated lane value for a
+y position is formed beside this and selected last. The position returns to
+zero with the last group of a job, and the job's fields follow the head of
+the job queue while the fold and its pipeline are empty, so a job start only
+opens the fold and counts the result. Each accumulator is split at bit 16, and the carry into the
 upper 13 bits (less the addend's sign) is added a cycle later, which keeps
 the long carry chain out of the one-cycle loop. The result is therefore read
 two cycles after the last addition. A job may start only when the result
@@ -337,10 +347,12 @@ descriptors wait in a queue of two entries with read and write pointers, so
 the end of a group moves only the read pointer and the entries load on the
 early push.
 
-The banks are read a cycle after the decision, from four address and enable
-registers, one per bank phase (bank index less column, modulo 4). Row ``i``
-uses only the banks of phase ``i mod 4``, so each register drives 16 macros
-and none of them loads the decision logic. A buffer is free again when row 0
+The banks are read a cycle after the decision, from registers of their own,
+so none of them loads the decision logic. There is one enable register per
+bank phase (bank index less column, modulo 4), and row ``i`` uses only the
+banks of phase ``i mod 4``. Each phase's read address is kept four times, one
+copy for each group of four banks, so no address register drives more than
+four macros. A buffer is free again when row 0
 of its group has been taken. Its read still comes first, because the next
 group's first write reaches the banks two cycles after the release.
 
