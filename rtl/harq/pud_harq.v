@@ -715,9 +715,23 @@ module pud_harq #(
   wire owed = !owed_reg[OWED_W-1] && (owed_reg != {OWED_W{1'b0}});
   wire [ID_COUNT/2-1:0] upper_combine = slot_busy[ID_COUNT-1:ID_COUNT/2] & ~slot_resume[ID_COUNT-1:ID_COUNT/2];
 
+  // Both takes come through reset-gated handshakes, so they only pick a
+  // neighbour formed from the register, kept apart from the adders
+  (* keep *) wire [OWED_W-1:0] owed_up = owed_reg + 1'b1;
+  (* keep *) wire [OWED_W-1:0] owed_down = owed_reg - 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n) owed_reg <= {OWED_W{1'b0}};
-    else owed_reg <= owed_reg + {{(OWED_W - 1) {1'b0}}, blk_take} - {{(OWED_W - 1) {1'b0}}, pbit_take};
+    if (!rst_n) begin
+      owed_reg <= {OWED_W{1'b0}};
+    end else begin
+      case ({
+        blk_take, pbit_take
+      })
+        2'b10:   owed_reg <= owed_up;
+        2'b01:   owed_reg <= owed_down;
+        default: owed_reg <= owed_reg;
+      endcase
+    end
   end
 
   assign resume_hold = owed && (cmb_upper || (|upper_combine));

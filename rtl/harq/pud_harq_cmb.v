@@ -286,8 +286,6 @@ module pud_harq_cmb #(
 
   wire ld_free = m_ld_valid && m_ld_ready;
   wire ld_take = (fire && !park) || res_step;
-  wire cmd_take = fire && burst_end;
-  wire cmd_take_copy = fire && copy_end;
   wire cp_take = fire && copy;
 
   // Every line takes a line queue credit when it starts, so the late block end
@@ -295,15 +293,28 @@ module pud_harq_cmb #(
   // credit back from stage 2.
   wire wl_spare = c2_valid_reg && !wl_push;
 
-  // Both next counts are formed before the start is known, and the start only
-  // picks one at the register. The sums and the start are kept, or synthesis
-  // folds the start back into the adder as a carry behind the late fire net.
+  // Every count's neighbours are formed from registers before the start and
+  // the queue pops are known, and those late nets only pick one at the
+  // register. The sums and the start are kept, or synthesis folds the late
+  // nets back into the adders as carries.
   (* keep *)
   wire fire_credit = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
       decided && cp_room && ring_ok && !copy_gap && port_ok;
-  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_back = wl_credit_reg + {{(WQ_LEVEL_W - 1) {1'b0}}, wl_free} +
-      {{(WQ_LEVEL_W - 1) {1'b0}}, wl_spare};
-  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_taken = wl_credit_back - 1'b1;
+
+  (* keep *) wire [LD_LEVEL_W-1:0] ld_credit_up = ld_credit_reg + 1'b1;
+  (* keep *) wire [LD_LEVEL_W-1:0] ld_credit_down = ld_credit_reg - 1'b1;
+  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_base = wl_credit_reg + {{(WQ_LEVEL_W - 1) {1'b0}}, wl_spare};
+  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_up = wl_credit_base + 1'b1;
+  (* keep *) wire [WQ_LEVEL_W-1:0] wl_credit_down = wl_credit_base - 1'b1;
+  (* keep *) wire [CMD_LEVEL_W-1:0] cmd_credit_up = cmd_credit_reg + 1'b1;
+  (* keep *) wire [CMD_LEVEL_W-1:0] cmd_credit_down = cmd_credit_reg - 1'b1;
+  (* keep *) wire [CMD_LEVEL_W-1:0] cmd_credit_down2 = cmd_credit_reg - 2'd2;
+  (* keep *) wire [CP_LEVEL_W-1:0] cp_credit_up = cp_credit_reg + 1'b1;
+  (* keep *) wire [CP_LEVEL_W-1:0] cp_credit_down = cp_credit_reg - 1'b1;
+
+  // A line takes one command credit per burst end and one per copy burst end
+  wire cmd_take_one = fire_credit && (burst_end != copy_end);
+  wire cmd_take_two = fire_credit && burst_end && copy_end;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -312,13 +323,36 @@ module pud_harq_cmb #(
       cmd_credit_reg <= CMD_FULL;
       cp_credit_reg  <= CP_FULL;
     end else begin
-      if (ld_take && !ld_free) ld_credit_reg <= ld_credit_reg - 1'b1;
-      else if (ld_free && !ld_take) ld_credit_reg <= ld_credit_reg + 1'b1;
-      wl_credit_reg <= fire_credit ? wl_credit_taken : wl_credit_back;
-      cmd_credit_reg <= cmd_credit_reg + {{(CMD_LEVEL_W - 1) {1'b0}}, cmd_free} -
-          {{(CMD_LEVEL_W - 1) {1'b0}}, cmd_take} - {{(CMD_LEVEL_W - 1) {1'b0}}, cmd_take_copy};
-      if (cp_take && !cp_free) cp_credit_reg <= cp_credit_reg - 1'b1;
-      else if (cp_free && !cp_take) cp_credit_reg <= cp_credit_reg + 1'b1;
+      case ({
+        ld_free, ld_take
+      })
+        2'b10:   ld_credit_reg <= ld_credit_up;
+        2'b01:   ld_credit_reg <= ld_credit_down;
+        default: ld_credit_reg <= ld_credit_reg;
+      endcase
+      case ({
+        wl_free, fire_credit
+      })
+        2'b10:   wl_credit_reg <= wl_credit_up;
+        2'b01:   wl_credit_reg <= wl_credit_down;
+        default: wl_credit_reg <= wl_credit_base;
+      endcase
+      case ({
+        cmd_free, cmd_take_two, cmd_take_one
+      })
+        3'b100:  cmd_credit_reg <= cmd_credit_up;
+        3'b001:  cmd_credit_reg <= cmd_credit_down;
+        3'b010:  cmd_credit_reg <= cmd_credit_down2;
+        3'b110:  cmd_credit_reg <= cmd_credit_down;
+        default: cmd_credit_reg <= cmd_credit_reg;
+      endcase
+      case ({
+        cp_free, cp_take
+      })
+        2'b10:   cp_credit_reg <= cp_credit_up;
+        2'b01:   cp_credit_reg <= cp_credit_down;
+        default: cp_credit_reg <= cp_credit_reg;
+      endcase
     end
   end
 

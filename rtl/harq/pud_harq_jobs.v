@@ -63,17 +63,28 @@ module pud_harq_jobs #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       wire up = retire && retire_parked && (retire_slot == slot);
       wire down = done_valid && (done_slot == slot);
-      wire [COUNT_W-1:0] parked_next = parked_reg[slot] + {{(COUNT_W - 1) {1'b0}}, up} -
-          {{(COUNT_W - 1) {1'b0}}, down};
+      (* keep *) wire [COUNT_W-1:0] parked_up = parked_reg[slot] + 1'b1;
+      (* keep *) wire [COUNT_W-1:0] parked_down = parked_reg[slot] - 1'b1;
 
-      assign parked_zero[slot] = (parked_next == {COUNT_W{1'b0}});
+      // With a read completing, the count ends at 0 if it held 1, or 0 and a
+      // park retires in the same cycle
       assign parked_none[slot] = (parked_reg[slot] == {COUNT_W{1'b0}});
       assign parked_one[slot] = (parked_reg[slot] == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+      assign parked_zero[slot] = up ? parked_none[slot] : parked_one[slot];
       assign resumed[slot] = waiting_reg[slot] && down && parked_zero[slot];
 
       always @(posedge clk) begin
-        if (!rst_n) parked_reg[slot] <= {COUNT_W{1'b0}};
-        else parked_reg[slot] <= parked_next;
+        if (!rst_n) begin
+          parked_reg[slot] <= {COUNT_W{1'b0}};
+        end else begin
+          case ({
+            up, down
+          })
+            2'b10:   parked_reg[slot] <= parked_up;
+            2'b01:   parked_reg[slot] <= parked_down;
+            default: parked_reg[slot] <= parked_reg[slot];
+          endcase
+        end
       end
     end
   endgenerate

@@ -269,9 +269,15 @@ module pud_harq_resume #(
 
   // Parked blocks whose write-back is complete and whose read has not started,
   // and parked blocks whose read has not completed. Blocks without their lord
-  // bit of 1 are the parks less the resumes decided. Those two only count up,
-  // because their step signals come late through the reset-gated handshakes
-  // and an up and down count puts a full add behind them.
+  // bit of 1 are the parks less the resumes decided. The steps come late
+  // through the reset-gated handshakes, so each count's neighbours are formed
+  // from its register alone and the steps only pick one. The sums are kept,
+  // or synthesis folds the steps back into the adders as carries.
+  (* keep *) wire [PARKS_W-1:0] parks_ready_up = parks_ready_reg + 1'b1;
+  (* keep *) wire [PARKS_W-1:0] parks_ready_down = parks_ready_reg - 1'b1;
+  (* keep *) wire [PARKS_W-1:0] parked_up = parked_reg + 1'b1;
+  (* keep *) wire [PARKS_W-1:0] parked_down = parked_reg - 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       parks_ready_reg   <= {PARKS_W{1'b0}};
@@ -279,10 +285,20 @@ module pud_harq_resume #(
       parks_taken_reg   <= {PARKS_W{1'b0}};
       resumes_taken_reg <= {PARKS_W{1'b0}};
     end else begin
-      parks_ready_reg <= parks_ready_reg + {{(PARKS_W - 1) {1'b0}}, park_done} -
-          {{(PARKS_W - 1) {1'b0}}, issue_start};
-      parked_reg <= parked_reg + {{(PARKS_W - 1) {1'b0}}, park_decided} -
-          {{(PARKS_W - 1) {1'b0}}, done_ready};
+      case ({
+        park_done, issue_start
+      })
+        2'b10:   parks_ready_reg <= parks_ready_up;
+        2'b01:   parks_ready_reg <= parks_ready_down;
+        default: parks_ready_reg <= parks_ready_reg;
+      endcase
+      case ({
+        park_decided, done_ready
+      })
+        2'b10:   parked_reg <= parked_up;
+        2'b01:   parked_reg <= parked_down;
+        default: parked_reg <= parked_reg;
+      endcase
       if (park_decided) parks_taken_reg <= parks_taken_reg + 1'b1;
       if (resume_decided) resumes_taken_reg <= resumes_taken_reg + 1'b1;
     end

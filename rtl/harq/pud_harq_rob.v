@@ -111,18 +111,70 @@ module pud_harq_rob #(
   wire [LINE_W-1:0] write_data = beat_error_reg ? {LINE_W{1'b0}} : beat_data_reg;
   wire [ ROB_W-1:0] write_addr = {beat_id_reg, r_index};
 
-  pud_ram_1r1w #(
-      .DEPTH(ID_COUNT << BURST_W),
-      .WIDTH(LINE_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (r_take),
-      .wr_addr(write_addr),
-      .wr_data(write_data),
-      .rd_en  (line_read || res_read),
-      .rd_addr(res_read ? {res_id, res_beat} : {ram_id, ram_beat}),
-      .rd_data(line_data)
-  );
+  wire read_en = line_read || res_read;
+  wire [ROB_W-1:0] read_addr = res_read ? {res_id, res_beat} : {ram_id, ram_beat};
+
+  // Above one macro's depth the buffer is split into rows of our own, and
+  // the row of the last read is held in one register per slice of the line.
+  // A single row register would drive every bit of the line's select and set
+  // the combine's timing behind it. The copies are kept, or synthesis merges
+  // them.
+  localparam ROB_DEPTH = ID_COUNT << BURST_W;
+  localparam ROW_DEPTH = 128;
+
+  generate
+    if (ROB_DEPTH > ROW_DEPTH) begin : g_split
+      localparam ROWS = ROB_DEPTH / ROW_DEPTH;
+      localparam ROW_W = $clog2(ROWS);
+      localparam ROW_ADDR_W = ROB_W - ROW_W;
+      localparam SLICES = 8;
+      localparam SLICE_W = LINE_W / SLICES;
+
+      wire [ROW_W-1:0] write_row = write_addr[ROB_W-1:ROW_ADDR_W];
+      wire [ROW_W-1:0] read_row = read_addr[ROB_W-1:ROW_ADDR_W];
+      wire [LINE_W-1:0] row_data[0:ROWS-1];
+
+      genvar row;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        pud_ram_1r1w #(
+            .DEPTH(ROW_DEPTH),
+            .WIDTH(LINE_W)
+        ) u_ram (
+            .clk    (clk),
+            .wr_en  (r_take && (write_row == row)),
+            .wr_addr(write_addr[ROW_ADDR_W-1:0]),
+            .wr_data(write_data),
+            .rd_en  (read_en && (read_row == row)),
+            .rd_addr(read_addr[ROW_ADDR_W-1:0]),
+            .rd_data(row_data[row])
+        );
+      end
+
+      genvar slice;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        (* keep *) reg [ROW_W-1:0] row_reg;
+
+        always @(posedge clk) begin
+          if (read_en) row_reg <= read_row;
+        end
+
+        assign line_data[slice*SLICE_W+:SLICE_W] = row_data[row_reg][slice*SLICE_W+:SLICE_W];
+      end
+    end else begin : g_whole
+      pud_ram_1r1w #(
+          .DEPTH(ROB_DEPTH),
+          .WIDTH(LINE_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (r_take),
+          .wr_addr(write_addr),
+          .wr_data(write_data),
+          .rd_en  (read_en),
+          .rd_addr(read_addr),
+          .rd_data(line_data)
+      );
+    end
+  endgenerate
 
   // A slot counts for a consumer only while it holds that consumer's burst
   assign line_busy   = busy_reg[line_id] && !resume_reg[line_id];

@@ -330,15 +330,24 @@ module pud_harq_wr #(
   assign retire = comp_pop && comp_block_last;
   assign retire_error = block_error;
 
-  // A write counts once its AW is accepted
+  // A write counts once its AW is accepted. The B take comes through the
+  // reset-gated bready, so it only picks a neighbour formed from the register.
   wire b_open_inc = m_axi_awvalid && m_axi_awready;
+  (* keep *) wire [COMP_LEVEL_W-1:0] b_open_up = b_open_reg + 1'b1;
+  (* keep *) wire [COMP_LEVEL_W-1:0] b_open_down = b_open_reg - 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       b_open_reg <= {COMP_LEVEL_W{1'b0}};
       error_reg  <= 1'b0;
     end else begin
-      if (b_open_inc && !b_take) b_open_reg <= b_open_reg + 1'b1;
-      else if (b_take && !b_open_inc) b_open_reg <= b_open_reg - 1'b1;
+      case ({
+        b_open_inc, b_take
+      })
+        2'b10:   b_open_reg <= b_open_up;
+        2'b01:   b_open_reg <= b_open_down;
+        default: b_open_reg <= b_open_reg;
+      endcase
       if (comp_pop) error_reg <= comp_block_last ? 1'b0 : block_error;
     end
   end
