@@ -50,10 +50,21 @@ module pud_harq_lineq #(
     end
   endfunction
 
-  // Read ahead while the output buffer has room
+  // Read ahead while the output buffer has room. The pop comes late through
+  // the reset-gated m_valid, so the room is worked out from registers for
+  // both cases and the pop only picks one.
   wire [1:0] held_after_pop = held_reg - {1'b0, pop};
-  wire [1:0] claimed = held_after_pop + {1'b0, fetch_reg};
-  wire fetch = (stored_reg != {LEVEL_W{1'b0}}) && (claimed < 2'd2);
+  wire [1:0] claimed_stay = held_reg + {1'b0, fetch_reg};
+  wire [1:0] claimed_pop = held_reg - 1'b1 + {1'b0, fetch_reg};
+  wire [1:0] claimed = pop ? claimed_pop : claimed_stay;
+  wire room = pop ? (claimed_pop < 2'd2) : (claimed_stay < 2'd2);
+  wire fetch = (stored_reg != {LEVEL_W{1'b0}}) && room;
+
+  // Count neighbours, kept apart from the late push, pop and fetch
+  (* keep *) wire [LEVEL_W-1:0] level_up = level_reg + 1'b1;
+  (* keep *) wire [LEVEL_W-1:0] level_down = level_reg - 1'b1;
+  (* keep *) wire [LEVEL_W-1:0] stored_up = stored_reg + 1'b1;
+  (* keep *) wire [LEVEL_W-1:0] stored_down = stored_reg - 1'b1;
 
   pud_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -91,12 +102,22 @@ module pud_harq_lineq #(
     end else begin
       if (push) wr_ptr_reg <= ptr_inc(wr_ptr_reg);
       if (fetch) rd_ptr_reg <= ptr_inc(rd_ptr_reg);
-      if (push && !pop) level_reg <= level_reg + 1'b1;
-      else if (pop && !push) level_reg <= level_reg - 1'b1;
-      if (push && !fetch) stored_reg <= stored_reg + 1'b1;
-      else if (fetch && !push) stored_reg <= stored_reg - 1'b1;
+      case ({
+        push, pop
+      })
+        2'b10:   level_reg <= level_up;
+        2'b01:   level_reg <= level_down;
+        default: level_reg <= level_reg;
+      endcase
+      case ({
+        push, fetch
+      })
+        2'b10:   stored_reg <= stored_up;
+        2'b01:   stored_reg <= stored_down;
+        default: stored_reg <= stored_reg;
+      endcase
       fetch_reg <= fetch;
-      held_reg  <= held_after_pop + {1'b0, fetch_reg};
+      held_reg  <= claimed;
     end
   end
 
