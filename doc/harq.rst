@@ -185,6 +185,20 @@ load the same registers that the slot lookup reads. Every copy is checked
 against the value it stands for in every simulation (``pud_harq_copy_chk``),
 and no port of the unit sees them.
 
+The reorder buffer is built as four RAMs of 128 lines, one macro deep each,
+selected by the upper two bits of the read ID. The row of the last read is
+held in eight registers, one for each 32-byte slice of the line, all loaded
+from the same read address, so no register drives the select of all 256
+bits into the combine. The copies are loaded together and are not compared
+by ``pud_harq_copy_chk``.
+
+Counts that step on a handshake gated by reset form their next values from
+the register alone, and the late step only picks one, because ``rst_n``
+reaches those handshakes late through its buffer tree. These are the
+combine's credits, the open B count, the line queues' levels and read-ahead
+room, the park and resume counts, the resume hold's owed count and the job
+reports' parked counts.
+
 4-bit blocks
 ~~~~~~~~~~~~
 
@@ -523,7 +537,7 @@ item                            size        storage
 ==============================  ==========  ===============================================
 block table                     8 blocks    flops, ADDR compare on entry
 line input register             2 x 258     ``pud_fifo``
-reorder buffer                  512 x 256   ``pud_ram_1r1w``
+reorder buffer                  512 x 256   four ``pud_ram_1r1w`` of 128 x 256
 write line queue                40 x 258    ``pud_ram_1r1w`` and a two-entry output buffer
 burst commands, W bookkeeping   4 each      ``pud_fifo``
 completion queue                32 bursts   ``pud_fifo``
