@@ -184,15 +184,15 @@ module pud_harq #(
 
   // Park decisions, one per block in job order, and the order of the blocks
   // on m_ld
-  wire pbit_valid;
+  wire pbit_valid_unused;
   wire pbit_park;
   wire pbit_pop;
   wire lord_valid;
   wire lord_resume;
   wire lord_pop_cmb;
   wire lord_pop_res;
-  wire [DECIDE_LEVEL_W-1:0] pbit_level_unused;
-  wire [DECIDE_LEVEL_W-1:0] lord_level_unused;
+  wire [DECIDE_LEVEL_W-1:0] pbit_level;
+  wire [DECIDE_LEVEL_W-1:0] lord_level;
 
   pud_fifo #(
       .WIDTH(1),
@@ -203,10 +203,10 @@ module pud_harq #(
       .s_valid(s_pbit_valid),
       .s_ready(s_pbit_ready),
       .s_data (s_pbit_park),
-      .m_valid(pbit_valid),
+      .m_valid(pbit_valid_unused),
       .m_ready(pbit_pop),
       .m_data (pbit_park),
-      .level  (pbit_level_unused)
+      .level  (pbit_level)
   );
 
   pud_fifo #(
@@ -221,8 +221,15 @@ module pud_harq #(
       .m_valid(lord_valid),
       .m_ready(lord_pop_cmb || lord_pop_res),
       .m_data (lord_resume),
-      .level  (lord_level_unused)
+      .level  (lord_level)
   );
+
+  // The combine sees its queues' offers from their levels, without the reset
+  // term of their valids, and its start has no reset term either, so rst_n
+  // stays off the start's wide enables. The queues pop only on their own
+  // valid, and every control register that the start steps is reset.
+  wire pbit_offer = (pbit_level != {DECIDE_LEVEL_W{1'b0}});
+  wire lord_offer = (lord_level != {DECIDE_LEVEL_W{1'b0}});
 
   wire park_decided = s_pbit_valid && s_pbit_ready && s_pbit_park;
   wire resume_decided = s_lord_valid && s_lord_ready && s_lord_resume;
@@ -365,12 +372,12 @@ module pud_harq #(
   // reorder buffer lookup. A flop FIFO rather than a skid slice, because its
   // entries load on the push alone and the late combine decision only moves
   // the read pointer.
-  wire cbl_valid;
+  wire cbl_valid_unused;
   wire cbl_ready;
   wire [LINE_W-1:0] cbl_data;
   wire cbl_touched;
   wire cbl_last;
-  wire [CBL_LEVEL_W-1:0] cbl_level_unused;
+  wire [CBL_LEVEL_W-1:0] cbl_level;
 
   pud_fifo #(
       .WIDTH(LINE_W + 2),
@@ -381,11 +388,13 @@ module pud_harq #(
       .s_valid(s_cbl_valid),
       .s_ready(s_cbl_ready),
       .s_data ({s_cbl_last, s_cbl_touched, s_cbl_data}),
-      .m_valid(cbl_valid),
+      .m_valid(cbl_valid_unused),
       .m_ready(cbl_ready),
       .m_data ({cbl_last, cbl_touched, cbl_data}),
-      .level  (cbl_level_unused)
+      .level  (cbl_level)
   );
+
+  wire cbl_offer = (cbl_level != {CBL_LEVEL_W{1'b0}});
 
   wire wl_push;
   wire [LINE_W-1:0] wl_data;
@@ -443,10 +452,10 @@ module pud_harq #(
       .cmb_harq4      (cmb_harq4),
       .cmb_slot       (cmb_slot),
       .cmb_advance    (cmb_advance),
-      .pbit_valid     (pbit_valid),
+      .pbit_valid     (pbit_offer),
       .pbit_park      (pbit_park),
       .pbit_pop       (pbit_pop),
-      .lord_valid     (lord_valid),
+      .lord_valid     (lord_offer),
       .lord_resume    (lord_resume),
       .lord_pop       (lord_pop_cmb),
       .start          (start),
@@ -461,7 +470,7 @@ module pud_harq #(
       .pin_query_addr (pin_query_addr),
       .pin_query_slot (pin_query_slot),
       .pin_mask       (pin_mask),
-      .s_cbl_valid    (cbl_valid),
+      .s_cbl_valid    (cbl_offer),
       .s_cbl_ready    (cbl_ready),
       .s_cbl_data     (cbl_data),
       .s_cbl_touched  (cbl_touched),
@@ -801,6 +810,8 @@ module pud_harq #(
   assign axi_err = axi_err_reg;
   assign idle = idle_reg;
 
-  wire unused_ready = ^{last_ready_unused, last_valid_unused, park_ready_unused, park_valid_unused};
+  wire unused_ready = ^{
+      last_ready_unused, last_valid_unused, park_ready_unused, park_valid_unused, pbit_valid_unused, cbl_valid_unused
+  };
 
 endmodule

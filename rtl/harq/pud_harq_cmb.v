@@ -263,7 +263,7 @@ module pud_harq_cmb #(
 
   // The resume stream has the reorder buffer's read port first
   wire port_ok = !(burst_read && res_read);
-  wire fire = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
+  wire fire = s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
       decided && cp_room && ring_ok && !copy_gap && port_ok;
 
   assign s_cbl_ready = fire;
@@ -298,7 +298,7 @@ module pud_harq_cmb #(
   // register. The sums and the start are kept, or synthesis folds the late
   // nets back into the adders as carries.
   (* keep *)
-  wire fire_credit = rst_n && s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
+  wire fire_credit = s_cbl_valid && cmb_valid && old_ready && ld_ok && wl_room && cmd_room &&
       decided && cp_room && ring_ok && !copy_gap && port_ok;
 
   (* keep *) wire [LD_LEVEL_W-1:0] ld_credit_up = ld_credit_reg + 1'b1;
