@@ -197,7 +197,11 @@ the register alone, and the late step only picks one, because ``rst_n``
 reaches those handshakes late through its buffer tree. These are the
 combine's credits, the open B count, the line queues' levels and read-ahead
 room, the park and resume counts, the resume hold's owed count and the job
-reports' parked counts.
+reports' parked counts. The start itself takes the offers of the input
+register and of the pbit and lord queues from their levels and has no reset
+term, so ``rst_n`` stays off the wide enables behind it. Every control
+register that a start steps is reset, and the queues pop only while their
+own valid is high, so the ports see no difference in reset.
 
 4-bit blocks
 ~~~~~~~~~~~~
