@@ -52,11 +52,19 @@ module pud_fe_ecmd_out #(
 
   wire [   `PUD_C_W-1:0] job_blocks = job_template[`PUD_ECMD_C];
 
+  localparam GROUPS = 5;
+  localparam GROUP_W = (`PUD_XCMD_W + GROUPS - 1) / GROUPS;
+
   reg                    out_valid_reg;
   reg  [`PUD_XCMD_W-1:0] out_data_reg;
   reg  [   `PUD_C_W-1:0] block_reg;
 
   wire                   load = job_valid && (!out_valid_reg || m_ecmd_ready);
+
+  // The scheduler's ready comes late, so the output register loads in groups,
+  // each enabled from its own copy of the valid flag, to split the fan-out
+  (* keep *) reg [GROUPS-1:0] group_valid_reg;
+  wire [GROUPS-1:0] group_load = {GROUPS{job_valid}} & (~group_valid_reg | {GROUPS{m_ecmd_ready}});
   wire                   last_block = block_reg == job_blocks - 1'b1;
 
   wire [`PUD_ROWS_W-1:0] block_rows = (block_reg < job_c_e0) ? job_rows0 : job_rows1;
@@ -82,21 +90,32 @@ module pud_fe_ecmd_out #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      block_reg     <= {`PUD_C_W{1'b0}};
+      out_valid_reg   <= 1'b0;
+      group_valid_reg <= {GROUPS{1'b0}};
+      block_reg       <= {`PUD_C_W{1'b0}};
     end else begin
       if (load) begin
-        out_valid_reg <= 1'b1;
-        block_reg     <= last_block ? {`PUD_C_W{1'b0}} : block_reg + 1'b1;
+        out_valid_reg   <= 1'b1;
+        group_valid_reg <= {GROUPS{1'b1}};
+        block_reg       <= last_block ? {`PUD_C_W{1'b0}} : block_reg + 1'b1;
       end else if (m_ecmd_ready) begin
-        out_valid_reg <= 1'b0;
+        out_valid_reg   <= 1'b0;
+        group_valid_reg <= {GROUPS{1'b0}};
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (load) out_data_reg <= record;
-  end
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_out
+      localparam LOW = group * GROUP_W;
+      localparam HIGH = (LOW + GROUP_W > `PUD_XCMD_W) ? `PUD_XCMD_W - 1 : LOW + GROUP_W - 1;
+
+      always @(posedge clk) begin
+        if (group_load[group]) out_data_reg[HIGH:LOW] <= record[HIGH:LOW];
+      end
+    end
+  endgenerate
 
   assign m_ecmd_valid = rst_n && out_valid_reg;
   assign m_ecmd_data = out_data_reg;

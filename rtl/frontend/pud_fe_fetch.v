@@ -198,6 +198,8 @@ module pud_fe_fetch (
   reg [13:0] s2_ulsch_reg;
   reg [14:0] s2_llr_low_reg[0:2];
   reg [14:0] s2_llr_high_reg[0:2];
+  reg [14:0] s2_ackl_low_reg;
+  reg [14:0] s2_ackl_high_reg;
   reg [16:0] s2_nllr_reg;
   reg [11:0] s2_nre_reg;
   reg s2_hop_reg;
@@ -315,6 +317,8 @@ module pud_fe_fetch (
     s2_llr_high_reg[1] <= {3'd0, csi1_cnt} * {12'd0, lpr_reg[5:3]};
     s2_llr_low_reg[2] <= {3'd0, csi2_cnt} * {12'd0, lpr_reg[2:0]};
     s2_llr_high_reg[2] <= {3'd0, csi2_cnt} * {12'd0, lpr_reg[5:3]};
+    s2_ackl_low_reg <= {3'd0, ackl} * {12'd0, lpr_reg[2:0]};
+    s2_ackl_high_reg <= {3'd0, ackl} * {12'd0, lpr_reg[5:3]};
     s2_nllr_reg <= nre * lpr_reg;
     s2_nre_reg <= nre;
     s2_hop_reg <= s1_word_reg[0][12];
@@ -375,8 +379,11 @@ module pud_fe_fetch (
   // The UL-SCH total is what the other classes leave of the job's LLRs, so no
   // signed product is needed per symbol. We keep it as a running sum of the
   // per-symbol remainders to take the subtract chain off the summary path.
+  // The share of a large HARQ-ACK has its own products, so the accumulator
+  // does not wait on the ACK size flag and its fan-out.
   wire [TOTAL_W-1:0] class_llr_step[0:2];
-  wire [TOTAL_W-1:0] ack_llr_step = ack_large_reg ? class_llr_step[0] : {TOTAL_W{1'b0}};
+  wire [TOTAL_W-1:0] ack_llr_step = {{(TOTAL_W - 15) {1'b0}}, s2_ackl_low_reg} +
+      {{(TOTAL_W - 18) {1'b0}}, s2_ackl_high_reg, 3'd0};
   wire [TOTAL_W-1:0] ulsch_llr_step = {{(TOTAL_W - 17) {1'b0}}, s2_nllr_reg} - class_llr_step[1] -
       class_llr_step[2] - ack_llr_step;
 

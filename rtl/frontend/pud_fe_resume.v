@@ -341,15 +341,27 @@ module pud_fe_resume (
   reg  [OWED_W-1:0] blk_owed_reg;
   reg               idle_reg;
 
-  wire              cmd_taken = m_rcmd_valid && m_rcmd_ready;
-  wire              blk_taken = m_rblk_valid && m_rblk_ready;
+  // The consumers' handshakes come late, so each count and its zero test are
+  // formed both ways from registers and the handshake picks one at the end.
+  // Reset overrides the pick, so the queues' levels stand in for their valids.
+  wire              cmd_taken = (cmd_level != 0) && m_rcmd_ready;
+  wire              blk_taken = (blk_level != 0) && m_rblk_ready;
   wire [OWED_W-1:0] cmd_built = {{(OWED_W - 2) {1'b0}}, cmd_level} + {{(OWED_W - 1) {1'b0}}, cmd_stage_valid_reg};
   wire [OWED_W-1:0] blk_built = {{(OWED_W - 2) {1'b0}}, blk_level} + {{(OWED_W - 1) {1'b0}}, blk_stage_valid_reg};
-  wire [OWED_W-1:0] cmd_owed_next = (quiesce ? cmd_built : cmd_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
-      {{(OWED_W - 1) {1'b0}}, cmd_taken};
   wire [OWED_W-1:0] blk_still = (quiesce && (need_reg > 0)) ? need_reg[OWED_W-1:0] : {OWED_W{1'b0}};
-  wire [OWED_W-1:0] blk_owed_next = (quiesce ? blk_built + blk_still : blk_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take}) -
-      {{(OWED_W - 1) {1'b0}}, blk_taken};
+
+  (* keep *) wire [OWED_W-1:0] cmd_owed_kept = quiesce ? cmd_built :
+      cmd_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take};
+  (* keep *) wire [OWED_W-1:0] cmd_owed_less = cmd_owed_kept - 1'b1;
+  (* keep *) wire [OWED_W-1:0] blk_owed_kept = quiesce ? blk_built + blk_still :
+      blk_owed_reg + {{(OWED_W - 1) {1'b0}}, park_take};
+  (* keep *) wire [OWED_W-1:0] blk_owed_less = blk_owed_kept - 1'b1;
+
+  wire              cmd_zero_kept = cmd_owed_kept == {OWED_W{1'b0}};
+  wire              cmd_zero_less = cmd_owed_kept == {{(OWED_W - 1) {1'b0}}, 1'b1};
+  wire              blk_zero_kept = blk_owed_kept == {OWED_W{1'b0}};
+  wire              blk_zero_less = blk_owed_kept == {{(OWED_W - 1) {1'b0}}, 1'b1};
+  wire              idle_base = !(park_valid && !quiesce);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -357,10 +369,10 @@ module pud_fe_resume (
       blk_owed_reg <= {OWED_W{1'b0}};
       idle_reg     <= 1'b1;
     end else begin
-      cmd_owed_reg <= cmd_owed_next;
-      blk_owed_reg <= blk_owed_next;
-      idle_reg     <= !(park_valid && !quiesce) && (cmd_owed_next == {OWED_W{1'b0}}) &&
-          (blk_owed_next == {OWED_W{1'b0}});
+      cmd_owed_reg <= cmd_taken ? cmd_owed_less : cmd_owed_kept;
+      blk_owed_reg <= blk_taken ? blk_owed_less : blk_owed_kept;
+      idle_reg     <= idle_base && (cmd_taken ? cmd_zero_less : cmd_zero_kept) &&
+          (blk_taken ? blk_zero_less : blk_zero_kept);
     end
   end
 
