@@ -52,7 +52,7 @@ module pud_fe_ecmd_out #(
 
   wire [   `PUD_C_W-1:0] job_blocks = job_template[`PUD_ECMD_C];
 
-  localparam GROUPS = 5;
+  localparam GROUPS = 10;
   localparam GROUP_W = (`PUD_XCMD_W + GROUPS - 1) / GROUPS;
 
   reg                    out_valid_reg;
