@@ -256,6 +256,13 @@ an incomplete oldest job here as well. The force only enables the write of
 the oldest job and never selects a record, which keeps the idle levels of
 the units off the record mux.
 
+The completion FIFO (``pud_regs_fifo``) has the ports and timing of the
+common FIFO, but it does not gate its entries with the write. The entry at
+the write pointer loads the chosen record in every cycle that the FIFO has
+room, and a write only steps the pointer and the level. Because the force
+arrives late in the cycle, it then drives a few pointer bits instead of the
+enables of 2,048 record bits.
+
 The park ring registers PARK_BASE_LO, PARK_BASE_HI and PARK_BLOCKS take
 writes only while IDLE is set, and ignore them otherwise with an OKAY
 response. A write while fetching is enabled is taken as long as no job is in

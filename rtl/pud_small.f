@@ -16,6 +16,7 @@ rtl/frontend/pud_fe_ecmd_out.v
 rtl/frontend/pud_fe_region.v
 rtl/frontend/pud_fe_resume.v
 rtl/frontend/pud_frontend.v
+rtl/regs/pud_regs_fifo.v
 rtl/regs/pud_regs_comp.v
 rtl/regs/pud_regs.v
 rtl/ingest/pud_gold_jump.v

@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 ../../rtl/common/pud_fifo.v
+../../rtl/regs/pud_regs_fifo.v
 ../../rtl/regs/pud_regs_comp.v
 ../../rtl/regs/pud_regs.v
 ../checkers/pud_stream_chk.sv

@@ -299,7 +299,7 @@ module pud_regs_comp (
   // Record FIFO
   wire [RECORD_W-1:0] fifo_data;
 
-  pud_fifo #(
+  pud_regs_fifo #(
       .WIDTH(RECORD_W),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
