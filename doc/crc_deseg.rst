@@ -318,6 +318,12 @@ between the pack and word stages loads on every advance of the pack stage,
 and its contents are read only while it is valid, which keeps the word-out
 flag off the enable of its 64 data bits.
 
+The pack stage advances when its word register is empty or the word stage
+takes the word, and the take follows the output queue's ready, which comes
+late in the cycle. Every register of the stage therefore has its next value
+formed from registers alone (the statistics adds included), and the advance
+selects it as the last step.
+
 A block's status word is written to its context's bank of the block word RAM
 at its CB index when its last beat is packed, with the block's CRC24B result. After the word stage has
 taken the job's last word, it reads the words back one a cycle and places

@@ -270,7 +270,7 @@ module pud_crc_deseg_pack #(
   wire multi = hdr_c != {{(C_W - 1) {1'b0}}, 1'b1};
 
   // Code-block CRC
-  wire [23:0] block_crc_next;
+  wire [23:0] block_crc_step;
 
   pud_crc_deseg_crc #(
       .WIDTH(24),
@@ -278,9 +278,9 @@ module pud_crc_deseg_pack #(
   ) u_block_crc (
       .state(in_first_reg ? 24'd0 : block_crc_reg),
       .data (in_data_reg),
-      .next (block_crc_next)
+      .next (block_crc_step)
   );
-  wire block_fail = multi && (block_crc_next != 24'd0);
+  wire block_fail = multi && (block_crc_step != 24'd0);
 
   // Packing
   // The level stays below 64, so bit 6 of a sum is the word-out flag and the
@@ -290,7 +290,7 @@ module pud_crc_deseg_pack #(
   wire word_out = fill_sum[6];
   wire [DATA_W-1:0] combined_low;
   wire [DATA_W-1:0] acc_pack_next;
-  wire [FILL_COPIES*FILL_W-1:0] fill_slice_next;
+  wire [FILL_COPIES*FILL_W-1:0] fill_slice_step;
 
   genvar slice;
   generate
@@ -308,7 +308,7 @@ module pud_crc_deseg_pack #(
       assign combined_low[slice*SLICE_W+:SLICE_W] = slice_low;
       assign acc_pack_next[slice*SLICE_W+:SLICE_W] = slice_sum[6] ?
           slice_shifted[DATA_W+slice*SLICE_W+:SLICE_W] : slice_low;
-      assign fill_slice_next[slice*FILL_W+:FILL_W] = slice_sum[FILL_W-1:0];
+      assign fill_slice_step[slice*FILL_W+:FILL_W] = slice_sum[FILL_W-1:0];
     end
   endgenerate
 
@@ -412,6 +412,163 @@ module pud_crc_deseg_pack #(
 
   assign in_take = pack_advance && !pack_busy && in_valid_reg;
 
+  // Pack stage next state
+  // Every register of the stage takes its next value from registers, and the
+  // advance, which follows the output queue's ready late in the cycle, only
+  // selects it at the end. The word valid is clear in every advancing cycle,
+  // since either it was clear or the word stage takes the word.
+  reg flush_next;
+  reg open_next;
+  reg drop_next;
+  reg [23:0] block_crc_next;
+  reg [6:0] fill_next;
+  reg [FILL_COPIES*FILL_W-1:0] fill_slice_next;
+  reg [DATA_W-1:0] acc_next;
+  reg [C_W-1:0] failed_next;
+  reg [ITER_W-1:0] max_iters_next;
+  reg [C_W-1:0] early_next;
+  reg [SUM_W-1:0] iter_sum_next;
+  reg [C_W-1:0] deadline_stops_next;
+  reg [C_W-1:0] capped_next;
+  reg [CAP_W-1:0] min_cap_next;
+  reg tid_next;
+  reg bank_next;
+  reg restore_next;
+  reg [1:0] word_kind_next;
+  reg word_has_data_next;
+  reg sorted_next;
+  reg word_valid_next;
+  reg cbs_set;
+
+  always @* begin
+    flush_next = flush_reg;
+    open_next = open_reg;
+    drop_next = drop_reg;
+    block_crc_next = block_crc_reg;
+    fill_next = fill_reg;
+    fill_slice_next = fill_slice_reg;
+    acc_next = acc_reg;
+    failed_next = failed_reg;
+    max_iters_next = max_iters_reg;
+    early_next = early_reg;
+    iter_sum_next = iter_sum_reg;
+    deadline_stops_next = deadline_stops_reg;
+    capped_next = capped_reg;
+    min_cap_next = min_cap_reg;
+    tid_next = tid_reg;
+    bank_next = bank_reg;
+    restore_next = restore_reg;
+    word_kind_next = word_kind_reg;
+    word_has_data_next = word_has_data_reg;
+    sorted_next = (in_valid_reg && !pack_busy) ? 1'b0 : sorted_reg;
+    word_valid_next = 1'b0;
+    cbs_set = 1'b0;
+
+    if (flush_reg) begin
+      // Final partial word of the job
+      word_valid_next = 1'b1;
+      word_kind_next = WORD_FINAL;
+      word_has_data_next = fill_reg != 7'd0;
+      flush_next = 1'b0;
+      fill_next = 7'd0;
+      fill_slice_next = {(FILL_COPIES * FILL_W) {1'b0}};
+      acc_next = {DATA_W{1'b0}};
+    end else if (abort_open) begin
+      word_valid_next = 1'b1;
+      word_kind_next = WORD_ABORT;
+      word_has_data_next = 1'b0;
+      open_next = 1'b0;
+      drop_next = 1'b1;
+      fill_next = 7'd0;
+      fill_slice_next = {(FILL_COPIES * FILL_W) {1'b0}};
+      acc_next = {DATA_W{1'b0}};
+    end else if (swap_need) begin
+      // Exchange with the suspended context. The marker word tells the
+      // word stage to exchange the TB CRC at the same point of the stream.
+      word_valid_next = 1'b1;
+      word_kind_next = WORD_SWAP;
+      word_has_data_next = 1'b0;
+      restore_next = 1'b0;
+      open_next = saved_valid;
+      fill_next = {1'b0, saved_fill};
+      fill_slice_next = {FILL_COPIES{saved_fill}};
+      acc_next = saved_acc;
+      failed_next = saved_failed;
+      max_iters_next = saved_max_iters;
+      early_next = saved_early;
+      iter_sum_next = saved_iter_sum;
+      deadline_stops_next = saved_deadline_stops;
+      capped_next = saved_capped;
+      min_cap_next = saved_min_cap;
+      tid_next = saved_tid;
+      bank_next = saved_bank;
+    end else if (sort_need) begin
+      sorted_next  = 1'b1;
+      restore_next = saved_match;
+      drop_next    = !saved_match && !current_match;
+    end else if (in_valid_reg) begin
+      if (beat_drop) begin
+        if (job_end) drop_next = 1'b0;
+      end else if (beat_abort) begin
+        word_valid_next = 1'b1;
+        word_kind_next = WORD_ABORT;
+        word_has_data_next = 1'b0;
+        drop_next = !job_end;
+        failed_next = {C_W{1'b0}};
+        max_iters_next = {ITER_W{1'b0}};
+        early_next = {C_W{1'b0}};
+        iter_sum_next = {SUM_W{1'b0}};
+        deadline_stops_next = {C_W{1'b0}};
+        capped_next = {C_W{1'b0}};
+        min_cap_next = {CAP_W{1'b1}};
+      end else if (beat_pack) begin
+        block_crc_next = block_crc_step;
+
+        // Per-block statistics on the first and last beat
+        if (in_first_reg) begin
+          max_iters_next = (hdr_iters > max_base) ? hdr_iters : max_base;
+          early_next = (early_stop && early_base != {C_W{1'b1}}) ?
+              early_base + 1'b1 : early_base;
+          iter_sum_next = sum_next[SUM_W] ? {SUM_W{1'b1}} : sum_next[SUM_W-1:0];
+          deadline_stops_next = (hdr_stop == `PUD_STOP_DEADLINE &&
+              deadline_stops_base != {C_W{1'b1}}) ? deadline_stops_base + 1'b1 :
+              deadline_stops_base;
+          capped_next = (in_capped_reg && capped_base != {C_W{1'b1}}) ? capped_base + 1'b1 :
+              capped_base;
+          min_cap_next = (in_gov_reg && in_cap_reg < min_cap_base) ? in_cap_reg : min_cap_base;
+        end
+        if (in_last_reg) begin
+          failed_next = (block_fail && failed_base != {C_W{1'b1}}) ?
+              failed_base + 1'b1 : failed_base;
+        end else if (job_start) begin
+          failed_next = {C_W{1'b0}};
+        end
+
+        if (word_out) begin
+          word_valid_next = 1'b1;
+          word_kind_next = WORD_DATA;
+          word_has_data_next = 1'b1;
+        end
+        fill_next = {1'b0, fill_sum[FILL_W-1:0]};
+        fill_slice_next = fill_slice_step;
+        acc_next = acc_pack_next;
+
+        if (job_start) begin
+          drop_next = 1'b0;
+          tid_next  = in_tid_reg;
+          bank_next = start_bank;
+        end
+        if (job_end) begin
+          flush_next = 1'b1;
+          open_next  = 1'b0;
+          cbs_set = in_cbs_reg;
+        end else if (job_start) begin
+          open_next = 1'b1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_reg <= 1'b0;
@@ -439,112 +596,29 @@ module pud_crc_deseg_pack #(
     end else begin
       if (word_take) word_valid_reg <= 1'b0;
       if (cbs_done) cbs_owed_reg[cbs_done_bank] <= 1'b0;
-      if (in_take) sorted_reg <= 1'b0;
-
       if (pack_advance) begin
-        if (flush_reg) begin
-          // Final partial word of the job
-          word_valid_reg <= 1'b1;
-          word_kind_reg <= WORD_FINAL;
-          word_has_data_reg <= fill_reg != 7'd0;
-          flush_reg <= 1'b0;
-          fill_reg <= 7'd0;
-          fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
-          acc_reg <= {DATA_W{1'b0}};
-        end else if (abort_open) begin
-          word_valid_reg <= 1'b1;
-          word_kind_reg <= WORD_ABORT;
-          word_has_data_reg <= 1'b0;
-          open_reg <= 1'b0;
-          drop_reg <= 1'b1;
-          fill_reg <= 7'd0;
-          fill_slice_reg <= {(FILL_COPIES * FILL_W) {1'b0}};
-          acc_reg <= {DATA_W{1'b0}};
-        end else if (swap_need) begin
-          // Exchange with the suspended context. The marker word tells the
-          // word stage to exchange the TB CRC at the same point of the stream.
-          word_valid_reg <= 1'b1;
-          word_kind_reg <= WORD_SWAP;
-          word_has_data_reg <= 1'b0;
-          restore_reg <= 1'b0;
-          open_reg <= saved_valid;
-          fill_reg <= {1'b0, saved_fill};
-          fill_slice_reg <= {FILL_COPIES{saved_fill}};
-          acc_reg <= saved_acc;
-          failed_reg <= saved_failed;
-          max_iters_reg <= saved_max_iters;
-          early_reg <= saved_early;
-          iter_sum_reg <= saved_iter_sum;
-          deadline_stops_reg <= saved_deadline_stops;
-          capped_reg <= saved_capped;
-          min_cap_reg <= saved_min_cap;
-          tid_reg <= saved_tid;
-          bank_reg <= saved_bank;
-        end else if (sort_need) begin
-          sorted_reg  <= 1'b1;
-          restore_reg <= saved_match;
-          drop_reg    <= !saved_match && !current_match;
-        end else if (in_valid_reg) begin
-          if (beat_drop) begin
-            if (job_end) drop_reg <= 1'b0;
-          end else if (beat_abort) begin
-            word_valid_reg <= 1'b1;
-            word_kind_reg <= WORD_ABORT;
-            word_has_data_reg <= 1'b0;
-            drop_reg <= !job_end;
-            failed_reg <= {C_W{1'b0}};
-            max_iters_reg <= {ITER_W{1'b0}};
-            early_reg <= {C_W{1'b0}};
-            iter_sum_reg <= {SUM_W{1'b0}};
-            deadline_stops_reg <= {C_W{1'b0}};
-            capped_reg <= {C_W{1'b0}};
-            min_cap_reg <= {CAP_W{1'b1}};
-          end else if (beat_pack) begin
-            block_crc_reg <= block_crc_next;
-
-            // Per-block statistics on the first and last beat
-            if (in_first_reg) begin
-              max_iters_reg <= (hdr_iters > max_base) ? hdr_iters : max_base;
-              early_reg <= (early_stop && early_base != {C_W{1'b1}}) ?
-                  early_base + 1'b1 : early_base;
-              iter_sum_reg <= sum_next[SUM_W] ? {SUM_W{1'b1}} : sum_next[SUM_W-1:0];
-              deadline_stops_reg <= (hdr_stop == `PUD_STOP_DEADLINE &&
-                  deadline_stops_base != {C_W{1'b1}}) ? deadline_stops_base + 1'b1 :
-                  deadline_stops_base;
-              capped_reg <= (in_capped_reg && capped_base != {C_W{1'b1}}) ? capped_base + 1'b1 :
-                  capped_base;
-              min_cap_reg <= (in_gov_reg && in_cap_reg < min_cap_base) ? in_cap_reg : min_cap_base;
-            end
-            if (in_last_reg) begin
-              failed_reg <= (block_fail && failed_base != {C_W{1'b1}}) ?
-                  failed_base + 1'b1 : failed_base;
-            end else if (job_start) begin
-              failed_reg <= {C_W{1'b0}};
-            end
-
-            if (word_out) begin
-              word_valid_reg <= 1'b1;
-              word_kind_reg <= WORD_DATA;
-              word_has_data_reg <= 1'b1;
-            end
-            fill_reg <= {1'b0, fill_sum[FILL_W-1:0]};
-            fill_slice_reg <= fill_slice_next;
-            acc_reg <= acc_pack_next;
-
-            if (job_start) begin
-              drop_reg <= 1'b0;
-              tid_reg  <= in_tid_reg;
-              bank_reg <= start_bank;
-            end
-            if (job_end) begin
-              flush_reg <= 1'b1;
-              open_reg  <= 1'b0;
-              if (in_cbs_reg) cbs_owed_reg[beat_bank] <= 1'b1;
-            end else if (job_start) begin
-              open_reg <= 1'b1;
-            end
-          end
-        end
+        flush_reg <= flush_next;
+        open_reg <= open_next;
+        drop_reg <= drop_next;
+        block_crc_reg <= block_crc_next;
+        fill_reg <= fill_next;
+        fill_slice_reg <= fill_slice_next;
+        acc_reg <= acc_next;
+        failed_reg <= failed_next;
+        max_iters_reg <= max_iters_next;
+        early_reg <= early_next;
+        iter_sum_reg <= iter_sum_next;
+        deadline_stops_reg <= deadline_stops_next;
+        capped_reg <= capped_next;
+        min_cap_reg <= min_cap_next;
+        tid_reg <= tid_next;
+        bank_reg <= bank_next;
+        restore_reg <= restore_next;
+        word_kind_reg <= word_kind_next;
+        word_has_data_reg <= word_has_data_next;
+        sorted_reg <= sorted_next;
+        word_valid_reg <= word_valid_next;
+        if (cbs_set) cbs_owed_reg[beat_bank] <= 1'b1;
       end
     end
   end
@@ -662,7 +736,7 @@ module pud_crc_deseg_pack #(
 
   // Status word of each block, written at its CB index as its last beat is packed
   wire [DATA_W-1:0] block_word_in;
-  assign block_word_in[`PUD_CBST_CRC_OK] = block_crc_next == 24'd0;
+  assign block_word_in[`PUD_CBST_CRC_OK] = block_crc_step == 24'd0;
   assign block_word_in[`PUD_CBST_STOP] = in_stop_reg;
   assign block_word_in[`PUD_CBST_ITERS] = in_iters_reg;
   assign block_word_in[`PUD_CBST_CAP] = in_cap_reg;
