@@ -116,6 +116,12 @@ for ``x2``. Indices up to ``2^21 - 1`` are covered, which holds 14 symbols of
 the largest NLLR. Within a symbol the generator steps ``LLR_LANES`` positions
 per beat, and lane ``k`` of a beat takes bit ``k`` of ``x1 xor x2``.
 
+The streamer keeps the flag "at a symbol start" (no LLRs left of the symbol
+before) in a register of its own, next to the remaining count, and a kept
+copy of it selects the Gold state. Both states are stepped ahead of that
+select, the queued state of the next symbol and the running state, so the
+select is the last step before the state registers.
+
 Descrambling
 ------------
 

@@ -22,7 +22,10 @@ bind pud_ingest pud_ingest_chk #(
     .plan_valid      (m_plan_valid),
     .plan_ready      (m_plan_ready),
     .djob_valid      (m_djob_valid),
-    .djob_ready      (m_djob_ready)
+    .djob_ready      (m_djob_ready),
+    .sym_left_zero   (sym_left_reg == 0),
+    .sym_start       (at_sym_start_reg),
+    .sym_start_copy  (gen_start_reg)
 );
 
 bind pud_uci_route pud_uci_demux_chk #(

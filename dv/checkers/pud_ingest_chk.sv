@@ -23,7 +23,10 @@ module pud_ingest_chk #(
     input wire                   plan_valid,
     input wire                   plan_ready,
     input wire                   djob_valid,
-    input wire                   djob_ready
+    input wire                   djob_ready,
+    input wire                   sym_left_zero,
+    input wire                   sym_start,
+    input wire                   sym_start_copy
 );
 
   a_no_ready_in_reset :
@@ -89,6 +92,11 @@ module pud_ingest_chk #(
   a_djob_push :
   assert property (@(posedge clk) djob_valid |-> djob_ready && rst_n)
   else $error("pud_ingest: job record offered without room");
+
+  a_sym_start_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_start == sym_left_zero && sym_start_copy == sym_left_zero)
+  else $error("pud_ingest: symbol start flags differ from the LLR count");
 
   c_credit_stall :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !credit_ok);

@@ -306,6 +306,8 @@ module pud_ingest #(
   // Streamer state
   reg     [            1:0] mode_reg;
   reg     [      SYM_W-1:0] sym_left_reg;
+  (* keep *) reg            at_sym_start_reg;
+  (* keep *) reg            gen_start_reg;
   reg                       sym_last_reg;
   reg     [           30:0] x1_reg;
   reg     [           30:0] x2_reg;
@@ -338,7 +340,10 @@ module pud_ingest #(
   wire                      beat_last = s_axis_llr_tlast;
 
   // Planned layout of the next beat
-  wire                      at_sym_start = (sym_left_reg == {SYM_W{1'b0}});
+  // The start of a symbol (no LLRs left of the one before) is held in two
+  // registers beside the count, one for the streamer and a kept copy for the
+  // Gold state select, because a compare of the count fed both late.
+  wire                      at_sym_start = at_sym_start_reg;
   wire                      sym_ready = sym_valid && state_valid;
   wire    [      SYM_W-1:0] beat_left = at_sym_start ? sym_nllr : sym_left_reg;
   wire                      beat_sym_end = (beat_left <= LANES_LLR);
@@ -480,20 +485,39 @@ module pud_ingest #(
   assign credit_take = issue;
 
   // Symbol tracking and Gold generator
-  wire [30:0] gen_x1 = at_sym_start ? state_x1 : x1_reg;
-  wire [30:0] gen_x2 = at_sym_start ? state_x2 : x2_reg;
-  reg [30:0] gen_x1_step;
-  reg [30:0] gen_x2_step;
-  integer bit_index;
-  always @* begin
-    gen_x1_step = gen_x1 >> LLR_LANES;
-    gen_x2_step = gen_x2 >> LLR_LANES;
-    for (bit_index = 0; bit_index < LLR_LANES; bit_index = bit_index + 1) begin
-      gen_x1_step[31-LLR_LANES+bit_index] = gen_x1[bit_index+3] ^ gen_x1[bit_index];
-      gen_x2_step[31-LLR_LANES+bit_index] = gen_x2[bit_index+3] ^ gen_x2[bit_index+2] ^
-          gen_x2[bit_index+1] ^ gen_x2[bit_index];
+  // Both the queued state and the running state are stepped, and the start
+  // flag selects between the results.
+  function automatic [30:0] x1_step;
+    input [30:0] x1;
+    integer bit_index;
+    begin
+      x1_step = x1 >> LLR_LANES;
+      for (bit_index = 0; bit_index < LLR_LANES; bit_index = bit_index + 1) begin
+        x1_step[31-LLR_LANES+bit_index] = x1[bit_index+3] ^ x1[bit_index];
+      end
     end
-  end
+  endfunction
+
+  function automatic [30:0] x2_step;
+    input [30:0] x2;
+    integer bit_index;
+    begin
+      x2_step = x2 >> LLR_LANES;
+      for (bit_index = 0; bit_index < LLR_LANES; bit_index = bit_index + 1) begin
+        x2_step[31-LLR_LANES+bit_index] = x2[bit_index+3] ^ x2[bit_index+2] ^
+            x2[bit_index+1] ^ x2[bit_index];
+      end
+    end
+  endfunction
+
+  wire [30:0] gen_x1 = gen_start_reg ? state_x1 : x1_reg;
+  wire [30:0] gen_x2 = gen_start_reg ? state_x2 : x2_reg;
+  wire [30:0] gen_x1_step = gen_start_reg ? x1_step(state_x1) : x1_step(x1_reg);
+  wire [30:0] gen_x2_step = gen_start_reg ? x2_step(state_x2) : x2_step(x2_reg);
+
+  // A symbol ends with the beat that takes its last LLRs, and every symbol
+  // starts afresh outside an open job
+  wire at_sym_start_next = issue ? beat_sym_end : (mode_reg == MODE_IDLE) || at_sym_start_reg;
 
   always @* begin
     sym_left_next = sym_left_reg;
@@ -510,6 +534,8 @@ module pud_ingest #(
     if (!rst_n) begin
       mode_reg          <= MODE_IDLE;
       sym_left_reg      <= {SYM_W{1'b0}};
+      at_sym_start_reg  <= 1'b1;
+      gen_start_reg     <= 1'b1;
       sym_last_reg      <= 1'b0;
       slot_reg          <= {`PUD_SLOT_W{1'b0}};
       bypass_reg        <= 1'b0;
@@ -519,6 +545,8 @@ module pud_ingest #(
     end else begin
       mode_reg     <= mode_next;
       sym_left_reg <= sym_left_next;
+      at_sym_start_reg <= at_sym_start_next;
+      gen_start_reg <= at_sym_start_next;
       sym_last_reg <= sym_last_next;
       slot_reg     <= slot_next;
       bypass_reg   <= bypass_next;
