@@ -263,12 +263,22 @@ module pud_ingest #(
       .level  (sym_level)
   );
 
-  wire [SYM_LEVEL_W-1:0] sym_level_next = sym_level + {{(SYM_LEVEL_W - 1) {1'b0}}, sym_push && sym_push_ready}
-      - {{(SYM_LEVEL_W - 1) {1'b0}}, sym_valid && sym_pop};
+  // Room after this cycle's push and pop, from compares of the level that
+  // are ready early, so the late pop only selects
+  localparam [SYM_LEVEL_W-1:0] SYM_FULL_BEFORE = SYM_FULL - 1'b1;
+  localparam [SYM_LEVEL_W-1:0] SYM_FULL_AFTER = SYM_FULL + 1'b1;
+
+  wire sym_level_push = sym_push && sym_push_ready;
+  wire sym_level_pop = sym_valid && sym_pop;
+  wire sym_room_hold = sym_level != SYM_FULL;
+  wire sym_room_push = sym_level != SYM_FULL_BEFORE;
+  wire sym_room_pop = sym_level != SYM_FULL_AFTER;
+  wire sym_room_next = (sym_level_push == sym_level_pop) ? sym_room_hold :
+      sym_level_push ? sym_room_push : sym_room_pop;
 
   always @(posedge clk) begin
     if (!rst_n) sym_room_reg <= 1'b1;
-    else sym_room_reg <= (sym_level_next != SYM_FULL);
+    else sym_room_reg <= sym_room_next;
   end
 
   assign sym_push_ready = rst_n && sym_room_reg;
@@ -580,17 +590,17 @@ module pud_ingest #(
     else a_valid_reg <= issue;
   end
 
+  // Stage A loads in every cycle and is read only while a_valid_reg is set,
+  // which keeps its 100 or more bits off the late issue decision
   always @(posedge clk) begin
-    if (issue) begin
-      a_data_reg      <= issue_fill_comb ? {LLR_LANES * `PUD_LLR_W{1'b0}} : s_axis_llr_tdata;
-      a_scr_reg       <= (gen_x1[LLR_LANES-1:0] ^ gen_x2[LLR_LANES-1:0]) & keep_plan;
-      a_keep_reg      <= keep_plan;
-      a_cnt_reg       <= beat_cnt;
-      a_flip_reg      <= !bypass_next;
-      a_sym_first_reg <= at_sym_start;
-      a_job_first_reg <= open_comb || first_pending_reg;
-      a_job_last_reg  <= beat_job_end;
-    end
+    a_data_reg      <= issue_fill_comb ? {LLR_LANES * `PUD_LLR_W{1'b0}} : s_axis_llr_tdata;
+    a_scr_reg       <= (gen_x1[LLR_LANES-1:0] ^ gen_x2[LLR_LANES-1:0]) & keep_plan;
+    a_keep_reg      <= keep_plan;
+    a_cnt_reg       <= beat_cnt;
+    a_flip_reg      <= !bypass_next;
+    a_sym_first_reg <= at_sym_start;
+    a_job_first_reg <= open_comb || first_pending_reg;
+    a_job_last_reg  <= beat_job_end;
   end
 
   // Stage B: clamp and descramble
