@@ -77,6 +77,9 @@ demultiplexer's plan queue both have room. Both readies come straight from
 registers, which follow their queue's level one cycle ahead and equal the
 queue's own ready in every cycle (the checker asserts this), because that
 step enables the offset and sum registers and both queue writes.
+The symbol queue's flag is chosen from three compares of the level (hold,
+after a push, after a pop) by that cycle's push and pop, so the streamer's
+pop, which is decided late, only selects.
 
 The demultiplexer's job record carries the class totals in LLRs. With
 ``P = LLR_PER_RE`` and sums over the job's symbols:
@@ -185,7 +188,9 @@ Beat link
 
 The beat link is a push interface. ``credit_take`` is pulsed in the cycle a
 beat is committed (an accepted beat of an open job or a generated erasure
-beat), and the beat appears on ``m_beat_*`` two cycles later. The streamer
+beat), and the beat appears on ``m_beat_*`` two cycles later. The first of
+the two register stages loads in every cycle and is read only while its
+valid is set, which keeps the commit decision off its enables. The streamer
 commits a beat only while ``credit_ok`` is high. ``credit_ok`` comes from the
 demultiplexer's credit counters and its beat pacing, so once a beat is
 committed it never waits for a stalled class stream or for its lane classes.

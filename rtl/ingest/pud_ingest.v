@@ -8,9 +8,6 @@
 // flip the signs.
 `include "pud_defs.vh"
 
-// The queue levels are not needed.
-// verilator lint_off PINCONNECTEMPTY
-
 module pud_ingest #(
     parameter LLR_LANES = `PUD_LLR_LANES,
     parameter SYM_DEPTH = 16,
@@ -246,6 +243,8 @@ module pud_ingest #(
   wire                   sym_queue_ready;
   // verilator lint_on UNUSEDSIGNAL
   wire [SYM_LEVEL_W-1:0] sym_level;
+  wire [SYM_LEVEL_W-1:0] state_level;
+  wire [    READY_W-1:0] job_level;
   reg                    sym_room_reg;
 
   pud_fifo #(
@@ -295,7 +294,7 @@ module pud_ingest #(
       .m_valid(state_valid),
       .m_ready(sym_pop),
       .m_data ({state_x2, state_x1}),
-      .level  ()
+      .level  (state_level)
   );
 
   pud_fifo #(
@@ -310,7 +309,7 @@ module pud_ingest #(
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data ({job_bypass, job_drain, job_slot}),
-      .level  ()
+      .level  (job_level)
   );
 
   // Streamer state
@@ -336,7 +335,6 @@ module pud_ingest #(
   reg                       abort_next;
   reg                       ready_comb;
   reg                       drop_comb;
-  reg                       issue_comb;
   reg                       issue_fill_comb;
   reg                       open_comb;
   reg                       flush_comb;
@@ -382,7 +380,6 @@ module pud_ingest #(
     abort_next      = abort_reg;
     ready_comb      = 1'b0;
     drop_comb       = 1'b0;
-    issue_comb      = 1'b0;
     issue_fill_comb = 1'b0;
     open_comb       = 1'b0;
     flush_comb      = 1'b0;
@@ -415,7 +412,6 @@ module pud_ingest #(
             ready_comb   = 1'b1;
             job_pop_comb = 1'b1;
             open_comb    = 1'b1;
-            issue_comb   = 1'b1;
             slot_next    = job_slot;
             bypass_next  = job_bypass;
             abort_next   = 1'b0;
@@ -446,7 +442,6 @@ module pud_ingest #(
           mode_next  = MODE_FILL;
         end else if (beat_valid && can_issue) begin
           ready_comb = 1'b1;
-          issue_comb = 1'b1;
           frame_next = frame_reg || beat_frame_err || (beat_job_end != beat_last);
           if (beat_job_end) begin
             close_comb = 1'b1;
@@ -462,7 +457,6 @@ module pud_ingest #(
         drop_comb  = beat_valid && ready_comb;
         if (quiesce) abort_next = 1'b1;
         if (can_issue) begin
-          issue_comb      = 1'b1;
           issue_fill_comb = 1'b1;
           if (beat_job_end) begin
             close_comb = 1'b1;
@@ -490,6 +484,20 @@ module pud_ingest #(
   assign job_pop = rst_n && job_pop_comb;
   assign job_states_used = job_pop && !job_drain;
 
+  // Beat commit
+  // The queues' valids carry the reset, which then ran through the whole
+  // decision before the commit's 100 or so loads. Out of reset each valid
+  // equals its queue's level being nonzero, so the decision uses the levels
+  // and the reset gates only its result.
+  wire sym_held = sym_level != {SYM_LEVEL_W{1'b0}};
+  wire state_held = state_level != {SYM_LEVEL_W{1'b0}};
+  wire job_held = job_level != {READY_W{1'b0}};
+  wire job_go_held = job_held && (job_drain || jobs_ready_reg != {READY_W{1'b0}});
+  wire can_issue_held = credit_ok && (!at_sym_start || (sym_held && state_held));
+  wire issue_open = (mode_reg == MODE_IDLE) ? beat_job_mark && job_go_held && !job_drain :
+      (mode_reg == MODE_OPEN) && !beat_job_mark;
+  wire issue_comb = can_issue_held &&
+      ((mode_reg == MODE_FILL) || (!quiesce && beat_valid && issue_open));
   wire issue = rst_n && issue_comb;
   assign sym_pop = issue && at_sym_start;
   assign credit_take = issue;
@@ -520,8 +528,8 @@ module pud_ingest #(
     end
   endfunction
 
-  wire [30:0] gen_x1 = gen_start_reg ? state_x1 : x1_reg;
-  wire [30:0] gen_x2 = gen_start_reg ? state_x2 : x2_reg;
+  wire [LLR_LANES-1:0] gen_scr = gen_start_reg ?
+      state_x1[LLR_LANES-1:0] ^ state_x2[LLR_LANES-1:0] : x1_reg[LLR_LANES-1:0] ^ x2_reg[LLR_LANES-1:0];
   wire [30:0] gen_x1_step = gen_start_reg ? x1_step(state_x1) : x1_step(x1_reg);
   wire [30:0] gen_x2_step = gen_start_reg ? x2_step(state_x2) : x2_step(x2_reg);
 
@@ -594,7 +602,7 @@ module pud_ingest #(
   // which keeps its 100 or more bits off the late issue decision
   always @(posedge clk) begin
     a_data_reg      <= issue_fill_comb ? {LLR_LANES * `PUD_LLR_W{1'b0}} : s_axis_llr_tdata;
-    a_scr_reg       <= (gen_x1[LLR_LANES-1:0] ^ gen_x2[LLR_LANES-1:0]) & keep_plan;
+    a_scr_reg       <= gen_scr & keep_plan;
     a_keep_reg      <= keep_plan;
     a_cnt_reg       <= beat_cnt;
     a_flip_reg      <= !bypass_next;
