@@ -259,7 +259,11 @@ module pud_crc_deseg (
 
   assign word_take = word_valid && !status_pending_reg && out_ready;
 
+  // The data push is only watched by the checker, and the queue takes the
+  // offer below.
+  // verilator lint_off UNUSEDSIGNAL
   wire push_data = word_take && word_has_data && in_packet;
+  // verilator lint_on UNUSEDSIGNAL
   wire push_status = status_pending_reg && out_ready && !block_more_reg && !block_have_reg;
   wire [`PUD_TB_USER_W-1:0] data_user = {1'b0, 1'b0, word_tag};
   wire [`PUD_TB_USER_W-1:0] block_user = {1'b0, 1'b0, status_tag_reg};
@@ -267,9 +271,14 @@ module pud_crc_deseg (
   wire [GOV_W-1:0] status_gov = {
     status_gov_reg, status_deadline_reg, status_min_cap_reg, status_capped_reg
   };
-  wire [OUT_W-1:0] out_entry = push_status ?
+  // The queue's offer and entry select leave out its ready, which the queue
+  // applies itself, because the ready carries the reset late in the cycle
+  wire offer_data = word_valid && !status_pending_reg && word_has_data && in_packet;
+  wire offer_status = status_pending_reg && !block_more_reg && !block_have_reg;
+  wire offer_block = block_have_reg;
+  wire [OUT_W-1:0] out_entry = offer_status ?
       {status_tid_reg, status_gov, status_slot_reg, 1'b1, status_user, 8'hFF, status_word} :
-      push_block ?
+      offer_block ?
       {status_tid_reg, {GOV_W{1'b0}}, status_slot_reg, 1'b0, block_user, 8'hFF, block_word} :
       {word_tid, {GOV_W{1'b0}}, word_slot, 1'b0, data_user, data_keep, data_msb_first};
 
@@ -337,7 +346,7 @@ module pud_crc_deseg (
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(push_data || push_status || push_block),
+      .s_valid(offer_data || offer_status || offer_block),
       .s_ready(out_ready),
       .s_data (out_entry),
       .m_valid(out_valid),

@@ -119,6 +119,7 @@ module pud_crc_deseg_pack #(
   reg [`PUD_TIME_W-1:0] in_deadline_reg;
   reg in_first_reg;
   reg in_job_start_reg;
+  (* keep *) reg in_job_start_ctl_reg;
   reg in_job_end_reg;
   reg [6:0] in_tb_bits_reg;
   reg in_tid_reg;
@@ -182,6 +183,7 @@ module pud_crc_deseg_pack #(
       in_deadline_reg <= s_dec_hdr[`PUD_DHDR_DEADLINE];
       in_first_reg <= next_first_reg;
       in_job_start_reg <= next_first_reg && (offer_cb == {C_W{1'b0}});
+      in_job_start_ctl_reg <= next_first_reg && (offer_cb == {C_W{1'b0}});
       in_job_end_reg <= s_dec_last && (offer_cb == offer_c - 1'b1);
       in_tb_bits_reg <= beat_data;
       in_tid_reg <= s_dec_tid;
@@ -266,6 +268,9 @@ module pud_crc_deseg_pack #(
   // Both are decoded as the beat is taken in, because job_start steers the
   // enables of the fill level copies and the accumulator.
   wire job_start = in_job_start_reg;
+  // Kept copy for the stage's hold decision, which reaches s_dec_ready, so it
+  // stays off the many loads of the packing selects
+  wire job_start_ctl = in_job_start_ctl_reg;
   wire job_end = in_job_end_reg;
   wire multi = hdr_c != {{(C_W - 1) {1'b0}}, 1'b1};
 
@@ -392,19 +397,19 @@ module pud_crc_deseg_pack #(
   // aborted while suspended) is dropped too. Blocks are sorted only when a
   // block does not follow the job of the block before it, which never
   // happens in a run without URGENT, so sorting costs that run no cycle.
-  wire clash = in_valid_reg && job_start && saved_valid;
+  wire clash = in_valid_reg && job_start_ctl && saved_valid;
   wire abort_open = open_reg && (quiesce || clash);
-  wire suspend = in_valid_reg && job_start && open_reg && !saved_valid;
+  wire suspend = in_valid_reg && job_start_ctl && open_reg && !saved_valid;
   wire close_saved = quiesce && !open_reg && saved_valid;
   wire swap_need = restore_reg || suspend || close_saved;
-  wire sort_need = in_valid_reg && in_first_reg && !job_start && !sorted_reg &&
+  wire sort_need = in_valid_reg && in_first_reg && !job_start_ctl && !sorted_reg &&
       !(in_same_reg && (drop_reg || open_reg));
   wire saved_match = saved_valid && in_slot_reg == saved_slot;
   wire current_match = open_reg && in_slot_reg == slot_reg;
   wire beat_live = in_valid_reg && !flush_reg && !abort_open && !swap_need && !sort_need;
 
   wire beat_drop = in_valid_reg && drop_reg && !job_start;
-  wire start_hold = in_valid_reg && job_start && start_owed;
+  wire start_hold = in_valid_reg && job_start_ctl && start_owed;
   wire beat_abort = in_valid_reg && job_start && quiesce && !start_owed;
   wire beat_pack = in_valid_reg && !beat_drop && !beat_abort && !start_hold;
   wire pack_busy = flush_reg || abort_open || swap_need || sort_need || start_hold;
