@@ -10,9 +10,6 @@
 // own TIDs.
 `include "pud_defs.vh"
 
-// The FIFO level output is left open.
-// verilator lint_off PINCONNECTEMPTY
-
 module pud_crc_deseg (
     input wire clk,
     input wire rst_n,
@@ -73,6 +70,7 @@ module pud_crc_deseg (
   wire                   cbs_done;
   wire                   word_valid;
   wire                   word_take;
+  wire                   word_ready;
   wire                   word_end;
   wire                   word_abort;
   wire                   word_swap;
@@ -125,6 +123,7 @@ module pud_crc_deseg (
       .cbs_done_bank      (status_bank_reg),
       .word_valid         (word_valid),
       .word_take          (word_take),
+      .word_ready         (word_ready),
       .word_end           (word_end),
       .word_abort         (word_abort),
       .word_swap          (word_swap),
@@ -259,6 +258,13 @@ module pud_crc_deseg (
 
   assign word_take = word_valid && !status_pending_reg && out_ready;
 
+  // Ready of the pack stage's take, from a kept copy of the pending flag and
+  // the queue's level, so the pack stage's advance copies do not hang on the
+  // queue's ready net
+  (* keep *) reg status_held_reg;
+  wire [2:0] out_level;
+  assign word_ready = rst_n && (out_level != 3'd4) && !status_held_reg;
+
   // The data push is only watched by the checker, and the queue takes the
   // offer below.
   // verilator lint_off UNUSEDSIGNAL
@@ -285,6 +291,7 @@ module pud_crc_deseg (
   always @(posedge clk) begin
     if (!rst_n) begin
       status_pending_reg <= 1'b0;
+      status_held_reg <= 1'b0;
       tb_crc_reg <= 24'd0;
       status_abort_reg <= 1'b0;
       block_more_reg <= 1'b0;
@@ -301,6 +308,7 @@ module pud_crc_deseg (
 
       if (push_status) begin
         status_pending_reg <= 1'b0;
+        status_held_reg <= 1'b0;
         tb_crc_reg <= 24'd0;
       end
       if (word_take) begin
@@ -308,6 +316,7 @@ module pud_crc_deseg (
         if (word_swap) tb_crc_reg <= saved_crc;
         if (word_end) begin
           status_pending_reg <= 1'b1;
+          status_held_reg    <= 1'b1;
           status_abort_reg   <= word_abort;
           block_more_reg     <= word_cbs;
           block_read_reg     <= {C_W{1'b0}};
@@ -352,7 +361,7 @@ module pud_crc_deseg (
       .m_valid(out_valid),
       .m_ready(m_axis_tb_tready),
       .m_data (out_data),
-      .level  ()
+      .level  (out_level)
   );
 
   assign m_axis_tb_tvalid = out_valid;
@@ -409,5 +418,3 @@ module pud_crc_deseg (
   assign idle = pack_idle && !status_pending_reg && !out_valid && !done_valid_reg;
 
 endmodule
-
-// verilator lint_on PINCONNECTEMPTY

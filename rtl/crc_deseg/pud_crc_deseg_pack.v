@@ -42,6 +42,7 @@ module pud_crc_deseg_pack #(
     // Word register
     output wire                     word_valid,
     input  wire                     word_take,
+    input  wire                     word_ready,
     output wire                     word_end,
     output wire                     word_abort,
     output wire                     word_swap,
@@ -262,7 +263,20 @@ module pud_crc_deseg_pack #(
   reg word_tid_reg;
   reg word_bank_reg;
 
-  wire pack_advance = !word_valid_reg || word_take;
+  // Stage advance
+  // The advance waits for the output queue's ready, which carries the reset,
+  // and it selects the next value of some 450 register bits. Each group of
+  // registers takes it from its own kept copy of the word valid, so the late
+  // ready meets four small nets instead of one large tree.
+  localparam ADV_STATE = 0;
+  localparam ADV_PACK = 1;
+  localparam ADV_WORD = 2;
+  localparam ADV_HDR = 3;
+  localparam ADV_COPIES = 4;
+
+  (* keep *) reg [ADV_COPIES-1:0] word_full_reg;
+  wire [ADV_COPIES-1:0] advance = ~word_full_reg | {ADV_COPIES{word_ready}};
+  wire pack_advance = advance[ADV_STATE];
 
   // Job boundaries
   // Both are decoded as the beat is taken in, because job_start steers the
@@ -574,6 +588,7 @@ module pud_crc_deseg_pack #(
     end
   end
 
+  integer copy;
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_reg <= 1'b0;
@@ -596,19 +611,25 @@ module pud_crc_deseg_pack #(
       sorted_reg <= 1'b0;
       restore_reg <= 1'b0;
       word_valid_reg <= 1'b0;
+      word_full_reg <= {ADV_COPIES{1'b0}};
       word_kind_reg <= WORD_DATA;
       word_has_data_reg <= 1'b0;
     end else begin
       if (word_take) word_valid_reg <= 1'b0;
       if (cbs_done) cbs_owed_reg[cbs_done_bank] <= 1'b0;
-      if (pack_advance) begin
-        flush_reg <= flush_next;
-        open_reg <= open_next;
-        drop_reg <= drop_next;
+      for (copy = 0; copy < ADV_COPIES; copy = copy + 1) begin
+        if (advance[copy]) word_full_reg[copy] <= word_valid_next;
+      end
+      if (advance[ADV_PACK]) begin
         block_crc_reg <= block_crc_next;
         fill_reg <= fill_next;
         fill_slice_reg <= fill_slice_next;
         acc_reg <= acc_next;
+      end
+      if (pack_advance) begin
+        flush_reg <= flush_next;
+        open_reg <= open_next;
+        drop_reg <= drop_next;
         failed_reg <= failed_next;
         max_iters_reg <= max_iters_next;
         early_reg <= early_next;
@@ -645,7 +666,7 @@ module pud_crc_deseg_pack #(
   end
 
   always @(posedge clk) begin
-    if (pack_advance && in_valid_reg && job_start && !pack_busy) begin
+    if (advance[ADV_HDR] && in_valid_reg && job_start && !pack_busy) begin
       slot_reg <= hdr_slot;
       tag_reg <= hdr_tag;
       c_reg <= hdr_c;
@@ -654,7 +675,7 @@ module pud_crc_deseg_pack #(
       gov_reg <= in_gov_reg;
       cbs_reg <= in_cbs_reg;
       deadline_reg <= in_deadline_reg;
-    end else if (swap_now) begin
+    end else if (advance[ADV_HDR] && !flush_reg && !abort_open && swap_need) begin
       slot_reg <= saved_slot;
       tag_reg <= saved_tag;
       c_reg <= saved_c;
@@ -668,9 +689,11 @@ module pud_crc_deseg_pack #(
     // The word register loads on every advance, not only when a word leaves,
     // so the word-out decision stays off its wide enable. The contents are
     // read only while word_valid_reg is set.
-    if (pack_advance) begin
+    if (advance[ADV_WORD]) begin
       word_data_reg  <= flush_reg ? acc_reg : combined_low;
       word_index_reg <= index_base;
+    end
+    if (advance[ADV_HDR]) begin
       if (beat_live && beat_abort) begin
         word_slot_reg <= hdr_slot;
         word_tag_reg <= hdr_tag;
