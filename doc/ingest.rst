@@ -250,15 +250,15 @@ estimate):
 =======================================  ============
 figure                                   value
 =======================================  ============
-cells                                    16,161
-registers                                3,841
-setup slack of the unbuffered netlist    +370 ps
-setup slack by synthesis's estimate      +317 ps
+cells                                    16,190
+registers                                3,844
+setup slack of the unbuffered netlist    +356 ps
+setup slack by synthesis's estimate      +402 ps
 =======================================  ============
 
 The jump-ahead pipeline holds about half of the registers. By the estimate
-the latest path runs from the symbol's remaining count to the symbol queue's
-room flag.
+the latest path runs from the job's LLR_PER_RE to the planner's class
+totals.
 
 Verification
 ------------
