@@ -77,6 +77,9 @@ demultiplexer's plan queue both have room. Both readies come straight from
 registers, which follow their queue's level one cycle ahead and equal the
 queue's own ready in every cycle (the checker asserts this), because that
 step enables the offset and sum registers and both queue writes.
+The symbol queue's flag is chosen from three compares of the level (hold,
+after a push, after a pop) by that cycle's push and pop, so the streamer's
+pop, which is decided late, only selects.
 
 The demultiplexer's job record carries the class totals in LLRs. With
 ``P = LLR_PER_RE`` and sums over the job's symbols:
@@ -115,6 +118,12 @@ We form the matrices at elaboration from ``t^(2^b + r) mod p(t)``, with
 for ``x2``. Indices up to ``2^21 - 1`` are covered, which holds 14 symbols of
 the largest NLLR. Within a symbol the generator steps ``LLR_LANES`` positions
 per beat, and lane ``k`` of a beat takes bit ``k`` of ``x1 xor x2``.
+
+The streamer keeps the flag "at a symbol start" (no LLRs left of the symbol
+before) in a register of its own, next to the remaining count, and a kept
+copy of it selects the Gold state. Both states are stepped ahead of that
+select, the queued state of the next symbol and the running state, so the
+select is the last step before the state registers.
 
 Descrambling
 ------------
@@ -179,7 +188,9 @@ Beat link
 
 The beat link is a push interface. ``credit_take`` is pulsed in the cycle a
 beat is committed (an accepted beat of an open job or a generated erasure
-beat), and the beat appears on ``m_beat_*`` two cycles later. The streamer
+beat), and the beat appears on ``m_beat_*`` two cycles later. The first of
+the two register stages loads in every cycle and is read only while its
+valid is set, which keeps the commit decision off its enables. The streamer
 commits a beat only while ``credit_ok`` is high. ``credit_ok`` comes from the
 demultiplexer's credit counters and its beat pacing, so once a beat is
 committed it never waits for a stalled class stream or for its lane classes.
@@ -239,15 +250,15 @@ estimate):
 =======================================  ============
 figure                                   value
 =======================================  ============
-cells                                    16,161
-registers                                3,841
-setup slack of the unbuffered netlist    +370 ps
-setup slack by synthesis's estimate      +317 ps
+cells                                    16,190
+registers                                3,844
+setup slack of the unbuffered netlist    +356 ps
+setup slack by synthesis's estimate      +402 ps
 =======================================  ============
 
 The jump-ahead pipeline holds about half of the registers. By the estimate
-the latest path runs from the symbol's remaining count to the symbol queue's
-room flag.
+the latest path runs from the job's LLR_PER_RE to the planner's class
+totals.
 
 Verification
 ------------

@@ -8,9 +8,6 @@
 // flip the signs.
 `include "pud_defs.vh"
 
-// The queue levels are not needed.
-// verilator lint_off PINCONNECTEMPTY
-
 module pud_ingest #(
     parameter LLR_LANES = `PUD_LLR_LANES,
     parameter SYM_DEPTH = 16,
@@ -246,6 +243,8 @@ module pud_ingest #(
   wire                   sym_queue_ready;
   // verilator lint_on UNUSEDSIGNAL
   wire [SYM_LEVEL_W-1:0] sym_level;
+  wire [SYM_LEVEL_W-1:0] state_level;
+  wire [    READY_W-1:0] job_level;
   reg                    sym_room_reg;
 
   pud_fifo #(
@@ -263,12 +262,22 @@ module pud_ingest #(
       .level  (sym_level)
   );
 
-  wire [SYM_LEVEL_W-1:0] sym_level_next = sym_level + {{(SYM_LEVEL_W - 1) {1'b0}}, sym_push && sym_push_ready}
-      - {{(SYM_LEVEL_W - 1) {1'b0}}, sym_valid && sym_pop};
+  // Room after this cycle's push and pop, from compares of the level that
+  // are ready early, so the late pop only selects
+  localparam [SYM_LEVEL_W-1:0] SYM_FULL_BEFORE = SYM_FULL - 1'b1;
+  localparam [SYM_LEVEL_W-1:0] SYM_FULL_AFTER = SYM_FULL + 1'b1;
+
+  wire sym_level_push = sym_push && sym_push_ready;
+  wire sym_level_pop = sym_valid && sym_pop;
+  wire sym_room_hold = sym_level != SYM_FULL;
+  wire sym_room_push = sym_level != SYM_FULL_BEFORE;
+  wire sym_room_pop = sym_level != SYM_FULL_AFTER;
+  wire sym_room_next = (sym_level_push == sym_level_pop) ? sym_room_hold :
+      sym_level_push ? sym_room_push : sym_room_pop;
 
   always @(posedge clk) begin
     if (!rst_n) sym_room_reg <= 1'b1;
-    else sym_room_reg <= (sym_level_next != SYM_FULL);
+    else sym_room_reg <= sym_room_next;
   end
 
   assign sym_push_ready = rst_n && sym_room_reg;
@@ -285,7 +294,7 @@ module pud_ingest #(
       .m_valid(state_valid),
       .m_ready(sym_pop),
       .m_data ({state_x2, state_x1}),
-      .level  ()
+      .level  (state_level)
   );
 
   pud_fifo #(
@@ -300,12 +309,14 @@ module pud_ingest #(
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data ({job_bypass, job_drain, job_slot}),
-      .level  ()
+      .level  (job_level)
   );
 
   // Streamer state
   reg     [            1:0] mode_reg;
   reg     [      SYM_W-1:0] sym_left_reg;
+  (* keep *) reg            at_sym_start_reg;
+  (* keep *) reg            gen_start_reg;
   reg                       sym_last_reg;
   reg     [           30:0] x1_reg;
   reg     [           30:0] x2_reg;
@@ -324,7 +335,6 @@ module pud_ingest #(
   reg                       abort_next;
   reg                       ready_comb;
   reg                       drop_comb;
-  reg                       issue_comb;
   reg                       issue_fill_comb;
   reg                       open_comb;
   reg                       flush_comb;
@@ -338,7 +348,10 @@ module pud_ingest #(
   wire                      beat_last = s_axis_llr_tlast;
 
   // Planned layout of the next beat
-  wire                      at_sym_start = (sym_left_reg == {SYM_W{1'b0}});
+  // The start of a symbol (no LLRs left of the one before) is held in two
+  // registers beside the count, one for the streamer and a kept copy for the
+  // Gold state select, because a compare of the count fed both late.
+  wire                      at_sym_start = at_sym_start_reg;
   wire                      sym_ready = sym_valid && state_valid;
   wire    [      SYM_W-1:0] beat_left = at_sym_start ? sym_nllr : sym_left_reg;
   wire                      beat_sym_end = (beat_left <= LANES_LLR);
@@ -367,7 +380,6 @@ module pud_ingest #(
     abort_next      = abort_reg;
     ready_comb      = 1'b0;
     drop_comb       = 1'b0;
-    issue_comb      = 1'b0;
     issue_fill_comb = 1'b0;
     open_comb       = 1'b0;
     flush_comb      = 1'b0;
@@ -400,7 +412,6 @@ module pud_ingest #(
             ready_comb   = 1'b1;
             job_pop_comb = 1'b1;
             open_comb    = 1'b1;
-            issue_comb   = 1'b1;
             slot_next    = job_slot;
             bypass_next  = job_bypass;
             abort_next   = 1'b0;
@@ -431,7 +442,6 @@ module pud_ingest #(
           mode_next  = MODE_FILL;
         end else if (beat_valid && can_issue) begin
           ready_comb = 1'b1;
-          issue_comb = 1'b1;
           frame_next = frame_reg || beat_frame_err || (beat_job_end != beat_last);
           if (beat_job_end) begin
             close_comb = 1'b1;
@@ -447,7 +457,6 @@ module pud_ingest #(
         drop_comb  = beat_valid && ready_comb;
         if (quiesce) abort_next = 1'b1;
         if (can_issue) begin
-          issue_comb      = 1'b1;
           issue_fill_comb = 1'b1;
           if (beat_job_end) begin
             close_comb = 1'b1;
@@ -475,25 +484,58 @@ module pud_ingest #(
   assign job_pop = rst_n && job_pop_comb;
   assign job_states_used = job_pop && !job_drain;
 
+  // Beat commit
+  // The queues' valids carry the reset, which then ran through the whole
+  // decision before the commit's 100 or so loads. Out of reset each valid
+  // equals its queue's level being nonzero, so the decision uses the levels
+  // and the reset gates only its result.
+  wire sym_held = sym_level != {SYM_LEVEL_W{1'b0}};
+  wire state_held = state_level != {SYM_LEVEL_W{1'b0}};
+  wire job_held = job_level != {READY_W{1'b0}};
+  wire job_go_held = job_held && (job_drain || jobs_ready_reg != {READY_W{1'b0}});
+  wire can_issue_held = credit_ok && (!at_sym_start || (sym_held && state_held));
+  wire issue_open = (mode_reg == MODE_IDLE) ? beat_job_mark && job_go_held && !job_drain :
+      (mode_reg == MODE_OPEN) && !beat_job_mark;
+  wire issue_comb = can_issue_held &&
+      ((mode_reg == MODE_FILL) || (!quiesce && beat_valid && issue_open));
   wire issue = rst_n && issue_comb;
   assign sym_pop = issue && at_sym_start;
   assign credit_take = issue;
 
   // Symbol tracking and Gold generator
-  wire [30:0] gen_x1 = at_sym_start ? state_x1 : x1_reg;
-  wire [30:0] gen_x2 = at_sym_start ? state_x2 : x2_reg;
-  reg [30:0] gen_x1_step;
-  reg [30:0] gen_x2_step;
-  integer bit_index;
-  always @* begin
-    gen_x1_step = gen_x1 >> LLR_LANES;
-    gen_x2_step = gen_x2 >> LLR_LANES;
-    for (bit_index = 0; bit_index < LLR_LANES; bit_index = bit_index + 1) begin
-      gen_x1_step[31-LLR_LANES+bit_index] = gen_x1[bit_index+3] ^ gen_x1[bit_index];
-      gen_x2_step[31-LLR_LANES+bit_index] = gen_x2[bit_index+3] ^ gen_x2[bit_index+2] ^
-          gen_x2[bit_index+1] ^ gen_x2[bit_index];
+  // Both the queued state and the running state are stepped, and the start
+  // flag selects between the results.
+  function automatic [30:0] x1_step;
+    input [30:0] x1;
+    integer bit_index;
+    begin
+      x1_step = x1 >> LLR_LANES;
+      for (bit_index = 0; bit_index < LLR_LANES; bit_index = bit_index + 1) begin
+        x1_step[31-LLR_LANES+bit_index] = x1[bit_index+3] ^ x1[bit_index];
+      end
     end
-  end
+  endfunction
+
+  function automatic [30:0] x2_step;
+    input [30:0] x2;
+    integer bit_index;
+    begin
+      x2_step = x2 >> LLR_LANES;
+      for (bit_index = 0; bit_index < LLR_LANES; bit_index = bit_index + 1) begin
+        x2_step[31-LLR_LANES+bit_index] = x2[bit_index+3] ^ x2[bit_index+2] ^
+            x2[bit_index+1] ^ x2[bit_index];
+      end
+    end
+  endfunction
+
+  wire [LLR_LANES-1:0] gen_scr = gen_start_reg ?
+      state_x1[LLR_LANES-1:0] ^ state_x2[LLR_LANES-1:0] : x1_reg[LLR_LANES-1:0] ^ x2_reg[LLR_LANES-1:0];
+  wire [30:0] gen_x1_step = gen_start_reg ? x1_step(state_x1) : x1_step(x1_reg);
+  wire [30:0] gen_x2_step = gen_start_reg ? x2_step(state_x2) : x2_step(x2_reg);
+
+  // A symbol ends with the beat that takes its last LLRs, and every symbol
+  // starts afresh outside an open job
+  wire at_sym_start_next = issue ? beat_sym_end : (mode_reg == MODE_IDLE) || at_sym_start_reg;
 
   always @* begin
     sym_left_next = sym_left_reg;
@@ -510,6 +552,8 @@ module pud_ingest #(
     if (!rst_n) begin
       mode_reg          <= MODE_IDLE;
       sym_left_reg      <= {SYM_W{1'b0}};
+      at_sym_start_reg  <= 1'b1;
+      gen_start_reg     <= 1'b1;
       sym_last_reg      <= 1'b0;
       slot_reg          <= {`PUD_SLOT_W{1'b0}};
       bypass_reg        <= 1'b0;
@@ -519,6 +563,8 @@ module pud_ingest #(
     end else begin
       mode_reg     <= mode_next;
       sym_left_reg <= sym_left_next;
+      at_sym_start_reg <= at_sym_start_next;
+      gen_start_reg <= at_sym_start_next;
       sym_last_reg <= sym_last_next;
       slot_reg     <= slot_next;
       bypass_reg   <= bypass_next;
@@ -552,17 +598,17 @@ module pud_ingest #(
     else a_valid_reg <= issue;
   end
 
+  // Stage A loads in every cycle and is read only while a_valid_reg is set,
+  // which keeps its 100 or more bits off the late issue decision
   always @(posedge clk) begin
-    if (issue) begin
-      a_data_reg      <= issue_fill_comb ? {LLR_LANES * `PUD_LLR_W{1'b0}} : s_axis_llr_tdata;
-      a_scr_reg       <= (gen_x1[LLR_LANES-1:0] ^ gen_x2[LLR_LANES-1:0]) & keep_plan;
-      a_keep_reg      <= keep_plan;
-      a_cnt_reg       <= beat_cnt;
-      a_flip_reg      <= !bypass_next;
-      a_sym_first_reg <= at_sym_start;
-      a_job_first_reg <= open_comb || first_pending_reg;
-      a_job_last_reg  <= beat_job_end;
-    end
+    a_data_reg      <= issue_fill_comb ? {LLR_LANES * `PUD_LLR_W{1'b0}} : s_axis_llr_tdata;
+    a_scr_reg       <= gen_scr & keep_plan;
+    a_keep_reg      <= keep_plan;
+    a_cnt_reg       <= beat_cnt;
+    a_flip_reg      <= !bypass_next;
+    a_sym_first_reg <= at_sym_start;
+    a_job_first_reg <= open_comb || first_pending_reg;
+    a_job_last_reg  <= beat_job_end;
   end
 
   // Stage B: clamp and descramble
