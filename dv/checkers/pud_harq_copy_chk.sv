@@ -66,3 +66,41 @@ bind pud_harq_wr pud_harq_copy_chk #(
     .original(wcopy_reg[0]),
     .copy    (wcopy_data_reg)
 );
+
+// Reorder buffer row copies, one per slice of the line
+module pud_harq_row_chk #(
+    parameter SLICES = 8,
+    parameter ROW_W  = 2
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    read_en,
+    input wire [SLICES*ROW_W-1:0] rows
+);
+
+  // The copies only load on a read, so checking them as its data comes out
+  // covers every value they hold while the line is in use
+  a_rows_equal :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(read_en) |-> rows == {SLICES{rows[ROW_W-1:0]}})
+  else $error("harq reorder buffer row copies differ: %h", $sampled(rows));
+
+endmodule
+
+bind pud_harq_rob pud_harq_row_chk #(
+    .SLICES(8),
+    .ROW_W ($clog2((ID_COUNT << BURST_W) / 128))
+) u_row_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .read_en(read_en),
+    .rows({
+      g_split.g_slice[7].row_reg,
+      g_split.g_slice[6].row_reg,
+      g_split.g_slice[5].row_reg,
+      g_split.g_slice[4].row_reg,
+      g_split.g_slice[3].row_reg,
+      g_split.g_slice[2].row_reg,
+      g_split.g_slice[1].row_reg,
+      g_split.g_slice[0].row_reg
+    })
+);
