@@ -109,6 +109,7 @@ module pud_harq_resume #(
   reg [PARKS_W-1:0] parked_reg;
   reg [PARKS_W-1:0] parks_taken_reg;
   reg [PARKS_W-1:0] resumes_taken_reg;
+  reg resume_taken_reg;
 
   reg issue_active_reg;
   reg [ADDR_W-1:0] issue_base_reg;
@@ -277,6 +278,8 @@ module pud_harq_resume #(
   (* keep *) wire [PARKS_W-1:0] parks_ready_down = parks_ready_reg - 1'b1;
   (* keep *) wire [PARKS_W-1:0] parked_up = parked_reg + 1'b1;
   (* keep *) wire [PARKS_W-1:0] parked_down = parked_reg - 1'b1;
+  (* keep *) wire [PARKS_W-1:0] parks_taken_up = parks_taken_reg + 1'b1;
+  (* keep *) wire [PARKS_W-1:0] resumes_taken_up = resumes_taken_reg + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -284,6 +287,7 @@ module pud_harq_resume #(
       parked_reg        <= {PARKS_W{1'b0}};
       parks_taken_reg   <= {PARKS_W{1'b0}};
       resumes_taken_reg <= {PARKS_W{1'b0}};
+      resume_taken_reg  <= 1'b0;
     end else begin
       case ({
         park_done, issue_start
@@ -299,8 +303,9 @@ module pud_harq_resume #(
         2'b01:   parked_reg <= parked_down;
         default: parked_reg <= parked_reg;
       endcase
-      if (park_decided) parks_taken_reg <= parks_taken_reg + 1'b1;
-      if (resume_decided) resumes_taken_reg <= resumes_taken_reg + 1'b1;
+      if (park_decided) parks_taken_reg <= parks_taken_up;
+      resume_taken_reg <= resume_decided;
+      if (resume_taken_reg) resumes_taken_reg <= resumes_taken_up;
     end
   end
 
@@ -310,7 +315,13 @@ module pud_harq_resume #(
   // have completed earlier. Otherwise a block behind it could prefetch on the
   // resume IDs, park under the scheduler's second rule and wait for a ring
   // slot that only a resume read on those IDs frees.
-  assign share = urgent_pending || (parked_reg != {PARKS_W{1'b0}}) || (parks_taken_reg != resumes_taken_reg);
+  //
+  // A resume decision reaches its count a cycle late, because the lord
+  // handshake arrives too late for the count's enable, and the comparison
+  // adds the decision held in between.
+  wire resumes_behind = resume_taken_reg ? (parks_taken_reg != resumes_taken_up) : (parks_taken_reg != resumes_taken_reg);
+
+  assign share = urgent_pending || (parked_reg != {PARKS_W{1'b0}}) || resumes_behind;
 
   // Park ring: slots in rotation, taken at a parked 4-bit block's first line
   // and freed when its resume read completes. The slot addresses are formed
