@@ -189,15 +189,19 @@ The reorder buffer is built as four RAMs of 128 lines, one macro deep each,
 selected by the upper two bits of the read ID. The row of the last read is
 held in eight registers, one for each 32-byte slice of the line, all loaded
 from the same read address, so no register drives the select of all 256
-bits into the combine. The copies are loaded together and are not compared
-by ``pud_harq_copy_chk``.
+bits into the combine. The copies are loaded together, and a bound assertion
+(``pud_harq_row_chk``) checks that every copy equals slice 0's as each
+read's data comes out.
 
 Counts that step on a handshake gated by reset form their next values from
 the register alone, and the late step only picks one, because ``rst_n``
 reaches those handshakes late through its buffer tree. These are the
 combine's credits, the open B count, the line queues' levels and read-ahead
-room, the park and resume counts, the resume hold's owed count and the job
-reports' parked counts. The start itself takes the offers of the input
+room, the park counts, the resume hold's owed count and the job reports'
+parked counts. The count of resume decisions is taken a cycle after the lord
+handshake, from a register of the decision, and the ID split compares the
+park count with that count plus the registered decision, so the split is the
+same as with the count taken at the handshake. The start itself takes the offers of the input
 register and of the pbit and lord queues from their levels and has no reset
 term, so ``rst_n`` stays off the wide enables behind it. Every control
 register that a start steps is reset, and the queues pop only while their
