@@ -322,7 +322,11 @@ The pack stage advances when its word register is empty or the word stage
 takes the word, and the take follows the output queue's ready, which comes
 late in the cycle. Every register of the stage therefore has its next value
 formed from registers alone (the statistics adds included), and the advance
-selects it as the last step.
+selects it as the last step. The advance is formed eight times, each from its
+own kept copy of the word register's valid, one for each group of registers
+(the stage state, the accumulator, the word data, the word index, the word
+header, the word statistics, the job fields and the two deadline fields), so
+that the late take never drives one large tree.
 
 A block's status word is written to its context's bank of the block word RAM
 at its CB index when its last beat is packed, with the block's CRC24B result. After the word stage has

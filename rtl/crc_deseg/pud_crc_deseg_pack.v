@@ -267,12 +267,16 @@ module pud_crc_deseg_pack #(
   // The advance waits for the output queue's ready, which carries the reset,
   // and it selects the next value of some 450 register bits. Each group of
   // registers takes it from its own kept copy of the word valid, so the late
-  // ready meets four small nets instead of one large tree.
+  // ready meets several small nets instead of one large tree.
   localparam ADV_STATE = 0;
   localparam ADV_PACK = 1;
   localparam ADV_WORD = 2;
   localparam ADV_HDR = 3;
-  localparam ADV_COPIES = 4;
+  localparam ADV_JOB = 4;
+  localparam ADV_STAT = 5;
+  localparam ADV_TIME = 6;
+  localparam ADV_INDEX = 7;
+  localparam ADV_COPIES = 8;
 
   (* keep *) reg [ADV_COPIES-1:0] word_full_reg;
   wire [ADV_COPIES-1:0] advance = ~word_full_reg | {ADV_COPIES{word_ready}};
@@ -665,69 +669,60 @@ module pud_crc_deseg_pack #(
     end
   end
 
-  always @(posedge clk) begin
-    if (advance[ADV_HDR] && in_valid_reg && job_start && !pack_busy) begin
-      slot_reg <= hdr_slot;
-      tag_reg <= hdr_tag;
-      c_reg <= hdr_c;
-      a_reg <= hdr_a;
-      crc_sel_reg <= hdr_crc_sel;
-      gov_reg <= in_gov_reg;
-      cbs_reg <= in_cbs_reg;
-      deadline_reg <= in_deadline_reg;
-    end else if (advance[ADV_HDR] && !flush_reg && !abort_open && swap_need) begin
-      slot_reg <= saved_slot;
-      tag_reg <= saved_tag;
-      c_reg <= saved_c;
-      a_reg <= saved_a;
-      crc_sel_reg <= saved_crc_sel;
-      gov_reg <= saved_gov;
-      cbs_reg <= saved_cbs;
-      deadline_reg <= saved_deadline;
-    end
+  // Job fields
+  // A job start loads them from the header and a swap from the saved
+  // context. Both choices are made from registers, so the advance is the last
+  // select.
+  wire job_take_new = in_valid_reg && job_start && !pack_busy;
+  wire job_take_saved = !flush_reg && !abort_open && swap_need;
+  wire job_load = job_take_new || job_take_saved;
 
-    // The word register loads on every advance, not only when a word leaves,
-    // so the word-out decision stays off its wide enable. The contents are
-    // read only while word_valid_reg is set.
+  always @(posedge clk) begin
+    if (advance[ADV_JOB] && job_load) begin
+      slot_reg <= job_take_new ? hdr_slot : saved_slot;
+      tag_reg <= job_take_new ? hdr_tag : saved_tag;
+      c_reg <= job_take_new ? hdr_c : saved_c;
+      a_reg <= job_take_new ? hdr_a : saved_a;
+      crc_sel_reg <= job_take_new ? hdr_crc_sel : saved_crc_sel;
+      gov_reg <= job_take_new ? in_gov_reg : saved_gov;
+      cbs_reg <= job_take_new ? in_cbs_reg : saved_cbs;
+    end
+    if (advance[ADV_TIME] && job_load) begin
+      deadline_reg <= job_take_new ? in_deadline_reg : saved_deadline;
+    end
+  end
+
+  // Word register loads
+  // The word register loads on every advance, not only when a word leaves,
+  // so the word-out decision stays off its wide enable. The contents are
+  // read only while word_valid_reg is set.
+  wire word_from_beat = beat_live && beat_abort;
+  wire word_from_job = flush_reg || abort_open;
+  wire word_stat_load = word_from_beat || word_from_job;
+
+  always @(posedge clk) begin
     if (advance[ADV_WORD]) begin
-      word_data_reg  <= flush_reg ? acc_reg : combined_low;
+      word_data_reg <= flush_reg ? acc_reg : combined_low;
+    end
+    if (advance[ADV_INDEX]) begin
       word_index_reg <= index_base;
     end
+
     if (advance[ADV_HDR]) begin
-      if (beat_live && beat_abort) begin
+      if (word_from_beat) begin
         word_slot_reg <= hdr_slot;
         word_tag_reg <= hdr_tag;
         word_c_reg <= hdr_c;
         word_a_reg <= hdr_a;
         word_crc_sel_reg <= hdr_crc_sel;
-        word_failed_reg <= {C_W{1'b0}};
-        word_max_iters_reg <= {ITER_W{1'b0}};
-        word_early_reg <= {C_W{1'b0}};
-        word_iter_sum_reg <= {SUM_W{1'b0}};
-        word_deadline_stops_reg <= {C_W{1'b0}};
-        word_capped_reg <= {C_W{1'b0}};
-        word_min_cap_reg <= {CAP_W{1'b0}};
-        word_gov_reg <= in_gov_reg;
-        word_cbs_reg <= 1'b0;
-        word_deadline_reg <= in_deadline_reg;
         word_tid_reg <= in_tid_reg;
         word_bank_reg <= start_bank;
-      end else if (flush_reg || abort_open) begin
+      end else if (word_from_job) begin
         word_slot_reg <= slot_reg;
         word_tag_reg <= tag_reg;
         word_c_reg <= c_reg;
         word_a_reg <= a_reg;
         word_crc_sel_reg <= crc_sel_reg;
-        word_failed_reg <= failed_reg;
-        word_max_iters_reg <= max_iters_reg;
-        word_early_reg <= early_reg;
-        word_iter_sum_reg <= iter_sum_reg;
-        word_deadline_stops_reg <= deadline_stops_reg;
-        word_capped_reg <= capped_reg;
-        word_min_cap_reg <= gov_reg ? min_cap_reg : {CAP_W{1'b0}};
-        word_gov_reg <= gov_reg;
-        word_cbs_reg <= cbs_reg && flush_reg;
-        word_deadline_reg <= deadline_reg;
         word_tid_reg <= tid_reg;
         word_bank_reg <= bank_reg;
       end else begin
@@ -738,6 +733,22 @@ module pud_crc_deseg_pack #(
         word_crc_sel_reg <= job_start ? hdr_crc_sel : crc_sel_reg;
         word_tid_reg <= job_start ? in_tid_reg : tid_reg;
       end
+    end
+
+    // Statistics of the job, for the status beat
+    if (advance[ADV_STAT] && word_stat_load) begin
+      word_failed_reg <= word_from_beat ? {C_W{1'b0}} : failed_reg;
+      word_max_iters_reg <= word_from_beat ? {ITER_W{1'b0}} : max_iters_reg;
+      word_early_reg <= word_from_beat ? {C_W{1'b0}} : early_reg;
+      word_iter_sum_reg <= word_from_beat ? {SUM_W{1'b0}} : iter_sum_reg;
+      word_deadline_stops_reg <= word_from_beat ? {C_W{1'b0}} : deadline_stops_reg;
+      word_capped_reg <= word_from_beat ? {C_W{1'b0}} : capped_reg;
+      word_min_cap_reg <= (word_from_beat || !gov_reg) ? {CAP_W{1'b0}} : min_cap_reg;
+      word_gov_reg <= word_from_beat ? in_gov_reg : gov_reg;
+      word_cbs_reg <= !word_from_beat && cbs_reg && flush_reg;
+    end
+    if (advance[ADV_TIME] && word_stat_load) begin
+      word_deadline_reg <= word_from_beat ? in_deadline_reg : deadline_reg;
     end
   end
 
