@@ -228,9 +228,14 @@ module pud_uci_beat #(
       ulsch_reg  <= djob_ulsch;
       totals_reg <= {djob_g_ulsch, djob_g_csi2, djob_g_csi1, djob_g_ack};
     end
-    if (beat_go) begin
+    if (beat_go) offset_reg <= offset_next;
+
+    // These load in every cycle of a job, not only on a beat, so the late
+    // room and reset stay off their wide enables. The symbol fields change
+    // only at a symbol start, which waits for the beat, and they are read
+    // only inside the symbol. The split payload is read only after a split.
+    if (job_active_reg) begin
       sym_last_reg  <= beat_sym_last;
-      offset_reg    <= offset_next;
       params_reg    <= beat_params;
       split_pay_reg <= split_pay_next;
     end
@@ -245,9 +250,11 @@ module pud_uci_beat #(
     else g0_valid_reg <= beat_go || split_reg;
   end
 
+  // The payload loads in every cycle of a job for the same reason, and it is
+  // read only while g0_valid_reg is set.
   always @(posedge clk) begin
     if (split_reg) g0_pay_reg <= split_pay_reg;
-    else if (beat_go) g0_pay_reg <= beat_pay;
+    else if (job_active_reg) g0_pay_reg <= beat_pay;
   end
 
   assign g0_valid = g0_valid_reg;
