@@ -177,6 +177,12 @@ resume (the preemption chapter gives the case). Resumed blocks are then given an
 routed and retired like any other, and push a lord bit of 1 in the cycle an
 engine takes them.
 
+The dispatcher judges both candidates in every cycle from their own fields
+(GOV, SOFT and the engine each would get), and the offer only picks one of
+the two results at the end. The offer carries the reset, which arrives late,
+and the wide command mux that it selects drives only ``m_cmd_data``
+and the queue entries, not the dispatch decision or ``s_ecmd_ready``.
+
 Lord bits of streaming blocks are pushed at their decision and those of
 resumed blocks at dispatch. Because a decided head always goes to an engine
 before any resumed block, the lord bits come in the order the blocks go to

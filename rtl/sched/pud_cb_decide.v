@@ -27,9 +27,14 @@ module pud_cb_decide (
     input wire [`PUD_PARK_BLOCKS_W-1:0] park_blocks,
     input wire                          resume_hold,
 
-    // Command offered for dispatch, or to drop under quiesce
+    // Command offered for dispatch, or to drop under quiesce. Each source
+    // has its own valid and ready, so the dispatcher can judge both heads
+    // ahead of the late choice between them.
     output wire                   m_cmd_valid,
-    input  wire                   m_cmd_ready,
+    output wire                   m_cmd_head_valid,
+    output wire                   m_cmd_resume_valid,
+    input  wire                   m_cmd_head_ready,
+    input  wire                   m_cmd_resume_ready,
     output wire [`PUD_XCMD_W-1:0] m_cmd_data,
     output wire                   m_cmd_drop,
 
@@ -94,10 +99,12 @@ module pud_cb_decide (
   wire resume_offer = rcmd_valid && !quiesce && !head_streams && lord_room && (!resume_hold || (ecmd_valid && ring_wait));
   wire rcmd_drop = rcmd_valid && quiesce;
   wire use_resume = !head_streams && rcmd_valid;
-  wire resume_go = resume_offer && m_cmd_ready;
-  wire ecmd_take = ecmd_offer && m_cmd_ready;
+  wire resume_go = resume_offer && m_cmd_resume_ready;
+  wire ecmd_take = ecmd_offer && m_cmd_head_ready;
 
-  assign m_cmd_valid  = ecmd_offer || resume_offer;
+  assign m_cmd_valid = ecmd_offer || resume_offer;
+  assign m_cmd_head_valid = ecmd_offer;
+  assign m_cmd_resume_valid = resume_offer;
   assign m_cmd_data   = use_resume ? s_rcmd_data : s_ecmd_data;
   assign m_cmd_drop   = quiesce;
   assign s_ecmd_ready = ecmd_take || park_take;

@@ -233,7 +233,10 @@ module pud_cb_sched #(
   // Park decisions, and the command offered for dispatch: the head of ecmd
   // or a resumed block
   wire                   cmd_valid;
-  wire                   cmd_ready;
+  wire                   head_offer;
+  wire                   resume_offer;
+  wire                   head_accept;
+  wire                   resume_accept;
   wire [`PUD_XCMD_W-1:0] cmd_data;
   wire                   cmd_drop;
   wire                   decide_idle;
@@ -250,8 +253,11 @@ module pud_cb_sched #(
       .s_rcmd_data   (s_rcmd_data),
       .urgent_valid  (urgent_valid),
       .park_blocks   (park_blocks),
-      .m_cmd_valid   (cmd_valid),
-      .m_cmd_ready   (cmd_ready),
+      .m_cmd_valid       (cmd_valid),
+      .m_cmd_head_valid  (head_offer),
+      .m_cmd_resume_valid(resume_offer),
+      .m_cmd_head_ready  (head_accept),
+      .m_cmd_resume_ready(resume_accept),
       .m_cmd_data    (cmd_data),
       .m_cmd_drop    (cmd_drop),
       .m_pbit_valid  (m_pbit_valid),
@@ -269,25 +275,42 @@ module pud_cb_sched #(
       .idle          (decide_idle)
   );
 
-  // A governed block waits while its engine still owes lines of an earlier block
+  // A governed block waits while its engine still owes lines of an earlier
+  // block. Both heads are judged from their own fields, and the offer picks
+  // one at the end, because the offer carries the late reset and the
+  // command mux behind it drives every field.
   wire governed = cmd_data[`PUD_ECMD_GOV];
   wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
-  wire choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
+
+  wire head_governed = s_ecmd_data[`PUD_ECMD_GOV];
+  wire resume_governed = s_rcmd_data[`PUD_ECMD_GOV];
+  wire [ENGINE_W-1:0] head_choice = head_governed ? gov_pick : pick;
+  wire [ENGINE_W-1:0] resume_choice = resume_governed ? gov_pick : pick;
+  wire gov_ok = gov_seen && !lines_owed_pad[gov_pick];
+  wire head_choice_ok = head_governed ? gov_ok : pick_ok;
+  wire resume_choice_ok = resume_governed ? gov_ok : pick_ok;
 
   // While quiescing, commands are taken and their lines dropped. A block
   // with SOFT also needs room in the soft order queue.
-  wire soft_block = cmd_data[`PUD_ECMD_SOFT];
-  wire dispatch = cmd_valid && route_ready && retire_ready && (soft_order_ready || !soft_block) &&
-      !quiesce && choice_ok;
+  wire head_soft = s_ecmd_data[`PUD_ECMD_SOFT];
+  wire resume_soft = s_rcmd_data[`PUD_ECMD_SOFT];
+  wire queues_ready = route_ready && retire_ready && !quiesce;
+  wire head_dispatch = queues_ready && (soft_order_ready || !head_soft) && head_choice_ok;
+  wire resume_dispatch = queues_ready && (soft_order_ready || !resume_soft) && resume_choice_ok;
+  wire dispatch = (head_offer && head_dispatch) || (resume_offer && resume_dispatch);
+  wire soft_dispatch = (head_offer && head_dispatch && head_soft) ||
+      (resume_offer && resume_dispatch && resume_soft);
   wire discard = cmd_valid && route_ready && cmd_drop;
 
-  assign cmd_ready  = dispatch || discard;
+  assign head_accept = head_dispatch || (route_ready && cmd_drop);
+  assign resume_accept = resume_dispatch || (route_ready && cmd_drop);
   assign m_cmd_data = cmd_data[`PUD_ECMD_W-1:0];
 
   genvar index;
   generate
     for (index = 0; index < ENGINES; index = index + 1) begin : g_cmd
-      assign m_cmd_valid[index] = dispatch && choice == index;
+      assign m_cmd_valid[index] = (head_offer && head_dispatch && head_choice == index) ||
+          (resume_offer && resume_dispatch && resume_choice == index);
     end
   endgenerate
 
@@ -327,7 +350,7 @@ module pud_cb_sched #(
   ) u_soft_order (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(dispatch && soft_block),
+      .s_valid(soft_dispatch),
       .s_ready(soft_order_ready),
       .s_data (choice),
       .m_valid(soft_order_valid),
