@@ -184,48 +184,69 @@ module pud_cb_sched #(
     end
   endgenerate
 
-  // Engine choice
-  reg     [ENGINE_W-1:0] pick;
-  reg                    pick_ok;
-  integer                candidate;
-  integer                engine;
+  // Engine choice. The engines are first ordered pair by pair from
+  // registers and the reported starts, and the readies, which come late from
+  // the engines, only mask that order. An engine wins if it is a candidate
+  // and goes before every other candidate.
+  reg     [ENGINES*ENGINES-1:0] pick_before;
+  reg     [ENGINES*ENGINES-1:0] gov_before;
+  reg     [ `PUD_ETA_W-1:0] candidate_eta;
+  reg     [ `PUD_ETA_W-1:0] other_eta;
+  integer                   candidate;
+  integer                   other;
+  integer                   engine;
 
   always @(*) begin
-    pick    = {ENGINE_W{1'b0}};
-    pick_ok = 1'b0;
-    for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
-      if (!lines_owed_reg[candidate] && m_cmd_ready[candidate]) begin
-        if (!pick_ok || in_flight_reg[candidate] <= in_flight_reg[pick]) begin
-          pick    = candidate[ENGINE_W-1:0];
-          pick_ok = 1'b1;
-        end
+    pick_before   = {ENGINES * ENGINES{1'b0}};
+    gov_before    = {ENGINES * ENGINES{1'b0}};
+    candidate_eta = {`PUD_ETA_W{1'b0}};
+    other_eta     = {`PUD_ETA_W{1'b0}};
+    for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        candidate_eta = eta_pad[candidate*`PUD_ETA_W+:`PUD_ETA_W];
+        other_eta = eta_pad[other*`PUD_ETA_W+:`PUD_ETA_W];
+        pick_before[candidate*ENGINES+other] = in_flight_reg[candidate] < in_flight_reg[other] ||
+            (in_flight_reg[candidate] == in_flight_reg[other] && candidate < other);
+        gov_before[candidate*ENGINES+other] = candidate_eta < other_eta ||
+            (candidate_eta == other_eta && pick_before[candidate*ENGINES+other]);
       end
     end
   end
 
-  // Governed choice: earliest start among the engines with command room
-  reg [  ENGINE_W-1:0] gov_pick;
-  reg                  gov_seen;
-  reg [`PUD_ETA_W-1:0] gov_eta;
-  reg [   COUNT_W-1:0] gov_flight;
-  reg [`PUD_ETA_W-1:0] candidate_eta;
+  // Least loaded engine that owes no lines, and for a governed block the
+  // earliest start among the engines with command room
+  reg [ENGINE_W-1:0] pick;
+  reg                pick_ok;
+  reg                pick_wins;
+  reg [ENGINE_W-1:0] gov_pick;
+  reg                gov_seen;
+  reg                gov_wins;
 
   always @(*) begin
-    gov_pick      = {ENGINE_W{1'b0}};
-    gov_seen      = 1'b0;
-    gov_eta       = {`PUD_ETA_W{1'b0}};
-    gov_flight    = {COUNT_W{1'b0}};
-    candidate_eta = {`PUD_ETA_W{1'b0}};
-    for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
-      candidate_eta = eta_pad[candidate*`PUD_ETA_W+:`PUD_ETA_W];
-      if (m_cmd_ready[candidate]) begin
-        if (!gov_seen || candidate_eta < gov_eta ||
-            (candidate_eta == gov_eta && in_flight_reg[candidate] <= gov_flight)) begin
-          gov_pick   = candidate[ENGINE_W-1:0];
-          gov_seen   = 1'b1;
-          gov_eta    = candidate_eta;
-          gov_flight = in_flight_reg[candidate];
+    pick     = {ENGINE_W{1'b0}};
+    pick_ok  = 1'b0;
+    gov_pick = {ENGINE_W{1'b0}};
+    gov_seen = 1'b0;
+    for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
+      pick_wins = !lines_owed_reg[candidate] && m_cmd_ready[candidate];
+      gov_wins  = m_cmd_ready[candidate];
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        if (other != candidate) begin
+          if (!lines_owed_reg[other] && m_cmd_ready[other] && !pick_before[candidate*ENGINES+other]) begin
+            pick_wins = 1'b0;
+          end
+          if (m_cmd_ready[other] && !gov_before[candidate*ENGINES+other]) begin
+            gov_wins = 1'b0;
+          end
         end
+      end
+      if (pick_wins) begin
+        pick    = pick | candidate[ENGINE_W-1:0];
+        pick_ok = 1'b1;
+      end
+      if (gov_wins) begin
+        gov_pick   = gov_pick | candidate[ENGINE_W-1:0];
+        gov_seen   = 1'b1;
       end
     end
   end
