@@ -218,10 +218,16 @@ module pud_fe_resume (
 
   wire cmd_sent = m_rcmd_valid && m_rcmd_ready && !quiesce;
 
+  // The scheduler's ready comes late, so it only picks one of two counts
+  // formed ahead. The sums are kept, or synthesis moves the ready back into
+  // the adder as a carry.
+  (* keep *) wire signed [NEED_W-1:0] need_stay = need_reg -
+      $signed({{(NEED_W - 1) {1'b0}}, blk_stage_valid_reg});
+  (* keep *) wire signed [NEED_W-1:0] need_up = need_stay + $signed({{(NEED_W - 1) {1'b0}}, 1'b1});
+
   always @(posedge clk) begin
     if (!rst_n) need_reg <= {NEED_W{1'b0}};
-    else need_reg <= need_reg + $signed({{(NEED_W - 1) {1'b0}}, cmd_sent}) -
-        $signed({{(NEED_W - 1) {1'b0}}, blk_stage_valid_reg});
+    else need_reg <= cmd_sent ? need_up : need_stay;
   end
 
   always @(posedge clk) begin
