@@ -300,13 +300,15 @@ module pud_cb_sched #(
   // block. Both heads are judged from their own fields, and the offer picks
   // one at the end, because the offer carries the late reset and the
   // command mux behind it drives every field.
-  wire governed = cmd_data[`PUD_ECMD_GOV];
-  wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
-
   wire head_governed = s_ecmd_data[`PUD_ECMD_GOV];
   wire resume_governed = s_rcmd_data[`PUD_ECMD_GOV];
   wire [ENGINE_W-1:0] head_choice = head_governed ? gov_pick : pick;
   wire [ENGINE_W-1:0] resume_choice = resume_governed ? gov_pick : pick;
+  wire [ENGINE_W-1:0] choice = resume_offer ? resume_choice : head_choice;
+
+  // The queues' free entries load in every cycle, so their data keeps the
+  // choice of the command mux
+  wire [ENGINE_W-1:0] queue_choice = cmd_data[`PUD_ECMD_GOV] ? gov_pick : pick;
   wire gov_ok = gov_seen && !lines_owed_pad[gov_pick];
   wire head_choice_ok = head_governed ? gov_ok : pick_ok;
   wire resume_choice_ok = resume_governed ? gov_ok : pick_ok;
@@ -343,7 +345,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(dispatch || discard),
       .s_ready(route_ready),
-      .s_data ({discard, choice}),
+      .s_data ({discard, queue_choice}),
       .m_valid(route_valid),
       .m_ready(route_pop),
       .m_data (route_head),
@@ -358,7 +360,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(dispatch),
       .s_ready(retire_ready),
-      .s_data ({cmd_data[`PUD_XCMD_URGENT], choice}),
+      .s_data ({cmd_data[`PUD_XCMD_URGENT], queue_choice}),
       .m_valid(retire_valid),
       .m_ready(retire_pop),
       .m_data ({retire_tid, retire_head}),
@@ -373,7 +375,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(soft_dispatch),
       .s_ready(soft_order_ready),
-      .s_data (choice),
+      .s_data (queue_choice),
       .m_valid(soft_order_valid),
       .m_ready(soft_pop),
       .m_data (soft_order_head),
