@@ -184,48 +184,69 @@ module pud_cb_sched #(
     end
   endgenerate
 
-  // Engine choice
-  reg     [ENGINE_W-1:0] pick;
-  reg                    pick_ok;
-  integer                candidate;
-  integer                engine;
+  // Engine choice. The engines are first ordered pair by pair from
+  // registers and the reported starts, and the readies, which come late from
+  // the engines, only mask that order. An engine wins if it is a candidate
+  // and goes before every other candidate.
+  reg     [ENGINES*ENGINES-1:0] pick_before;
+  reg     [ENGINES*ENGINES-1:0] gov_before;
+  reg     [ `PUD_ETA_W-1:0] candidate_eta;
+  reg     [ `PUD_ETA_W-1:0] other_eta;
+  integer                   candidate;
+  integer                   other;
+  integer                   engine;
 
   always @(*) begin
-    pick    = {ENGINE_W{1'b0}};
-    pick_ok = 1'b0;
-    for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
-      if (!lines_owed_reg[candidate] && m_cmd_ready[candidate]) begin
-        if (!pick_ok || in_flight_reg[candidate] <= in_flight_reg[pick]) begin
-          pick    = candidate[ENGINE_W-1:0];
-          pick_ok = 1'b1;
-        end
+    pick_before   = {ENGINES * ENGINES{1'b0}};
+    gov_before    = {ENGINES * ENGINES{1'b0}};
+    candidate_eta = {`PUD_ETA_W{1'b0}};
+    other_eta     = {`PUD_ETA_W{1'b0}};
+    for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        candidate_eta = eta_pad[candidate*`PUD_ETA_W+:`PUD_ETA_W];
+        other_eta = eta_pad[other*`PUD_ETA_W+:`PUD_ETA_W];
+        pick_before[candidate*ENGINES+other] = in_flight_reg[candidate] < in_flight_reg[other] ||
+            (in_flight_reg[candidate] == in_flight_reg[other] && candidate < other);
+        gov_before[candidate*ENGINES+other] = candidate_eta < other_eta ||
+            (candidate_eta == other_eta && pick_before[candidate*ENGINES+other]);
       end
     end
   end
 
-  // Governed choice: earliest start among the engines with command room
-  reg [  ENGINE_W-1:0] gov_pick;
-  reg                  gov_seen;
-  reg [`PUD_ETA_W-1:0] gov_eta;
-  reg [   COUNT_W-1:0] gov_flight;
-  reg [`PUD_ETA_W-1:0] candidate_eta;
+  // Least loaded engine that owes no lines, and for a governed block the
+  // earliest start among the engines with command room
+  reg [ENGINE_W-1:0] pick;
+  reg                pick_ok;
+  reg                pick_wins;
+  reg [ENGINE_W-1:0] gov_pick;
+  reg                gov_seen;
+  reg                gov_wins;
 
   always @(*) begin
-    gov_pick      = {ENGINE_W{1'b0}};
-    gov_seen      = 1'b0;
-    gov_eta       = {`PUD_ETA_W{1'b0}};
-    gov_flight    = {COUNT_W{1'b0}};
-    candidate_eta = {`PUD_ETA_W{1'b0}};
-    for (candidate = ENGINES - 1; candidate >= 0; candidate = candidate - 1) begin
-      candidate_eta = eta_pad[candidate*`PUD_ETA_W+:`PUD_ETA_W];
-      if (m_cmd_ready[candidate]) begin
-        if (!gov_seen || candidate_eta < gov_eta ||
-            (candidate_eta == gov_eta && in_flight_reg[candidate] <= gov_flight)) begin
-          gov_pick   = candidate[ENGINE_W-1:0];
-          gov_seen   = 1'b1;
-          gov_eta    = candidate_eta;
-          gov_flight = in_flight_reg[candidate];
+    pick     = {ENGINE_W{1'b0}};
+    pick_ok  = 1'b0;
+    gov_pick = {ENGINE_W{1'b0}};
+    gov_seen = 1'b0;
+    for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
+      pick_wins = !lines_owed_reg[candidate] && m_cmd_ready[candidate];
+      gov_wins  = m_cmd_ready[candidate];
+      for (other = 0; other < ENGINES; other = other + 1) begin
+        if (other != candidate) begin
+          if (!lines_owed_reg[other] && m_cmd_ready[other] && !pick_before[candidate*ENGINES+other]) begin
+            pick_wins = 1'b0;
+          end
+          if (m_cmd_ready[other] && !gov_before[candidate*ENGINES+other]) begin
+            gov_wins = 1'b0;
+          end
         end
+      end
+      if (pick_wins) begin
+        pick    = pick | candidate[ENGINE_W-1:0];
+        pick_ok = 1'b1;
+      end
+      if (gov_wins) begin
+        gov_pick   = gov_pick | candidate[ENGINE_W-1:0];
+        gov_seen   = 1'b1;
       end
     end
   end
@@ -233,7 +254,10 @@ module pud_cb_sched #(
   // Park decisions, and the command offered for dispatch: the head of ecmd
   // or a resumed block
   wire                   cmd_valid;
-  wire                   cmd_ready;
+  wire                   head_offer;
+  wire                   resume_offer;
+  wire                   head_accept;
+  wire                   resume_accept;
   wire [`PUD_XCMD_W-1:0] cmd_data;
   wire                   cmd_drop;
   wire                   decide_idle;
@@ -250,8 +274,11 @@ module pud_cb_sched #(
       .s_rcmd_data   (s_rcmd_data),
       .urgent_valid  (urgent_valid),
       .park_blocks   (park_blocks),
-      .m_cmd_valid   (cmd_valid),
-      .m_cmd_ready   (cmd_ready),
+      .m_cmd_valid       (cmd_valid),
+      .m_cmd_head_valid  (head_offer),
+      .m_cmd_resume_valid(resume_offer),
+      .m_cmd_head_ready  (head_accept),
+      .m_cmd_resume_ready(resume_accept),
       .m_cmd_data    (cmd_data),
       .m_cmd_drop    (cmd_drop),
       .m_pbit_valid  (m_pbit_valid),
@@ -269,25 +296,44 @@ module pud_cb_sched #(
       .idle          (decide_idle)
   );
 
-  // A governed block waits while its engine still owes lines of an earlier block
-  wire governed = cmd_data[`PUD_ECMD_GOV];
-  wire [ENGINE_W-1:0] choice = governed ? gov_pick : pick;
-  wire choice_ok = governed ? gov_seen && !lines_owed_pad[gov_pick] : pick_ok;
+  // A governed block waits while its engine still owes lines of an earlier
+  // block. Both heads are judged from their own fields, and the offer picks
+  // one at the end, because the offer carries the late reset and the
+  // command mux behind it drives every field.
+  wire head_governed = s_ecmd_data[`PUD_ECMD_GOV];
+  wire resume_governed = s_rcmd_data[`PUD_ECMD_GOV];
+  wire [ENGINE_W-1:0] head_choice = head_governed ? gov_pick : pick;
+  wire [ENGINE_W-1:0] resume_choice = resume_governed ? gov_pick : pick;
+  wire [ENGINE_W-1:0] choice = resume_offer ? resume_choice : head_choice;
+
+  // The queues' free entries load in every cycle, so their data keeps the
+  // choice of the command mux
+  wire [ENGINE_W-1:0] queue_choice = cmd_data[`PUD_ECMD_GOV] ? gov_pick : pick;
+  wire gov_ok = gov_seen && !lines_owed_pad[gov_pick];
+  wire head_choice_ok = head_governed ? gov_ok : pick_ok;
+  wire resume_choice_ok = resume_governed ? gov_ok : pick_ok;
 
   // While quiescing, commands are taken and their lines dropped. A block
   // with SOFT also needs room in the soft order queue.
-  wire soft_block = cmd_data[`PUD_ECMD_SOFT];
-  wire dispatch = cmd_valid && route_ready && retire_ready && (soft_order_ready || !soft_block) &&
-      !quiesce && choice_ok;
+  wire head_soft = s_ecmd_data[`PUD_ECMD_SOFT];
+  wire resume_soft = s_rcmd_data[`PUD_ECMD_SOFT];
+  wire queues_ready = route_ready && retire_ready && !quiesce;
+  wire head_dispatch = queues_ready && (soft_order_ready || !head_soft) && head_choice_ok;
+  wire resume_dispatch = queues_ready && (soft_order_ready || !resume_soft) && resume_choice_ok;
+  wire dispatch = (head_offer && head_dispatch) || (resume_offer && resume_dispatch);
+  wire soft_dispatch = (head_offer && head_dispatch && head_soft) ||
+      (resume_offer && resume_dispatch && resume_soft);
   wire discard = cmd_valid && route_ready && cmd_drop;
 
-  assign cmd_ready  = dispatch || discard;
+  assign head_accept = head_dispatch || (route_ready && cmd_drop);
+  assign resume_accept = resume_dispatch || (route_ready && cmd_drop);
   assign m_cmd_data = cmd_data[`PUD_ECMD_W-1:0];
 
   genvar index;
   generate
     for (index = 0; index < ENGINES; index = index + 1) begin : g_cmd
-      assign m_cmd_valid[index] = dispatch && choice == index;
+      assign m_cmd_valid[index] = (head_offer && head_dispatch && head_choice == index) ||
+          (resume_offer && resume_dispatch && resume_choice == index);
     end
   endgenerate
 
@@ -299,7 +345,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(dispatch || discard),
       .s_ready(route_ready),
-      .s_data ({discard, choice}),
+      .s_data ({discard, queue_choice}),
       .m_valid(route_valid),
       .m_ready(route_pop),
       .m_data (route_head),
@@ -314,7 +360,7 @@ module pud_cb_sched #(
       .rst_n  (rst_n),
       .s_valid(dispatch),
       .s_ready(retire_ready),
-      .s_data ({cmd_data[`PUD_XCMD_URGENT], choice}),
+      .s_data ({cmd_data[`PUD_XCMD_URGENT], queue_choice}),
       .m_valid(retire_valid),
       .m_ready(retire_pop),
       .m_data ({retire_tid, retire_head}),
@@ -327,9 +373,9 @@ module pud_cb_sched #(
   ) u_soft_order (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(dispatch && soft_block),
+      .s_valid(soft_dispatch),
       .s_ready(soft_order_ready),
-      .s_data (choice),
+      .s_data (queue_choice),
       .m_valid(soft_order_valid),
       .m_ready(soft_pop),
       .m_data (soft_order_head),
