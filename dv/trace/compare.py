@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
-"""Compare two port traces of tb_top, leaving out the data of COMP_DATA3 reads."""
+"""Compare two port traces of tb_top, leaving out the data of COMP_DATA3 reads unless --exact."""
 
 import sys
 
 COMP_DATA3 = 0x04C
 
 
-def read_trace(path):
+def read_trace(path, exact):
     try:
         with open(path) as text:
             lines = [line.split() for line in text if line.strip()]
@@ -16,16 +16,20 @@ def read_trace(path):
         raise SystemExit(f"compare.py: {path} does not close with an end line, so the run did not finish")
     for fields in lines:
         # Word 3 of a completion record now carries the ring index
-        if fields[1] == "axil_r" and int(fields[2], 16) == COMP_DATA3:
+        if not exact and fields[1] == "axil_r" and int(fields[2], 16) == COMP_DATA3:
             fields[3] = "-"
     return lines
 
 
 def main():
-    if len(sys.argv) != 3:
-        raise SystemExit("usage: compare.py CURRENT.trace RELEASE.trace")
-    current = read_trace(sys.argv[1])
-    release = read_trace(sys.argv[2])
+    args = sys.argv[1:]
+    exact = args[:1] == ["--exact"]
+    if exact:
+        args = args[1:]
+    if len(args) != 2:
+        raise SystemExit("usage: compare.py [--exact] CURRENT.trace RELEASE.trace")
+    current = read_trace(args[0], exact)
+    release = read_trace(args[1], exact)
     transfers = sum(1 for fields in current if fields[1] != "end")
     for index, (a, b) in enumerate(zip(current, release)):
         if a != b:
