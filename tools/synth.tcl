@@ -48,7 +48,14 @@ close $report
 report_checks -path_count 5 -format full
 puts "worst reset path"
 report_checks -from [get_ports rst_n] -path_count 1 -format full
-report_estimate -path_count 1
+report_estimate -path_count 4
 report_checks -slack_max 0 -path_count 1000000 -format end
 report_design_area
 report_memories
+
+# Reset probe: the reset 400 ps later than its budget, about where the
+# estimate's buffer tree delivers it, and every reset endpoint left below 80 ps
+set_input_delay -max [expr {0.2 * 2500 + 400}] -clock clk [get_ports rst_n]
+puts "reset probe"
+flush stdout
+report_checks -from [get_ports rst_n] -slack_max 80 -path_count 1000000 -format end

@@ -33,7 +33,9 @@ define synth_run
 	@mkdir -p $(3)
 	SYN_THREADS=$(SYN_THREADS) $(SYN) tools/synth.tcl $(1) $(2) $(3) > $(3)/synth.log 2>&1; status=$$?; \
 	  grep -E '^(Note: \[FLOW-04[06]\]|ERROR)' $(3)/synth.log; cat $(3)/timing.rpt 2>/dev/null; \
-	  grep -A 2 '^worst reset path' $(3)/synth.log || status=1; grep '^Path from rst_n' $(3)/synth.log; exit $$status
+	  grep -A 2 '^worst reset path' $(3)/synth.log || status=1; grep '^Path from rst_n' $(3)/synth.log; \
+	  grep -q '^reset probe' $(3)/synth.log || status=1; sed -n '/^reset probe/,$$p' $(3)/synth.log | grep '^Endpoint'; \
+	  exit $$status
 endef
 
 # The same run from a random register state in one module: $(5) module, $(6) seed of the state
