@@ -257,7 +257,7 @@ the oldest job and never selects a record, which keeps the idle levels of
 the units off the record mux.
 
 The completion FIFO (``pud_regs_fifo``) has the ports and timing of the
-common FIFO, but it does not gate its entries with the write. The entry at
+common FIFO, and like it does not gate its entries with the write. The entry at
 the write pointer loads the chosen record in every cycle that the FIFO has
 room, and a write only steps the pointer and the level. Because the force
 arrives late in the cycle, it then drives a few pointer bits instead of the

@@ -31,7 +31,8 @@ make target        what it runs
 ``synth``          slow-corner synthesis of a whole build or of one unit (outside CI)
 ``gates``          two top-level tests on the synthesized netlist from unknown values (outside CI)
 ``pnr``            layout of each unit, equivalence and unit test of the routed netlist (outside CI)
-``trace-release``  port traces of eight top-level tests on both builds against the release 1.0 RTL (outside CI, below)
+``trace-release``  port traces of eight top-level tests on both builds against the release 1.0 RTL, or of seventeen against any commit with ``TRACE_EXACT=1`` (outside CI, below)
+``equiv-<unit>``   a unit's ports against the same unit at ``EQUIV_BASE``, bounded or proved (outside CI, Runs of the whole-top timing mends)
 ``ci``             lint, elab, formal, mutants, coverage, and test on the large build and its build-dependent part on the small one, side by side, with one closing count
 =================  ==========================================================================
 
@@ -614,6 +615,45 @@ Not run on this tree by hand: ``make gates`` and ``make formal`` as a whole
 (the proofs of the changed units ran on their own branches, as their
 sections say). The closing ``.ci/run`` is given under Check times.
 
+Runs of the whole-top timing mends
+----------------------------------
+
+Whole-top synthesis of the small build missed the clock before buffering on
+one UCI rate recovery's fold rotation, and both builds' layout estimates had
+fallen to +18 and +4 ps. The fold, the flush's read addresses, and the
+paths that a reset-gated handshake puts in front of wide enables and adders
+in every unit were re-timed without moving a port event (Synthesis, below).
+These runs were made at seed 7. The fold, HARQ, front-end, register file,
+CRC, ingest, scheduler and demultiplexer changes were each made and checked
+on a branch of their own before the joins.
+
+=================================================  ==========================================================================
+run                                                result
+=================================================  ==========================================================================
+``make synth BUILD=large``                         1,554,400 cells, +150.1 ps before buffering (a UCI rate recovery triangle's lane start), +48 ps by the layout estimate (TIME into an engine stop unit), 7 reset probe endpoints below 80 ps
+``make synth BUILD=small``                         955,085 cells, +68.7 ps before buffering (the completion FIFO's head into its next entry), +69 ps by the layout estimate (an engine soft packer's fill level to its gap distance), 166 reset probe endpoints below 80 ps
+``make synth``, other trees                        the joined tree before the second round gave +157.6 and +56 ps (large) and +122.1 and +85 ps (small) before buffering and by the estimate; two rewrites of the soft packer's step, each forming the packer's next state for all four choices of take, gave -146.0 and +8 ps, then +56.1 and +4 ps (large), and +43.8 and +127 ps, then +163.0 and +48 ps (small), so neither was kept
+``make pnr``, ``make pnr-engine_lanes``            every unit laid out again on its final RTL, because the common FIFO and register slice changed too: every net routed, no router DRC violation, no negative slack at WC or BC, equivalence proved, netlist tests passed (tables under Layout)
+``make trace-release TRACE_RELEASE=2a94b68``       with ``TRACE_EXACT=1``, all 34 traces (17 tests, both builds) of this tree, of each first-round branch and of the first join equal those of the RTL before the mends in every field, from 225 to 63,942 transfers; the same run on that RTL against itself passes, and fails on a copy with ``irq`` one cycle late and on a copy with a two-beat FIFO behind the HARQ-ACK and CSI part 1 outputs
+``make test``, large build                         258 passed on the joined tree before the second round of mends; the affected unit tests and 4 to 10 top-level tests on both builds passed on each branch after it
+``make equiv-<unit> EQUIV_BASE=2a94b68``           the common FIFO (four depth and width sets) and register slice (three widths) proved equal without a bound, with data compared while valid; the register file, CRC and desegmentation, ingest, front end, HARQ manager, scheduler and the fold and flush of the UCI rate recovery bounded at 4 to 11 cycles after reset (small build widths, RAM wrappers cut alike), no difference; the whole UCI rate recovery gave no result; a fault planted in a copy of the CRC pack stage fails two cycles after reset
+``make formal-harq*``                              ``harq`` (1,108 s), ``harq_quiesce`` (1,258 s), ``harq_park`` and ``harq_equiv_M37`` pass and ``harq_collision`` fails at step 13 as it must, on the HARQ manager's final RTL
+``make gates``                                     passes on both builds, on the netlists of the synthesis table (Gate-level runs)
+``make mutants``                                   83 rows (M39 left with its line): 77 killed, M37, M64 and M65 proved equivalent, M05 and M22 waived, M77 listed
+``make lint``, ``make test-mutant_draw``           pass
+=================================================  ==========================================================================
+
+``make equiv-<unit>`` builds one comparison circuit of a unit at this tree
+and at ``EQUIV_BASE``, forces reset in the first cycle, leaves it free
+after that, and compares every output in every later cycle, a data output
+only while its valid is high in either design, because the common FIFO and
+register slice now present other data while empty. RAM wrappers are cut
+alike in both designs, their writes and reads compared while enabled and
+their read data a shared free input. The equivalence tool of the layout
+flow could not pair the registers even of identical register-file RTL
+(undecided after 888 s), so this check runs on SymbiYosys. It exits 0 only
+on a proof without a bound.
+
 Unit tests
 ----------
 
@@ -674,155 +714,155 @@ for bit. A cycle watchdog ends a hung run as a failure. Word 3 of every
 record is also checked against the ring slot in which the testbench posted
 the descriptor, and its bits 31 to 16 must be 0 for a job without GOV.
 
-===========================  ======================================================================
-test                         case
-===========================  ======================================================================
-``top_smoke``                BG2 Zc = 52 with all three UCI classes
-``top_customer``             the requirements' example command
-``top_bg1_z2``               smallest BG1 lifting size
-``top_bg2_z3``               smallest BG2 lifting size that PUSCH reaches (BG2 cannot segment to Zc = 2)
-``top_bg2_z384``             largest BG2 lifting size
-``top_rv_sequence``          four combined transmissions with rv 0, 2, 3, 1 (R7)
-``top_rv3_filler``           rv 3 wrapping through the filler bits
-``top_qm_change``            a retransmission at a different modulation order
-``top_same_process``         three jobs on one HARQ process, new then combine (R1)
-``top_ack2_hop``             a 2-bit HARQ-ACK puncturing data on a hop boundary
-``top_part1``                a part-1 pass
-``top_low_snr_bg1``          blocks near the BLER knee, where stale reads show in the decoded bits
-``top_low_snr_bg2``          the same at BG2
-``top_reset``                reset while HARQ reads are outstanding, with the memory reset too (R8)
-``top_quiesce``              quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun. Every beat under the quiesce is compared with the model's packet as a prefix, and each ABORT record with its own job (below)
-``top_quiesce_uci``          the same with UCI-only jobs, quiesced after 20 LLR beats
-``top_ack_latency``          polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
-``top_ack_backpressure``     the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
-``top_retx_stall``           retransmission at E = 12672 behind a new transmission at full memory rate, input stall of the retransmission held to the keep-up limit (R5, see Input stall limits)
-``top_throughput``           large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
-``top_random_init``          the whole design from a random register state
-``top_random_s1`` to ``s3``  48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
-``top_axi_errors``           a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
-``top_random_err_s1``        the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats (the first beat included, on every second failing descriptor read), HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
-``top_random_err_s2``        the same on the mix of ``top_random_s2``
-``top_short_jobs``           large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
-``regs_top``                 the register-level view of a job mix, including a rejected descriptor
-``regs_top_ulsch``           UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
-``top_ack_latency_bpsk``     polar HARQ-ACK of 151 bits at pi/2-BPSK with one layer (E = 7089), where the demultiplexer runs at half rate, limit 64 cycles, the second job reading HARQ
-``top_random_s6``            the random mix of seed 6, where a combining job finds a region last written for a longer block, so the old values past Ncb - F under its last line must be written back as 0
-``top_ack2_hop_edge``        a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
-``top_ring_wrap``            40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
-``top_comp_full``            40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says
-``top_quiesce_full``         the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
-``top_quiesce_stall``        as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
-``top_reset_alone``          24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
-``top_desc_first_beat``      a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
-``top_stall_tb``             40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, and within the buffers of the units behind the stream as the interface chapter adds them up (``dv/tb/stall_bound.py``), stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
-``top_stall_csi2``           the same with ``m_axis_csi2`` held
-``top_stall_ack2``           the same with ``m_axis_ack`` held and a 2-bit HARQ-ACK, whose latency is not checked while its own stream is held
-``top_stall_csi1_rm``        the same with ``m_axis_csi1`` held and an 8-bit Reed-Muller CSI part 1, with HARQ-ACK within 64 cycles throughout
-``top_h4_rv_bg1``            4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
-``top_h4_rv_bg2``            the same sequence at BG2 Zc = 20, QPSK near the BLER knee
-``top_h4_qm_change``         4-bit storage, a retransmission at a different modulation order (the jobs of ``top_qm_change``)
-``top_h4_same_process``      4-bit storage, a new transmission of three BG1 Zc = 288 blocks and its combining retransmission back to back on one process
-``top_h4_same_process_c1``   the same with one BG2 Zc = 52 block
-``top_h4_mixed``             8-bit and 4-bit processes interleaved in one run, six jobs on two processes, new then combining twice
-``top_h4_wrong_format``      a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
-``top_h4_ack_latency``       the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
-``top_h4_retx_stall``        4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall held to the limit of ``top_retx_stall`` (L4)
-``top_h4_retx_train``        four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of each job after the first held to the keep-up limit (L4)
-``top_h4_retx_train_low``    the same train at E = 8448, below (Ncb - F) / 2, where on the large build each job from the third on also waits 264 cycles for a code-block buffer of the rate recovery (L4)
-``top_retx_train``           the train of ``top_h4_retx_train`` in 8-bit storage, at the threshold under the random memory, so every check but the stall limit, with the stalls printed
-``top_*retx*_mem70``         each of the five tests above with the memory ready 70% of the time on R, W and B, held to the limits of the keep-up figure at that rate (``top_retx_train_mem70``, at the threshold of that rate, with its stalls printed only)
-``top_*retx*_fixed``         each of the five tests above against the fixed memory (each burst whole, in AR order, 400 cycles after its AR, one beat a cycle), held to the full-rate limits
-``top_*retx*_fixed70``       the same with the fixed memory ready 7 cycles in 10, held to the limits at 70%
-``top_*retx_train_margin``   the 8-bit and 4-bit trains under the random memory at full rate at E = 13392, 5.7% above the threshold, held to the keep-up limits
-``top_*_margin_mem70``       the same at 70%, the 8-bit train at E = 19032 (5.1% above its threshold of 18112) and the 4-bit one at E = 13392
-``top_gov_cbs``              CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
-``top_gov_far``              GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
-``top_gov_past``             GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
-``top_gov_past_no_cbs``      the same without CBS, so only the records, the TB status and the counters show the governor
-``top_gov_mid``              deadlines near the middle of the caps, at least one cap strictly between MIN_ITER and ITER_LIMIT and one stop on a cap
-``top_gov_mid_no_es``        the same with both early stops off
-``top_gov_min_is_limit``     MIN_ITER equal to ITER_LIMIT (4), so every cap is 4 whatever the deadline
-``top_gov_time_wrap``        TIME written to 0xFFFFC000 before the first job, so the run crosses the 32-bit wrap, and to 0x7FFFE000 between the second and third job while the LLR source waits
-``top_gov_time_jump``        two governed TBs of four blocks, TIME moved on by 20,000 once the first TB beat has left, while later blocks decode with caps granted before, so they stop on the backstop (at least one deadline stop required)
-``top_gov_c1``               four governed one-block TBs (BG2, Zc = 52) with ES_SYN clear, where some blocks must stop on CRC
-``top_gov_c8``               a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1, with ES_CRC clear, where some blocks must stop on the syndrome
-``top_gov_uci_only``         UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
-``top_gov_part1``            a part-1 pass with GOV and CBS, then its full job
-``top_gov_reset``            the jobs of ``top_reset`` with GOV and CBS, reset while HARQ reads are outstanding and governed blocks decode
-``top_gov_quiesce``          the same with a quiesce ahead of the reset, the records and TB packets under it checked as in ``top_gov_quiesce_mid``
-``top_gov_quiesce_mid``      the quiesce of ``top_gov_quiesce`` with deadlines near the middle of the caps: every record and TB packet of the quiesced run replayed, and LATE, CAPPED and MIN_CAP of the aborted records checked (below)
-``top_gov_behind_long``      a governed TB behind an ungoverned TB of three blocks at 30 iterations (L1); on the large build the governed job's first block must start before the busy engine's block decides
-``top_gov_write_latency``    a governed BG2 new transmission with every HARQ response 400 cycles late and the TB stream always ready: its status beat must leave by DEADLINE and less than 600 cycles ahead of it, and the record must not carry LATE (L2). The cycle in which the record entered the FIFO is bounded and printed against DEADLINE (below)
-``top_gov_record_late``      the job of ``top_gov_write_latency`` with every HARQ response 2,000 cycles late, so its record must enter the FIFO after DEADLINE while its status beat leaves by it, and must not carry LATE (L2)
-``top_gov_time_back``        the jobs of ``top_gov_time_jump`` with TIME written 3,000 cycles back once the first TB beat has left, so that later loads share their TIME with earlier cycles of their own window (at least one such block required)
-``top_gov_half``             28 governed one-block BG2 jobs at 4 rows, posted one at a time, each with DEADLINE set at posting half the TIME range behind the testbench's TIME and swept in 16-cycle steps, so the backstop stops blocks with no TIME write (at least one deadline stop and one block that a backstop fed with ``t`` would stop otherwise)
-``top_random_gov_s*``        the mixes of ``top_random_s1`` and ``_s2`` with GOV, CBS, MIN_ITER and a deadline drawn for every job
-``top_governor``             the overload figure (below), a governed and an ungoverned run of one train
-``top_soft_bg1_z2``          SOFT at the smallest BG1 lifting size, ES_CRC clear so the block stops on its syndrome and its signs are checked against py3gpp
-``top_soft_bg2_z3``          the same at the smallest BG2 lifting size that PUSCH reaches
-``top_soft_bg1_z384``        SOFT on a TB of two BG1 Zc = 384 blocks near the knee, stopping on the syndrome after several iterations
-``top_soft_bg2_z384``        SOFT at BG2 Zc = 384, 16QAM on two layers, stopping on the syndrome
-``top_soft_fillers``         the jobs of ``top_rv3_filler`` with SOFT (F = 376, rv 3 combining through the fillers), stopping on the syndrome
-``top_soft_nref``            an N_ref limit of 1,500 bits at BG2 Zc = 104 (Ncb = 1,500 of N = 5,200), rv 0 then rv 2 combining, stopping on the syndrome
-``top_soft_stop_syndrome``   three one-block TBs at BG2 Zc = 20 near the knee, ES_CRC clear, every block stopping on the syndrome after several iterations
-``top_soft_stop_crc``        three BG1 Zc = 28 TBs with ES_SYN clear, every block stopping on its CRC, so the soft values are an iteration younger than the TB
-``top_soft_stop_limit``      two BG2 Zc = 36 TBs at ITER_LIMIT 4 with both early stops clear, where no write of a next iteration may appear in the soft values
-``top_soft_gov_cap``         two governed BG1 Zc = 44 TBs with a deadline already past, every block capped at MIN_ITER = 2 of ITER_LIMIT 8, so the soft values carry the early writes of iteration 2
-``top_soft_gov_deadline``    the jobs of ``top_gov_time_jump`` with SOFT: TIME moves on by 20,000 after the first TB beat and later blocks stop on the backstop; their soft packets are replayed at the iterations their status words report
-``top_soft_combine``         the four transmissions of ``top_rv_sequence`` with SOFT on each
-``top_soft_harq4``           four transmissions at BG2 Zc = 60 in 4-bit storage with SOFT, so the soft values follow the expanded 4-bit combine
-``top_soft_cbs``             SOFT and CBS on a TB of three BG1 Zc = 288 blocks, with the governor's post-check
-``top_soft_alternate``       six new transmissions at BG2 Zc = 52 with SOFT on every second job, so the jobs without SOFT must leave the soft stream idle
-``top_soft_stall``           40 one-block jobs with SOFT, ``m_axis_soft`` held not ready for 20,000 cycles from the 500th LLR beat: the input must stop within the places of a held soft stream (``dv/tb/stall_bound.py --stream soft``) and before the job-start beat 16 jobs after the oldest held job, and stay stopped for the second half of the hold, HARQ-ACK within 64 cycles throughout, and every soft value must then leave in order
-``top_soft_quiesce``         the jobs of ``top_reset`` with SOFT, the soft stream ready 10% of the time, quiesced while a soft packet is open: the packet closes with ABORT and its job's record carries ABORT, then a reset and a bit-exact rerun
-``top_soft_reset``           the same with a reset instead of the quiesce, while a soft packet is open, with the memories reset too and the soft sink ready in the first cycle after it
-``top_random_soft_s1``       the mix of ``top_random_s1`` with SOFT on about half of the jobs (``--soft-share 0.5``), from a generator of its own, so the jobs, errors and rates are those of ``top_random_s1``
-``top_random_soft_err_s1``   the same on the mix of ``top_random_err_s1``
-``top_throughput_soft``      the run of ``top_throughput`` with SOFT on every job, limit 2.0 Gb/s (large build only)
-``top_soft_rate``            the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
-``top_preempt``              the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 3 T_blk (Preemption checks)
-``top_preempt_p1``           review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
-``top_preempt_p3``           review row P3: L, an URGENT one-block job posted at L's LLR beat 3,000, and an URGENT rv 2 retransmission of one block, combining over the old contents of its own process, posted once the first one's record has been popped, under the cycle watchdog, with L preempted and reads of L's regions (resume reads, since L does not combine) outstanding together with the retransmission's combine reads
-``top_preempt_quiesce``      L of 12 blocks and URGENT U (Preemption errors and mixes), quiesced at U's first LLR beat with L's blocks parked: L's record carries ABORT, STATUS.QUIESCED within 200,000 cycles, then reset and a bit-exact rerun that parks
-``top_preempt_quiesce_h4``   the same with L in HARQ4, quiesced at the first write to the park ring
-``top_preempt_quiesce_tid``  the quiesce of ``top_preempt_quiesce_h4`` set at U's first TB beat, while the CRC unit holds L's context suspended
-``top_preempt_reset``        L and U reset at U's first LLR beat with the memories, a register read taken in the first cycle after it, then a bit-exact rerun that parks
-``top_preempt_reset_h4``     the same with L in HARQ4, reset at the first write to the park ring
-``top_preempt_resume_err``   SLVERR on a resume read of L11's region, with SOFT on L: HARQ_AXI on L, every output, soft value and counter as the model says otherwise, at least 4 blocks parked
-``top_preempt_park_read``    DECERR on a read of park slot 0, L in HARQ4 with SOFT
-``top_preempt_park_write``   SLVERR on a write to park slot 1, L in HARQ4
-``top_preempt_ring_full``    L, U and a HARQ4 job X of 4 blocks behind U, against a park ring of 2 slots: X parks behind L's parked blocks, both slots in use at once and at least 3 blocks through the ring, every output as the model says
-``top_preempt_region``       U on L's HARQ process: NO_PREEMPT, TID 0, nothing parked
-``top_preempt_region_pair``  U behind a job on L's process: the same
-``top_preempt_region_h4``    L's 12 HARQ4 blocks ahead of U with PARK_BLOCKS 0: the same
-``top_preempt_ring_short``   the same with PARK_BLOCKS 4
-``top_preempt_combine``      U with COMBINE (rv 2) over old contents of its own region
-``top_preempt_harq4``        U in HARQ4 behind an 8-bit L
-``top_preempt_part1``        L and U each with a part-1 pass, all four URGENT where U's are: U's part-1 record ahead of L's
-``top_preempt_uci_only``     an URGENT UCI-only job behind L: nothing parks, its record ahead of L's
-``top_preempt_rejected``     an URGENT job with a wrong MAGIC behind L: DESC record ahead of L's, nothing parks
-``top_preempt_two_urgent``   L, U1, a job X without URGENT, U2: at least 5 blocks parked, U2's record ahead of X's
-``top_preempt_pin``          L combining over old contents at ITER_LIMIT 25, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins (X's input stalls 20,093 cycles on the large build), so L's resume reads return L's values
-``top_preempt_backlog``      L of 18 blocks and U: at least 9 blocks parked, more than the HARQ manager's block table holds
-``top_preempt_gov``          L and U with GOV, CBS and deadlines near the middle, with the governor's post-check
-``top_preempt_cbs``          L and U with CBS, with the governor's post-check
-``top_random_urgent_s1``     the random mix of seed 1 with URGENT on an eighth of the jobs (``--urgent-share 0.125``), each TB on a region of its own, required to park (``+min_parked=1``)
-``top_random_urgent_s2``     the same on seed 2
-``top_random_urgent_axi_*``   the same two mixes with AXI error responses, cut back to those whose outcome does not depend on which blocks park
-``top_empty_symbol0``        a job whose symbol record 0 has NRE = 0 (DMRS set), then an ordinary job: the first is rejected with DESC and its beats drained, the second runs as the model says, every counter checked
-``top_empty_symbol1``        the same with the empty record at symbol 1
-``top_empty_symbol2``        the same with the empty record at symbol 2
-``top_short_polar``          a 246-bit polar CSI part 1 on one LLR, and an ordinary job whose O_CSI1 equals its G_CSI1, both rejected with DESC, then the ordinary job as sent
-``top_no_payload_frame``     a job with A = 0 and no UCI whose last beat has a short ``tkeep``, then two ordinary jobs: FRAME in its record and in STAT_FRAME_ERR
-``top_urgent_overtake``      a TB with a 30-bit CSI part 2, whose stream is held until one record has been taken, then an URGENT UCI-only job, whose record must come first, with no unit event after either record
-``top_quiesce_drop_ack``     a UCI-only job with a 300-bit polar HARQ-ACK on G = 2000, quiesced 3 cycles after its last LLR beat, before its packet starts: no packet, ABORT in the record, then reset and a bit-exact rerun
-``top_quiesce_drop_csi1``    the same with CSI part 1
-``top_quiesce_drop_csi2``    the same with CSI part 2, behind a TB that has left whole
-``top_quiesce_cut_ack``      the HARQ-ACK job with its stream ready 10% of the time, quiesced once two of its 32 beats have left: the packet closes with ABORT, and so does the record
-``top_quiesce_held_csi2``    two jobs with a TB and a 300-bit CSI part 2 each, ``m_axis_csi2`` held from the start, quiesced once both TB packets and write-backs are done, then released: both records carry ABORT
-``top_random_reject_urgent``  the random mix of ``--seed`` with URGENT on an eighth of the jobs and four jobs rejected for an empty symbol record or a short polar class (``--shape-rejects 4``)
-``top_random_reject_short``  the same on the short profile with URGENT on three jobs in ten, so many URGENT jobs are UCI-only
-===========================  ======================================================================
+=============================  ======================================================================
+test                           case
+=============================  ======================================================================
+``top_smoke``                  BG2 Zc = 52 with all three UCI classes
+``top_customer``               the requirements' example command
+``top_bg1_z2``                 smallest BG1 lifting size
+``top_bg2_z3``                 smallest BG2 lifting size that PUSCH reaches (BG2 cannot segment to Zc = 2)
+``top_bg2_z384``               largest BG2 lifting size
+``top_rv_sequence``            four combined transmissions with rv 0, 2, 3, 1 (R7)
+``top_rv3_filler``             rv 3 wrapping through the filler bits
+``top_qm_change``              a retransmission at a different modulation order
+``top_same_process``           three jobs on one HARQ process, new then combine (R1)
+``top_ack2_hop``               a 2-bit HARQ-ACK puncturing data on a hop boundary
+``top_part1``                  a part-1 pass
+``top_low_snr_bg1``            blocks near the BLER knee, where stale reads show in the decoded bits
+``top_low_snr_bg2``            the same at BG2
+``top_reset``                  reset while HARQ reads are outstanding, with the memory reset too (R8)
+``top_quiesce``                quiesce while HARQ reads are outstanding, STATUS.QUIESCED within 200,000 cycles, aborted packets and records, then reset and a bit-exact rerun. Every beat under the quiesce is compared with the model's packet as a prefix, and each ABORT record with its own job (below)
+``top_quiesce_uci``            the same with UCI-only jobs, quiesced after 20 LLR beats
+``top_ack_latency``            polar HARQ-ACK with N = 1024, T = 47 under HARQ reads, limit 64 cycles (R4)
+``top_ack_backpressure``       the jobs of ``top_ack_latency`` with CSI part 1, CSI part 2 and TB ready 5% of the time and HARQ-ACK always ready, limit 64 cycles, so backpressure on the other streams never holds back the HARQ-ACK of accepted beats
+``top_retx_stall``             retransmission at E = 12672 behind a new transmission at full memory rate, input stall of the retransmission held to the keep-up limit (R5, see Input stall limits)
+``top_throughput``             large build, 9 jobs of two BG1 Zc = 384 blocks, every row, 8 full iterations, measured over the 8 TBs after the first, limit 2.0 Gb/s
+``top_random_init``            the whole design from a random register state
+``top_random_s1`` to ``s3``    48 jobs each of the model's random mix on seeds 1 to 3 (about a third of the TBs in 4-bit storage), with backpressure and latencies drawn from the seed, every statistics counter checked, and every HARQ-ACK latency held to 64 cycles with that stream always ready
+``top_axi_errors``             a new transmission that loses one write burst to DECERR and gets SLVERR on another, its retransmission reading that burst back with a DECERR and an SLVERR read, and a descriptor read that fails on two beats ahead of a clean job
+``top_random_err_s1``          the mix of ``top_random_s1`` with AXI error responses drawn on other jobs (``--axi-errors``): SLVERR and DECERR on descriptor beats (the first beat included, on every second failing descriptor read), HARQ read lines and HARQ write bursts, with the records, IRQ_STATUS, the statistics counters, the HARQ addresses and the final HARQ image checked
+``top_random_err_s2``          the same on the mix of ``top_random_s2``
+``top_short_jobs``             large build, 40 back-to-back UCI-only and one-PRB UL-SCH jobs behind a descriptor latency of exactly 400 cycles, limit 128 cycles a job at the LLR input (not run on the small build, whose stream stalls mostly inside these jobs, so the figure there does not measure the front end)
+``regs_top``                   the register-level view of a job mix, including a rejected descriptor
+``regs_top_ulsch``             UL-SCH jobs with a read error and late B responses, so the record waits for the HARQ report (Q4)
+``top_ack_latency_bpsk``       polar HARQ-ACK of 151 bits at pi/2-BPSK with one layer (E = 7089), where the demultiplexer runs at half rate, limit 64 cycles, the second job reading HARQ
+``top_random_s6``              the random mix of seed 6, where a combining job finds a region last written for a longer block, so the old values past Ncb - F under its last line must be written back as 0
+``top_ack2_hop_edge``          a 2-bit HARQ-ACK on reserved REs in the symbols either side of the hop boundary (4 symbols, 2 layers, 16QAM), so it punctures UL-SCH on both sides
+``top_ring_wrap``              40 short jobs through a ring of 5 descriptors that software refills after each pop, so the ring wraps 8 times and RING_TAIL moves while fetches are in flight
+``top_comp_full``              40 short jobs with the completion FIFO left full for 4,000 cycles: COMP_LEVEL and STAT_JOBS must stay at 16, then every record and output as the model says
+``top_quiesce_full``           the jobs of ``top_comp_full``, quiesced while the completion FIFO is full with jobs in flight, and left unpopped for 4,000 cycles: STATUS.QUIESCED must stay clear and COMP_LEVEL at 16, then the records are popped, the quiesce completes, and the rerun after reset matches the model
+``top_quiesce_stall``          as ``top_quiesce``, with every output stream stalled for 20,000 cycles after the request: STATUS.QUIESCED must stay clear until the streams resume, and the cut packets then close with ABORT
+``top_reset_alone``            24 jobs, quiesce with HARQ reads outstanding while the LLR source pauses, then a reset of the block alone: the memories and the LLR source run on, the rest of the open job and a stray beat on each response channel are offered from the first cycle after it, and the rerun and every counter must match the model
+``top_desc_first_beat``        a part-1 pass whose descriptor read fails on its first beat (SLVERR), then its full job, then a second pair whose part-1 read fails on beat 0 (DECERR) and beat 9: both failed records carry TAG = 0 and PART1 = 0 with DESC_AXI, and the good jobs after them run as the model says
+``top_stall_tb``               40 jobs, ``m_axis_tb`` held not ready for 20,000 cycles from the 500th LLR beat: the LLR input must stop before the job-start beat of the job 16 places after the oldest job held back, and within the buffers of the units behind the stream as the interface chapter adds them up (``dv/tb/stall_bound.py``), stay stopped for the second half of the stall, and every output must then match the model, with HARQ-ACK within 64 cycles throughout
+``top_stall_csi2``             the same with ``m_axis_csi2`` held
+``top_stall_ack2``             the same with ``m_axis_ack`` held and a 2-bit HARQ-ACK, whose latency is not checked while its own stream is held
+``top_stall_csi1_rm``          the same with ``m_axis_csi1`` held and an 8-bit Reed-Muller CSI part 1, with HARQ-ACK within 64 cycles throughout
+``top_h4_rv_bg1``              4-bit storage, BG1 Zc = 384 at 16QAM, a new transmission and three combining ones with rv 0, 2, 3, 1, every statistics counter checked
+``top_h4_rv_bg2``              the same sequence at BG2 Zc = 20, QPSK near the BLER knee
+``top_h4_qm_change``           4-bit storage, a retransmission at a different modulation order (the jobs of ``top_qm_change``)
+``top_h4_same_process``        4-bit storage, a new transmission of three BG1 Zc = 288 blocks and its combining retransmission back to back on one process
+``top_h4_same_process_c1``     the same with one BG2 Zc = 52 block
+``top_h4_mixed``               8-bit and 4-bit processes interleaved in one run, six jobs on two processes, new then combining twice
+``top_h4_wrong_format``        a 4-bit combine of a region that an 8-bit job wrote: the wrong soft values that the interface chapter implies, no error flag and no hang
+``top_h4_ack_latency``         the jobs of ``top_ack_latency`` in 4-bit storage, HARQ-ACK limit 64 cycles with 4-bit HARQ reads in flight
+``top_h4_retx_stall``          4-bit retransmission at BG1 Zc = 384 and E = 12672, half of Ncb - F, input stall held to the limit of ``top_retx_stall`` (L4)
+``top_h4_retx_train``          four 4-bit combining retransmissions at E = 12672 back to back on four processes, input stall of each job after the first held to the keep-up limit (L4)
+``top_h4_retx_train_low``      the same train at E = 8448, below (Ncb - F) / 2, where on the large build each job from the third on also waits 264 cycles for a code-block buffer of the rate recovery (L4)
+``top_retx_train``             the train of ``top_h4_retx_train`` in 8-bit storage, at the threshold under the random memory, so every check but the stall limit, with the stalls printed
+``top_*retx*_mem70``           each of the five tests above with the memory ready 70% of the time on R, W and B, held to the limits of the keep-up figure at that rate (``top_retx_train_mem70``, at the threshold of that rate, with its stalls printed only)
+``top_*retx*_fixed``           each of the five tests above against the fixed memory (each burst whole, in AR order, 400 cycles after its AR, one beat a cycle), held to the full-rate limits
+``top_*retx*_fixed70``         the same with the fixed memory ready 7 cycles in 10, held to the limits at 70%
+``top_*retx_train_margin``     the 8-bit and 4-bit trains under the random memory at full rate at E = 13392, 5.7% above the threshold, held to the keep-up limits
+``top_*_margin_mem70``         the same at 70%, the 8-bit train at E = 19032 (5.1% above its threshold of 18112) and the 4-bit one at E = 13392
+``top_gov_cbs``                CBS alone on a TB of three BG1 blocks near the BLER knee: every data beat, per-block status word and record as the model says, with ``t`` checked by the post-check
+``top_gov_far``                GOV with a deadline far ahead: exactly the ungoverned result, every cap ITER_LIMIT
+``top_gov_past``               GOV with a deadline already past: every block runs exactly MIN_ITER iterations (or fewer on an early stop), LATE set, all predicted by the model outright
+``top_gov_past_no_cbs``        the same without CBS, so only the records, the TB status and the counters show the governor
+``top_gov_mid``                deadlines near the middle of the caps, at least one cap strictly between MIN_ITER and ITER_LIMIT and one stop on a cap
+``top_gov_mid_no_es``          the same with both early stops off
+``top_gov_min_is_limit``       MIN_ITER equal to ITER_LIMIT (4), so every cap is 4 whatever the deadline
+``top_gov_time_wrap``          TIME written to 0xFFFFC000 before the first job, so the run crosses the 32-bit wrap, and to 0x7FFFE000 between the second and third job while the LLR source waits
+``top_gov_time_jump``          two governed TBs of four blocks, TIME moved on by 20,000 once the first TB beat has left, while later blocks decode with caps granted before, so they stop on the backstop (at least one deadline stop required)
+``top_gov_c1``                 four governed one-block TBs (BG2, Zc = 52) with ES_SYN clear, where some blocks must stop on CRC
+``top_gov_c8``                 a governed TB of eight BG1 blocks, n from 4 (large) or 8 (small) down to 1, with ES_CRC clear, where some blocks must stop on the syndrome
+``top_gov_uci_only``           UCI-only jobs with GOV and CBS: no TB packet, never LATE, CAPPED and MIN_CAP 0
+``top_gov_part1``              a part-1 pass with GOV and CBS, then its full job
+``top_gov_reset``              the jobs of ``top_reset`` with GOV and CBS, reset while HARQ reads are outstanding and governed blocks decode
+``top_gov_quiesce``            the same with a quiesce ahead of the reset, the records and TB packets under it checked as in ``top_gov_quiesce_mid``
+``top_gov_quiesce_mid``        the quiesce of ``top_gov_quiesce`` with deadlines near the middle of the caps: every record and TB packet of the quiesced run replayed, and LATE, CAPPED and MIN_CAP of the aborted records checked (below)
+``top_gov_behind_long``        a governed TB behind an ungoverned TB of three blocks at 30 iterations (L1); on the large build the governed job's first block must start before the busy engine's block decides
+``top_gov_write_latency``      a governed BG2 new transmission with every HARQ response 400 cycles late and the TB stream always ready: its status beat must leave by DEADLINE and less than 600 cycles ahead of it, and the record must not carry LATE (L2). The cycle in which the record entered the FIFO is bounded and printed against DEADLINE (below)
+``top_gov_record_late``        the job of ``top_gov_write_latency`` with every HARQ response 2,000 cycles late, so its record must enter the FIFO after DEADLINE while its status beat leaves by it, and must not carry LATE (L2)
+``top_gov_time_back``          the jobs of ``top_gov_time_jump`` with TIME written 3,000 cycles back once the first TB beat has left, so that later loads share their TIME with earlier cycles of their own window (at least one such block required)
+``top_gov_half``               28 governed one-block BG2 jobs at 4 rows, posted one at a time, each with DEADLINE set at posting half the TIME range behind the testbench's TIME and swept in 16-cycle steps, so the backstop stops blocks with no TIME write (at least one deadline stop and one block that a backstop fed with ``t`` would stop otherwise)
+``top_random_gov_s*``          the mixes of ``top_random_s1`` and ``_s2`` with GOV, CBS, MIN_ITER and a deadline drawn for every job
+``top_governor``               the overload figure (below), a governed and an ungoverned run of one train
+``top_soft_bg1_z2``            SOFT at the smallest BG1 lifting size, ES_CRC clear so the block stops on its syndrome and its signs are checked against py3gpp
+``top_soft_bg2_z3``            the same at the smallest BG2 lifting size that PUSCH reaches
+``top_soft_bg1_z384``          SOFT on a TB of two BG1 Zc = 384 blocks near the knee, stopping on the syndrome after several iterations
+``top_soft_bg2_z384``          SOFT at BG2 Zc = 384, 16QAM on two layers, stopping on the syndrome
+``top_soft_fillers``           the jobs of ``top_rv3_filler`` with SOFT (F = 376, rv 3 combining through the fillers), stopping on the syndrome
+``top_soft_nref``              an N_ref limit of 1,500 bits at BG2 Zc = 104 (Ncb = 1,500 of N = 5,200), rv 0 then rv 2 combining, stopping on the syndrome
+``top_soft_stop_syndrome``     three one-block TBs at BG2 Zc = 20 near the knee, ES_CRC clear, every block stopping on the syndrome after several iterations
+``top_soft_stop_crc``          three BG1 Zc = 28 TBs with ES_SYN clear, every block stopping on its CRC, so the soft values are an iteration younger than the TB
+``top_soft_stop_limit``        two BG2 Zc = 36 TBs at ITER_LIMIT 4 with both early stops clear, where no write of a next iteration may appear in the soft values
+``top_soft_gov_cap``           two governed BG1 Zc = 44 TBs with a deadline already past, every block capped at MIN_ITER = 2 of ITER_LIMIT 8, so the soft values carry the early writes of iteration 2
+``top_soft_gov_deadline``      the jobs of ``top_gov_time_jump`` with SOFT: TIME moves on by 20,000 after the first TB beat and later blocks stop on the backstop; their soft packets are replayed at the iterations their status words report
+``top_soft_combine``           the four transmissions of ``top_rv_sequence`` with SOFT on each
+``top_soft_harq4``             four transmissions at BG2 Zc = 60 in 4-bit storage with SOFT, so the soft values follow the expanded 4-bit combine
+``top_soft_cbs``               SOFT and CBS on a TB of three BG1 Zc = 288 blocks, with the governor's post-check
+``top_soft_alternate``         six new transmissions at BG2 Zc = 52 with SOFT on every second job, so the jobs without SOFT must leave the soft stream idle
+``top_soft_stall``             40 one-block jobs with SOFT, ``m_axis_soft`` held not ready for 20,000 cycles from the 500th LLR beat: the input must stop within the places of a held soft stream (``dv/tb/stall_bound.py --stream soft``) and before the job-start beat 16 jobs after the oldest held job, and stay stopped for the second half of the hold, HARQ-ACK within 64 cycles throughout, and every soft value must then leave in order
+``top_soft_quiesce``           the jobs of ``top_reset`` with SOFT, the soft stream ready 10% of the time, quiesced while a soft packet is open: the packet closes with ABORT and its job's record carries ABORT, then a reset and a bit-exact rerun
+``top_soft_reset``             the same with a reset instead of the quiesce, while a soft packet is open, with the memories reset too and the soft sink ready in the first cycle after it
+``top_random_soft_s1``         the mix of ``top_random_s1`` with SOFT on about half of the jobs (``--soft-share 0.5``), from a generator of its own, so the jobs, errors and rates are those of ``top_random_s1``
+``top_random_soft_err_s1``     the same on the mix of ``top_random_err_s1``
+``top_throughput_soft``        the run of ``top_throughput`` with SOFT on every job, limit 2.0 Gb/s (large build only)
+``top_soft_rate``              the SOFT rate with early stops on the large build: 9 jobs of two BG1 Zc = 384 blocks at 9,828 LLRs a block, each block stopping on its CRC after two iterations, so the soft port limits, against the engine chapter's at most 794 port cycles a packet (limit 4.237 Gb/s of TB bits; 792 cycles would give 4.248)
+``top_preempt``                the preemption target on both builds: a copy of the URGENT job U (one BG1 Zc = 384 block, 16QAM, two layers, rate 0.5) alone on an idle block for T_alone, then L (16 such blocks at Es/N0 -2 dB, ITER_LIMIT 25, every block at the limit) and U posted together. U's status beat within T_in + 2 T_blk + T_alone of its post, its record within 400 cycles of that beat, L preempted and at least 9 blocks parked, then the same three jobs without URGENT, which must miss the bound by more than 3 T_blk (Preemption checks)
+``top_preempt_p1``             review row P1: L as above and an URGENT job of one block posted once 6,000 LLR beats of L are in, both with SOFT, so every block's TAG, index and soft values are compared, and L must be preempted
+``top_preempt_p3``             review row P3: L, an URGENT one-block job posted at L's LLR beat 3,000, and an URGENT rv 2 retransmission of one block, combining over the old contents of its own process, posted once the first one's record has been popped, under the cycle watchdog, with L preempted and reads of L's regions (resume reads, since L does not combine) outstanding together with the retransmission's combine reads
+``top_preempt_quiesce``        L of 12 blocks and URGENT U (Preemption errors and mixes), quiesced at U's first LLR beat with L's blocks parked: L's record carries ABORT, STATUS.QUIESCED within 200,000 cycles, then reset and a bit-exact rerun that parks
+``top_preempt_quiesce_h4``     the same with L in HARQ4, quiesced at the first write to the park ring
+``top_preempt_quiesce_tid``    the quiesce of ``top_preempt_quiesce_h4`` set at U's first TB beat, while the CRC unit holds L's context suspended
+``top_preempt_reset``          L and U reset at U's first LLR beat with the memories, a register read taken in the first cycle after it, then a bit-exact rerun that parks
+``top_preempt_reset_h4``       the same with L in HARQ4, reset at the first write to the park ring
+``top_preempt_resume_err``     SLVERR on a resume read of L11's region, with SOFT on L: HARQ_AXI on L, every output, soft value and counter as the model says otherwise, at least 4 blocks parked
+``top_preempt_park_read``      DECERR on a read of park slot 0, L in HARQ4 with SOFT
+``top_preempt_park_write``     SLVERR on a write to park slot 1, L in HARQ4
+``top_preempt_ring_full``      L, U and a HARQ4 job X of 4 blocks behind U, against a park ring of 2 slots: X parks behind L's parked blocks, both slots in use at once and at least 3 blocks through the ring, every output as the model says
+``top_preempt_region``         U on L's HARQ process: NO_PREEMPT, TID 0, nothing parked
+``top_preempt_region_pair``    U behind a job on L's process: the same
+``top_preempt_region_h4``      L's 12 HARQ4 blocks ahead of U with PARK_BLOCKS 0: the same
+``top_preempt_ring_short``     the same with PARK_BLOCKS 4
+``top_preempt_combine``        U with COMBINE (rv 2) over old contents of its own region
+``top_preempt_harq4``          U in HARQ4 behind an 8-bit L
+``top_preempt_part1``          L and U each with a part-1 pass, all four URGENT where U's are: U's part-1 record ahead of L's
+``top_preempt_uci_only``       an URGENT UCI-only job behind L: nothing parks, its record ahead of L's
+``top_preempt_rejected``       an URGENT job with a wrong MAGIC behind L: DESC record ahead of L's, nothing parks
+``top_preempt_two_urgent``     L, U1, a job X without URGENT, U2: at least 5 blocks parked, U2's record ahead of X's
+``top_preempt_pin``            L combining over old contents at ITER_LIMIT 25, U and a new transmission X of 12 blocks on L's process: X parks behind L's parked blocks and its write-backs must wait for their pins (X's input stalls 20,093 cycles on the large build), so L's resume reads return L's values
+``top_preempt_backlog``        L of 18 blocks and U: at least 9 blocks parked, more than the HARQ manager's block table holds
+``top_preempt_gov``            L and U with GOV, CBS and deadlines near the middle, with the governor's post-check
+``top_preempt_cbs``            L and U with CBS, with the governor's post-check
+``top_random_urgent_s1``       the random mix of seed 1 with URGENT on an eighth of the jobs (``--urgent-share 0.125``), each TB on a region of its own, required to park (``+min_parked=1``)
+``top_random_urgent_s2``       the same on seed 2
+``top_random_urgent_axi_*``     the same two mixes with AXI error responses, cut back to those whose outcome does not depend on which blocks park
+``top_empty_symbol0``          a job whose symbol record 0 has NRE = 0 (DMRS set), then an ordinary job: the first is rejected with DESC and its beats drained, the second runs as the model says, every counter checked
+``top_empty_symbol1``          the same with the empty record at symbol 1
+``top_empty_symbol2``          the same with the empty record at symbol 2
+``top_short_polar``            a 246-bit polar CSI part 1 on one LLR, and an ordinary job whose O_CSI1 equals its G_CSI1, both rejected with DESC, then the ordinary job as sent
+``top_no_payload_frame``       a job with A = 0 and no UCI whose last beat has a short ``tkeep``, then two ordinary jobs: FRAME in its record and in STAT_FRAME_ERR
+``top_urgent_overtake``        a TB with a 30-bit CSI part 2, whose stream is held until one record has been taken, then an URGENT UCI-only job, whose record must come first, with no unit event after either record
+``top_quiesce_drop_ack``       a UCI-only job with a 300-bit polar HARQ-ACK on G = 2000, quiesced 3 cycles after its last LLR beat, before its packet starts: no packet, ABORT in the record, then reset and a bit-exact rerun
+``top_quiesce_drop_csi1``      the same with CSI part 1
+``top_quiesce_drop_csi2``      the same with CSI part 2, behind a TB that has left whole
+``top_quiesce_cut_ack``        the HARQ-ACK job with its stream ready 10% of the time, quiesced once two of its 32 beats have left: the packet closes with ABORT, and so does the record
+``top_quiesce_held_csi2``      two jobs with a TB and a 300-bit CSI part 2 each, ``m_axis_csi2`` held from the start, quiesced once both TB packets and write-backs are done, then released: both records carry ABORT
+``top_random_reject_urgent``   the random mix of ``--seed`` with URGENT on an eighth of the jobs and four jobs rejected for an empty symbol record or a short polar class (``--shape-rejects 4``)
+``top_random_reject_short``    the same on the short profile with URGENT on three jobs in ten, so many URGENT jobs are UCI-only
+=============================  ======================================================================
 
 Under every quiesce, a record without ABORT must belong to a job whose UCI
 packets all left whole. The sinks count the packets of each tag that closed
@@ -1577,6 +1617,16 @@ It stays outside CI because it needs the repository history, which a clone
 of the delivered tree may not have, and because it doubles the run time of
 the tests it covers.
 
+With ``TRACE_EXACT=1`` the older commit runs as it is, its own ``pud_top``
+with no wrapper, pacing patch or ``+no_ring_index``, and every field is
+compared, word 3 included. Nine more tests are traced then
+(``ack2_hop``, ``ack2_hop_edge``, ``random_s2``, ``random_urgent_s1``,
+``preempt_harq4``, ``preempt_quiesce_h4``, ``gov_quiesce``,
+``random_gov_s1`` and ``reset_alone``), so that the fold classes of every
+size, polar CSI, parking with URGENT and HARQ4, governed jobs, quiesce and
+reset in mid-traffic are reached. ``make trace-release TRACE_RELEASE=<commit>
+TRACE_EXACT=1`` is how a re-timing is shown to move no port event.
+
 ``make trace-release`` was run at seed 7 on the final tree, with the ring
 index, 4-bit HARQ storage, the governor and the re-timed engine, front end
 and HARQ manager in the RTL, and every one of the twelve pairs of traces was
@@ -2149,92 +2199,92 @@ row register at all.
      - equivalence
      - netlist test
    * - ``pud_cb_sched``
-     - 5,049
-     - 10,231
+     - 5,036
+     - 10,415
      - 0
-     - +581.9 / +28.9
-     - +1035.3 / +7.0
+     - +552.5 / +26.9
+     - +1015.9 / +8.4
      - 0
      - proved
      - passed (``cb_sched_e2`` without and with ``+preempt``)
    * - ``pud_regs``
-     - 17,757
-     - 25,286
+     - 17,686
+     - 25,186
      - 0
-     - +987.6 / +52.9
-     - +1256.1 / +8.0
+     - +1023.8 / +55.6
+     - +1276.5 / +8.7
      - 0
      - proved
      - passed (``regs``)
    * - ``pud_ingest``
-     - 16,190
-     - 22,296
+     - 16,088
+     - 22,218
      - 0
-     - +1035.8 / +56.2
-     - +1243.6 / +7.5
+     - +1073.0 / +54.0
+     - +1261.1 / +8.5
      - 0
      - proved
      - passed (``ingest``)
    * - ``pud_harq``
-     - 38,168
-     - 57,836
+     - 38,858
+     - 58,431
      - 25
-     - +607.4 / +18.8
-     - +1245.6 / +0.8
+     - +572.6 / +21.1
+     - +1197.7 / +8.3
      - 0
      - proved
      - passed (``harq_r1``, every reset and quiesce case, ``harq4_r1``, ``harq4_quiesce``, both parking cases)
    * - ``pud_uci_demux``
-     - 53,570
-     - 75,463
+     - 53,725
+     - 76,581
      - 0
-     - +887.0 / +57.1
-     - +1202.3 / +7.4
+     - +906.2 / +61.8
+     - +1205.8 / +9.5
      - 0
      - proved
      - passed (``uci_demux``)
    * - ``pud_crc_deseg``
-     - 8,916
-     - 13,356
+     - 8,861
+     - 13,194
      - 4
-     - +447.8 / +63.0
-     - +1192.3 / +9.4
+     - +466.2 / +57.4
+     - +1211.1 / +9.1
      - 0
      - proved
      - passed (``crc_deseg``)
    * - ``pud_frontend``
-     - 49,651
-     - 69,597
+     - 49,053
+     - 69,664
      - 5
-     - +470.1 / +19.5
-     - +1188.6 / +6.0
+     - +560.5 / +8.3
+     - +1173.8 / +2.4
      - 0
      - proved
      - passed (``frontend``, ``frontend_urgent``)
    * - ``pud_uci_rr``
-     - 71,812
-     - 114,925
+     - 73,028
+     - 115,080
      - 128
-     - +485.4 / +31.9
-     - +1076.5 / +11.3
+     - +682.6 / +31.3
+     - +1145.6 / +5.2
      - 0
      - proved
      - passed (``uci_rr_mixed``)
    * - ``pud_ulsch_rr``
-     - 41,921
-     - 67,952
+     - 42,680
+     - 69,664
      - 64
-     - +917.6 / +65.2
-     - +1261.3 / +19.9
+     - +887.0 / +83.0
+     - +1233.7 / +11.0
      - 0
      - proved
      - passed (``ulsch_rr_large``)
    * - ``pud_ldpc_engine``, 32 lanes
-     - 79,875
-     - 142,610
+     - 80,044
+     - 142,309
      - 53
-     - +388.4 / +55.5
-     - +1171.5 / +13.9
+     - +300.0 / +63.1
+     - +1103.8 / +18.2
      - 0
      - proved
      - passed (``tb_engine`` on the ``lanes32_soft`` suite)
@@ -2245,7 +2295,7 @@ repairs hold to 30 ps, ``pud_ulsch_rr`` to 25 ps and the engine to 40 ps
 (``syn/config.mk``), because routing took up to 12 ps off the placed figures
 of the first two at 10 ps, and up to 25 ps off the engine's at 25 ps. Several
 units end hold repair at the fast corner a few ps short of the margin that the
-repair aims at, down to 0.8 ps in the HARQ manager (a register-to-register path), but none is negative. The
+repair aims at, down to 2.4 ps in the front end, but none is negative. The
 scheduler's 2,524 ports need a die edge of about 250 um, so it is laid out at
 14% utilization (``syn/config.mk``). The engine (``pud_ldpc_engine``, about
 517,000 cells at 384 lanes) is laid out at 32 lanes, as the section below
@@ -2269,65 +2319,65 @@ output, so a path from an input or from the reset to an output counts twice.
      - reset, WC setup / BC hold (ps)
      - least slack of the port paths
    * - ``pud_cb_sched``
-     - 132.1
-     - +581.9 / +7.0
-     - +581.9 / +10.0
-     - +823.7 / +17.1
-     - BC hold input, ``urgent_valid`` to ``u_decide.urgent_pending_reg$_SDFFE_PP0P_/D``
+     - 130.8
+     - +552.5 / +8.4
+     - +552.5 / +8.4
+     - +896.2 / +21.7
+     - BC hold input, ``s_ld_data[234]`` to ``m_ld_data[234]``
    * - ``pud_regs``
-     - 151.9
-     - +1045.8 / +8.0
-     - +1053.0 / +20.5
-     - +1124.0 / +21.5
-     - BC hold input, ``tb_status[17]`` to ``u_comp.status_reg[12][17]$_DFFE_PP_/D``
+     - 149.0
+     - +1105.3 / +11.0
+     - +1105.3 / +15.1
+     - +1124.2 / +13.3
+     - BC hold input, ``close_slot[3]`` to ``u_comp.got_reg[14][6]$_SDFFE_PP0P_/D``
    * - ``pud_ingest``
-     - 160.3
-     - +1130.7 / +11.6
-     - +1035.8 / +16.0
-     - +1035.8 / +17.9
-     - BC hold input, ``s_srec_data[0]`` to ``u_srec_slice.skid_data_reg[0]$_DFFE_PP_/D``
+     - 156.9
+     - +1129.3 / +10.9
+     - +1073.0 / +16.5
+     - +1073.0 / +14.7
+     - BC hold input, ``s_ijob_data[0]`` to ``u_job_fifo.mem[1][0]$_DFFE_PP_/D``
    * - ``pud_harq``
-     - 373.3
-     - +607.4 / +14.0
-     - +1029.1 / +20.0
-     - +780.5 / +23.9
-     - BC hold input, ``m_axi_harq_awready`` to ``u_wr.b_open_reg[2]$_SDFFE_PP0P_/D``
+     - 329.7
+     - +572.6 / +10.0
+     - +903.4 / +18.7
+     - +897.0 / +35.1
+     - BC hold input, ``s_cbl_data[66]`` to ``u_cbl_fifo.mem[1][66]$_DFFE_PP_/D``
    * - ``pud_uci_demux``
-     - 217.3
-     - +1118.5 / +9.9
-     - +947.3 / +19.6
-     - +947.3 / +18.9
-     - BC hold input, ``m_csi1_ready`` to ``u_route.u_csi1_fifo.rd_ptr_reg[2]$_SDFFE_PP0P_/D``
+     - 225.1
+     - +1182.8 / +11.0
+     - +942.2 / +21.9
+     - +942.2 / +26.2
+     - BC hold input, ``s_beat_data[80]`` to ``u_route.u_beat_fifo.mem[3][80]$_DFFE_PP_/D``
    * - ``pud_crc_deseg``
-     - 199.3
-     - +889.4 / +11.1
-     - +447.8 / +18.9
-     - +1000.4 / +21.3
-     - BC hold input, ``s_dec_hdr[88]`` to ``u_pack.in_t_reg[1]$_DFFE_PP_/D``
+     - 225.7
+     - +833.0 / +10.0
+     - +466.2 / +18.0
+     - +1003.3 / +18.2
+     - BC hold input, ``s_dec_hdr[5]`` to ``u_pack.in_cb_reg[1]$_DFFE_PP_/D``
    * - ``pud_frontend``
-     - 310.5
-     - +470.1 / +6.0
-     - +910.6 / +11.9
-     - +910.6 / +16.2
-     - BC hold input, ``m_axi_desc_rdata[58]`` to ``u_fetch.s1_word_reg[4][26]$_DFFE_PP_/D``
+     - 298.2
+     - +560.5 / +2.4
+     - +891.3 / +14.8
+     - +891.3 / +26.4
+     - BC hold input, ``m_axi_desc_rdata[47]`` to ``u_fetch.g_reg[2][15]$_DFFE_PP_/D``
    * - ``pud_uci_rr``
-     - 570.5
-     - +962.0 / +11.3
-     - +696.7 / +53.9
-     - +677.8 / +41.2
-     - BC hold input, ``s_llr_data[22]`` to ``u_llr_slice.main_data_reg[44]$_DFFE_PP_/D``
+     - 546.8
+     - +682.6 / +29.4
+     - +826.2 / +27.6
+     - +764.7 / +36.9
+     - BC hold output, ``u_out.main_data_reg[75]$_DFFE_PP_/QN`` to ``m_axis_tdata[19]``
    * - ``pud_ulsch_rr``
-     - 307.5
-     - +1295.2 / +30.9
-     - +1087.3 / +35.2
-     - +1087.3 / +32.9
-     - BC hold input, ``s_job_data[128]`` to ``nf_len_reg[11]$_SDFFE_PP0P_/D``
+     - 329.9
+     - +1304.9 / +25.2
+     - +1006.9 / +21.4
+     - +1006.9 / +41.2
+     - BC hold output, ``u_cbuf.u_out_fifo.mem[2][8]$_DFFE_PP_/QN`` to ``m_cbl_data[8]``
    * - ``pud_ldpc_engine``, 32 lanes
-     - 368.1
-     - +388.4 / +37.6
-     - +957.6 / +37.5
-     - +818.6 / +47.8
-     - BC hold output, ``u_gov.eta_reg[14]$_SDFF_PP0_/QN`` to ``start_eta[14]``
+     - 369.8
+     - +300.0 / +35.2
+     - +767.4 / +36.0
+     - +688.6 / +46.5
+     - BC hold input, ``s_cmd_data[17]`` to ``u_cmd_fifo.mem[1][17]$_DFFE_PP_/D``
 
 Synthesis
 ---------
@@ -2338,78 +2388,45 @@ Synthesis
 macros. Each run gives two worst setup slacks: that of the netlist as
 synthesized, where every net is still unbuffered, and synthesis's own estimate
 of the layout, which adds wires, the clock tree and the buffers that
-placement will insert. The log lists every endpoint that fails the first, so
-each failing path can be traced to its unit, and the worst path from the
-reset by both figures. The reset has the budget of every other input and no
-timing exception.
+placement will insert. The log lists every endpoint that fails the first,
+four paths of each kind by the estimate and the worst path from the reset,
+which has the budget of every other input and no timing exception. It ends
+with the reset probe: the reset arrives 400 ps later, about where the
+estimate's buffer tree delivers it to logic, and every endpoint from it with
+less than 80 ps is listed.
 
-=====  =========  =========  ==========  ===============
-build  cells      registers  unbuffered  layout estimate
-=====  =========  =========  ==========  ===============
-large  1,558,787  303,915    -0.08 ps    +27 ps
-small  953,005    187,620    +90.9 ps    +6 ps
-=====  =========  =========  ==========  ===============
+=====  =========  =========  ==========  ===============  ============================
+build  cells      registers  unbuffered  layout estimate  reset probe below 80 ps
+=====  =========  =========  ==========  ===============  ============================
+large  1,554,400  304,459    +150.1 ps   +48 ps           7 endpoints, least +34.9 ps
+small  955,085    188,143    +68.7 ps    +69 ps           166 endpoints, least +26.5 ps
+=====  =========  =========  ==========  ===============  ============================
 
-Both rows are runs of the tree with the reset timed (Runs of the reset and
-port timing). The large build misses the clock before buffering by 0.08 ps on
-16 paths from the reset, through the reset-gated handshake into CRC and
-desegmentation's pack stage, to the job field registers that it loads
-(``u_crc_deseg.u_pack.a_reg`` and its neighbours), as the known issues say.
-Its latest path by the estimate also starts at the reset and ends in a UCI
-rate recovery's LLR slice. The small build meets the clock. Its worst path
-before buffering ends at a read address pin of a UCI rate recovery staging
-bank, and its worst reset path has +172.2 ps there. By the estimate its
-latest path runs from the reset into the demultiplexer's plan credit
-register (``allow_reg``) with 6 ps to spare, below the aim of 50 ps.
+On the large build the worst path before buffering ends at a UCI rate
+recovery triangle's lane start, and by the estimate it runs from the
+register file's TIME into an engine stop unit's syndrome iteration count.
+On the small build the worst path before buffering runs from the
+completion FIFO's head into the entry that it loads, and by the estimate
+from an engine soft packer's fill level to its distance to the filler gap,
+whose RTL did not change. That estimate is below the +79 ps that this build
+had before the reset was timed as an input, as the known issues say. The
+probe's endpoints are a UCI rate recovery flush row and two CRC pack stage
+counts on the large build, and the front end's HARQ block address, the
+write addresses of one UCI rate recovery's segment banks and one CRC pack
+stage count on the small build.
 
-Before the re-timing the large build had +29.5 ps before buffering and
-+108 ps by the estimate (1,472,722 cells), and the small build +90.9 ps and
-+84 ps (885,117 cells).
-
-The engine's re-read was re-timed in two steps, on a tree without the other
-units' changes. Before them the large build met the clock by +14 ps by the
-estimate, on the path from the write stage's forwarding registers to the stop
-unit's clean flag. With the sign flips joined a cycle later in the stop unit,
-the large build reached +91 ps before buffering and +86 ps by the estimate,
-but the small build had +17 ps by the estimate, on the path from the same
-forwarding registers to the APP write data. The second step forms the sum for
-all three bases and leaves the forwarding select after the adds (engine
-chapter, Structure), which gave +69 ps and +86 ps (large) and +39 ps and
-+231 ps (small) on that tree. The integrated tree then showed new paths in
-the front end (the HARQ block address with its two strides, the E split and
-the descriptor fetch's spacing product) and in the HARQ manager (the line
-queue credit), and each was re-timed with every port cycle kept. The large
-build went from +32 ps to +29.5 ps before buffering with them, because its
-worst path moved to the HARQ combine's start, which the credit change did not
-touch.
-
-The third step re-timed that start (HARQ chapter, Combine). With only the
-block fields at the combine pointer registered, the large build had +16.5 ps
-before buffering and +59 ps by the estimate, on a path from the combine's read
-ID through the reorder buffer's RAM address pins, the slot lookup and the
-start into those registers. The read ID drove 16 macro address pins and the
-slot lookup on one net. With the RAM addressed from copies of its own, the
-large build reached +89.5 ps before buffering, and the HARQ manager alone
-went from +183 ps to +231 ps. The estimate fell to +35 ps on the engine path
-above, in RTL that the step did not change. In both netlists of the step the
-forward network of each engine has no ``zc1_reg`` and only bits 8 to 4 of its
-``zc2_reg``, so synthesis shares the backward network's registers, which then
-drive the lane masks of both networks. With both registers kept in
-``pud_shift`` the large build had +90.9 ps before buffering and +129 ps by the
-estimate (1,460,422 cells), but the small build then had -121.8 ps before
-buffering (+108 ps by the estimate). Its synthesis had put a ripple
-subtraction for LATE behind the read mux of CRC and desegmentation's output
-queue, whose read pointer drove 37 loads. With TIME and DEADLINE registered
-at the status beat's transfer and compared on the way to the register file
-(CRC and desegmentation chapter), both builds meet the margin, as the table
-above gives. Every step kept every port cycle.
-
-A run takes about 10 minutes and 9 GB (large) on four threads. A change in
-one unit can move paths in others by tens of ps, because the whole design is
-mapped anew, and a path that passes with room in its unit alone can fail at
-the top, where its loads and neighbours differ. Every path that failed at the
-top was therefore cut in the RTL until it was clearly short, never by
-relaxing the clock. The paths that failed on earlier trees, and their fixes, were:
+Every valid and ready of the block is low in reset, as the requirements ask,
+so the reset reaches logic through every handshake, and its buffer tree,
+whose depth follows the size of the whole design, sets the margin of many
+paths. A change in one unit can therefore move a path in another by tens of
+ps, and a path that passes with room in its unit alone can fail at the top.
+Every path that failed, or came near 80 ps by the estimate or the probe, was
+cut in the RTL, never by relaxing the clock: alternatives formed from
+registers with the late handshake selecting one at the end, wide enables
+taken off the handshake where a register may load whenever it is free, and
+kept copies of a register that drove too many loads. Every change kept every
+port event in its cycle (Runs of the whole-top timing mends). The paths that
+failed on this and earlier trees, and their fixes, were:
 
 =====================================================  ==================================================================
 path                                                   fix
@@ -2427,9 +2444,22 @@ UCI rate recovery flush, queue head to row lengths     head registers beside the
 UL-SCH intake, lane offset to rotation                 the rotation chosen among values formed side by side
 front end fetch, symbol words to the spacing products  products registered in halves, the UL-SCH LLR total kept as a running sum
 HARQ block table pointer and read ID to the combine    block fields at the combine pointer kept in registers, the reorder RAM addressed from kept copies
+UCI rate recovery fold, position to its rotation       four one-hot copies of the position, the rotation and the lane codes as AND-OR trees, the job fields loaded while the fold is empty
+UCI rate recovery flush, read address to 16 banks      four kept copies of each phase's address, one per four banks
+common FIFO, push to every storage enable              the free entry loads in every cycle with room, the push steps the pointer and picks the level's step
+completion FIFO, quiesce force to 2,048 record bits    the register file's own FIFO, whose free entry loads from registers
+HARQ counts behind reset-gated handshakes              +1 and -1 kept from the register, the handshake picks one; the resume count a cycle after its decision, the split comparing the decision held
+HARQ reorder buffer row to the combine data            four RAMs and eight kept row copies, one per 32-byte slice
+CRC and desegmentation pack stage, ready to fields     next values from registers, the advance from eight kept copies of the word valid
+ingest symbol start to the Gold state select           the symbol start held in a register with a kept copy, both states stepped before the select
+scheduler offer to the command mux and dispatch        each source's dispatch, SOFT and engine order formed from its own fields and registers, the offer picks the result
+front end command output, ready to 185 enables         ten groups, each enabled from a kept copy of the valid flag
+UCI demultiplexer beat former, start to payloads       payload registers load in every cycle of a job
+engine soft packer, fill level to the position         the position, fill and distances after the take formed for each of the four choices
 =====================================================  ==================================================================
 
-Neither build runs in CI.
+A run takes about 2 minutes and 5.5 GB (large) on four threads. Neither
+build runs in CI.
 
 The engine with its soft path was synthesized alone (``make synth
 SYNTH_TOP=pud_ldpc_engine SYNTH_F=rtl/engine/engine.f``): 566,820 cells, of
@@ -2472,15 +2502,14 @@ target                 case
 ``gates-top_reset``    reset from x with idle inputs and a register read, then 2,000 cycles of random known inputs (responses with nothing outstanding, LLR beats with no job, random readies), a second reset among them, and a last register read
 =====================  ==============================================================================
 
-Both targets pass at seed 7 on both builds of the release tree, on that
-tree's netlists. They have not been run on the netlists of the synthesis
-table above.
+Both targets pass at seed 7 on both builds, on the netlists of the
+synthesis table above.
 
 ========  =========================================  ===============================================
 build     ``gates-top_smoke``                        ``gates-top_reset``
 ========  =========================================  ===============================================
-large     1,367 cycles, the same count as the RTL    15 cycles in reset, 4,405 after
-small     1,673 cycles                               15 cycles in reset, 4,405 after
+large     1,373 cycles                               15 cycles in reset, 4,405 after
+small     1,679 cycles                               15 cycles in reset, 4,405 after
 ========  =========================================  ===============================================
 
 Two faults were planted in copies of the small netlist to show that the runs
@@ -2618,7 +2647,7 @@ item                                                   reason
 =====================================================  ==================================================================================
 fixed-point loss at BG2 Zc = 52 (``make ber``)         Met with little margin: 0.176 dB (95% interval 0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2 and 0.178 dB (0.159 to 0.192) at seed 3, against 0.2 dB. The interval is a paired bootstrap and leaves out the bias of interpolating between grid points 0.1 dB apart. Stale reads at 18 rows cost most of the loss, because columns 0, 1 and 11 are read by nearly every layer. Joint schedules with 34 stale reads per iteration instead of 48, one weighted on those columns, and a 9-cycle loop in the model bought no BLER, so the schedule is unchanged.
 UCI rate recovery macro use                            Each instance places 128 register-file macros, 384 for the three, against the aim of 96, half of the 192 that release 1.0 placed. The segment buffer holds two entries a word in 64 ``fakeregfile_32x46`` (34 of 46 bits used), but the 64 staging banks stay one ``fakeregfile_64x64`` each (8 of 64 bits used). The ingest writes up to 16 LLRs of up to four columns in one cycle, whose rows can lie any distance apart, and over every run of up to 16 positions and four columns, which includes every chunk it can form, only 34 of the 2,016 pairs of staging banks are never written at two addresses in one cycle, so no two banks can share a word. Reaching 96 needs a new staging organization (words of several rows or columns behind write masks or a write-combining stage), which has not been designed.
-hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, so hold repair doubles the cell count of ``pud_cb_sched`` (5,049 cells after synthesis, 10,231 routed) and adds half to ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. The HARQ manager, the front end and the scheduler end at +0.8, +6.0 and +7.0 ps at the fast corner, short of the 10 ps the repair aims at, but none is negative.
+hold buffers                                           Inputs have a 20 ps minimum delay and hold carries 50 ps of uncertainty, so hold repair doubles the cell count of ``pud_cb_sched`` (5,036 cells after synthesis, 10,415 routed) and adds half to ``pud_harq``. ``pud_uci_rr``, the engine and ``pud_ulsch_rr`` repair hold to 30 ps, 40 ps and 25 ps instead of 10 ps, because routing took up to 12 ps off the placed figure, and up to 25 ps off the engine's. The front end, the UCI rate recovery, the HARQ manager, the scheduler, the ingest and the register file end at +2.4, +5.2, +8.3, +8.4, +8.5 and +8.7 ps at the fast corner, short of the 10 ps the repair aims at, but none is negative.
 port delays after the clock tree                       After the clock tree every unit's port delays refer to the clock pin of its median register (``syn/port_clock.tcl``), so a partner is taken to sit on the same clock tree at that insertion delay, and the 50 ps of uncertainty must cover the skew between them. A partner whose registers see the clock earlier or later by more than that is not covered. Before the clock tree the delays refer to the ideal edge.
 engine netlist width                                   The engine is laid out and run as a netlist only at 32 lanes (``make pnr-engine_lanes``), so its netlist test covers lifting sizes up to 32. Larger sizes run in RTL only, and the whole top runs as a netlist only in ``make gates``.
 engine stop bound proof                                The stop unit's decisions, with the cap and the backstop, are proved for every iteration limit (``engine_stop``), but the whole engine's bound only for small blocks at 32 lanes: BG1 at 4 rows with one iteration and BG2 at 4 to 6 rows with up to two (``engine_bound``, 236 steps). Larger blocks need a depth beyond CI's time and are checked by ``pud_engine_stop_chk`` in every simulation. The proofs hold the cap between MIN_ITER and ITER_LIMIT, and the governor's own proof gives its value (governor arithmetic proof, below).
@@ -2635,7 +2664,7 @@ governed engine choice                                 The scheduler's choice by
 release 1.0 comparison outside CI                      ``make trace-release`` compares every port transfer of eight top-level tests on both builds with the release 1.0 RTL, but it needs the repository's history and doubles the run time, so CI does not run it. A change that moves a port by a cycle is therefore caught only when the target is run by hand, as it was for this tree (Runs after release 1.0).
 output backpressure bound                              ``dv/tb/stall_bound.py`` bounds the input for a held TB stream and for a held UCI stream of every class, on runs without error flags. It writes no bound for an oldest job whose polar payload has two segments, because the testbench counts only the beats of the packet at the head of the stream and cannot tell segment 0 from segment 1. A stall with such a job oldest would fail for want of a bound, and no test holds one. The interface chapter adds up the places of a held TB stream and a held polar stream only. For payloads of 1 to 11 bits they come from the UCI rate recovery chapter, which does not say outright whether the job in the accumulators counts against the two result entries. The bound takes it that it does, and every run so far takes exactly that many beats. No test holds a stream that mixes polar and fold jobs or has jobs without a payload of the class, so those parts of the bound have not run.
 release traces                                         ``make trace-release`` runs the release RTL under this tree's testbench, with the release tree's checkers and memory models. It shows only what the eight listed tests reach (the two smallest lifting sizes among them, added with preemption because the scheduler's park decision meets the HARQ combine soonest on blocks of one or two lines), and a change in the testbench's own timing moves both runs alike, so it cannot show one.
-whole-top synthesis                                    With the reset timed as an input, ``make synth BUILD=small`` misses the clock before buffering by 105.6 ps on 21 endpoints of one UCI rate recovery's fold rotation (``u_fold.pos_reg`` to ``u_fold.st1_rotate_reg``, total -1,838.7 ps), and gives +18 ps by the layout estimate. ``make synth BUILD=large`` has +86.3 ps before buffering and +4 ps by the estimate. Both estimates miss the aim of 50 ps. The whole top's result moves by more than 100 ps when an unrelated unit changes: before the UCI router's credit flag lost its reset gate, the large build missed by 88.5 ps on a reset path through that flag into the demultiplexer and the small build had +41.5 ps, and three earlier runs of this tree's HARQ fixes gave -104.4, -47.3 and -0.08 ps on the large build (Runs of the reset and port timing). The fold rotation's RTL did not change and its unit layout closes with +485.4 ps at the slow corner, so the miss is the unbuffered whole-top netlist's, but it is not mended. Two rounds of fixes went to the reset paths (the HARQ manager's park counts and park copy address, the router's credit flag); the small build's best figure before buffering on this tree is +41.5 ps.
+whole-top synthesis                                    Both builds meet the clock before buffering and by synthesis's layout estimate, but ``make synth BUILD=small`` gives +69 ps by the estimate, on an engine soft packer's path from its fill level to its distance to the filler gap, whose RTL did not change, below the +79 ps that this build had before the reset was timed as an input. Its best figure on the trees of this work is +127 ps, with a rewrite of that packer's step that left the large build at +8 ps by the estimate and -146.0 ps before buffering, so it was not kept (Runs of the whole-top timing mends). After two rounds of re-timing the margins still move by 50 ps and more between runs whose RTL differs only in other units, because the reset reaches logic through every reset-gated valid and ready, and its buffer tree follows the size of the whole design. The reset probe lists 7 endpoints below 80 ps on the large build and 166 on the small one, the least +26.5 ps at the front end's HARQ block address. The large build's estimate of +48 ps is below the aim of 50 ps.
 front-end catch-up under quiesce                       A resumed block whose command went to an engine before a quiesce still needs its HARQ block record, so the front end goes on building those records under quiesce (front end chapter). ``frontend_urgent`` meets that case at seed 7, but no top-level test quiesces with a resumed command ahead of its block record on purpose, so the HARQ manager's side of it (streaming zeros for that block) has run only in the HARQ unit bench.
 py3gpp limits                                          ``nrLDPCEncode`` picks the wrong set index for BG2 at small K, and py3gpp's polar functions lack puncturing, shortening and the triangular interleaver, so those paths are checked only against the model.
 Reed-Muller classes over few LLRs                      The front end rejects a polar class whose E is below K + n_PC (front end chapter, Descriptor checks), but it accepts a Reed-Muller class of 3 to 11 bits over any G of 1 or more, even below O, which 38.212's small block codes cannot carry usefully. Nothing stops or corrupts, since the LLRs pass through and the decoder decides on what it has. No rule is specified, and the model draws such classes with G of 32 or more only.
@@ -2669,4 +2698,9 @@ mutant M77 in the front end                            M77 writes the region ent
 parking model size                                     The parking model (``make model-harq``) has one line per code block, one engine, two read IDs, three jobs, two HARQ regions and a park ring of at most one slot, and it takes a resume read as complete when its line leaves for the engine. Quiesce, reset, read errors, the CRC contexts and the TB stream are not in it. It passes with the resume hold only if nothing but the URGENT job's own block records can reach the HARQ manager before its URGENT count (``URGENT_LAG`` 1) and the pbits pass a register (``PBIT_REGISTER``). With ``URGENT_LAG`` 2 a HARQ4 job behind the URGENT job that took a resume ID and waits for a park ring slot still deadlocks (3,341,864 states, by hand). The RTL keeps the lag at 1 because a later job's push comes at least one 16-cycle region scan after the URGENT job's, while ``urgent_pending`` follows within two cycles, but that rests on review, and no test or proof ties the model's constants to the RTL of the front end, the scheduler and the HARQ manager.
 Murphi target time                                     Every model run stays under five minutes, but ``make model-harq`` with its ten weakened copies took 432 s on two threads, over the five minutes that the review asked the target to keep.
 mutant kills before the runner fix                     Until the mutant runner passed its own interpreter to the copy's make, a mutant whose test could not make its vectors (a ``python3`` without py3gpp) counted as killed. Kill figures of earlier runs on such a machine may therefore be false, and only the runs of this tree's ``make mutants`` count.
+re-timed units' port equivalence                       ``make equiv-<unit>`` proved the common FIFO and register slice equal to their RTL before the mends without a bound, but the re-timed units only to 4 to 11 cycles after reset at the small build's widths, each run stopped by its time limit, and the whole UCI rate recovery gave no result (only its fold and flush were compared). That no port event moved rests on the port traces of 17 top-level tests on both builds (``make trace-release TRACE_RELEASE=2a94b68 TRACE_EXACT=1``), which reach what those tests reach.
+trace reach                                            The traces carry no CSI part 2 of 1 bit and no 2-bit HARQ-ACK at pi/2-BPSK, the governor's post-check is not run on trace tests, and nothing is written while ``rst_n`` is low, so the ``irq`` level in reset is compared by neither run.
+kept register copies                                   Synthesis keeps the copies that split a register's loads (the fold's one-hot positions, the flush's read addresses, the front end's command output groups, the CRC pack stage's advance copies, the ingest's symbol start). They are equal by construction in the RTL and the routed netlists are proved equal to it, but only the HARQ reorder buffer's row copies and the ingest's symbol start have a bound assertion, and the ingest's has not been shown to fire on a planted fault.
+absolute build folder                                  The top-level and UCI rate recovery test rules put the working folder in front of ``BUILD_DIR``, so those tests fail with an absolute ``BUILD_DIR``. CI and the README use the relative default. ``make gates`` of both builds in one build folder keeps only the last build's logs.
+completion FIFO copy                                   ``pud_regs_fifo`` was written for the completion records before the common FIFO took the same change (its free entry loads in every cycle with room), so it now repeats ``pud_fifo`` for a depth of 16. Folding it back changes the register file's netlist and, through the whole design's mapping, other units' whole-top figures, so it waits for a change that is laid out and synthesized anyway.
 =====================================================  ==================================================================================

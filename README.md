@@ -83,9 +83,12 @@ whole parameter range, and `--axi-errors` adds AXI error responses to it.
 `make ber` takes `BLOCKS=N` for a short trial run, and `make ber-harq` gives
 the loss of 4-bit against 8-bit HARQ storage after combining. `make
 trace-release` compares every port transfer of eight top-level tests on both
-builds with the release 1.0 RTL, taken from the repository history. `make model` needs
-Debian's `rumur` package, and `make synth` of the large build takes about 10
-minutes and 9 GB.
+builds with the release 1.0 RTL, taken from the repository history, and with
+`TRACE_RELEASE=<commit> TRACE_EXACT=1` those of seventeen tests with any
+commit, in every field. `make equiv-<unit> EQUIV_BASE=<commit>` compares a
+unit's ports with the same unit at another commit. `make model` needs
+Debian's `rumur` package, and `make synth` of the large build takes about 2
+minutes and 5.5 GB.
 
 The model and its tests need Python 3 with NumPy, py3gpp 0.6.0 and pytest.
 Lint needs Verilator and slang, and the proofs need SymbiYosys with Yosys and
@@ -106,8 +109,8 @@ closing `.ci/run` of this tree passed in 18.5 minutes (1,110 s, 423 passed,
 shell tools that the rules call, puts numpy, py3gpp 0.6.0 and pytest into a
 virtual environment in `build/venv`, and calls `make ci` with `PYTHON`
 pointing at it. It installs none of the tools, which must already be on the
-machine. `make pnr`, `make pnr-engine_lanes`, `make synth` and `make gates`
-run outside CI. The tools that run each step are listed in `tools/README.rst`.
+machine. `make pnr`, `make pnr-engine_lanes`, `make synth`, `make gates`,
+`make trace-release` and `make equiv-<unit>` run outside CI. The tools that run each step are listed in `tools/README.rst`.
 
 ## Documents
 
@@ -156,10 +159,10 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | 4-bit against 8-bit HARQ storage, loss at 10% BLER after combining rv 0 and rv 2 (QPSK, E = 1.5 K' each), BG1 Zc=384 | 0.25 dB, whole 95% interval below | 0.062 dB (95% interval 0.052 to 0.071) at seed 1, with 1,000 blocks per point and 2,000 at -0.8, -0.7 and -0.6 dB on a 0.05 dB grid; 0.047 dB (0.038 to 0.059) at seed 2, with 1,000 blocks at each of 6 points 0.1 dB apart | `make ber-harq BG=1 ZC=384 SEED=1`, `make ber-harq BG=1 ZC=384 SEED=2 REFINE=0` |
 | the same, BG2 Zc=52 | 0.25 dB, whole 95% interval below | 0.039 dB (0.029 to 0.053) at seed 1, with 4,000 or 5,000 blocks at the ten points from -0.5 to 0.4 dB; 0.089 dB (0.056 to 0.117) at seed 2, with 2,000 or 3,000 blocks at the five points from -0.6 to -0.2 dB; 1,000 blocks at every other point | `make ber-harq BG=2 ZC=52 SEED=1` (run beside the other candidate tables, see `doc/harq.rst`), `make ber-harq BG=2 ZC=52 SEED=2 REFINE=2000` |
 | line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.8% of lines (4,736 of 4,747), 99.7% of branches (1,952 of 1,958), 82 of 82 cover points, in the closing CI run | `make coverage` (run by `make ci`) |
-| mutants killed | 30, at most two waived | 84 rows: 78 killed, M37, M64 and M65 proved equivalent, M05 and M22 waived, M77 a listed survivor (two proofs undecided, known issues), in the closing CI run | `make mutants` (run by `make ci`) |
+| mutants killed | 30, at most two waived | 83 rows: 77 killed, M37, M64 and M65 proved equivalent, M05 and M22 waived, M77 a listed survivor (two proofs undecided, known issues) | `make mutants` (run by `make ci`) |
 | whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
-| synthesized top passes a top-level test | pass | pass on release 1.0's netlists, 1,367 cycles (large), 1,673 (small), bit for bit against the model, not run since | `make gates-top_smoke` |
-| control outputs known after a reset from unknown state | every valid, ready and irq known | pass on release 1.0's netlists, 4,405 cycles checked after reset, both builds, not run since | `make gates-top_reset` |
+| synthesized top passes a top-level test | pass | pass on this tree's netlists, 1,373 cycles (large), 1,679 (small), bit for bit against the model | `make gates-top_smoke` |
+| control outputs known after a reset from unknown state | every valid, ready and irq known | pass on this tree's netlists, 4,405 cycles checked after reset, both builds | `make gates-top_reset` |
 
 The loss intervals come from a paired bootstrap and leave out the bias of
 interpolating between grid points. The engine's arithmetic has not changed
@@ -174,29 +177,30 @@ partner (`syn/constraint.sdc`).
 
 | build | cells | macros | worst setup slack |
 |---|---|---|---|
-| large | 1,562,363 | 1,696 | +86.3 ps before buffering (a reset path into CRC and desegmentation's pack stage), +4 ps by synthesis's layout estimate (a UCI rate recovery's fold position), no failing endpoint; the estimate misses the aim of 50 ps (known issues) |
-| small | 945,579 | 1,089 | -105.6 ps before buffering on 21 endpoints of one UCI rate recovery's fold rotation (total -1,838.7 ps), so the build misses the clock there (known issues); +18 ps by the layout estimate (a reset path into the HARQ manager's park count) |
+| large | 1,554,400 | 1,696 | +150.1 ps before buffering (a UCI rate recovery triangle's lane start), +48 ps by synthesis's layout estimate (TIME into an engine stop unit), no failing endpoint |
+| small | 955,085 | 1,089 | +68.7 ps before buffering (the completion FIFO's head into its next entry), +69 ps by the layout estimate (an engine soft packer's fill level), no failing endpoint; the estimate is below the +79 ps this build had before the reset was timed (known issues) |
 
 The macro counts are those of the runs with preemption, and no RAM changed
-since. The small build's miss is on a path whose RTL did not change: the same
-fold rotation closes with +485.4 ps in its unit's layout, and the run before
-the last change to the UCI router gave +41.5 ps before buffering on the same
-UCI rate recovery RTL. `tools/log-excerpts/` keeps the lines of both runs.
+since. Each log ends with a reset probe, which lists the endpoints that keep
+less than 80 ps when the reset arrives 400 ps late, about where the
+estimate's buffer tree delivers it: 7 on the large build and 166 on the
+small one (`doc/verification.rst`, Synthesis). `tools/log-excerpts/` keeps
+the lines of both runs.
 
 The units alone (`make synth SYNTH_TOP=<module> SYNTH_F=rtl/<unit>/<unit>.f`):
 
 | unit | cells | macros | worst setup slack before buffering |
 |---|---|---|---|
-| `pud_ldpc_engine` (one engine, with its soft path) | 566,820 | 607 | +146 ps (+209 ps by the layout estimate) |
-| `pud_uci_rr` (one of three) | 71,605 | 128 | +123 ps |
-| `pud_uci_demux` | 53,310 | 0 | +277 ps |
-| `pud_ulsch_rr` | 42,372 | 64 | +327 ps |
-| `pud_frontend` | 48,749 | 5 | +280 ps |
-| `pud_harq` (with parking and resuming) | 37,932 | 25 | see `doc/verification.rst` |
-| `pud_ingest` | 16,161 | 0 | +370 ps |
-| `pud_regs` (with the preemption registers and the URGENT record pick) | 17,561 | 0 | +529 ps |
-| `pud_crc_deseg` (with its second context) | 8,779 | 4 | +380 ps |
-| `pud_cb_sched` (with the soft output and the park decisions) | 5,042 | 0 | +421 ps |
+| `pud_ldpc_engine` (one engine, with its soft path) | 566,814 | 607 | +118.4 ps (+168 ps by the layout estimate) |
+| `pud_uci_rr` (one of three) | 73,028 | 128 | +323.7 ps |
+| `pud_uci_demux` | 53,725 | 0 | +392.2 ps |
+| `pud_ulsch_rr` | 42,680 | 64 | +320.7 ps |
+| `pud_frontend` | 49,053 | 5 | +250.8 ps |
+| `pud_harq` (with parking and resuming) | 38,858 | 25 | +344.0 ps |
+| `pud_ingest` | 16,088 | 0 | +319.5 ps |
+| `pud_regs` (with the preemption registers and the URGENT record pick) | 17,686 | 0 | +568.4 ps |
+| `pud_crc_deseg` (with its second context) | 8,861 | 4 | +260.3 ps |
+| `pud_cb_sched` (with the soft output and the park decisions) | 5,036 | 0 | +546.4 ps |
 
 Each engine's soft buffer places 48 `fakeregfile_128x64` (12 banks of 68
 words by 256 bits, using 68 of 128 words), 13,209 um2 of macro area per
@@ -222,16 +226,16 @@ Seed 7, figures in ps, every net routed, every unit on the RTL of this tree:
 
 | unit | routed cells | macros | WC setup / hold | BC setup / hold | DRC | equivalence |
 |---|---|---|---|---|---|---|
-| `pud_cb_sched` | 10,231 | 0 | +581.9 / +28.9 | +1035.3 / +7.0 | 0 | proved |
-| `pud_regs` | 25,286 | 0 | +987.6 / +52.9 | +1256.1 / +8.0 | 0 | proved |
-| `pud_ingest` | 22,296 | 0 | +1035.8 / +56.2 | +1243.6 / +7.5 | 0 | proved |
-| `pud_harq` | 57,836 | 25 | +607.4 / +18.8 | +1245.6 / +0.8 | 0 | proved |
-| `pud_uci_demux` | 75,463 | 0 | +887.0 / +57.1 | +1202.3 / +7.4 | 0 | proved |
-| `pud_crc_deseg` | 13,356 | 4 | +447.8 / +63.0 | +1192.3 / +9.4 | 0 | proved |
-| `pud_frontend` | 69,597 | 5 | +470.1 / +19.5 | +1188.6 / +6.0 | 0 | proved |
-| `pud_uci_rr` | 114,925 | 128 | +485.4 / +31.9 | +1076.5 / +11.3 | 0 | proved |
-| `pud_ulsch_rr` | 67,952 | 64 | +917.6 / +65.2 | +1261.3 / +19.9 | 0 | proved |
-| `pud_ldpc_engine`, 32 lanes | 142,610 | 53 | +388.4 / +55.5 | +1171.5 / +13.9 | 0 | proved |
+| `pud_cb_sched` | 10,415 | 0 | +552.5 / +26.9 | +1015.9 / +8.4 | 0 | proved |
+| `pud_regs` | 25,186 | 0 | +1023.8 / +55.6 | +1276.5 / +8.7 | 0 | proved |
+| `pud_ingest` | 22,218 | 0 | +1073.0 / +54.0 | +1261.1 / +8.5 | 0 | proved |
+| `pud_harq` | 58,431 | 25 | +572.6 / +21.1 | +1197.7 / +8.3 | 0 | proved |
+| `pud_uci_demux` | 76,581 | 0 | +906.2 / +61.8 | +1205.8 / +9.5 | 0 | proved |
+| `pud_crc_deseg` | 13,194 | 4 | +466.2 / +57.4 | +1211.1 / +9.1 | 0 | proved |
+| `pud_frontend` | 69,664 | 5 | +560.5 / +8.3 | +1173.8 / +2.4 | 0 | proved |
+| `pud_uci_rr` | 115,080 | 128 | +682.6 / +31.3 | +1145.6 / +5.2 | 0 | proved |
+| `pud_ulsch_rr` | 69,664 | 64 | +887.0 / +83.0 | +1233.7 / +11.0 | 0 | proved |
+| `pud_ldpc_engine`, 32 lanes | 142,309 | 53 | +300.0 / +63.1 | +1103.8 / +18.2 | 0 | proved |
 
 Every unit's netlist test passes. `doc/verification.rst` has the cells before
 layout, the netlist tests, each unit's worst input, output and reset path and
@@ -271,14 +275,15 @@ shared shift network is not built.
 `make test` runs 258 unit and top-level tests on the large build and 254 on
 the small one, `make formal` fourteen proof jobs (the governor's
 arithmetic as 30 lemmas on each build, all proved unbounded), and `make
-mutants` 84 one-line faults: 78 killed, M37, M64 and M65 proved
+mutants` 83 one-line faults: 77 killed, M37, M64 and M65 proved
 equivalent, M05 and M22 waived, and M77 a listed survivor. Every unit closes
 `make pnr` with its equivalence proved.
 
 The known issues in `doc/verification.rst` hold no data corruption or hang
 that a test or review has found. They list the thin BG2 margin, the UCI rate
-recovery's macro count above its aim, the whole top's layout estimates below
-their aim of 50 ps, the engine's proof and netlist test at 32 lanes only,
+recovery's macro count above its aim, the small build's layout estimate
+below the figure it had before the reset was timed and the large build's
+below the aim of 50 ps, the engine's proof and netlist test at 32 lanes only,
 the governor's arithmetic proved for the governor alone, the parking proof's
 depth and the parking model's assumptions, mutant M77 without a proof, and
 weaknesses of some checks, each with its reason.
