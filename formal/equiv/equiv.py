@@ -135,7 +135,7 @@ def main():
         read_cmd(base, args.unit, PREFIX + top, defines), "proc", "flatten", "design -stash base",
         read_cmd(tree, args.unit, top, defines), "proc", "flatten", f"write_json -noscopeinfo {out}/unit.json",
         f"design -copy-from base {PREFIX}{top}",
-        f"miter -equiv -flatten -ignore_gold_x {PREFIX}{top} {top} equiv_miter",
+        f"miter -equiv -flatten {PREFIX}{top} {top} equiv_miter",
         "hierarchy -top equiv_miter", "setundef -zero -init", "opt_clean",
         f"write_rtlil {out}/miter.il", f"write_json {out}/miter.json"]), out / "miter.log")
     ports = json.loads((out / "miter.json").read_text())["modules"]["equiv_miter"]["ports"]
