@@ -162,7 +162,7 @@ def main():
     status = {}
     try:
         result = subprocess.run(["yosys-abc", "-c", f"read_aiger {out}/miter.aig; print_stats; dprove"],
-                                capture_output=True, text=True, timeout=args.timeout)
+                                capture_output=True, text=True, timeout=args.timeout, cwd=out)
         text = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         text = "timeout\n"
