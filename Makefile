@@ -20,6 +20,7 @@ MUTANT_UNITS := ulsch_rr crc_deseg frontend sched regs engine harq ingest uci_rr
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 include tools/pnr.mk
+include formal/equiv/equiv.mk
 
 .PHONY: all ci lint elab test ber ber-harq formal model coverage mutants synth pnr clean
 
