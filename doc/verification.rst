@@ -161,13 +161,13 @@ with two. The proofs were not split, because ``formal-harq_quiesce`` alone
 took 377 s, well below the large build's tests (3,573 s of job time).
 
 The closing ``.ci/run`` of this tree, from a fresh clone with an empty
-``HOME`` on the otherwise idle 8-core machine, passed in 1,110 s (18.5
-minutes): 423 passed, 0 failed. Its checks took lint 89 s, the design read
-9 s, the proofs 506 s, the mutants 500 s (84 rows: 78 killed, three proved
-equivalent, two waived and M77 listed), the coverage build 704 s and its
-runs 309 s after the tests (99.8% of lines, 4,736 of 4,747, 99.7% of
-branches, 1,952 of 1,958, and 82 of 82 cover points), the large build's
-tests 1,014 s and the small build's 1,097 s, side by side. That meets the aim
+``HOME`` on the otherwise idle 8-core machine, passed in 1,351 s (22.5
+minutes): 423 passed, 0 failed. Its checks took lint 88 s, the design read
+10 s, the proofs 567 s, the mutants 526 s (83 rows: 77 killed, three proved
+equivalent, two waived and M77 listed), the coverage build 676 s and its
+runs 535 s after the tests (99.8% of lines, 4,876 of 4,888, 99.7% of
+branches, 2,038 of 2,044, and 82 of 82 cover points), the large build's
+tests 1,209 s and the small build's 1,335 s, side by side. That meets the aim
 of about half an hour, with every check, cover point and mutant row of the
 tree before the cuts above.
 

@@ -104,7 +104,7 @@ test on the large build and the tests that depend on the build on the small
 one, side by side, and ends with a line of passed and failed checks.
 `doc/verification.rst` says how it shares the job budget and what each of its
 time cuts saved. From a fresh clone with an empty `HOME` on 8 cores the
-closing `.ci/run` of this tree passed in 18.5 minutes (1,110 s, 423 passed,
+closing `.ci/run` of this tree passed in 22.5 minutes (1,351 s, 423 passed,
 0 failed), within the aim of half an hour. `.ci/run` installs make, python3-venv and the
 shell tools that the rules call, puts numpy, py3gpp 0.6.0 and pytest into a
 virtual environment in `build/venv`, and calls `make ci` with `PYTHON`
@@ -158,8 +158,8 @@ seed 7 unless the row says otherwise. Targets are the requirements' figures.
 | fixed-point loss at 10% BLER, BG2 Zc=52 rate 1/3 | 0.2 dB | 0.176 dB (0.161 to 0.191) at seed 1, 0.184 dB (0.165 to 0.199) at seed 2, 0.178 dB (0.159 to 0.192) at seed 3; 1,000 blocks per point, 8,000 to 9,000 at the seven points from -0.6 to -0.1 dB | `make ber BG=2 ZC=52 SEED=1` |
 | 4-bit against 8-bit HARQ storage, loss at 10% BLER after combining rv 0 and rv 2 (QPSK, E = 1.5 K' each), BG1 Zc=384 | 0.25 dB, whole 95% interval below | 0.062 dB (95% interval 0.052 to 0.071) at seed 1, with 1,000 blocks per point and 2,000 at -0.8, -0.7 and -0.6 dB on a 0.05 dB grid; 0.047 dB (0.038 to 0.059) at seed 2, with 1,000 blocks at each of 6 points 0.1 dB apart | `make ber-harq BG=1 ZC=384 SEED=1`, `make ber-harq BG=1 ZC=384 SEED=2 REFINE=0` |
 | the same, BG2 Zc=52 | 0.25 dB, whole 95% interval below | 0.039 dB (0.029 to 0.053) at seed 1, with 4,000 or 5,000 blocks at the ten points from -0.5 to 0.4 dB; 0.089 dB (0.056 to 0.117) at seed 2, with 2,000 or 3,000 blocks at the five points from -0.6 to -0.2 dB; 1,000 blocks at every other point | `make ber-harq BG=2 ZC=52 SEED=1` (run beside the other candidate tables, see `doc/harq.rst`), `make ber-harq BG=2 ZC=52 SEED=2 REFINE=2000` |
-| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.8% of lines (4,736 of 4,747), 99.7% of branches (1,952 of 1,958), 82 of 82 cover points, in the closing CI run | `make coverage` (run by `make ci`) |
-| mutants killed | 30, at most two waived | 83 rows: 77 killed, M37, M64 and M65 proved equivalent, M05 and M22 waived, M77 a listed survivor (two proofs undecided, known issues) | `make mutants` (run by `make ci`) |
+| line and branch coverage of `rtl/`, and cover points | 90%, every point | 99.8% of lines (4,876 of 4,888), 99.7% of branches (2,038 of 2,044), 82 of 82 cover points, in the closing CI run | `make coverage` (run by `make ci`) |
+| mutants killed | 30, at most two waived | 83 rows: 77 killed, M37, M64 and M65 proved equivalent, M05 and M22 waived, M77 a listed survivor (two proofs undecided, known issues), in the closing CI run | `make mutants` (run by `make ci`) |
 | whole top, slow corner, 2.5 ns | no failing path | see the synthesis table below | `make synth BUILD=large`, `make synth BUILD=small` |
 | synthesized top passes a top-level test | pass | pass on this tree's netlists, 1,373 cycles (large), 1,679 (small), bit for bit against the model | `make gates-top_smoke` |
 | control outputs known after a reset from unknown state | every valid, ready and irq known | pass on this tree's netlists, 4,405 cycles checked after reset, both builds | `make gates-top_reset` |
